@@ -1,0 +1,123 @@
+Broadway-CS interface specification
+===================================
+
+Broadway-CS is a receive processor for a 16-element wideband channel sounder.
+It takes one complex sample per element per clock, transforms each element's
+period of N samples, excises narrowband interferers, forms 16 beams from a
+64-direction codebook, correlates every beam with a Zadoff-Chu reference,
+returns each beam's channel impulse response over a 1,024-bin delay window,
+reports the strongest paths, accumulates power-delay-angle profiles (PDAPs)
+and writes path records, profile drains and impulse-response snapshots into
+host memory.
+
+This document specifies what you see at the ports and registers, in enough
+detail to build a bit-accurate model of the block. The signals between units
+are described in the microarchitecture document.
+
+Ports
+-----
+
+The block has one clock and one reset. The top level ``bw_top`` takes three
+parameters: ``LANES`` (16), ``SLOTS`` (16) and ``LOG2N_MAX`` (12). The
+shipped build uses the values in parentheses. A reduced build with 4 lanes,
+4 slots and N up to 1,024 is used for layout and fast tests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - Sample clock, 425 MHz.
+   * - ``rst_n``
+     - in
+     - 1
+     - Reset, active low, asserted asynchronously.
+   * - ``s_lane_tvalid``
+     - in
+     - LANES
+     - Sample valid of each lane.
+   * - ``s_lane_tdata``
+     - in
+     - 32 x LANES
+     - Lane ``i`` in bits ``32i+31`` to ``32i``.
+   * - ``s_lane_tready``
+     - out
+     - LANES
+     - High whenever the block is out of reset.
+   * - ``trigger``
+     - in
+     - 1
+     - Period strobe, one clock wide.
+   * - ``trigger_timestamp``
+     - in
+     - 64
+     - Timestamp sampled with ``trigger``.
+   * - ``s_axil_*``
+     - in/out
+     - 32-bit data, 16-bit address
+     - AXI4-Lite control slave with the ``aw``, ``w``, ``b``, ``ar`` and ``r``
+       channels. ``awprot`` and ``arprot`` are ignored.
+   * - ``irq``
+     - out
+     - 1
+     - Interrupt, level, active high.
+   * - ``m_axi_aw*``, ``m_axi_w*``, ``m_axi_b*``
+     - in/out
+     - 256-bit data, 64-bit address, 4-bit ID
+     - AXI4 master, write channels only.
+
+Lane samples
+------------
+
+Each lane carries I in bits 11 to 0 and Q in bits 27 to 16 of ``tdata``, each
+a 12-bit two's-complement code. Bits 15 to 12 and 31 to 28 are ignored.
+``tready`` is high whenever the block is out of reset, so a clock with
+``tvalid`` low on a lane is a dropout on that lane, never backpressure. The
+codes -2,048 and +2,047 are saturated codes.
+
+The sample that is on the lanes in the clock in which a trigger opens a period
+is sample 0 of that period.
+
+Reset
+-----
+
+The block has a single clock domain and a single reset. ``rst_n`` is asserted
+asynchronously and released through the block's reset synchronizer, so the
+logic leaves reset on the second rising edge of ``clk`` after ``rst_n`` rises.
+While the synchronized reset is asserted, ``s_lane_tready``,
+``s_axil_awready``, ``s_axil_wready`` and ``s_axil_arready`` are low, and the
+master drives ``m_axi_awvalid`` and ``m_axi_wvalid`` low. An AXI4 master
+transaction that is in flight when reset is asserted is abandoned, so the host
+must quiesce the master before it resets the block. A reset returns every
+register to its reset value, empties the period table and every FIFO, and
+marks every PDAP direction empty. The codebook memory keeps its contents. The
+first access in the clock after reset ends is accepted normally.
+
+.. include:: interface/registers.rst
+
+.. include:: interface/periods.rst
+
+.. include:: interface/ingress.rst
+
+.. include:: interface/fft.rst
+
+.. include:: interface/excise.rst
+
+.. include:: interface/beam.rst
+
+.. include:: interface/zc.rst
+
+.. include:: interface/ifft.rst
+
+.. include:: interface/detect.rst
+
+.. include:: interface/pdap.rst
+
+.. include:: interface/records.rst
+
+.. include:: interface/dma.rst

@@ -1,0 +1,169 @@
+Broadway-CS microarchitecture
+=============================
+
+Broadway-CS is one synchronous pipeline clocked by ``clk`` at the per-element
+sample rate. Every unit from the lane inputs to the delay window takes one
+sample per lane, or one bin per beam, on every clock, with a fixed latency and
+no stall. Only the record writer has flow control, and it absorbs the host
+memory's backpressure by dropping whole records. Period boundaries, the period
+tag and the bin index travel with the data, and every setting that a unit needs
+for a period is read by tag from the period table, so a commit reaches each
+unit exactly when that period's data does.
+
+This page describes the signals between units. What you see at the block's
+ports and registers is specified in the interface specification.
+
+Units and streams
+-----------------
+
+.. code-block:: text
+
+   lanes -> bw_ingress -> bw_fft -> bw_excise -> bw_beam -> bw_zc -> bw_ifft -+-> bw_detect -> bw_pdap -+
+              ^  |                     |                                       |        |                 |
+   trigger -> bw_framer (period table) <----- flags, masks, releases ------    +--------+--> bw_dma <-----+
+              bw_csr (AXI4-Lite, shadow registers, counters, irq)                                AXI4 master
+
+Every stream between units carries the same sideband beside its data.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``valid``
+     - 1
+     - The clock carries a sample, bin or window bin of period ``tag``.
+   * - ``sop``
+     - 1
+     - First sample, bin or window bin of a period. ``valid`` is high with it.
+   * - ``tag``
+     - 3
+     - Index of the period's entry in the period table.
+   * - ``index``
+     - 12 (10 for the window)
+     - Position of the item. See the table below.
+
+.. list-table:: Streams
+   :header-rows: 1
+
+   * - Stream
+     - From, to
+     - Data
+     - ``index``
+   * - ``frm``
+     - bw_framer to bw_ingress
+     - none
+     - sample number n, 0 to N-1
+   * - ``ing``
+     - bw_ingress to bw_fft
+     - 16 lanes of 16-bit I and Q
+     - sample number n
+   * - ``fft``
+     - bw_fft to bw_excise
+     - 16 lanes of 16-bit I and Q
+     - bin number k, in bit-reversed arrival order
+   * - ``exc``
+     - bw_excise to bw_beam
+     - 16 lanes of 16-bit I and Q
+     - bin number k
+   * - ``bm``
+     - bw_beam to bw_zc
+     - 16 slots of 16-bit I and Q
+     - bin number k
+   * - ``zc``
+     - bw_zc to bw_ifft
+     - 16 slots of 16-bit I and Q
+     - bin number k
+   * - ``win``
+     - bw_ifft to bw_detect and bw_dma
+     - 16 slots of 16-bit I and Q
+     - window bin j, 0 to 1,023, in natural order
+   * - ``pwr``
+     - bw_detect to bw_pdap
+     - 16 slots of 32-bit power
+     - window bin j
+
+A complex value is packed as ``{Q[15:0], I[15:0]}``, and lane or slot ``i``
+occupies bits ``32i+31`` to ``32i``. Bin k arrives at position ``bitrev(k)`` of
+its frame, where ``bitrev`` reverses the log2 N low bits.
+
+While the framer is locked, periods follow each other without a gap and
+``valid`` stays high. A period ends when the next ``sop`` arrives or when
+``valid`` falls. A period that is cut short by a slip, or cancelled, therefore
+reaches every unit as a short frame. Every unit must pass a short frame with
+the same fixed latency as a full one, must never lock up on it, and restarts
+its frame counters when the next ``sop`` reaches it. The contents of a short
+frame, and of any frame that a restart overlaps, are undefined, and such
+periods are classified invalid. Each unit delays the sideband by exactly its
+own latency, so the position of every item within its frame is preserved.
+
+The ``win`` stream has a completion event beside it. For every period whose
+``sop`` reaches the bw_ifft output, bw_ifft emits exactly one ``done`` pulse
+with the period's tag, after the last window bin or when the frame ends
+without a complete window. ``done_complete`` is high only if all 1,024 window
+bins of a full frame were output. bw_detect forwards the event with its
+``pwr`` stream.
+
+The period table
+----------------
+
+The period table is an 8-entry ring in bw_framer. Tags are allocated in ring
+order and freed in the same order. When a period opens, bw_framer writes its
+entry: the trigger timestamp, the period number, and the committed period
+configuration (``BW_CFG_*`` in the shared definitions), including the sweep
+step resolved to one entry per slot. The table is exported as flat vectors
+indexed by tag (``table_cfg``, ``table_mask``, ``table_timestamp``,
+``table_period``, ``table_invalid``, ``table_paused``, ``table_open``).
+
+Each unit latches the fields that it needs when a period's ``sop`` reaches
+the stage that uses them: every FFT stage its own scaling bit, bw_excise its
+ratio at its decision point, bw_beam its bank, sweep and shift when the
+active weight set switches, bw_zc its parameters at its input, and the window
+selector its start at the IFFT output.
+
+Units post to the entry of a period by tag, with a one-clock ``valid`` pulse.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Post
+     - From
+     - When
+   * - lane mask
+     - bw_ingress
+     - within 64 clocks after the period's ``sop`` leaves bw_ingress
+   * - dropout and saturation per lane
+     - bw_ingress
+     - at the end of the period's input (last sample, or the frame cut)
+   * - overflow per lane, frame left the FFT
+     - bw_fft
+     - when the period's output frame ends, full or short
+   * - beam saturation
+     - bw_beam
+     - when the period's beam frame ends
+   * - reference saturation
+     - bw_zc
+     - when the period's frame ends at its output
+   * - class (paused or not)
+     - bw_pdap
+     - at the period's first window bin
+   * - release
+     - bw_detect, bw_pdap, bw_dma
+     - after the unit's last use of the entry, once per ``done`` event
+
+No unit reads the lane mask before the period's first bin leaves bw_fft. An
+entry is freed when all three releases have arrived. A period therefore keeps
+its tag until its records are emitted, and a tag is never reused while data of
+its earlier period is in flight.
+
+Validity
+--------
+
+``table_invalid`` of an entry is high when the period slipped, or when any lane
+that is unmasked in the period had a dropout, a saturated code or an FFT
+overflow, or on a beam or reference saturation, or when every lane is masked.
+Every flag is posted before the period's last bin leaves bw_zc, and the first
+window bin leaves bw_ifft no earlier than the IFFT pipeline latency after that,
+so the classification is final when bw_pdap reads it. bw_framer checks this
+with an assertion: no post for a tag arrives after that tag's first window bin.
