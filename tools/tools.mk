@@ -1,0 +1,25 @@
+# Tool commands
+
+# Simulator: compile and run one testbench. Takes -f lists, -I folders,
+# sources, C and C++ models, --top, --seed and +plusargs, and exits nonzero
+# on $error, $fatal or a failed assertion.
+SIM_RUN = poppy sim --timescale 1ns/1ps
+
+# Simulator: random initial state of every register and memory below one
+# module, $(call SIM_RANDOM_INIT,module,seed)
+SIM_RANDOM_INIT = --two-state=random:$(2) --two-state-module $(1)
+
+# Synthesis lint of a whole design: refuses latches, combinational loops and
+# undriven or multiply driven nets.
+# $(call ELAB_LINT,top,file lists,macro models,parameters)
+ELAB_LINT = gatesyn lint --top $(1) --rules chip --no-latches \
+	$(foreach model,$(3),--ours $(model)) \
+	$(foreach param,$(4),-G $(param)) \
+	$(foreach list,$(2),-f $(list))
+
+# Synthesis of one top into a folder of netlist and reports (summary.txt,
+# results.txt, estimate.txt, timing.txt, area.txt).
+# $(call SYNTH,top,file list,constraints,liberty files,don't-use cells,folder,parameters,reset input)
+SYNTH = gatesyn --no-guess tools/synth.tcl -top $(1) -list $(2) -sdc $(3) \
+	-libs "$(4)" -dont_use "$(5)" -out $(6) -parameters "$(7)" -reset "$(8)" \
+	-threads $(JOBS)
