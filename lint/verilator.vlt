@@ -1,0 +1,3 @@
+`verilator_config
+
+// Waivers for Verilator, one rule a line with its reason

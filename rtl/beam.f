@@ -1,0 +1,2 @@
++incdir+rtl/include
+rtl/beam/bw_beam.v

@@ -1,0 +1,1 @@
+-f rtl/common_sva.f

@@ -1,0 +1,7 @@
++incdir+rtl/include
+rtl/common/bw_reset_sync.v
+rtl/common/bw_ram_macro.v
+rtl/common/bw_ram_sp.v
+rtl/common/bw_fifo_flop.v
+rtl/common/bw_fifo_ram.v
+rtl/common/bw_fifo.v

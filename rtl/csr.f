@@ -1,0 +1,2 @@
++incdir+rtl/include
+rtl/csr/bw_csr.v

@@ -1,0 +1,2 @@
++incdir+rtl/include
+rtl/detect/bw_detect.v

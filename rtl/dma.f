@@ -1,0 +1,2 @@
++incdir+rtl/include
+rtl/dma/bw_dma.v

@@ -1,0 +1,2 @@
++incdir+rtl/include
+rtl/excise/bw_excise.v

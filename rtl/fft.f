@@ -1,0 +1,2 @@
++incdir+rtl/include
+rtl/fft/bw_fft.v

@@ -1,0 +1,2 @@
++incdir+rtl/include
+rtl/framer/bw_framer.v

@@ -1,0 +1,2 @@
++incdir+rtl/include
+rtl/ifft/bw_ifft.v

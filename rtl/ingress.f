@@ -1,0 +1,2 @@
++incdir+rtl/include
+rtl/ingress/bw_ingress.v

@@ -1,0 +1,2 @@
++incdir+rtl/include
+rtl/pdap/bw_pdap.v

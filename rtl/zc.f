@@ -1,0 +1,2 @@
++incdir+rtl/include
+rtl/zc/bw_zc.v

@@ -1,0 +1,24 @@
+# Broadway-CS timing constraints
+# Times are in picoseconds, the unit of the ASAP7 libraries.
+
+# Sample clock, 425 MHz
+set clock_period 2353
+create_clock -name clk -period $clock_period [get_ports clk]
+
+# Port budgets: a fifth of the period outside the block at most, and a short
+# clock-to-output of the neighbouring register at least
+set input_max [expr {0.2 * $clock_period}]
+set input_min 40
+set output_max [expr {0.2 * $clock_period}]
+set output_min -20
+
+set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
+set_input_delay -max $input_max -clock clk $data_inputs
+set_input_delay -min $input_min -clock clk $data_inputs
+set_output_delay -max $output_max -clock clk [all_outputs]
+set_output_delay -min $output_min -clock clk [all_outputs]
+
+# The reset input is asynchronous to clk. It only reaches the asynchronous
+# controls of the two-flop synchronizer, which retimes its release, so the
+# path from the port is not timed.
+set_false_path -from [get_ports rst_n]

@@ -1,0 +1,35 @@
+# Layout of bw_top in ASAP7
+
+export DESIGN_NAME = bw_top
+export DESIGN_NICKNAME = bw_top
+export PLATFORM = asap7
+
+# Project root, from this file
+BW_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+# Sources from the file lists
+bw_list = $(foreach word,$(shell sed 's|//.*||' $(BW_ROOT)/$(1)),\
+	$(if $(filter +incdir+%,$(word)),,\
+	$(if $(filter -f,$(word)),,\
+	$(if $(filter rtl/%.f,$(word)),$(call bw_list,$(word)),$(BW_ROOT)/$(word)))))
+
+export VERILOG_FILES = $(call bw_list,rtl/bw_top.f)
+export VERILOG_INCLUDE_DIRS = $(BW_ROOT)/rtl/include
+export SDC_FILE = $(BW_ROOT)/syn/bw_top.sdc
+
+# RAM macros
+BW_MACROS = fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39 fakeram7_256x32
+export ADDITIONAL_LEFS = $(foreach macro,$(BW_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(BW_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Slow and fast corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.55
