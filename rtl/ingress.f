@@ -1,2 +1,8 @@
 +incdir+rtl/include
+rtl/ingress/bw_ingress_sat.v
+rtl/ingress/bw_ingress_sine_rom.v
+rtl/ingress/bw_ingress_cordic.v
+rtl/ingress/bw_ingress_lane.v
+rtl/ingress/bw_ingress_health.v
+rtl/ingress/bw_ingress_tone.v
 rtl/ingress/bw_ingress.v

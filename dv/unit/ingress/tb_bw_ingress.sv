@@ -1,0 +1,666 @@
+// Ingress testbench
+
+`timescale 1ns / 1ps
+
+module tb_bw_ingress;
+
+  import bw_ingress_model_pkg::*;
+
+  parameter LANES = 4;
+  parameter LOG2N_MAX = 10;
+  parameter LOG2N = 10;
+  parameter SEED = 1;
+  parameter SHORT = 0;
+
+  localparam N = 1 << LOG2N;
+  localparam DEPTH = 8;
+  localparam real PI = 3.14159265358979323846;
+  localparam longint WATCHDOG_CYCLES = 80 * N + 400000;
+
+  logic                   clk = 1'b0;
+  logic                   rst;
+  logic [      LANES-1:0] s_lane_tvalid;
+  logic [   LANES*32-1:0] s_lane_tdata;
+  logic                   s_valid;
+  logic                   s_sop;
+  logic [            2:0] s_tag;
+  logic [           11:0] s_index;
+  logic [            3:0] cfg_log2n;
+  logic [            3:0] cfg_dc_shift;
+  logic [           15:0] cfg_sat_limit;
+  logic [           15:0] cfg_drop_limit;
+  logic [           31:0] cfg_var_floor;
+  logic                   cfg_tone_enable;
+  logic [            3:0] cfg_tone_gain;
+  logic [           31:0] cfg_tone_release_level;
+  logic [            3:0] cfg_tone_release_periods;
+  logic [      LANES-1:0] cmd_unmask;
+  logic [DEPTH*LANES-1:0] table_mask;
+  logic                   tone_hint_valid;
+  logic [           11:0] tone_hint_bin;
+
+  // Outputs of the unit under test and of the reference instance without a canceller
+  typedef struct {
+    logic                m_valid;
+    logic                m_sop;
+    logic [2:0]          m_tag;
+    logic [11:0]         m_index;
+    logic [LANES*32-1:0] m_data;
+    logic                mask_post_valid;
+    logic [2:0]          mask_post_tag;
+    logic [LANES-1:0]    mask_post_lanes;
+    logic                flag_valid;
+    logic [2:0]          flag_tag;
+    logic [LANES-1:0]    flag_dropout;
+    logic [LANES-1:0]    flag_saturation;
+    logic [LANES-1:0]    lane_mask;
+    logic [LANES*32-1:0] lane_power;
+    logic [LANES*32-1:0] lane_variance;
+    logic [LANES*16-1:0] lane_sat_count;
+    logic [LANES*16-1:0] lane_drop_count;
+    logic                event_lane_masked;
+    logic [1:0]          tone_state;
+    logic [31:0]         tone_freq;
+  } observed_t;
+
+  observed_t dut_out;
+  observed_t ref_out;
+
+  always #1 clk = ~clk;
+
+  bw_ingress #(
+      .LANES    (LANES),
+      .LOG2N_MAX(LOG2N_MAX)
+  ) dut (
+      .clk                     (clk),
+      .rst                     (rst),
+      .s_lane_tvalid           (s_lane_tvalid),
+      .s_lane_tdata            (s_lane_tdata),
+      .s_valid                 (s_valid),
+      .s_sop                   (s_sop),
+      .s_tag                   (s_tag),
+      .s_index                 (s_index),
+      .m_valid                 (dut_out.m_valid),
+      .m_sop                   (dut_out.m_sop),
+      .m_tag                   (dut_out.m_tag),
+      .m_index                 (dut_out.m_index),
+      .m_data                  (dut_out.m_data),
+      .cfg_log2n               (cfg_log2n),
+      .cfg_dc_shift            (cfg_dc_shift),
+      .cfg_sat_limit           (cfg_sat_limit),
+      .cfg_drop_limit          (cfg_drop_limit),
+      .cfg_var_floor           (cfg_var_floor),
+      .cfg_tone_enable         (cfg_tone_enable),
+      .cfg_tone_gain           (cfg_tone_gain),
+      .cfg_tone_release_level  (cfg_tone_release_level),
+      .cfg_tone_release_periods(cfg_tone_release_periods),
+      .cmd_unmask              (cmd_unmask),
+      .table_mask              (table_mask),
+      .mask_post_valid         (dut_out.mask_post_valid),
+      .mask_post_tag           (dut_out.mask_post_tag),
+      .mask_post_lanes         (dut_out.mask_post_lanes),
+      .flag_valid              (dut_out.flag_valid),
+      .flag_tag                (dut_out.flag_tag),
+      .flag_dropout            (dut_out.flag_dropout),
+      .flag_saturation         (dut_out.flag_saturation),
+      .tone_hint_valid         (tone_hint_valid),
+      .tone_hint_bin           (tone_hint_bin),
+      .lane_mask               (dut_out.lane_mask),
+      .lane_power              (dut_out.lane_power),
+      .lane_variance           (dut_out.lane_variance),
+      .lane_sat_count          (dut_out.lane_sat_count),
+      .lane_drop_count         (dut_out.lane_drop_count),
+      .event_lane_masked       (dut_out.event_lane_masked),
+      .tone_state              (dut_out.tone_state),
+      .tone_freq               (dut_out.tone_freq)
+  );
+
+  bw_ingress #(
+      .LANES    (LANES),
+      .LOG2N_MAX(LOG2N_MAX)
+  ) ref_dut (
+      .clk                     (clk),
+      .rst                     (rst),
+      .s_lane_tvalid           (s_lane_tvalid),
+      .s_lane_tdata            (s_lane_tdata),
+      .s_valid                 (s_valid),
+      .s_sop                   (s_sop),
+      .s_tag                   (s_tag),
+      .s_index                 (s_index),
+      .m_valid                 (ref_out.m_valid),
+      .m_sop                   (ref_out.m_sop),
+      .m_tag                   (ref_out.m_tag),
+      .m_index                 (ref_out.m_index),
+      .m_data                  (ref_out.m_data),
+      .cfg_log2n               (cfg_log2n),
+      .cfg_dc_shift            (cfg_dc_shift),
+      .cfg_sat_limit           (cfg_sat_limit),
+      .cfg_drop_limit          (cfg_drop_limit),
+      .cfg_var_floor           (cfg_var_floor),
+      .cfg_tone_enable         (1'b0),
+      .cfg_tone_gain           (cfg_tone_gain),
+      .cfg_tone_release_level  (cfg_tone_release_level),
+      .cfg_tone_release_periods(cfg_tone_release_periods),
+      .cmd_unmask              (cmd_unmask),
+      .table_mask              (table_mask),
+      .mask_post_valid         (ref_out.mask_post_valid),
+      .mask_post_tag           (ref_out.mask_post_tag),
+      .mask_post_lanes         (ref_out.mask_post_lanes),
+      .flag_valid              (ref_out.flag_valid),
+      .flag_tag                (ref_out.flag_tag),
+      .flag_dropout            (ref_out.flag_dropout),
+      .flag_saturation         (ref_out.flag_saturation),
+      .tone_hint_valid         (tone_hint_valid),
+      .tone_hint_bin           (tone_hint_bin),
+      .lane_mask               (ref_out.lane_mask),
+      .lane_power              (ref_out.lane_power),
+      .lane_variance           (ref_out.lane_variance),
+      .lane_sat_count          (ref_out.lane_sat_count),
+      .lane_drop_count         (ref_out.lane_drop_count),
+      .event_lane_masked       (ref_out.event_lane_masked),
+      .tone_state              (ref_out.tone_state),
+      .tone_freq               (ref_out.tone_freq)
+  );
+
+  ingress_model model;
+  ingress_model ref_model;
+
+  // Scenario knobs read by the sample generator
+  real          noise_rms;
+  int           dc_offset      [LANES];
+  bit           tone_on;
+  real          tone_bins;
+  real          tone_amp;
+  real          tone_step;
+  int           stuck_lane;
+  int           drop_lane;
+  longint       drop_from;
+  longint       drop_to;
+  int           clip_lane;
+  longint       clip_from;
+  longint       clip_to;
+  bit           identity_check;
+
+  // Stimulus and checking state
+  bit           reset_request;
+  bit           verbose;
+  longint       cycle;
+  int           errors;
+  int           checks;
+  bit           checking;
+  bit           next_tvalid    [LANES];
+  int unsigned  next_tdata     [LANES];
+  bit           held_tvalid    [LANES];
+  int unsigned  held_tdata     [LANES];
+  int           frame_tag;
+  longint       last_end;
+  bit           table_bits     [DEPTH] [LANES];
+
+  typedef struct {
+    longint due;
+    int     bin;
+  } hint_t;
+  hint_t hints[$];
+
+  typedef struct {
+    longint due;
+    int     lanes;
+  } unmask_t;
+  unmask_t unmasks[$];
+
+  // Suppression measurement
+  bit measuring;
+  real corr_dut_i[LANES];
+  real corr_dut_q[LANES];
+  real corr_ref_i[LANES];
+  real corr_ref_q[LANES];
+
+  function automatic real gaussian();
+    real total = 0.0;
+    for (int k = 0; k < 12; k++) total += $urandom_range(0, 1000000) / 1000000.0;
+    return total - 6.0;
+  endfunction
+
+  function automatic int clip_code(real value);
+    int code = int'($floor(value + 0.5));
+    if (code > 2047) code = 2047;
+    if (code < -2048) code = -2048;
+    return code;
+  endfunction
+
+  // Lane sample for input clock t
+  function automatic void make_sample(longint t, int lane, output bit valid,
+                                      output int unsigned word);
+    real value_i = dc_offset[lane] + noise_rms * gaussian();
+    real value_q = -dc_offset[lane] / 2 + noise_rms * gaussian();
+    int  code_i;
+    int  code_q;
+    if (tone_on) begin
+      real angle = 2.0 * PI * tone_bins * t / N + tone_step * lane;
+      value_i += tone_amp * $cos(angle);
+      value_q += tone_amp * $sin(angle);
+    end
+    code_i = clip_code(value_i);
+    code_q = clip_code(value_q);
+    if (lane == stuck_lane) begin
+      code_i = 5;
+      code_q = -3;
+    end
+    if (lane == clip_lane && t >= clip_from && t < clip_to) code_i = 2047;
+    valid = !(lane == drop_lane && t >= drop_from && t < drop_to);
+    word  = {4'h0, 12'(code_q), 4'h0, 12'(code_i)};
+  endfunction
+
+  function automatic bit compare_observed(string who, observed_t seen, ingress_model wanted);
+    stream_t beat = wanted.expected_beat();
+    int post_tag;
+    bit post = wanted.expected_mask_post(post_tag);
+    bit ok = 1;
+    if (seen.m_valid !== beat.valid) ok = 0;
+    else if (beat.valid && (seen.m_sop !== beat.sop || seen.m_tag !== 3'(beat.tag) || seen.m_index !== 12'(beat.index)))
+      ok = 0;
+    for (int l = 0; l < LANES; l++) begin
+      if (seen.m_data[l*32+:16] !== 16'(beat.data_i[l]) || seen.m_data[l*32+16+:16] !== 16'(beat.data_q[l])) begin
+        if (ok)
+          $display(
+              "  %s lane %0d data %h, expected %h %h",
+              who,
+              l,
+              seen.m_data[l*32+:32],
+              16'(beat.data_q[l]),
+              16'(beat.data_i[l])
+          );
+        ok = 0;
+      end
+    end
+    if (seen.flag_valid !== wanted.flag_valid) ok = 0;
+    if (wanted.flag_valid && seen.flag_tag !== 3'(wanted.flag_tag)) ok = 0;
+    if (seen.mask_post_valid !== post) ok = 0;
+    if (post && seen.mask_post_tag !== 3'(post_tag)) ok = 0;
+    for (int l = 0; l < LANES; l++) begin
+      if (wanted.flag_valid && (seen.flag_dropout[l] !== wanted.flag_dropout[l] ||
+                                seen.flag_saturation[l] !== wanted.flag_saturation[l]))
+        ok = 0;
+      if (post && seen.mask_post_lanes[l] !== wanted.mask[l]) ok = 0;
+      if (seen.lane_mask[l] !== wanted.mask[l]) ok = 0;
+      if (seen.lane_power[l*32+:32] !== 32'(wanted.lane_power[l])) ok = 0;
+      if (seen.lane_variance[l*32+:32] !== 32'(wanted.lane_variance[l])) ok = 0;
+      if (seen.lane_sat_count[l*16+:16] !== 16'(wanted.lane_sat[l])) ok = 0;
+      if (seen.lane_drop_count[l*16+:16] !== 16'(wanted.lane_drop[l])) ok = 0;
+    end
+    if (seen.event_lane_masked !== wanted.event_masked) ok = 0;
+    if (seen.tone_state !== 2'(wanted.state)) ok = 0;
+    if (seen.tone_freq !== 32'(wanted.freq)) ok = 0;
+    if (!ok) begin
+      errors++;
+      if (errors <= 20) begin
+        $display(
+            "MISMATCH %s at cycle %0d: valid %b/%b index %0d/%0d flag %b/%b post %b/%b mask %b state %0d/%0d freq %h/%h power %h/%0d var %h/%0d",
+            who, cycle, seen.m_valid, beat.valid, seen.m_index, beat.index, seen.flag_valid,
+            wanted.flag_valid, seen.mask_post_valid, post, seen.lane_mask, seen.tone_state,
+            wanted.state, seen.tone_freq, 32'(wanted.freq), seen.lane_power[31:0],
+            wanted.lane_power[0], seen.lane_variance[31:0], wanted.lane_variance[0]);
+      end
+    end
+    return ok;
+  endfunction
+
+  // One clock: check the outputs, then drive and model the inputs
+  task automatic tick(bit valid, bit sop, int index);
+    inputs_t in;
+    hint_t hint;
+    int commits_before = model.commits;
+    @(negedge clk);
+    rst = reset_request;
+    if (checking) begin
+      checks++;
+      void'(compare_observed("unit", dut_out, model));
+      void'(compare_observed("reference", ref_out, ref_model));
+      if (identity_check && (dut_out.m_data !== ref_out.m_data || dut_out.m_valid !== ref_out.m_valid)) begin
+        errors++;
+        if (errors <= 20) $display("MISMATCH canceller changed the output at cycle %0d", cycle);
+      end
+    end
+    if (measuring && dut_out.m_valid) begin
+      longint t = cycle - 8;
+      for (int l = 0; l < LANES; l++) begin
+        real angle = 2.0 * PI * tone_bins * t / N + tone_step * l;
+        real di = $signed(dut_out.m_data[l*32+:16]);
+        real dq = $signed(dut_out.m_data[l*32+16+:16]);
+        real ri = $signed(ref_out.m_data[l*32+:16]);
+        real rq = $signed(ref_out.m_data[l*32+16+:16]);
+        corr_dut_i[l] += di * $cos(angle) + dq * $sin(angle);
+        corr_dut_q[l] += dq * $cos(angle) - di * $sin(angle);
+        corr_ref_i[l] += ri * $cos(angle) + rq * $sin(angle);
+        corr_ref_q[l] += rq * $cos(angle) - ri * $sin(angle);
+      end
+    end
+
+    // Table entries take the mask posts
+    if (dut_out.mask_post_valid) begin
+      for (int l = 0; l < LANES; l++)
+      table_bits[dut_out.mask_post_tag][l] = dut_out.mask_post_lanes[l];
+    end
+
+    // Lanes carry the next sample, the sideband this one
+    for (int l = 0; l < LANES; l++) begin
+      held_tvalid[l] = next_tvalid[l];
+      held_tdata[l]  = next_tdata[l];
+      make_sample(cycle + 1, l, next_tvalid[l], next_tdata[l]);
+      s_lane_tvalid[l] = next_tvalid[l];
+      s_lane_tdata[l*32+:32] = next_tdata[l];
+    end
+    s_valid = valid;
+    s_sop = valid && sop;
+    s_tag = 3'(frame_tag);
+    s_index = 12'(index);
+    tone_hint_valid = 1'b0;
+    tone_hint_bin = '0;
+    if (hints.size() > 0 && hints[0].due <= cycle) begin
+      hint = hints.pop_front();
+      tone_hint_valid = 1'b1;
+      tone_hint_bin = 12'(hint.bin);
+    end
+    cmd_unmask = '0;
+    if (unmasks.size() > 0 && unmasks[0].due <= cycle) begin
+      cmd_unmask = LANES'(unmasks[0].lanes);
+      void'(unmasks.pop_front());
+    end
+    for (int d = 0; d < DEPTH; d++) begin
+      for (int l = 0; l < LANES; l++) table_mask[d*LANES+l] = table_bits[d][l];
+    end
+
+    in.rst   = rst;
+    in.valid = s_valid;
+    in.sop   = s_sop;
+    in.tag   = s_tag;
+    in.index = s_index;
+    for (int l = 0; l < MAX_LANES; l++) begin
+      in.tvalid[l] = (l < LANES) ? held_tvalid[l] : 1'b1;
+      in.tdata[l]  = (l < LANES) ? held_tdata[l] : 0;
+      in.unmask[l] = (l < LANES) ? cmd_unmask[l] : 1'b0;
+      for (int d = 0; d < DEPTH; d++) in.table_mask[d][l] = (l < LANES) ? table_bits[d][l] : 1'b0;
+    end
+    in.hint_valid = tone_hint_valid;
+    in.hint_bin = tone_hint_bin;
+    in.log2n = cfg_log2n;
+    in.dc_shift = cfg_dc_shift;
+    in.sat_limit = cfg_sat_limit;
+    in.drop_limit = cfg_drop_limit;
+    in.var_floor = cfg_var_floor;
+    in.tone_enable = cfg_tone_enable;
+    in.tone_gain = cfg_tone_gain;
+    in.release_level = cfg_tone_release_level;
+    in.release_periods = cfg_tone_release_periods;
+    model.step(in);
+    if (model.commits != commits_before && verbose) begin
+      $display("    loop update at cycle %0d: angle %0d, state %0d", cycle, model.last_angle,
+               model.state);
+    end
+    in.tone_enable = 1'b0;
+    ref_model.step(in);
+    cycle++;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("FAIL: watchdog at cycle %0d", cycle);
+      $fatal(1);
+    end
+  endtask
+
+  // One period of the framer, possibly cut short
+  task automatic run_period(int length = N, int hint_bin = -1);
+    for (int n = 0; n < length; n++) tick(1'b1, n == 0, n);
+    if (length == N) begin
+      last_end = cycle - 1;
+      if (hint_bin >= 0) hints.push_back('{due: cycle + N + 40, bin: hint_bin});
+    end
+    frame_tag = (frame_tag + 1) % DEPTH;
+  endtask
+
+  task automatic run_gap(int clocks);
+    for (int n = 0; n < clocks; n++) tick(1'b0, 1'b0, 0);
+  endtask
+
+  task automatic apply_reset(int clocks);
+    reset_request = 1'b1;
+    for (int n = 0; n < clocks; n++) tick(1'b0, 1'b0, 0);
+    reset_request = 1'b0;
+    run_gap(3);
+  endtask
+
+  task automatic clear_scenario();
+    noise_rms = 60.0;
+    tone_on = 0;
+    tone_bins = 0.0;
+    tone_amp = 0.0;
+    tone_step = 0.0;
+    stuck_lane = -1;
+    drop_lane = -1;
+    clip_lane = -1;
+    identity_check = 0;
+    for (int l = 0; l < LANES; l++) dc_offset[l] = 20 * l - 30;
+  endtask
+
+  task automatic start_measure();
+    for (int l = 0; l < LANES; l++) begin
+      corr_dut_i[l] = 0.0;
+      corr_dut_q[l] = 0.0;
+      corr_ref_i[l] = 0.0;
+      corr_ref_q[l] = 0.0;
+    end
+    measuring = 1;
+  endtask
+
+  function automatic real stop_measure();
+    real tone_in = 0.0;
+    real tone_out = 0.0;
+    measuring = 0;
+    for (int l = 0; l < LANES; l++) begin
+      tone_in += corr_ref_i[l] ** 2 + corr_ref_q[l] ** 2;
+      tone_out += corr_dut_i[l] ** 2 + corr_dut_q[l] ** 2;
+    end
+    if (tone_out < 1.0) tone_out = 1.0;
+    return 10.0 * $log10(tone_in / tone_out);
+  endfunction
+
+  task automatic expect_true(bit condition, string what);
+    if (!condition) begin
+      errors++;
+      $display("CHECK FAILED: %s", what);
+    end else begin
+      $display("  ok: %s", what);
+    end
+  endtask
+
+  // Tone between bins k and k+1, started from the hints
+  task automatic tone_run(string name, real step, int first_bin, int second_bin, int periods,
+                          output real suppression);
+    int hint_bins[2] = '{first_bin, second_bin};
+    tone_on   = 1;
+    tone_bins = 100.5;
+    tone_amp  = 300.0;
+    tone_step = step;
+    noise_rms = 4.0;
+    for (int p = 0; p < periods; p++) run_period(N, (p < 4) ? hint_bins[p%2] : -1);
+    start_measure();
+    run_period();
+    suppression = stop_measure();
+    $display("  %s: state %0d, frequency %h, suppression %.1f dB", name, dut_out.tone_state,
+             dut_out.tone_freq, suppression);
+  endtask
+
+  initial begin
+    real suppression;
+    int  masked_before;
+    void'($urandom(SEED));
+    model = new(LANES);
+    ref_model = new(LANES);
+    cycle = 0;
+    errors = 0;
+    checks = 0;
+    checking = 0;
+    measuring = 0;
+    frame_tag = 0;
+    for (int d = 0; d < DEPTH; d++) for (int l = 0; l < LANES; l++) table_bits[d][l] = 0;
+    for (int l = 0; l < LANES; l++) begin
+      next_tvalid[l] = 1;
+      next_tdata[l]  = 0;
+    end
+    rst = 1'b1;
+    reset_request = 1'b1;
+    verbose = $test$plusargs("verbose");
+    s_valid = 0;
+    s_sop = 0;
+    s_tag = 0;
+    s_index = 0;
+    s_lane_tvalid = '0;
+    s_lane_tdata = '0;
+    cmd_unmask = '0;
+    table_mask = '0;
+    tone_hint_valid = 0;
+    tone_hint_bin = 0;
+    cfg_log2n = LOG2N;
+    cfg_dc_shift = 6;
+    cfg_sat_limit = 0;
+    cfg_drop_limit = 2;
+    cfg_var_floor = 100;
+    cfg_tone_enable = 1;
+    cfg_tone_gain = 1;
+    cfg_tone_release_level = 32'd50000;
+    cfg_tone_release_periods = 2;
+    clear_scenario();
+
+    $display("tb_bw_ingress: %0d lanes, N = %0d, seed %0d", LANES, N, SEED);
+    apply_reset(4);
+    checking = 1;
+
+    // Clean lanes, canceller enabled but never started
+    $display("scenario: clean lanes with hints that never pair");
+    identity_check = 1;
+    for (int p = 0; p < 5; p++) run_period(N, 37 + 200 * p);
+    expect_true(dut_out.tone_state == STATE_OFF, "canceller stays off without paired hints");
+    expect_true(dut_out.lane_mask == '0, "no lane masked on clean lanes");
+
+    // Short frames and gaps
+    $display("scenario: cut periods and gaps");
+    run_period(N / 2 + 3);
+    run_gap(17);
+    run_period(5);
+    run_period(N);
+    run_period(1);
+    run_gap(2);
+    run_period(N);
+    identity_check = 0;
+
+    if (!SHORT) begin
+      // Stuck lane masked after two periods, host unmask meets the hardware mask
+      $display("scenario: stuck lane, dropouts and clipping");
+      stuck_lane = 1;
+      run_period();
+      run_period(N / 3);
+      run_period();
+      unmasks.push_back('{due: last_end + 29, lanes: 2});
+      run_period();
+      expect_true(dut_out.lane_mask[1] == 1'b1, "stuck lane masked after two complete periods");
+      expect_true(dut_out.event_lane_masked == 1'b0, "masking event is a single pulse");
+      unmasks.push_back('{due: cycle + 100, lanes: 2});
+      run_period();
+      stuck_lane = -1;
+      drop_lane = 0;
+      drop_from = cycle + 100;
+      drop_to = cycle + 110;
+      run_period();
+      clip_lane = LANES - 1;
+      clip_from = cycle + 10;
+      clip_to   = cycle + 20;
+      run_period();
+      clip_from = cycle + 500;
+      clip_to   = cycle + 501;
+      run_period();
+      run_period();
+      expect_true(dut_out.lane_mask[LANES-1] == 1'b1, "clipping lane masked after two periods");
+      expect_true(dut_out.lane_mask[0] == 1'b0, "one dropout period masks nothing");
+      unmasks.push_back('{due: cycle + 10, lanes: (1 << LANES) - 1});
+      drop_lane = -1;
+      clip_lane = -1;
+      run_period();
+      expect_true(dut_out.lane_mask == '0, "host unmask clears every lane");
+
+      // A variance equal to the floor is no breach
+      cfg_var_floor = 0;
+      stuck_lane = 2;
+      for (int p = 0; p < 4; p++) run_period();
+      expect_true(dut_out.lane_mask == '0, "zero variance meets a zero floor without a breach");
+      stuck_lane = -1;
+      cfg_var_floor = 100;
+    end
+
+    // Tone midway between bins, started half a bin off
+    $display("scenario: tone midway between two bins");
+    clear_scenario();
+    apply_reset(3);
+    tone_run("half-bin start", 0.7, 100, 100, 16, suppression);
+    expect_true(dut_out.tone_state == STATE_LOCKED, "canceller locked on a half-bin tone");
+    expect_true(suppression >= 30.0, "tone midway between bins suppressed by 30 dB");
+
+    // Dropout while locked
+    $display("scenario: dropout period during lock");
+    drop_lane = 0;
+    drop_from = cycle + 300;
+    drop_to   = cycle + 305;
+    run_period();
+    drop_lane = -1;
+    run_period();
+    start_measure();
+    run_period();
+    suppression = stop_measure();
+    $display("  after dropout: state %0d, suppression %.1f dB", dut_out.tone_state, suppression);
+    expect_true(dut_out.tone_state == STATE_LOCKED, "still locked after a dropout period");
+    expect_true(suppression >= 30.0, "suppression kept after a dropout period");
+
+    // Release when the tone goes away
+    $display("scenario: release");
+    tone_on = 0;
+    for (int p = 0; p < 5 && dut_out.tone_state != STATE_OFF; p++) run_period();
+    expect_true(dut_out.tone_state == STATE_OFF, "canceller released after the tone stops");
+    run_period();
+    identity_check = 1;
+    run_period();
+    run_period();
+    identity_check = 0;
+
+    // Strongest bin alternates between two neighbours
+    $display("scenario: alternating strongest bin");
+    clear_scenario();
+    apply_reset(3);
+    tone_run("alternating hints", 0.3, 101, 100, SHORT ? 8 : 10, suppression);
+    expect_true(dut_out.tone_state != STATE_OFF, "alternating neighbours start the canceller");
+    expect_true(suppression >= 30.0, "alternating-bin tone suppressed by 30 dB");
+
+    // Lane amplitudes that sum to zero
+    $display("scenario: tone whose lane amplitudes sum to zero");
+    clear_scenario();
+    apply_reset(3);
+    tone_run("zero-sum array", 2.0 * PI / LANES, 100, 100, 16, suppression);
+    expect_true(dut_out.tone_state == STATE_LOCKED, "canceller locks on a zero-sum tone");
+    expect_true(suppression >= 30.0, "zero-sum tone suppressed by 30 dB");
+
+    // Reset in mid-period, then traffic at once
+    $display("scenario: reset in mid-traffic");
+    run_period(N / 4);
+    apply_reset(2);
+    clear_scenario();
+    run_period();
+    run_period();
+
+    @(negedge clk);
+    $display("tb_bw_ingress: %0d cycles, %0d checks, %0d errors", cycle, checks, errors);
+    if (errors == 0) begin
+      $display("PASS");
+      $finish;
+    end else begin
+      $display("FAIL");
+      $fatal(1, "%0d errors", errors);
+    end
+  end
+
+endmodule

@@ -1,0 +1,24 @@
+# Lane ingress
+
+INGRESS_SIM = $(SIM_RUN) -I rtl/include -f rtl/ingress.f rtl/ingress/bw_ingress_sat.v \
+	rtl/ingress/bw_ingress_sine_rom.v rtl/ingress/bw_ingress_cordic.v rtl/ingress/bw_ingress_lane.v \
+	rtl/ingress/bw_ingress_health.v rtl/ingress/bw_ingress_tone.v rtl/ingress/bw_ingress_checker.sv \
+	dv/unit/ingress/bw_ingress_model_pkg.sv dv/unit/ingress/tb_bw_ingress.sv --top tb_bw_ingress
+
+INGRESS_TESTS := test-ingress-reduced test-ingress-full test-ingress-2k
+
+UNIT_TESTS += test-ingress
+.PHONY: test-ingress $(INGRESS_TESTS)
+test-ingress: $(INGRESS_TESTS)
+
+# Reduced build, N = 1,024
+test-ingress-reduced:
+	$(call run_test,ingress_reduced,$(INGRESS_SIM) -G LANES=4 -G LOG2N_MAX=10 -G LOG2N=10 -G SEED=1 --seed 1 $(call SIM_RANDOM_INIT,bw_ingress,1))
+
+# Shipped build, N = 4,096
+test-ingress-full:
+	$(call run_test,ingress_full,$(INGRESS_SIM) -G LANES=16 -G LOG2N_MAX=12 -G LOG2N=12 -G SEED=2 --seed 2 $(call SIM_RANDOM_INIT,bw_ingress,2))
+
+# Full widths at N = 2,048 on four lanes
+test-ingress-2k:
+	$(call run_test,ingress_2k,$(INGRESS_SIM) -G LANES=4 -G LOG2N_MAX=12 -G LOG2N=11 -G SEED=3 --seed 3 $(call SIM_RANDOM_INIT,bw_ingress,3))

@@ -1,0 +1,570 @@
+// Ingress lane
+
+`include "bw_defs.vh"
+
+module bw_ingress_lane #(
+    parameter LOG2N_MAX = 12
+) (
+    input  wire                          clk,
+    input  wire                          rst,
+    input  wire                          s_lane_tvalid,
+    input  wire        [           31:0] s_lane_tdata,
+    input  wire                          sample_valid,
+    input  wire                          stat_enable,
+    input  wire                          stat_first,
+    input  wire                          second_half,
+    input  wire        [            3:0] cfg_dc_shift,
+    input  wire        [`BW_LOG2N_W-1:0] cfg_log2n,
+    input  wire signed [           15:0] nco_cos,
+    input  wire signed [           15:0] nco_sin,
+    input  wire signed [           15:0] cancel_cos,
+    input  wire signed [           15:0] cancel_sin,
+    input  wire                          amp_load,
+    input  wire                          out_valid,
+    input  wire                          snapshot,
+    input  wire                          estimate_write,
+    input  wire                          amp_clear,
+    output wire        [           31:0] m_data,
+    output wire                          flag_dropout,
+    output wire                          flag_saturation,
+    output wire                          period_bad,
+    output wire        [ LOG2N_MAX+11:0] hold_sum_i,
+    output wire        [ LOG2N_MAX+11:0] hold_sum_q,
+    output wire        [ LOG2N_MAX+23:0] hold_power,
+    output wire        [    LOG2N_MAX:0] hold_sat,
+    output wire        [    LOG2N_MAX:0] hold_drop,
+    output wire        [           15:0] hold_z1_i,
+    output wire        [           15:0] hold_z1_q,
+    output wire        [           15:0] hold_z2_i,
+    output wire        [           15:0] hold_z2_q,
+    output wire        [            3:0] hold_shift,
+    output wire        [           16:0] amp_i,
+    output wire        [           16:0] amp_q
+);
+
+  localparam ADC_W = `BW_ADC_W;
+  localparam SAMPLE_W = `BW_SAMPLE_W;
+  localparam DC_W = 32;
+  localparam SUM_W = ADC_W + LOG2N_MAX;
+  localparam POW_W = 2 * ADC_W + LOG2N_MAX;
+  localparam COUNT_W = LOG2N_MAX + 1;
+  localparam SQ_W = 2 * ADC_W;
+  localparam CORR_W = 18;
+  localparam Z_W = CORR_W + LOG2N_MAX - 1;
+  localparam AMP_W = 17;
+  localparam CANCEL_W = 19;
+  localparam NORM_W = 16;
+  localparam Y_DELAY = 6;
+
+  localparam [4:0] NORM_BIAS = NORM_W - 2;
+
+  localparam signed [ADC_W-1:0] CODE_MIN = -(1 <<< (ADC_W - 1));
+  localparam signed [ADC_W-1:0] CODE_MAX = (1 <<< (ADC_W - 1)) - 1;
+
+  // Input register
+  reg        tvalid_reg;
+  reg [31:0] tdata_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      tvalid_reg <= 1'b0;
+    end else begin
+      tvalid_reg <= s_lane_tvalid;
+    end
+    tdata_reg <= s_lane_tdata;
+  end
+
+  // Decode the codes
+  wire signed [ADC_W-1:0] code_i = $signed(tdata_reg[ADC_W-1:0]);
+  wire signed [ADC_W-1:0] code_q = $signed(tdata_reg[16+ADC_W-1:16]);
+  wire dropped = !tvalid_reg;
+  wire saturated = tvalid_reg &&
+      (code_i == CODE_MIN || code_i == CODE_MAX || code_q == CODE_MIN || code_q == CODE_MAX);
+  wire signed [SAMPLE_W-1:0] x_i = $signed({code_i, 4'b0000});
+  wire signed [SAMPLE_W-1:0] x_q = $signed({code_q, 4'b0000});
+
+  // DC tracking
+  reg signed [DC_W-1:0] dc_i_reg;
+  reg signed [DC_W-1:0] dc_q_reg;
+
+  wire [4:0] dc_up_shift = 5'd16 - {1'b0, cfg_dc_shift};
+  wire signed [DC_W-1:0] x_i_wide = $signed({{(DC_W - SAMPLE_W) {x_i[SAMPLE_W-1]}}, x_i});
+  wire signed [DC_W-1:0] x_q_wide = $signed({{(DC_W - SAMPLE_W) {x_q[SAMPLE_W-1]}}, x_q});
+  wire signed [DC_W-1:0] dc_i_next = dc_i_reg - (dc_i_reg >>> cfg_dc_shift) + (x_i_wide <<< dc_up_shift);
+  wire signed [DC_W-1:0] dc_q_next = dc_q_reg - (dc_q_reg >>> cfg_dc_shift) + (x_q_wide <<< dc_up_shift);
+  wire dc_track = sample_valid && !dropped && !saturated;
+
+  always @(posedge clk) begin
+    if (rst || cfg_dc_shift == 4'd0) begin
+      dc_i_reg <= {DC_W{1'b0}};
+      dc_q_reg <= {DC_W{1'b0}};
+    end else if (dc_track) begin
+      dc_i_reg <= dc_i_next;
+      dc_q_reg <= dc_q_next;
+    end
+  end
+
+  // Remove the rounded DC
+  wire signed [SAMPLE_W:0] dc_i_round = $signed(
+      {dc_i_reg[DC_W-1], dc_i_reg[DC_W-1:16]}
+  ) + $signed(
+      {{SAMPLE_W{1'b0}}, dc_i_reg[15]}
+  );
+  wire signed [SAMPLE_W:0] dc_q_round = $signed(
+      {dc_q_reg[DC_W-1], dc_q_reg[DC_W-1:16]}
+  ) + $signed(
+      {{SAMPLE_W{1'b0}}, dc_q_reg[15]}
+  );
+  wire signed [SAMPLE_W+1:0] y_i_full = $signed(
+      {{2{x_i[SAMPLE_W-1]}}, x_i}
+  ) - $signed(
+      {dc_i_round[SAMPLE_W], dc_i_round}
+  );
+  wire signed [SAMPLE_W+1:0] y_q_full = $signed(
+      {{2{x_q[SAMPLE_W-1]}}, x_q}
+  ) - $signed(
+      {dc_q_round[SAMPLE_W], dc_q_round}
+  );
+  wire signed [SAMPLE_W-1:0] y_i_sat;
+  wire signed [SAMPLE_W-1:0] y_q_sat;
+
+  bw_ingress_sat #(
+      .IN_W (SAMPLE_W + 2),
+      .OUT_W(SAMPLE_W)
+  ) u_sat_y_i (
+      .in_value (y_i_full),
+      .out_value(y_i_sat)
+  );
+
+  bw_ingress_sat #(
+      .IN_W (SAMPLE_W + 2),
+      .OUT_W(SAMPLE_W)
+  ) u_sat_y_q (
+      .in_value (y_q_full),
+      .out_value(y_q_sat)
+  );
+
+  // Stage 1
+  reg signed [SAMPLE_W-1:0] y_i_reg;
+  reg signed [SAMPLE_W-1:0] y_q_reg;
+  reg signed [   ADC_W-1:0] stat_i_reg;
+  reg signed [   ADC_W-1:0] stat_q_reg;
+  reg                       sat_d1_reg;
+  reg                       drop_d1_reg;
+  reg                       enable_d1_reg;
+  reg                       first_d1_reg;
+  reg                       half_d1_reg;
+  reg                       flag_drop_reg;
+  reg                       flag_sat_reg;
+
+  always @(posedge clk) begin
+    y_i_reg    <= dropped ? $signed({SAMPLE_W{1'b0}}) : y_i_sat;
+    y_q_reg    <= dropped ? $signed({SAMPLE_W{1'b0}}) : y_q_sat;
+    stat_i_reg <= dropped ? $signed({ADC_W{1'b0}}) : code_i;
+    stat_q_reg <= dropped ? $signed({ADC_W{1'b0}}) : code_q;
+    sat_d1_reg <= saturated;
+    drop_d1_reg <= dropped;
+    half_d1_reg <= second_half;
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      enable_d1_reg <= 1'b0;
+      first_d1_reg  <= 1'b0;
+      flag_drop_reg <= 1'b0;
+      flag_sat_reg  <= 1'b0;
+    end else begin
+      enable_d1_reg <= stat_enable;
+      first_d1_reg  <= stat_first;
+      if (stat_first) begin
+        flag_drop_reg <= dropped;
+        flag_sat_reg  <= saturated;
+      end else if (stat_enable) begin
+        flag_drop_reg <= flag_drop_reg | dropped;
+        flag_sat_reg  <= flag_sat_reg | saturated;
+      end
+    end
+  end
+
+  assign flag_dropout    = flag_drop_reg;
+  assign flag_saturation = flag_sat_reg;
+
+  // Stage 2, squares of the codes
+  reg         [   SQ_W-1:0] square_reg;
+  reg signed  [  ADC_W-1:0] stat_i_d2_reg;
+  reg signed  [  ADC_W-1:0] stat_q_d2_reg;
+  reg                       sat_d2_reg;
+  reg                       drop_d2_reg;
+  reg                       enable_d2_reg;
+  reg                       first_d2_reg;
+
+  wire signed [2*ADC_W-1:0] square_i = stat_i_reg * stat_i_reg;
+  wire signed [2*ADC_W-1:0] square_q = stat_q_reg * stat_q_reg;
+
+  always @(posedge clk) begin
+    square_reg    <= square_i[SQ_W-1:0] + square_q[SQ_W-1:0];
+    stat_i_d2_reg <= stat_i_reg;
+    stat_q_d2_reg <= stat_q_reg;
+    sat_d2_reg    <= sat_d1_reg;
+    drop_d2_reg   <= drop_d1_reg;
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      enable_d2_reg <= 1'b0;
+      first_d2_reg  <= 1'b0;
+    end else begin
+      enable_d2_reg <= enable_d1_reg;
+      first_d2_reg  <= first_d1_reg;
+    end
+  end
+
+  // Period accumulators
+  reg signed [SUM_W-1:0] sum_i_reg;
+  reg signed [SUM_W-1:0] sum_q_reg;
+  reg [POW_W-1:0] power_reg;
+  reg [COUNT_W-1:0] sat_count_reg;
+  reg [COUNT_W-1:0] drop_count_reg;
+
+  wire signed [SUM_W-1:0] term_i = $signed(
+      {{(SUM_W - ADC_W) {stat_i_d2_reg[ADC_W-1]}}, stat_i_d2_reg}
+  );
+  wire signed [SUM_W-1:0] term_q = $signed(
+      {{(SUM_W - ADC_W) {stat_q_d2_reg[ADC_W-1]}}, stat_q_d2_reg}
+  );
+  wire [POW_W-1:0] term_power = {{(POW_W - SQ_W) {1'b0}}, square_reg};
+  wire [COUNT_W-1:0] term_sat = {{(COUNT_W - 1) {1'b0}}, sat_d2_reg};
+  wire [COUNT_W-1:0] term_drop = {{(COUNT_W - 1) {1'b0}}, drop_d2_reg};
+
+  always @(posedge clk) begin
+    if (first_d2_reg) begin
+      sum_i_reg      <= term_i;
+      sum_q_reg      <= term_q;
+      power_reg      <= term_power;
+      sat_count_reg  <= term_sat;
+      drop_count_reg <= term_drop;
+    end else if (enable_d2_reg) begin
+      sum_i_reg      <= sum_i_reg + term_i;
+      sum_q_reg      <= sum_q_reg + term_q;
+      power_reg      <= power_reg + term_power;
+      sat_count_reg  <= sat_count_reg + term_sat;
+      drop_count_reg <= drop_count_reg + term_drop;
+    end
+  end
+
+  // Hold the period for the shared sequence
+  reg [  SUM_W-1:0] hold_sum_i_reg;
+  reg [  SUM_W-1:0] hold_sum_q_reg;
+  reg [  POW_W-1:0] hold_power_reg;
+  reg [COUNT_W-1:0] hold_sat_reg;
+  reg [COUNT_W-1:0] hold_drop_reg;
+
+  always @(posedge clk) begin
+    if (snapshot) begin
+      hold_sum_i_reg <= $unsigned(sum_i_reg);
+      hold_sum_q_reg <= $unsigned(sum_q_reg);
+      hold_power_reg <= power_reg;
+      hold_sat_reg   <= sat_count_reg;
+      hold_drop_reg  <= drop_count_reg;
+    end
+  end
+
+  assign hold_sum_i = hold_sum_i_reg;
+  assign hold_sum_q = hold_sum_q_reg;
+  assign hold_power = hold_power_reg;
+  assign hold_sat   = hold_sat_reg;
+  assign hold_drop  = hold_drop_reg;
+
+  // Correlate with the NCO
+  reg signed [31:0] prod_ic_reg;
+  reg signed [31:0] prod_qs_reg;
+  reg signed [31:0] prod_qc_reg;
+  reg signed [31:0] prod_is_reg;
+  reg               half_d2_reg;
+
+  always @(posedge clk) begin
+    prod_ic_reg <= y_i_reg * nco_cos;
+    prod_qs_reg <= y_q_reg * nco_sin;
+    prod_qc_reg <= y_q_reg * nco_cos;
+    prod_is_reg <= y_i_reg * nco_sin;
+    half_d2_reg <= half_d1_reg;
+  end
+
+  // Round the correlation terms
+  reg signed  [CORR_W-1:0] corr_i_reg;
+  reg signed  [CORR_W-1:0] corr_q_reg;
+  reg                      half_d3_reg;
+  reg                      enable_d3_reg;
+  reg                      first_d3_reg;
+
+  wire signed [      32:0] corr_i_full = prod_ic_reg + prod_qs_reg + 33'sd16384;
+  wire signed [      32:0] corr_q_full = prod_qc_reg - prod_is_reg + 33'sd16384;
+
+  always @(posedge clk) begin
+    corr_i_reg  <= $signed(corr_i_full[32:15]);
+    corr_q_reg  <= $signed(corr_q_full[32:15]);
+    half_d3_reg <= half_d2_reg;
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      enable_d3_reg <= 1'b0;
+      first_d3_reg  <= 1'b0;
+    end else begin
+      enable_d3_reg <= enable_d2_reg;
+      first_d3_reg  <= first_d2_reg;
+    end
+  end
+
+  // Half-period sums
+  reg signed [Z_W-1:0] z1_i_reg;
+  reg signed [Z_W-1:0] z1_q_reg;
+  reg signed [Z_W-1:0] z2_i_reg;
+  reg signed [Z_W-1:0] z2_q_reg;
+
+  wire signed [Z_W-1:0] corr_i_wide = $signed(
+      {{(Z_W - CORR_W) {corr_i_reg[CORR_W-1]}}, corr_i_reg}
+  );
+  wire signed [Z_W-1:0] corr_q_wide = $signed(
+      {{(Z_W - CORR_W) {corr_q_reg[CORR_W-1]}}, corr_q_reg}
+  );
+
+  always @(posedge clk) begin
+    if (first_d3_reg) begin
+      z1_i_reg <= half_d3_reg ? $signed({Z_W{1'b0}}) : corr_i_wide;
+      z1_q_reg <= half_d3_reg ? $signed({Z_W{1'b0}}) : corr_q_wide;
+      z2_i_reg <= half_d3_reg ? corr_i_wide : $signed({Z_W{1'b0}});
+      z2_q_reg <= half_d3_reg ? corr_q_wide : $signed({Z_W{1'b0}});
+    end else if (enable_d3_reg && !half_d3_reg) begin
+      z1_i_reg <= z1_i_reg + corr_i_wide;
+      z1_q_reg <= z1_q_reg + corr_q_wide;
+    end else if (enable_d3_reg) begin
+      z2_i_reg <= z2_i_reg + corr_i_wide;
+      z2_q_reg <= z2_q_reg + corr_q_wide;
+    end
+  end
+
+  // New amplitude estimate
+  wire signed [Z_W:0] z_sum_i = z1_i_reg + z2_i_reg;
+  wire signed [Z_W:0] z_sum_q = z1_q_reg + z2_q_reg;
+  wire signed [Z_W:0] est_i_1k = (z_sum_i + 512) >>> 10;
+  wire signed [Z_W:0] est_q_1k = (z_sum_q + 512) >>> 10;
+  wire signed [Z_W:0] est_i_2k = (z_sum_i + 1024) >>> 11;
+  wire signed [Z_W:0] est_q_2k = (z_sum_q + 1024) >>> 11;
+  wire signed [Z_W:0] est_i_4k = (z_sum_i + 2048) >>> 12;
+  wire signed [Z_W:0] est_q_4k = (z_sum_q + 2048) >>> 12;
+  reg signed  [Z_W:0] est_i_full;
+  reg signed  [Z_W:0] est_q_full;
+
+  always @(*) begin
+    case (cfg_log2n)
+      `BW_LOG2N_1K: begin
+        est_i_full = est_i_1k;
+        est_q_full = est_q_1k;
+      end
+      `BW_LOG2N_2K: begin
+        est_i_full = est_i_2k;
+        est_q_full = est_q_2k;
+      end
+      default: begin
+        est_i_full = est_i_4k;
+        est_q_full = est_q_4k;
+      end
+    endcase
+  end
+
+  wire signed [AMP_W-1:0] est_i;
+  wire signed [AMP_W-1:0] est_q;
+
+  bw_ingress_sat #(
+      .IN_W (Z_W + 1),
+      .OUT_W(AMP_W)
+  ) u_sat_est_i (
+      .in_value (est_i_full),
+      .out_value(est_i)
+  );
+
+  bw_ingress_sat #(
+      .IN_W (Z_W + 1),
+      .OUT_W(AMP_W)
+  ) u_sat_est_q (
+      .in_value (est_q_full),
+      .out_value(est_q)
+  );
+
+  // Normalize the half sums for the drift
+  wire    [Z_W-2:0] mag_z1_i = z1_i_reg[Z_W-2:0] ^ {(Z_W - 1) {z1_i_reg[Z_W-1]}};
+  wire    [Z_W-2:0] mag_z1_q = z1_q_reg[Z_W-2:0] ^ {(Z_W - 1) {z1_q_reg[Z_W-1]}};
+  wire    [Z_W-2:0] mag_z2_i = z2_i_reg[Z_W-2:0] ^ {(Z_W - 1) {z2_i_reg[Z_W-1]}};
+  wire    [Z_W-2:0] mag_z2_q = z2_q_reg[Z_W-2:0] ^ {(Z_W - 1) {z2_q_reg[Z_W-1]}};
+  wire    [Z_W-2:0] mag_all = mag_z1_i | mag_z1_q | mag_z2_i | mag_z2_q;
+  reg     [    4:0] norm_shift;
+  integer           bit_index;
+
+  always @(*) begin
+    norm_shift = 5'd0;
+    for (bit_index = NORM_W - 1; bit_index < Z_W - 1; bit_index = bit_index + 1) begin
+      if (mag_all[bit_index]) begin
+        norm_shift = bit_index[4:0] - NORM_BIAS;
+      end
+    end
+  end
+
+  wire signed [   Z_W-1:0] norm_z1_i = z1_i_reg >>> norm_shift;
+  wire signed [   Z_W-1:0] norm_z1_q = z1_q_reg >>> norm_shift;
+  wire signed [   Z_W-1:0] norm_z2_i = z2_i_reg >>> norm_shift;
+  wire signed [   Z_W-1:0] norm_z2_q = z2_q_reg >>> norm_shift;
+
+  reg         [NORM_W-1:0] hold_z1_i_reg;
+  reg         [NORM_W-1:0] hold_z1_q_reg;
+  reg         [NORM_W-1:0] hold_z2_i_reg;
+  reg         [NORM_W-1:0] hold_z2_q_reg;
+  reg         [       3:0] hold_shift_reg;
+
+  always @(posedge clk) begin
+    if (estimate_write) begin
+      hold_z1_i_reg  <= norm_z1_i[NORM_W-1:0];
+      hold_z1_q_reg  <= norm_z1_q[NORM_W-1:0];
+      hold_z2_i_reg  <= norm_z2_i[NORM_W-1:0];
+      hold_z2_q_reg  <= norm_z2_q[NORM_W-1:0];
+      hold_shift_reg <= norm_shift[3:0];
+    end
+  end
+
+  assign hold_z1_i  = hold_z1_i_reg;
+  assign hold_z1_q  = hold_z1_q_reg;
+  assign hold_z2_i  = hold_z2_i_reg;
+  assign hold_z2_q  = hold_z2_q_reg;
+  assign hold_shift = hold_shift_reg;
+
+  // Keep the flags of the last complete period
+  reg flag_drop_hold_reg;
+  reg flag_sat_hold_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      flag_drop_hold_reg <= 1'b0;
+      flag_sat_hold_reg  <= 1'b0;
+    end else if (snapshot) begin
+      flag_drop_hold_reg <= drop_count_reg != {COUNT_W{1'b0}};
+      flag_sat_hold_reg  <= sat_count_reg != {COUNT_W{1'b0}};
+    end
+  end
+
+  assign period_bad = flag_drop_hold_reg || flag_sat_hold_reg;
+
+  // Stored and active amplitudes
+  reg signed [AMP_W-1:0] amp_i_reg;
+  reg signed [AMP_W-1:0] amp_q_reg;
+  reg signed [AMP_W-1:0] active_i_reg;
+  reg signed [AMP_W-1:0] active_q_reg;
+
+  always @(posedge clk) begin
+    if (rst || amp_clear) begin
+      amp_i_reg <= {AMP_W{1'b0}};
+      amp_q_reg <= {AMP_W{1'b0}};
+    end else if (estimate_write && !flag_drop_hold_reg && !flag_sat_hold_reg) begin
+      amp_i_reg <= est_i;
+      amp_q_reg <= est_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      active_i_reg <= {AMP_W{1'b0}};
+      active_q_reg <= {AMP_W{1'b0}};
+    end else if (amp_load) begin
+      active_i_reg <= amp_i_reg;
+      active_q_reg <= amp_q_reg;
+    end
+  end
+
+  assign amp_i = $unsigned(amp_i_reg);
+  assign amp_q = $unsigned(amp_q_reg);
+
+  // Cancel term
+  reg signed  [AMP_W+15:0] cancel_ic_reg;
+  reg signed  [AMP_W+15:0] cancel_qs_reg;
+  reg signed  [AMP_W+15:0] cancel_is_reg;
+  reg signed  [AMP_W+15:0] cancel_qc_reg;
+
+  wire signed [ AMP_W-1:0] cancel_cos_wide = $signed({cancel_cos[15], cancel_cos});
+  wire signed [ AMP_W-1:0] cancel_sin_wide = $signed({cancel_sin[15], cancel_sin});
+
+  always @(posedge clk) begin
+    cancel_ic_reg <= active_i_reg * cancel_cos_wide;
+    cancel_qs_reg <= active_q_reg * cancel_sin_wide;
+    cancel_is_reg <= active_i_reg * cancel_sin_wide;
+    cancel_qc_reg <= active_q_reg * cancel_cos_wide;
+  end
+
+  reg signed  [CANCEL_W-1:0] cancel_i_reg;
+  reg signed  [CANCEL_W-1:0] cancel_q_reg;
+
+  wire signed [  AMP_W+16:0] cancel_i_full = cancel_ic_reg - cancel_qs_reg + 16384;
+  wire signed [  AMP_W+16:0] cancel_q_full = cancel_is_reg + cancel_qc_reg + 16384;
+
+  always @(posedge clk) begin
+    cancel_i_reg <= $signed(cancel_i_full[AMP_W+16:15]);
+    cancel_q_reg <= $signed(cancel_q_full[AMP_W+16:15]);
+  end
+
+  // Delay the samples to the subtraction
+  reg [2*SAMPLE_W-1:0] y_delay_reg[0:Y_DELAY-1];
+  reg [   Y_DELAY-1:0] drop_delay_reg;
+  integer stage;
+
+  always @(posedge clk) begin
+    y_delay_reg[0]    <= {y_q_reg, y_i_reg};
+    drop_delay_reg[0] <= drop_d1_reg;
+    for (stage = 1; stage < Y_DELAY; stage = stage + 1) begin
+      y_delay_reg[stage]    <= y_delay_reg[stage-1];
+      drop_delay_reg[stage] <= drop_delay_reg[stage-1];
+    end
+  end
+
+  // Subtract and saturate
+  wire signed [SAMPLE_W-1:0] late_i = $signed(y_delay_reg[Y_DELAY-1][SAMPLE_W-1:0]);
+  wire signed [SAMPLE_W-1:0] late_q = $signed(y_delay_reg[Y_DELAY-1][2*SAMPLE_W-1:SAMPLE_W]);
+  wire signed [CANCEL_W:0] out_i_full = $signed(
+      {{(CANCEL_W + 1 - SAMPLE_W) {late_i[SAMPLE_W-1]}}, late_i}
+  ) - $signed(
+      {cancel_i_reg[CANCEL_W-1], cancel_i_reg}
+  );
+  wire signed [CANCEL_W:0] out_q_full = $signed(
+      {{(CANCEL_W + 1 - SAMPLE_W) {late_q[SAMPLE_W-1]}}, late_q}
+  ) - $signed(
+      {cancel_q_reg[CANCEL_W-1], cancel_q_reg}
+  );
+  wire signed [SAMPLE_W-1:0] out_i_sat;
+  wire signed [SAMPLE_W-1:0] out_q_sat;
+
+  bw_ingress_sat #(
+      .IN_W (CANCEL_W + 1),
+      .OUT_W(SAMPLE_W)
+  ) u_sat_out_i (
+      .in_value (out_i_full),
+      .out_value(out_i_sat)
+  );
+
+  bw_ingress_sat #(
+      .IN_W (CANCEL_W + 1),
+      .OUT_W(SAMPLE_W)
+  ) u_sat_out_q (
+      .in_value (out_q_full),
+      .out_value(out_q_sat)
+  );
+
+  reg [2*SAMPLE_W-1:0] out_reg;
+
+  always @(posedge clk) begin
+    if (rst || !out_valid || drop_delay_reg[Y_DELAY-1]) begin
+      out_reg <= {2 * SAMPLE_W{1'b0}};
+    end else begin
+      out_reg <= {out_q_sat, out_i_sat};
+    end
+  end
+
+  assign m_data = out_reg;
+
+endmodule

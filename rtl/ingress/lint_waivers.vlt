@@ -1,0 +1,21 @@
+`verilator_config
+
+// The lane input carries four unused bits above each 12-bit code.
+lint_off -rule UNUSEDSIGNAL -file "*/bw_ingress_lane.v" -match "*'tdata_reg'*"
+
+// Rounding drops the low bits of the correlation and cancel sums.
+lint_off -rule UNUSEDSIGNAL -file "*/bw_ingress_lane.v" -match "*'corr_*_full'*"
+lint_off -rule UNUSEDSIGNAL -file "*/bw_ingress_lane.v" -match "*'cancel_*_full'*"
+
+// The normalized half sums fit 16 bits by construction of the shift.
+lint_off -rule UNUSEDSIGNAL -file "*/bw_ingress_lane.v" -match "*'norm_z*'*"
+
+// Power, variance and spread fit the 32-bit registers after the divide by N.
+lint_off -rule UNUSEDSIGNAL -file "*/bw_ingress_health.v" -match "*'s5_power_mean_reg'*"
+lint_off -rule UNUSEDSIGNAL -file "*/bw_ingress_health.v" -match "*'spread_full'*"
+lint_off -rule UNUSEDSIGNAL -file "*/bw_ingress_health.v" -match "*'variance_full'*"
+
+// The lane counter is wider than the lane select, and the CORDIC input is the
+// low 24 bits of the normalized drift, which fits them by construction.
+lint_off -rule UNUSEDSIGNAL -file "*/bw_ingress_tone.v" -match "*'lane_number'*"
+lint_off -rule UNUSEDSIGNAL -file "*/bw_ingress_tone.v" -match "*'drift_*_scaled'*"
