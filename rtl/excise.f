@@ -1,2 +1,3 @@
 +incdir+rtl/include
+rtl/excise/bw_excise_budget.v
 rtl/excise/bw_excise.v

@@ -1,0 +1,351 @@
+// Narrowband excision
+
+`include "bw_defs.vh"
+
+module bw_excise #(
+    parameter LANES     = 16,
+    parameter LOG2N_MAX = 12
+) (
+    input  wire                                 clk,
+    input  wire                                 rst,
+    input  wire [              `BW_LOG2N_W-1:0] cfg_log2n,
+    input  wire [`BW_TABLE_DEPTH*`BW_CFG_W-1:0] table_cfg,
+    input  wire [    `BW_TABLE_DEPTH*LANES-1:0] table_mask,
+    input  wire                                 s_valid,
+    input  wire                                 s_sop,
+    input  wire [                `BW_TAG_W-1:0] s_tag,
+    input  wire [              `BW_INDEX_W-1:0] s_index,
+    input  wire [                 LANES*32-1:0] s_data,
+    output wire                                 m_valid,
+    output wire                                 m_sop,
+    output wire [                `BW_TAG_W-1:0] m_tag,
+    output wire [              `BW_INDEX_W-1:0] m_index,
+    output wire [                 LANES*32-1:0] m_data,
+    output wire                                 tone_hint_valid,
+    output wire [              `BW_INDEX_W-1:0] tone_hint_bin,
+    output wire                                 stat_valid,
+    output wire [                          4:0] stat_zeroed,
+    output wire [              `BW_INDEX_W-1:0] stat_over
+);
+
+  localparam TAG_W = `BW_TAG_W;
+  localparam IDX_W = `BW_INDEX_W;
+  localparam CFG_W = `BW_CFG_W;
+  localparam DATA_W = LANES * 32;
+  localparam LANE_BITS = (LANES > 1) ? $clog2(LANES) : 1;
+  localparam GROUPS = (LANES + 3) / 4;
+  localparam SQUARE_W = 32;
+  localparam GROUP_W = SQUARE_W + 2;
+  localparam TOTAL_W = SQUARE_W + LANE_BITS;
+  localparam POWER_SHIFT = 8;
+  localparam POWER_W = TOTAL_W - POWER_SHIFT;
+  localparam WINDOW = 8;
+  localparam SUM_W = POWER_W + 3;
+  localparam RATIO_W = 16;
+  localparam HALF_W = (POWER_W + 1) / 2;
+  localparam LATENCY = 19;
+  localparam MEAN_STAGE = 15;
+  localparam CAND_STAGE = 18;
+  localparam SIDE_W = 2 + TAG_W + IDX_W;
+  localparam POS_W = LOG2N_MAX;
+
+  localparam [POS_W-1:0] EDGE = WINDOW;
+
+  reg [SIDE_W-1:0] side_reg[0:LATENCY-1];
+  reg [DATA_W-1:0] data_reg[0:CAND_STAGE-1];
+
+  // Table entries by tag
+  wire [LANES-1:0] entry_mask[0:`BW_TABLE_DEPTH-1];
+  wire [CFG_W-1:0] entry_cfg[0:`BW_TABLE_DEPTH-1];
+
+  genvar entry;
+  generate
+    for (entry = 0; entry < `BW_TABLE_DEPTH; entry = entry + 1) begin : g_entry
+      assign entry_mask[entry] = table_mask[entry*LANES+:LANES];
+      assign entry_cfg[entry]  = table_cfg[entry*CFG_W+:CFG_W];
+    end
+  endgenerate
+
+  // Frame position
+  reg              in_frame_reg;
+  reg  [POS_W-1:0] position_reg;
+  reg  [LANES-1:0] mask_reg;
+
+  wire [POS_W-1:0] last_position = ({{(POS_W - 1) {1'b0}}, 1'b1} << cfg_log2n) - 1'b1;
+  wire [POS_W-1:0] position = s_sop ? {POS_W{1'b0}} : position_reg + 1'b1;
+  wire             in_frame = s_valid && (s_sop || in_frame_reg);
+  wire             bin_final = in_frame && position == last_position;
+  wire             near_start = position < EDGE;
+  wire             near_end = position > last_position - EDGE;
+  wire [LANES-1:0] mask_now = (s_valid && s_sop) ? entry_mask[s_tag] : mask_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      in_frame_reg <= 1'b0;
+      position_reg <= {POS_W{1'b0}};
+      mask_reg     <= {LANES{1'b0}};
+    end else begin
+      in_frame_reg <= in_frame && !bin_final;
+      position_reg <= position;
+      mask_reg     <= mask_now;
+    end
+  end
+
+  // Square every lane
+  wire [SQUARE_W-1:0] lane_square[0:LANES-1];
+
+  genvar lane_index;
+  generate
+    for (lane_index = 0; lane_index < LANES; lane_index = lane_index + 1) begin : g_square
+      wire signed [15:0] bin_i = $signed(s_data[lane_index*32+:16]);
+      wire signed [15:0] bin_q = $signed(s_data[lane_index*32+16+:16]);
+      wire counted = s_valid && !mask_now[lane_index];
+
+      reg signed [SQUARE_W-1:0] square_i_reg;
+      reg signed [SQUARE_W-1:0] square_q_reg;
+
+      always @(posedge clk) begin
+        if (counted) begin
+          square_i_reg <= bin_i * bin_i;
+          square_q_reg <= bin_q * bin_q;
+        end else begin
+          square_i_reg <= $signed({SQUARE_W{1'b0}});
+          square_q_reg <= $signed({SQUARE_W{1'b0}});
+        end
+      end
+
+      assign lane_square[lane_index] = $unsigned(square_i_reg) + $unsigned(square_q_reg);
+    end
+  endgenerate
+
+  // Sum over the lanes
+  reg [SQUARE_W-1:0] lane_power_reg[0:LANES-1];
+  integer lane;
+  reg [GROUP_W-1:0] group_power_reg[0:GROUPS-1];
+  reg [POWER_W-1:0] power_reg;
+  reg [TOTAL_W-1:0] total_power;
+  integer group;
+
+  reg [GROUP_W-1:0] group_power[0:GROUPS-1];
+
+  always @(*) begin
+    for (group = 0; group < GROUPS; group = group + 1) begin
+      group_power[group] = {GROUP_W{1'b0}};
+      for (lane = 4 * group; lane < 4 * group + 4 && lane < LANES; lane = lane + 1) begin
+        group_power[group] = group_power[group] + {2'b00, lane_power_reg[lane]};
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      lane_power_reg[lane] <= lane_square[lane];
+    end
+    for (group = 0; group < GROUPS; group = group + 1) begin
+      group_power_reg[group] <= group_power[group];
+    end
+  end
+
+  always @(*) begin
+    total_power = {TOTAL_W{1'b0}};
+    for (group = 0; group < GROUPS; group = group + 1) begin
+      total_power = total_power + {{(TOTAL_W - GROUP_W) {1'b0}}, group_power_reg[group]};
+    end
+  end
+
+  always @(posedge clk) begin
+    power_reg <= total_power[TOTAL_W-1:POWER_SHIFT];
+  end
+
+  // Look-ahead window of powers
+  reg [POWER_W-1:0] window_reg[1:WINDOW-1];
+  reg [POWER_W:0] pair_reg[0:3];
+  reg [POWER_W+1:0] quad_reg[0:1];
+  reg [SUM_W-1:0] ahead_reg;
+  reg [SUM_W-1:0] behind_reg[0:WINDOW];
+  integer stage;
+
+  always @(posedge clk) begin
+    window_reg[1] <= power_reg;
+    for (stage = 2; stage < WINDOW; stage = stage + 1) begin
+      window_reg[stage] <= window_reg[stage-1];
+    end
+    pair_reg[0] <= {1'b0, power_reg} + {1'b0, window_reg[1]};
+    pair_reg[1] <= {1'b0, window_reg[2]} + {1'b0, window_reg[3]};
+    pair_reg[2] <= {1'b0, window_reg[4]} + {1'b0, window_reg[5]};
+    pair_reg[3] <= {1'b0, window_reg[6]} + {1'b0, window_reg[7]};
+    quad_reg[0] <= {1'b0, pair_reg[0]} + {1'b0, pair_reg[1]};
+    quad_reg[1] <= {1'b0, pair_reg[2]} + {1'b0, pair_reg[3]};
+    ahead_reg <= {1'b0, quad_reg[0]} + {1'b0, quad_reg[1]};
+    behind_reg[0] <= ahead_reg;
+    for (stage = 1; stage <= WINDOW; stage = stage + 1) begin
+      behind_reg[stage] <= behind_reg[stage-1];
+    end
+  end
+
+  // Carry the bin to the decision
+  reg [POWER_W-1:0] own_power_reg[5:CAND_STAGE];
+  reg [IDX_W-1:0] index_reg[1:CAND_STAGE];
+  reg [CAND_STAGE:1] near_start_reg;
+  reg [CAND_STAGE:1] near_end_reg;
+  reg [CAND_STAGE:1] final_reg;
+  reg [CAND_STAGE:1] frame_reg;
+
+  always @(posedge clk) begin
+    own_power_reg[5] <= power_reg;
+    for (stage = 6; stage <= CAND_STAGE; stage = stage + 1) begin
+      own_power_reg[stage] <= own_power_reg[stage-1];
+    end
+    index_reg[1] <= s_index;
+    for (stage = 2; stage <= CAND_STAGE; stage = stage + 1) begin
+      index_reg[stage] <= index_reg[stage-1];
+    end
+    near_start_reg <= {near_start_reg[CAND_STAGE-1:1], near_start};
+    near_end_reg   <= {near_end_reg[CAND_STAGE-1:1], near_end};
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      final_reg <= {CAND_STAGE{1'b0}};
+      frame_reg <= {CAND_STAGE{1'b0}};
+    end else begin
+      final_reg <= {final_reg[CAND_STAGE-1:1], bin_final};
+      frame_reg <= {frame_reg[CAND_STAGE-1:1], in_frame};
+    end
+  end
+
+  // Mean of the neighbours
+  reg [POWER_W-1:0] mean_reg;
+
+  wire [SUM_W:0] both_sides = {1'b0, ahead_reg} + {1'b0, behind_reg[WINDOW]};
+  wire [SUM_W:0] mean_both = both_sides >> 4;
+  wire [SUM_W-1:0] mean_ahead = ahead_reg >> 3;
+  wire [SUM_W-1:0] mean_behind = behind_reg[WINDOW] >> 3;
+
+  always @(posedge clk) begin
+    if (near_start_reg[MEAN_STAGE]) begin
+      mean_reg <= mean_ahead[POWER_W-1:0];
+    end else if (near_end_reg[MEAN_STAGE]) begin
+      mean_reg <= mean_behind[POWER_W-1:0];
+    end else begin
+      mean_reg <= mean_both[POWER_W-1:0];
+    end
+  end
+
+  // Read the period settings at the decision point
+  reg [RATIO_W-1:0] ratio_reg;
+  reg enable_reg;
+
+  wire [SIDE_W-1:0] side_at_mean;
+  wire [TAG_W-1:0] mean_tag = side_at_mean[IDX_W+TAG_W-1:IDX_W];
+  wire mean_sop = side_at_mean[SIDE_W-2];
+  wire [CFG_W-1:0] mean_cfg = entry_cfg[mean_tag];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ratio_reg  <= {RATIO_W{1'b0}};
+      enable_reg <= 1'b0;
+    end else if (mean_sop) begin
+      ratio_reg  <= mean_cfg[`BW_CFG_EXCISE_RATIO];
+      enable_reg <= mean_cfg[`BW_CFG_EXCISE_EN];
+    end
+  end
+
+  // Multiply the mean by the ratio
+  reg [RATIO_W+HALF_W-1:0] product_high_reg;
+  reg [RATIO_W+HALF_W-1:0] product_low_reg;
+  reg enable_bin_reg;
+
+  wire [RATIO_W-1:0] mean_high = {
+    {(RATIO_W - POWER_W + HALF_W) {1'b0}}, mean_reg[POWER_W-1:HALF_W]
+  };
+  wire [RATIO_W-1:0] mean_low = {{(RATIO_W - HALF_W) {1'b0}}, mean_reg[HALF_W-1:0]};
+
+  always @(posedge clk) begin
+    product_high_reg <= ratio_reg * mean_high;
+    product_low_reg  <= ratio_reg * mean_low;
+    enable_bin_reg   <= enable_reg;
+  end
+
+  // Compare with the bin power
+  reg candidate_reg;
+
+  localparam CMP_W = RATIO_W + POWER_W + 2;
+
+  wire [CMP_W-1:0] scaled_power = {
+    {(CMP_W - POWER_W - 8) {1'b0}}, own_power_reg[CAND_STAGE-1], 8'd0
+  };
+  wire [CMP_W-1:0] threshold = ({{(CMP_W - RATIO_W - HALF_W) {1'b0}}, product_high_reg} << HALF_W) +
+      {{(CMP_W - RATIO_W - HALF_W) {1'b0}}, product_low_reg};
+
+  always @(posedge clk) begin
+    if (rst) begin
+      candidate_reg <= 1'b0;
+    end else begin
+      candidate_reg <= enable_bin_reg && scaled_power > threshold;
+    end
+  end
+
+  // Budget and prior list
+  wire zero_bin;
+
+  bw_excise_budget #(
+      .POWER_W(POWER_W)
+  ) u_budget (
+      .clk            (clk),
+      .rst            (rst),
+      .bin_valid      (frame_reg[CAND_STAGE]),
+      .bin_sop        (side_reg[CAND_STAGE-1][SIDE_W-2]),
+      .bin_final      (final_reg[CAND_STAGE]),
+      .bin_candidate  (candidate_reg),
+      .bin_power      (own_power_reg[CAND_STAGE]),
+      .bin_index      (index_reg[CAND_STAGE]),
+      .zero           (zero_bin),
+      .stat_valid     (stat_valid),
+      .stat_zeroed    (stat_zeroed),
+      .stat_over      (stat_over),
+      .tone_hint_valid(tone_hint_valid),
+      .tone_hint_bin  (tone_hint_bin)
+  );
+
+  // Sideband and data delay
+  reg [DATA_W-1:0] out_reg;
+
+  assign side_at_mean = side_reg[MEAN_STAGE-1];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      for (stage = 0; stage < LATENCY; stage = stage + 1) begin
+        side_reg[stage] <= {SIDE_W{1'b0}};
+      end
+    end else begin
+      side_reg[0] <= {s_valid, s_valid && s_sop, s_tag, s_index};
+      for (stage = 1; stage < LATENCY; stage = stage + 1) begin
+        side_reg[stage] <= side_reg[stage-1];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    data_reg[0] <= s_data;
+    for (stage = 1; stage < CAND_STAGE; stage = stage + 1) begin
+      data_reg[stage] <= data_reg[stage-1];
+    end
+  end
+
+  // Zero the bin on every lane
+  always @(posedge clk) begin
+    if (rst || zero_bin || !side_reg[CAND_STAGE-1][SIDE_W-1]) begin
+      out_reg <= {DATA_W{1'b0}};
+    end else begin
+      out_reg <= data_reg[CAND_STAGE-1];
+    end
+  end
+
+  assign m_valid = side_reg[LATENCY-1][SIDE_W-1];
+  assign m_sop   = side_reg[LATENCY-1][SIDE_W-2];
+  assign m_tag   = side_reg[LATENCY-1][IDX_W+TAG_W-1:IDX_W];
+  assign m_index = side_reg[LATENCY-1][IDX_W-1:0];
+  assign m_data  = out_reg;
+
+endmodule
