@@ -40,7 +40,7 @@ lint: $(LINT_VERILATOR) $(LINT_SLANG)
 
 $(LINT_VERILATOR): lint-verilator-%:
 	@echo "lint: Verilator, $* build"
-	verilator --lint-only -Wall lint/verilator.vlt \
+	verilator --lint-only -Wall lint/verilator.vlt $(wildcard rtl/*/lint_waivers.vlt) \
 		-f $(TOP_LIST) -f $(MACRO_LIST) -f $(SVA_LIST) \
 		--top-module $(TOP) $(addprefix -G,$(PARAMS_$*))
 
