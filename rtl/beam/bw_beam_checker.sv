@@ -1,0 +1,169 @@
+// Beamforming unit checker
+
+`include "bw_defs.vh"
+
+module bw_beam_checker #(
+    parameter LANES = 16
+) (
+    input logic                   clk,
+    input logic                   rst,
+    input logic                   s_valid,
+    input logic                   s_sop,
+    input logic [  `BW_TAG_W-1:0] s_tag,
+    input logic [`BW_INDEX_W-1:0] s_index,
+    input logic                   m_valid,
+    input logic                   m_sop,
+    input logic [  `BW_TAG_W-1:0] m_tag,
+    input logic [`BW_INDEX_W-1:0] m_index,
+    input logic                   flag_valid,
+    input logic [  `BW_TAG_W-1:0] flag_tag,
+    input logic [            1:0] bank_busy,
+    input logic                   cb_valid,
+    input logic                   cb_ready,
+    input logic                   cb_write,
+    input logic                   cb_bank,
+    input logic [           12:0] cb_addr,
+    input logic [           31:0] cb_wdata,
+    input logic                   cb_rsp_valid,
+    input logic                   cb_rsp_error,
+    input logic                   load_read,
+    input logic                   load_bank,
+    input logic [            1:0] host_active,
+    input logic                   stage_write,
+    input logic                   take
+);
+
+  localparam LATENCY = 6 + $clog2(LANES);
+
+  logic [`BW_TAG_W-1:0] frame_tag;
+  logic                 frame_open;
+  logic                 outstanding;
+
+  // Track the frame at the output and the open codebook request
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      frame_open  <= 1'b0;
+      frame_tag   <= '0;
+      outstanding <= 1'b0;
+    end else begin
+      if (m_sop) begin
+        frame_open <= 1'b1;
+        frame_tag  <= m_tag;
+      end else if (!m_valid) begin
+        frame_open <= 1'b0;
+      end
+      if (cb_valid && cb_ready) begin
+        outstanding <= 1'b1;
+      end else if (cb_rsp_valid) begin
+        outstanding <= 1'b0;
+      end
+    end
+  end
+
+  // Nothing moves in reset
+  quiet_in_reset :
+  assert property (@(posedge clk) $past(
+      rst
+  ) |-> !m_valid && !flag_valid && !cb_rsp_valid && bank_busy == 2'b00);
+
+  closed_in_reset :
+  assert property (@(posedge clk) rst |-> !cb_ready);
+
+  sop_is_valid :
+  assert property (@(posedge clk) disable iff (rst) m_sop |-> m_valid);
+
+  // Fixed latency of the sideband
+  valid_latency :
+  assert property (@(posedge clk) disable iff (rst) s_valid |-> ##LATENCY m_valid && m_tag == $past(
+      s_tag, LATENCY
+  ) && m_index == $past(
+      s_index, LATENCY
+  ));
+
+  gap_latency :
+  assert property (@(posedge clk) disable iff (rst) !s_valid |-> ##LATENCY !m_valid);
+
+  sop_latency :
+  assert property (@(posedge clk) disable iff (rst) s_valid && s_sop |-> ##LATENCY m_sop);
+
+  // One post for every frame, with the first item after it
+  post_ends_frame :
+  assert property (@(posedge clk) disable iff (rst)
+      flag_valid |-> frame_open && flag_tag == frame_tag && (m_sop || !m_valid));
+
+  frame_end_posts :
+  assert property (@(posedge clk) disable iff (rst)
+      frame_open && (m_sop || !m_valid) |-> flag_valid);
+
+  // Codebook requests hold until taken and get one answer each
+  request_holds :
+  assert property (@(posedge clk) disable iff (rst) cb_valid && !cb_ready |=> cb_valid && $stable(
+      cb_write
+  ) && $stable(
+      cb_bank
+  ) && $stable(
+      cb_addr
+  ) && $stable(
+      cb_wdata
+  ));
+
+  one_at_a_time :
+  assert property (@(posedge clk) disable iff (rst) outstanding |-> !cb_ready);
+
+  answer_is_expected :
+  assert property (@(posedge clk) disable iff (rst) cb_rsp_valid |-> outstanding);
+
+  answer_in_time :
+  assert property (@(posedge clk) disable iff (rst) cb_valid && cb_ready |-> ##[2:3] cb_rsp_valid);
+
+  error_with_answer :
+  assert property (@(posedge clk) disable iff (rst) cb_rsp_error |-> cb_rsp_valid);
+
+  // The loader only reads a busy bank, and never one the host holds
+  loader_reads_busy_bank :
+  assert property (@(posedge clk) disable iff (rst) load_read |-> bank_busy[load_bank]);
+
+  bank_port_exclusive :
+  assert property (@(posedge clk) disable iff (rst) load_read |-> !host_active[load_bank]);
+
+  staging_quiet_at_switch :
+  cover property (@(posedge clk) disable iff (rst) take && stage_write);
+
+  refused_access :
+  cover property (@(posedge clk) disable iff (rst) cb_rsp_valid && cb_rsp_error);
+
+  short_frame_seen :
+  cover property (@(posedge clk) disable iff (rst) m_sop ##1 m_sop);
+
+endmodule
+
+bind bw_beam bw_beam_checker #(
+    .LANES(LANES)
+) u_bw_beam_checker (
+    .clk         (clk),
+    .rst         (rst),
+    .s_valid     (s_valid),
+    .s_sop       (s_sop),
+    .s_tag       (s_tag),
+    .s_index     (s_index),
+    .m_valid     (m_valid),
+    .m_sop       (m_sop),
+    .m_tag       (m_tag),
+    .m_index     (m_index),
+    .flag_valid  (flag_valid),
+    .flag_tag    (flag_tag),
+    .bank_busy   (bank_busy),
+    .cb_valid    (cb_valid),
+    .cb_ready    (cb_ready),
+    .cb_write    (cb_write),
+    .cb_bank     (cb_bank),
+    .cb_addr     (cb_addr),
+    .cb_wdata    (cb_wdata),
+    .cb_rsp_valid(cb_rsp_valid),
+    .cb_rsp_error(cb_rsp_error),
+    .load_read   (load_read),
+    .load_bank   (load_bank),
+    .host_active (host_active),
+    .stage_write (stage_write),
+    .take        (take)
+);

@@ -1,0 +1,204 @@
+// Beamforming weight loader and bank bookkeeping
+
+`include "bw_defs.vh"
+
+module bw_beam_loader #(
+    parameter LANES = 16,
+    parameter SLOTS = 16
+) (
+    input  wire                                 clk,
+    input  wire                                 rst,
+    input  wire [          `BW_TABLE_DEPTH-1:0] table_open,
+    input  wire [`BW_TABLE_DEPTH*`BW_CFG_W-1:0] table_cfg,
+    input  wire                                 sop_take,
+    input  wire [                `BW_TAG_W-1:0] sop_tag,
+    output wire                                 sop_ready,
+    output wire [                          1:0] bank_busy,
+    output wire                                 host_hold,
+    input  wire [                          1:0] host_active,
+    output wire                                 load_read,
+    output wire                                 load_bank,
+    output wire [  `BW_DIR_W+$clog2(LANES)-1:0] load_addr,
+    input  wire [  `BW_SUBBANDS*`BW_CPLX_W-1:0] load_rdata,
+    output wire                                 stage_write,
+    output wire [            $clog2(SLOTS)-1:0] stage_slot,
+    output wire [            $clog2(LANES)-1:0] stage_lane,
+    output wire [  `BW_SUBBANDS*`BW_CPLX_W-1:0] stage_word
+);
+
+  localparam DEPTH = `BW_TABLE_DEPTH;
+  localparam TAG_W = `BW_TAG_W;
+  localparam CFG_W = `BW_CFG_W;
+  localparam LANE_W = $clog2(LANES);
+  localparam SLOT_W = $clog2(SLOTS);
+  localparam COUNT_W = LANE_W + SLOT_W;
+  localparam ENTRY_W = `BW_SWEEP_ENTRY_W;
+  localparam SWEEP_W = SLOTS * ENTRY_W;
+  localparam WORD_W = `BW_SUBBANDS * `BW_CPLX_W;
+  localparam [COUNT_W-1:0] LAST_COUNT = {COUNT_W{1'b1}};
+  localparam [DEPTH-1:0] ONE_HOT = 1;
+
+  // Split the period table by entry
+  wire [CFG_W-1:0] entry_cfg  [0:DEPTH-1];
+  wire [DEPTH-1:0] entry_bank;
+
+  genvar entry;
+  generate
+    for (entry = 0; entry < DEPTH; entry = entry + 1) begin : g_entry
+      assign entry_cfg[entry]  = table_cfg[entry*CFG_W+:CFG_W];
+      assign entry_bank[entry] = table_cfg[entry*CFG_W+`BW_CFG_BEAM_BANK];
+    end
+  endgenerate
+
+  // Find entries that have just opened
+  reg  [DEPTH-1:0] open_seen_reg;
+  reg  [DEPTH-1:0] settling_reg;
+  reg  [DEPTH-1:0] need_reg;
+  wire [DEPTH-1:0] rise = table_open & ~open_seen_reg;
+  wire [DEPTH-1:0] sop_hit = sop_take ? (ONE_HOT << sop_tag) : {DEPTH{1'b0}};
+  wire [DEPTH-1:0] load_finish;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      open_seen_reg <= {DEPTH{1'b0}};
+      settling_reg  <= {DEPTH{1'b0}};
+      need_reg      <= {DEPTH{1'b0}};
+    end else begin
+      open_seen_reg <= table_open;
+      settling_reg  <= rise;
+      need_reg      <= rise | (need_reg & table_open & ~sop_hit & ~load_finish);
+    end
+  end
+
+  // Remember the bank of the newest period
+  reg              last_valid_reg;
+  reg              last_bank_reg;
+
+  // The entry that opened last clock is already the newest
+  wire [DEPTH-1:0] reading = need_reg & table_open;
+  wire             settling = |settling_reg;
+  wire             newest_bank = settling ? |(settling_reg & entry_bank) : last_bank_reg;
+  wire             newest_open = (last_valid_reg || settling) && (|table_open);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      last_valid_reg <= 1'b0;
+      last_bank_reg  <= 1'b0;
+    end else if (settling) begin
+      last_valid_reg <= 1'b1;
+      last_bank_reg  <= newest_bank;
+    end
+  end
+
+  assign bank_busy[0] = (newest_open && !newest_bank) || (|(reading & ~entry_bank));
+  assign bank_busy[1] = (newest_open && newest_bank) || (|(reading & entry_bank));
+  assign host_hold    = |rise;
+
+  // Loader state
+  reg [TAG_W-1:0] target_reg;
+  reg staged_reg;
+  reg [TAG_W-1:0] staged_tag_reg;
+  reg loading_reg;
+  reg [COUNT_W-1:0] count_reg;
+  reg bank_reg;
+  reg [SWEEP_W-1:0] sweep_reg;
+  reg [TAG_W-1:0] load_tag_reg;
+  reg fetch_valid_reg;
+  reg fetch_zero_reg;
+  reg fetch_last_reg;
+  reg [COUNT_W-1:0] fetch_count_reg;
+  reg write_valid_reg;
+  reg write_zero_reg;
+  reg write_last_reg;
+  reg [COUNT_W-1:0] write_count_reg;
+  reg [WORD_W-1:0] write_word_reg;
+
+  wire [CFG_W-1:0] target_cfg = entry_cfg[target_reg];
+  wire in_flight = loading_reg || fetch_valid_reg || write_valid_reg;
+  wire start = !sop_take && !staged_reg && !in_flight && need_reg[target_reg];
+  wire [SLOT_W-1:0] slot = count_reg[COUNT_W-1:LANE_W];
+  wire [ENTRY_W-1:0] sweep_entry[0:SLOTS-1];
+  wire [ENTRY_W-1:0] slot_entry = sweep_entry[slot];
+  wire slot_enabled = slot_entry[`BW_SWEEP_EN];
+  wire issue = loading_reg && !host_active[bank_reg];
+  wire finish = write_valid_reg && write_last_reg;
+
+  genvar column;
+  generate
+    for (column = 0; column < SLOTS; column = column + 1) begin : g_column
+      assign sweep_entry[column] = sweep_reg[column*ENTRY_W+:ENTRY_W];
+    end
+  endgenerate
+
+  assign sop_ready   = staged_reg && (staged_tag_reg == sop_tag);
+  assign load_finish = finish ? (ONE_HOT << load_tag_reg) : {DEPTH{1'b0}};
+
+  // Step through every slot and lane of the next period
+  always @(posedge clk) begin
+    if (rst) begin
+      target_reg     <= {TAG_W{1'b0}};
+      staged_reg     <= 1'b0;
+      staged_tag_reg <= {TAG_W{1'b0}};
+      loading_reg    <= 1'b0;
+      count_reg      <= {COUNT_W{1'b0}};
+      bank_reg       <= 1'b0;
+      sweep_reg      <= {SWEEP_W{1'b0}};
+      load_tag_reg   <= {TAG_W{1'b0}};
+    end else if (sop_take) begin
+      target_reg  <= sop_tag + 1'b1;
+      staged_reg  <= 1'b0;
+      loading_reg <= 1'b0;
+    end else if (start) begin
+      loading_reg  <= 1'b1;
+      count_reg    <= {COUNT_W{1'b0}};
+      bank_reg     <= target_cfg[`BW_CFG_BEAM_BANK];
+      sweep_reg    <= target_cfg[`BW_CFG_SWEEP_LSB+:SWEEP_W];
+      load_tag_reg <= target_reg;
+    end else begin
+      if (issue) begin
+        count_reg <= count_reg + 1'b1;
+        if (count_reg == LAST_COUNT) begin
+          loading_reg <= 1'b0;
+        end
+      end
+      if (finish) begin
+        staged_reg     <= 1'b1;
+        staged_tag_reg <= load_tag_reg;
+      end
+    end
+  end
+
+  // Carry each read to its staging write
+  always @(posedge clk) begin
+    if (rst || sop_take) begin
+      fetch_valid_reg <= 1'b0;
+      write_valid_reg <= 1'b0;
+    end else begin
+      fetch_valid_reg <= issue;
+      write_valid_reg <= fetch_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    fetch_zero_reg  <= !slot_enabled;
+    fetch_last_reg  <= (count_reg == LAST_COUNT);
+    fetch_count_reg <= count_reg;
+    write_zero_reg  <= fetch_zero_reg;
+    write_last_reg  <= fetch_last_reg;
+    write_count_reg <= fetch_count_reg;
+    write_word_reg  <= load_rdata;
+  end
+
+  // Read direction 16 hi + slot, skipping disabled slots
+  wire [`BW_DIR_W-1:0] direction = {slot_entry[`BW_SWEEP_DIR_HI], 4'd0} |
+      {{(`BW_DIR_W - SLOT_W) {1'b0}}, slot};
+
+  assign load_read   = issue && slot_enabled;
+  assign load_bank   = bank_reg;
+  assign load_addr   = {direction, count_reg[LANE_W-1:0]};
+  assign stage_write = write_valid_reg;
+  assign stage_slot  = write_count_reg[COUNT_W-1:LANE_W];
+  assign stage_lane  = write_count_reg[LANE_W-1:0];
+  assign stage_word  = write_zero_reg ? {WORD_W{1'b0}} : write_word_reg;
+
+endmodule
