@@ -1,0 +1,19 @@
+# Zadoff-Chu reference unit
+
+ZC_SOURCES := -f rtl/zc.f
+ZC_CHECKERS := rtl/zc/bw_zc_checker.sv rtl/zc/bw_zc_recip_checker.sv
+ZC_SIM = $(SIM_RUN) +incdir+rtl/include $(ZC_SOURCES) $(ZC_CHECKERS) dv/unit/zc/tb_bw_zc.sv \
+	--top tb_bw_zc
+
+ZC_TESTS := test-zc-reduced test-zc-full
+
+UNIT_TESTS += test-zc
+.PHONY: test-zc $(ZC_TESTS)
+test-zc: $(ZC_TESTS)
+
+# Every N up to the build's largest, with the reciprocal checked for every length
+test-zc-reduced:
+	$(call run_test,zc_reduced,$(ZC_SIM) -G SLOTS=4 -G LOG2N_MAX=10 --seed 1 $(call SIM_RANDOM_INIT,bw_zc,1) $(call SIM_RANDOM_INIT,bw_zc_recip,1))
+
+test-zc-full:
+	$(call run_test,zc_full,$(ZC_SIM) -G SLOTS=16 -G LOG2N_MAX=12 --seed 2 $(call SIM_RANDOM_INIT,bw_zc,2) $(call SIM_RANDOM_INIT,bw_zc_recip,2))

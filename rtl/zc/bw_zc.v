@@ -1,0 +1,261 @@
+// Zadoff-Chu reference multiply
+
+`include "bw_defs.vh"
+
+module bw_zc #(
+    parameter SLOTS     = 16,
+    parameter LOG2N_MAX = 12
+) (
+    input  wire                                 clk,
+    input  wire                                 rst,
+    input  wire [              `BW_LOG2N_W-1:0] cfg_log2n,
+    input  wire [`BW_TABLE_DEPTH*`BW_CFG_W-1:0] table_cfg,
+    input  wire                                 s_valid,
+    input  wire                                 s_sop,
+    input  wire [                `BW_TAG_W-1:0] s_tag,
+    input  wire [              `BW_INDEX_W-1:0] s_index,
+    input  wire [         SLOTS*`BW_CPLX_W-1:0] s_data,
+    output wire                                 m_valid,
+    output wire                                 m_sop,
+    output wire [                `BW_TAG_W-1:0] m_tag,
+    output wire [              `BW_INDEX_W-1:0] m_index,
+    output wire [         SLOTS*`BW_CPLX_W-1:0] m_data,
+    output wire                                 flag_valid,
+    output wire [                `BW_TAG_W-1:0] flag_tag,
+    output wire                                 flag_saturation
+);
+
+  localparam TAG_W = `BW_TAG_W;
+  localparam INDEX_W = `BW_INDEX_W;
+  localparam CFG_W = `BW_CFG_W;
+  localparam DATA_W = SLOTS * `BW_CPLX_W;
+  localparam SAMPLE_W = `BW_SAMPLE_W;
+
+  // Pipeline depths in clocks from the input
+  localparam PHASE_DEPTH = 21;
+  localparam DATA_DEPTH = PHASE_DEPTH + 1;
+  localparam LATENCY = DATA_DEPTH + 3;
+
+  // Period parameters held from the last sop
+  reg [11:0] root_reg;
+  reg [11:0] nzc_reg;
+  reg [11:0] first_bin_reg;
+  reg [12:0] length_reg;
+  reg [11:0] cyclic_shift_reg;
+  reg [25:0] recip_reg;
+  reg [15:0] amplitude_reg;
+  reg [INDEX_W-1:0] index_reg;
+
+  wire [CFG_W-1:0] entry_cfg[0:`BW_TABLE_DEPTH-1];
+
+  genvar entry;
+  generate
+    for (entry = 0; entry < `BW_TABLE_DEPTH; entry = entry + 1) begin : g_entry
+      assign entry_cfg[entry] = table_cfg[entry*CFG_W+:CFG_W];
+    end
+  endgenerate
+
+  wire [CFG_W-1:0] sop_cfg = entry_cfg[s_tag];
+  wire [     31:0] recip_field = sop_cfg[`BW_CFG_ZC_RECIP];
+  wire             take = s_valid && s_sop;
+
+  // Latch the parameters of a new period
+  always @(posedge clk) begin
+    if (rst) begin
+      root_reg         <= 12'd0;
+      nzc_reg          <= 12'd0;
+      first_bin_reg    <= 12'd0;
+      length_reg       <= 13'd0;
+      cyclic_shift_reg <= 12'd0;
+      recip_reg        <= 26'd0;
+      amplitude_reg    <= 16'd0;
+    end else if (take) begin
+      root_reg         <= sop_cfg[`BW_CFG_ZC_ROOT];
+      nzc_reg          <= sop_cfg[`BW_CFG_ZC_NZC];
+      first_bin_reg    <= sop_cfg[`BW_CFG_ZC_K0];
+      length_reg       <= sop_cfg[`BW_CFG_ZC_LEN];
+      cyclic_shift_reg <= sop_cfg[`BW_CFG_ZC_SHIFT];
+      recip_reg        <= recip_field[25:0];
+      amplitude_reg    <= sop_cfg[`BW_CFG_ZC_AMP];
+    end
+  end
+
+  always @(posedge clk) begin
+    index_reg <= s_index;
+  end
+
+  // Evaluate the reference of every bin
+  wire [SAMPLE_W-1:0] reference_i;
+  wire [SAMPLE_W-1:0] reference_q;
+
+  bw_zc_phase #(
+      .LOG2N_MAX(LOG2N_MAX)
+  ) u_phase (
+      .clk         (clk),
+      .log2n       (cfg_log2n),
+      .index       (index_reg),
+      .root        (root_reg),
+      .nzc         (nzc_reg),
+      .first_bin   (first_bin_reg),
+      .length      (length_reg),
+      .cyclic_shift(cyclic_shift_reg),
+      .recip       (recip_reg),
+      .amplitude   (amplitude_reg),
+      .reference_i (reference_i),
+      .reference_q (reference_q)
+  );
+
+  // Hold the beams until their reference is ready
+  wire [DATA_W-1:0] beam_delayed;
+
+  bw_zc_delay #(
+      .WIDTH(DATA_W),
+      .DEPTH(DATA_DEPTH)
+  ) u_beam_delay (
+      .clk(clk),
+      .in (s_data),
+      .out(beam_delayed)
+  );
+
+  // Carry the sideband with the bins
+  reg [LATENCY-1:0] valid_pipe_reg;
+  reg [LATENCY-1:0] sop_pipe_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      valid_pipe_reg <= {LATENCY{1'b0}};
+      sop_pipe_reg   <= {LATENCY{1'b0}};
+    end else begin
+      valid_pipe_reg <= {valid_pipe_reg[LATENCY-2:0], s_valid};
+      sop_pipe_reg   <= {sop_pipe_reg[LATENCY-2:0], take};
+    end
+  end
+
+  wire [TAG_W+INDEX_W-1:0] label_delayed;
+
+  bw_zc_delay #(
+      .WIDTH(TAG_W + INDEX_W),
+      .DEPTH(LATENCY - 1)
+  ) u_label_delay (
+      .clk(clk),
+      .in ({s_tag, s_index}),
+      .out(label_delayed)
+  );
+
+  reg [  TAG_W-1:0] out_tag_reg;
+  reg [INDEX_W-1:0] out_index_reg;
+
+  always @(posedge clk) begin
+    out_tag_reg   <= label_delayed[TAG_W+INDEX_W-1:INDEX_W];
+    out_index_reg <= label_delayed[INDEX_W-1:0];
+  end
+
+  // Multiply every slot by the reference
+  localparam PRODUCT_W = 2 * SAMPLE_W;
+  localparam SUM_W = PRODUCT_W + 1;
+  localparam signed [SUM_W-1:0] ROUND_HALF = 33'sd16384;
+  localparam signed [SUM_W-16:0] POSITIVE_LIMIT = 18'sd32767;
+  localparam signed [SUM_W-16:0] NEGATIVE_LIMIT = -18'sd32768;
+
+  wire [DATA_W-1:0] product_data;
+  wire [ SLOTS-1:0] product_clipping;
+
+  genvar slot;
+  generate
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_slot
+      wire signed [ SAMPLE_W-1:0] beam_i = $signed(beam_delayed[slot*32+:SAMPLE_W]);
+      wire signed [ SAMPLE_W-1:0] beam_q = $signed(beam_delayed[slot*32+SAMPLE_W+:SAMPLE_W]);
+
+      reg signed  [PRODUCT_W-1:0] ii_reg;
+      reg signed  [PRODUCT_W-1:0] qq_reg;
+      reg signed  [PRODUCT_W-1:0] iq_reg;
+      reg signed  [PRODUCT_W-1:0] qi_reg;
+
+      // Form the four partial products
+      always @(posedge clk) begin
+        ii_reg <= beam_i * $signed(reference_i);
+        qq_reg <= beam_q * $signed(reference_q);
+        iq_reg <= beam_i * $signed(reference_q);
+        qi_reg <= beam_q * $signed(reference_i);
+      end
+
+      reg signed [SUM_W-1:0] real_reg;
+      reg signed [SUM_W-1:0] imag_reg;
+
+      // Combine into real and imaginary parts
+      always @(posedge clk) begin
+        real_reg <= $signed({ii_reg[PRODUCT_W-1], ii_reg}) - $signed({qq_reg[PRODUCT_W-1], qq_reg});
+        imag_reg <= $signed({iq_reg[PRODUCT_W-1], iq_reg}) + $signed({qi_reg[PRODUCT_W-1], qi_reg});
+      end
+
+      // Round to 16 bits and saturate
+      wire signed [SUM_W-1:0] real_rounded = real_reg + ROUND_HALF;
+      wire signed [SUM_W-1:0] imag_rounded = imag_reg + ROUND_HALF;
+      wire signed [SUM_W-16:0] real_short = $signed(real_rounded[SUM_W-1:15]);
+      wire signed [SUM_W-16:0] imag_short = $signed(imag_rounded[SUM_W-1:15]);
+      wire real_high = real_short > POSITIVE_LIMIT;
+      wire real_low = real_short < NEGATIVE_LIMIT;
+      wire imag_high = imag_short > POSITIVE_LIMIT;
+      wire imag_low = imag_short < NEGATIVE_LIMIT;
+
+      reg [SAMPLE_W-1:0] out_i_reg;
+      reg [SAMPLE_W-1:0] out_q_reg;
+
+      always @(posedge clk) begin
+        out_i_reg <= real_high ? 16'h7fff : real_low ? 16'h8000 : real_short[SAMPLE_W-1:0];
+        out_q_reg <= imag_high ? 16'h7fff : imag_low ? 16'h8000 : imag_short[SAMPLE_W-1:0];
+      end
+
+      assign product_data[slot*32+:32] = {out_q_reg, out_i_reg};
+      assign product_clipping[slot]    = real_high || real_low || imag_high || imag_low;
+    end
+  endgenerate
+
+  // Follow each frame as it enters the output registers
+  wire             next_valid = valid_pipe_reg[LATENCY-2];
+  wire             next_sop = sop_pipe_reg[LATENCY-2];
+  wire [TAG_W-1:0] next_tag = label_delayed[TAG_W+INDEX_W-1:INDEX_W];
+  wire             bin_clipped = next_valid && (|product_clipping);
+
+  // Post the saturation of a frame with the first item after it
+  reg              frame_open_reg;
+  reg  [TAG_W-1:0] frame_tag_reg;
+  reg              frame_clipped_reg;
+  reg              flag_valid_reg;
+  reg  [TAG_W-1:0] flag_tag_reg;
+  reg              flag_saturation_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      frame_open_reg      <= 1'b0;
+      frame_tag_reg       <= {TAG_W{1'b0}};
+      frame_clipped_reg   <= 1'b0;
+      flag_valid_reg      <= 1'b0;
+      flag_tag_reg        <= {TAG_W{1'b0}};
+      flag_saturation_reg <= 1'b0;
+    end else begin
+      flag_valid_reg      <= frame_open_reg && (!next_valid || next_sop);
+      flag_tag_reg        <= frame_tag_reg;
+      flag_saturation_reg <= frame_clipped_reg;
+      if (next_sop) begin
+        frame_open_reg    <= 1'b1;
+        frame_tag_reg     <= next_tag;
+        frame_clipped_reg <= bin_clipped;
+      end else if (!next_valid) begin
+        frame_open_reg <= 1'b0;
+      end else begin
+        frame_clipped_reg <= frame_clipped_reg || bin_clipped;
+      end
+    end
+  end
+
+  assign m_valid         = valid_pipe_reg[LATENCY-1];
+  assign m_sop           = sop_pipe_reg[LATENCY-1];
+  assign m_tag           = out_tag_reg;
+  assign m_index         = out_index_reg;
+  assign m_data          = product_data;
+  assign flag_valid      = flag_valid_reg;
+  assign flag_tag        = flag_tag_reg;
+  assign flag_saturation = flag_saturation_reg;
+
+endmodule

@@ -1,0 +1,121 @@
+// Zadoff-Chu Barrett reduction
+
+module bw_zc_mod #(
+    parameter DIVIDEND_W = 13,
+    parameter SCALE      = 0
+) (
+    input  wire                  clk,
+    input  wire [DIVIDEND_W-1:0] dividend,
+    input  wire [          11:0] modulus,
+    input  wire [          25:0] recip,
+    output wire [          12:0] quotient,
+    output wire [          11:0] remainder,
+    output wire [          11:0] modulus_out,
+    output wire [          25:0] recip_out
+);
+
+  // The full dividend is dividend * 2^SCALE and stays below 2^25
+  localparam RECIP_W = 26;
+  localparam RECIP_SHIFT = 25;
+  localparam LOW_W = 13;
+  // Only a dividend that is not split may carry a scale
+  localparam SPLIT = (DIVIDEND_W > LOW_W) ? 1 : 0;
+  localparam SPLIT_W = 12;
+  localparam WIDE_W = DIVIDEND_W + SCALE + LOW_W;
+
+  // Low 13 bits of the full dividend, all that the remainder needs
+  wire [ WIDE_W-1:0] dividend_wide = {{(SCALE + LOW_W) {1'b0}}, dividend} << SCALE;
+  wire [  LOW_W-1:0] dividend_low = dividend_wide[LOW_W-1:0];
+
+  reg  [  LOW_W-1:0] estimate_reg;
+  reg  [  LOW_W-1:0] low_estimate_reg;
+  reg  [       11:0] modulus_estimate_reg;
+  reg  [RECIP_W-1:0] recip_estimate_reg;
+
+  generate
+    if (SPLIT) begin : g_split
+      localparam HIGH_W = DIVIDEND_W - SPLIT_W;
+      localparam HIGH_PRODUCT_W = HIGH_W + RECIP_W;
+      localparam LOW_PRODUCT_W = SPLIT_W + RECIP_W;
+      localparam SUM_W = HIGH_PRODUCT_W + 1;
+
+      reg  [HIGH_PRODUCT_W-1:0] high_product_reg;
+      reg  [ LOW_PRODUCT_W-1:0] low_product_reg;
+      reg  [         LOW_W-1:0] low_split_reg;
+      reg  [              11:0] modulus_split_reg;
+      reg  [       RECIP_W-1:0] recip_split_reg;
+      wire [         SUM_W-1:0] sum;
+
+      // Multiply both halves of the dividend by the reciprocal
+      always @(posedge clk) begin
+        high_product_reg  <= {{RECIP_W{1'b0}}, dividend[DIVIDEND_W-1:SPLIT_W]} *
+            {{HIGH_W{1'b0}}, recip};
+        low_product_reg <= {{RECIP_W{1'b0}}, dividend[SPLIT_W-1:0]} * {{SPLIT_W{1'b0}}, recip};
+        low_split_reg <= dividend_low;
+        modulus_split_reg <= modulus;
+        recip_split_reg <= recip;
+      end
+
+      // Add the halves, the low 12 bits of the low product never carry
+      assign sum = {1'b0, high_product_reg} +
+          {{(SUM_W - LOW_PRODUCT_W + SPLIT_W) {1'b0}}, low_product_reg[LOW_PRODUCT_W-1:SPLIT_W]};
+
+      always @(posedge clk) begin
+        estimate_reg         <= sum[RECIP_SHIFT-SPLIT_W+:LOW_W];
+        low_estimate_reg     <= low_split_reg;
+        modulus_estimate_reg <= modulus_split_reg;
+        recip_estimate_reg   <= recip_split_reg;
+      end
+    end else begin : g_single
+      localparam PRODUCT_W = DIVIDEND_W + RECIP_W;
+
+      wire [PRODUCT_W-1:0] product = {{RECIP_W{1'b0}}, dividend} * {{DIVIDEND_W{1'b0}}, recip};
+
+      // Multiply the dividend by the reciprocal
+      always @(posedge clk) begin
+        estimate_reg         <= product[RECIP_SHIFT-SCALE+:LOW_W];
+        low_estimate_reg     <= dividend_low;
+        modulus_estimate_reg <= modulus;
+        recip_estimate_reg   <= recip;
+      end
+    end
+  endgenerate
+
+  reg [  LOW_W-1:0] estimate_back_reg;
+  reg [  LOW_W-1:0] low_back_reg;
+  reg [  LOW_W-1:0] back_product_reg;
+  reg [       11:0] modulus_back_reg;
+  reg [RECIP_W-1:0] recip_back_reg;
+
+  // Multiply the estimate back, low 13 bits only
+  always @(posedge clk) begin
+    back_product_reg  <= estimate_reg * {1'b0, modulus_estimate_reg};
+    estimate_back_reg <= estimate_reg;
+    low_back_reg      <= low_estimate_reg;
+    modulus_back_reg  <= modulus_estimate_reg;
+    recip_back_reg    <= recip_estimate_reg;
+  end
+
+  wire [  LOW_W-1:0] first_remainder = low_back_reg - back_product_reg;
+  wire [    LOW_W:0] second_remainder = {1'b0, first_remainder} - {2'b00, modulus_back_reg};
+  wire               over = ~second_remainder[LOW_W];
+
+  reg  [       12:0] quotient_reg;
+  reg  [       11:0] remainder_reg;
+  reg  [       11:0] modulus_out_reg;
+  reg  [RECIP_W-1:0] recip_out_reg;
+
+  // Correct an estimate that came out one low
+  always @(posedge clk) begin
+    quotient_reg    <= estimate_back_reg + {{(LOW_W - 1) {1'b0}}, over};
+    remainder_reg   <= over ? second_remainder[11:0] : first_remainder[11:0];
+    modulus_out_reg <= modulus_back_reg;
+    recip_out_reg   <= recip_back_reg;
+  end
+
+  assign quotient    = quotient_reg;
+  assign remainder   = remainder_reg;
+  assign modulus_out = modulus_out_reg;
+  assign recip_out   = recip_out_reg;
+
+endmodule

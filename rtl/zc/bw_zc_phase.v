@@ -1,0 +1,284 @@
+// Zadoff-Chu reference generator
+
+`include "bw_defs.vh"
+
+module bw_zc_phase #(
+    parameter LOG2N_MAX = 12
+) (
+    input  wire                   clk,
+    input  wire [`BW_LOG2N_W-1:0] log2n,
+    input  wire [`BW_INDEX_W-1:0] index,
+    input  wire [           11:0] root,
+    input  wire [           11:0] nzc,
+    input  wire [           11:0] first_bin,
+    input  wire [           12:0] length,
+    input  wire [           11:0] cyclic_shift,
+    input  wire [           25:0] recip,
+    input  wire [           15:0] amplitude,
+    output wire [           15:0] reference_i,
+    output wire [           15:0] reference_q
+);
+
+  localparam INDEX_W = LOG2N_MAX;
+  localparam SEQUENCE_W = 13;
+  localparam TRIANGLE_W = 23;
+  localparam PHASE_PRODUCT_W = 24;
+  localparam ADDRESS_SCALE = 13;
+
+  // Stage latencies, a split multiply adds one clock
+  localparam INDEX_LATENCY = (SEQUENCE_W > 13) ? 4 : 3;
+  localparam TRIANGLE_LATENCY = (TRIANGLE_W > 13) ? 4 : 3;
+  localparam PHASE_LATENCY = (PHASE_PRODUCT_W > 13) ? 4 : 3;
+  localparam ADDRESS_LATENCY = 3;
+  localparam ROOT_DELAY = INDEX_LATENCY + 1 + TRIANGLE_LATENCY;
+  localparam AMPLITUDE_DELAY = ROOT_DELAY + 1 + PHASE_LATENCY + ADDRESS_LATENCY + 2;
+  localparam OCCUPIED_DELAY = AMPLITUDE_DELAY + 1;
+
+  // Place the bin in the occupied band
+  wire [INDEX_W-1:0] bin_mask;
+  wire [INDEX_W-1:0] offset;
+
+  localparam [31:0] LOG2N_TOP = LOG2N_MAX;
+
+  wire full_size = ({{(32 - `BW_LOG2N_W) {1'b0}}, log2n} >= LOG2N_TOP);
+
+  assign bin_mask = full_size ? {INDEX_W{1'b1}} : ~({INDEX_W{1'b1}} << log2n);
+  assign offset   = (index[INDEX_W-1:0] - first_bin[INDEX_W-1:0]) & bin_mask;
+
+  reg [SEQUENCE_W-1:0] sequence_reg;
+  reg                  occupied_reg;
+  reg [          11:0] root_reg;
+  reg [          15:0] amplitude_reg;
+  reg [          11:0] nzc_reg;
+  reg [          25:0] recip_reg;
+
+  always @(posedge clk) begin
+    sequence_reg  <= {{(SEQUENCE_W - INDEX_W) {1'b0}}, offset} + {1'b0, cyclic_shift};
+    occupied_reg  <= ({{(13 - INDEX_W) {1'b0}}, offset} < length) && (nzc != 12'd0);
+    root_reg      <= root;
+    amplitude_reg <= amplitude;
+    nzc_reg       <= nzc;
+    recip_reg     <= recip;
+  end
+
+  // Each reduction's quotient, remainder, modulus and reciprocal
+  localparam QUOTIENT_LSB = 0;
+  localparam REMAINDER_LSB = 13;
+  localparam MODULUS_LSB = 25;
+  localparam RECIP_LSB = 37;
+  localparam RESULT_W = 63;
+
+  // Reduce the sequence index
+  wire [RESULT_W-1:0] index_result;
+  wire [        11:0] index_mod = index_result[REMAINDER_LSB+:12];
+  wire [        11:0] index_modulus = index_result[MODULUS_LSB+:12];
+  wire [        25:0] index_recip = index_result[RECIP_LSB+:26];
+
+  bw_zc_mod #(
+      .DIVIDEND_W(SEQUENCE_W),
+      .SCALE     (0)
+  ) u_index_mod (
+      .clk        (clk),
+      .dividend   (sequence_reg),
+      .modulus    (nzc_reg),
+      .recip      (recip_reg),
+      .quotient   (index_result[QUOTIENT_LSB+:13]),
+      .remainder  (index_result[REMAINDER_LSB+:12]),
+      .modulus_out(index_result[MODULUS_LSB+:12]),
+      .recip_out  (index_result[RECIP_LSB+:26])
+  );
+
+  // Form the triangle number m (m + 1) / 2
+  reg  [TRIANGLE_W-1:0] triangle_reg;
+  reg  [          11:0] triangle_modulus_reg;
+  reg  [          25:0] triangle_recip_reg;
+  wire [  TRIANGLE_W:0] index_wide = {12'd0, index_mod};
+  wire [  TRIANGLE_W:0] square_sum = index_wide * index_wide + index_wide;
+
+  always @(posedge clk) begin
+    triangle_reg         <= square_sum[TRIANGLE_W:1];
+    triangle_modulus_reg <= index_modulus;
+    triangle_recip_reg   <= index_recip;
+  end
+
+  wire [RESULT_W-1:0] triangle_result;
+  wire [        11:0] triangle_mod = triangle_result[REMAINDER_LSB+:12];
+  wire [        11:0] triangle_modulus = triangle_result[MODULUS_LSB+:12];
+  wire [        25:0] triangle_recip = triangle_result[RECIP_LSB+:26];
+
+  bw_zc_mod #(
+      .DIVIDEND_W(TRIANGLE_W),
+      .SCALE     (0)
+  ) u_triangle_mod (
+      .clk        (clk),
+      .dividend   (triangle_reg),
+      .modulus    (triangle_modulus_reg),
+      .recip      (triangle_recip_reg),
+      .quotient   (triangle_result[QUOTIENT_LSB+:13]),
+      .remainder  (triangle_result[REMAINDER_LSB+:12]),
+      .modulus_out(triangle_result[MODULUS_LSB+:12]),
+      .recip_out  (triangle_result[RECIP_LSB+:26])
+  );
+
+  // Multiply by the root
+  wire [11:0] root_delayed;
+
+  bw_zc_delay #(
+      .WIDTH(12),
+      .DEPTH(ROOT_DELAY)
+  ) u_root_delay (
+      .clk(clk),
+      .in (root_reg),
+      .out(root_delayed)
+  );
+
+  reg [PHASE_PRODUCT_W-1:0] phase_product_reg;
+  reg [               11:0] phase_modulus_reg;
+  reg [               25:0] phase_recip_reg;
+
+  always @(posedge clk) begin
+    phase_product_reg <= {12'd0, root_delayed} * {12'd0, triangle_mod};
+    phase_modulus_reg <= triangle_modulus;
+    phase_recip_reg   <= triangle_recip;
+  end
+
+  wire [RESULT_W-1:0] phase_result;
+  wire [        11:0] phase = phase_result[REMAINDER_LSB+:12];
+  wire [        11:0] phase_modulus = phase_result[MODULUS_LSB+:12];
+  wire [        25:0] phase_recip = phase_result[RECIP_LSB+:26];
+
+  bw_zc_mod #(
+      .DIVIDEND_W(PHASE_PRODUCT_W),
+      .SCALE     (0)
+  ) u_phase_mod (
+      .clk        (clk),
+      .dividend   (phase_product_reg),
+      .modulus    (phase_modulus_reg),
+      .recip      (phase_recip_reg),
+      .quotient   (phase_result[QUOTIENT_LSB+:13]),
+      .remainder  (phase_result[REMAINDER_LSB+:12]),
+      .modulus_out(phase_result[MODULUS_LSB+:12]),
+      .recip_out  (phase_result[RECIP_LSB+:26])
+  );
+
+  // Scale the phase to 8192 steps of the circle
+  wire [RESULT_W-1:0] address_result;
+  wire [        12:0] half_steps = address_result[QUOTIENT_LSB+:13];
+
+  bw_zc_mod #(
+      .DIVIDEND_W(12),
+      .SCALE     (ADDRESS_SCALE)
+  ) u_address_mod (
+      .clk        (clk),
+      .dividend   (phase),
+      .modulus    (phase_modulus),
+      .recip      (phase_recip),
+      .quotient   (address_result[QUOTIENT_LSB+:13]),
+      .remainder  (address_result[REMAINDER_LSB+:12]),
+      .modulus_out(address_result[MODULUS_LSB+:12]),
+      .recip_out  (address_result[RECIP_LSB+:26])
+  );
+
+  // Round to 4096 steps and look up the quarter wave
+  wire [13:0] rounded_steps = {1'b0, half_steps} + 14'd1;
+  wire [11:0] address = rounded_steps[12:1];
+  wire [15:0] table_cosine;
+  wire [15:0] table_sine;
+
+  bw_zc_sincos u_sincos (
+      .offset(address[9:0]),
+      .cosine(table_cosine),
+      .sine  (table_sine)
+  );
+
+  reg [ 1:0] quarter_reg;
+  reg [15:0] table_cosine_reg;
+  reg [15:0] table_sine_reg;
+
+  always @(posedge clk) begin
+    quarter_reg      <= address[11:10];
+    table_cosine_reg <= table_cosine;
+    table_sine_reg   <= table_sine;
+  end
+
+  // Rotate into the quarter
+  localparam [1:0] QUARTER_0 = 2'd0;
+  localparam [1:0] QUARTER_1 = 2'd1;
+  localparam [1:0] QUARTER_2 = 2'd2;
+
+  reg [15:0] cosine_reg;
+  reg [15:0] sine_reg;
+
+  always @(posedge clk) begin
+    case (quarter_reg)
+      QUARTER_0: begin
+        cosine_reg <= table_cosine_reg;
+        sine_reg   <= table_sine_reg;
+      end
+      QUARTER_1: begin
+        cosine_reg <= -table_sine_reg;
+        sine_reg   <= table_cosine_reg;
+      end
+      QUARTER_2: begin
+        cosine_reg <= -table_cosine_reg;
+        sine_reg   <= -table_sine_reg;
+      end
+      default: begin
+        cosine_reg <= table_sine_reg;
+        sine_reg   <= -table_cosine_reg;
+      end
+    endcase
+  end
+
+  // Scale by the amplitude
+  wire [15:0] amplitude_delayed;
+  wire        occupied_delayed;
+
+  bw_zc_delay #(
+      .WIDTH(16),
+      .DEPTH(AMPLITUDE_DELAY)
+  ) u_amplitude_delay (
+      .clk(clk),
+      .in (amplitude_reg),
+      .out(amplitude_delayed)
+  );
+
+  bw_zc_delay #(
+      .WIDTH(1),
+      .DEPTH(OCCUPIED_DELAY)
+  ) u_occupied_delay (
+      .clk(clk),
+      .in (occupied_reg),
+      .out(occupied_delayed)
+  );
+
+  reg signed [32:0] scaled_i_reg;
+  reg signed [32:0] scaled_q_reg;
+
+  always @(posedge clk) begin
+    scaled_i_reg <= $signed(
+        {17'd0, amplitude_delayed}
+    ) * $signed(
+        {{17{cosine_reg[15]}}, cosine_reg}
+    );
+    scaled_q_reg <= $signed({17'd0, amplitude_delayed}) * $signed({{17{sine_reg[15]}}, sine_reg});
+  end
+
+  // Round, and zero the guard bins
+  localparam signed [32:0] SCALE_HALF = 33'sd32768;
+
+  wire signed [32:0] rounded_i = scaled_i_reg + SCALE_HALF;
+  wire signed [32:0] rounded_q = scaled_q_reg + SCALE_HALF;
+
+  reg [15:0] reference_i_reg;
+  reg [15:0] reference_q_reg;
+
+  always @(posedge clk) begin
+    reference_i_reg <= occupied_delayed ? rounded_i[31:16] : 16'd0;
+    reference_q_reg <= occupied_delayed ? rounded_q[31:16] : 16'd0;
+  end
+
+  assign reference_i = reference_i_reg;
+  assign reference_q = reference_q_reg;
+
+endmodule
