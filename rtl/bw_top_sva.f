@@ -2,3 +2,6 @@
 rtl/ingress/bw_ingress_checker.sv
 rtl/excise/bw_excise_checker.sv
 rtl/excise/bw_excise_budget_checker.sv
+rtl/beam/bw_beam_checker.sv
+rtl/zc/bw_zc_checker.sv
+rtl/zc/bw_zc_recip_checker.sv

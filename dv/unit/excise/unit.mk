@@ -1,6 +1,6 @@
 # Narrowband excision
 
-EXCISE_SIM = $(SIM_RUN) -I rtl/include -f rtl/excise.f rtl/excise/bw_excise_budget.v \
+EXCISE_SIM = $(SIM_RUN) -I rtl/include -f rtl/excise.f \
 	rtl/excise/bw_excise_checker.sv rtl/excise/bw_excise_budget_checker.sv \
 	dv/unit/excise/bw_excise_model_pkg.sv \
 	dv/unit/excise/tb_bw_excise.sv --top tb_bw_excise

@@ -1,8 +1,6 @@
 # Lane ingress
 
-INGRESS_SIM = $(SIM_RUN) -I rtl/include -f rtl/ingress.f rtl/ingress/bw_ingress_sat.v \
-	rtl/ingress/bw_ingress_sine_rom.v rtl/ingress/bw_ingress_cordic.v rtl/ingress/bw_ingress_lane.v \
-	rtl/ingress/bw_ingress_health.v rtl/ingress/bw_ingress_tone.v rtl/ingress/bw_ingress_checker.sv \
+INGRESS_SIM = $(SIM_RUN) -I rtl/include -f rtl/ingress.f rtl/ingress/bw_ingress_checker.sv \
 	dv/unit/ingress/bw_ingress_model_pkg.sv dv/unit/ingress/tb_bw_ingress.sv --top tb_bw_ingress
 
 INGRESS_TESTS := test-ingress-reduced test-ingress-full test-ingress-2k
