@@ -5,3 +5,6 @@ rtl/excise/bw_excise_budget_checker.sv
 rtl/beam/bw_beam_checker.sv
 rtl/zc/bw_zc_checker.sv
 rtl/zc/bw_zc_recip_checker.sv
+rtl/framer/bw_framer_checker.sv
+rtl/csr/bw_csr_axil_checker.sv
+rtl/csr/bw_csr_commit_checker.sv

@@ -1,0 +1,616 @@
+Registers
+---------
+
+You control the block through its AXI4-Lite slave, which has a 16-bit byte
+address and 32-bit data. The lower half of the address space (0x0000 to
+0x7FFF) holds the registers, and the upper half (0x8000 to 0xFFFF) is a window
+onto the beamforming codebook. The C header ``sw/include/bw_regs.h`` gives
+every address and field below.
+
+Access
+~~~~~~
+
+The slave takes one read and one write at a time, and each channel runs at one
+access per clock while the host keeps ``rready`` and ``bready`` high. The
+write address and the write data can arrive in either order or in the same
+clock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Access
+     - Timing
+   * - register read
+     - ``rvalid`` in the clock after the ``ar`` handshake. The data is the
+       register's value at the end of the handshake clock.
+   * - register write
+     - The write takes effect at the end of the first clock that follows the
+       acceptance of both ``aw`` and ``w`` and in which the ``b`` channel is
+       free (``bvalid`` low or ``bready`` high). ``bvalid`` follows in the
+       next clock.
+   * - codebook read or write
+     - Forwarded to bw_beam, one access at a time. The response follows
+       bw_beam's answer, several clocks later. From the clock in which the
+       access is forwarded until it is answered, the slave accepts no other
+       access on the same channel.
+
+``awready``, ``wready`` and ``arready`` are low while the block is in reset,
+and an access in the first clock after reset is accepted normally. A read and
+a write that take effect in the same clock on the same register are ordered
+write after read: the read returns the old value.
+
+Byte strobes apply to every register. Bytes whose strobe is low keep their
+value, and for command and write-one-to-clear bits they write zero.
+
+The slave answers SLVERR, and changes nothing, in these cases:
+
+* an address in the register half that the table below does not list, or a
+  lane or slot register beyond the build's ``LANES`` or ``SLOTS``,
+* a write to a read-only register,
+* a write to ``FFT_SIZE`` while it is locked, or with a size that the rule
+  below refuses,
+* a codebook access to the bank that the applied ``BEAM_BANK`` selects, a
+  codebook write without all four strobes, or a codebook access that bw_beam
+  answers with an error.
+
+Unused bits read as zero and ignore writes.
+
+Shadowed registers
+~~~~~~~~~~~~~~~~~~
+
+Most settings are shadowed. A write goes to the shadow copy, which is what a
+read returns, and the block keeps using the applied copy until you commit.
+Writing 1 to ``CTRL.COMMIT`` makes the commit pending. It applies at the next
+period opening, once the ZC reciprocal for the last written ``ZC_PRIME`` is
+ready, and then every shadowed register takes its shadow value in the same
+clock. A write to ``ZC_PRIME`` with a strobe on byte 0 or 1 starts the
+reciprocal. ``STATUS.RECIP_BUSY`` is high for the 27 clocks that follow the
+clock of that write, and the new ``ZC_RECIP`` is readable from the clock after
+them. A new write restarts the count. While ``CTRL.ENABLE`` is clear no period opens, so a pending commit
+applies as soon as the reciprocal is ready. ``STATUS.COMMIT_PENDING`` reads 1
+until the commit has applied, and ``IRQ_STATUS.COMMIT_APPLIED`` is set when it
+does. A second commit while one is pending has no further effect, and shadow
+writes made while the commit is pending apply with it. A shadow write that
+takes effect in the clock of the application goes into the shadow only and
+applies with the next commit.
+
+Each opened period copies the applied values of the period settings into its
+entry of the period table, and every unit works on a period with that copy.
+The ingress, tolerance, schedule and epoch settings are used directly in their
+applied form.
+
+The window rule w0 + 1,024 <= N is checked when the commit applies. If the
+shadow ``WIN_START`` breaks it, the applied window start keeps its value,
+``IRQ_STATUS.WINDOW_REFUSED`` is set and the rest of the commit applies.
+
+The registers that are not shadowed (direct) take effect at the write: the
+control bits, the interrupt registers, ``FFT_SIZE``, ``HOST_BANK`` and the
+ring registers.
+
+FFT size
+~~~~~~~~
+
+``FFT_SIZE`` holds log2 N. It accepts 10, 11 and 12 up to the build's
+``LOG2N_MAX``. A write is refused with SLVERR while ``CTRL.ENABLE`` is set or
+while the period table is not empty, if the value is not accepted, or if the
+applied ``WIN_START`` would break the window rule with the new N.
+
+Interrupt
+~~~~~~~~~
+
+``IRQ_STATUS`` holds sticky event bits. Writing 1 to a bit clears it, and an
+event in the same clock as the clear sets it again. ``irq`` is high while any
+bit is set in both ``IRQ_STATUS`` and ``IRQ_ENABLE``.
+
+.. list-table:: ``IRQ_STATUS`` and ``IRQ_ENABLE`` bits
+   :header-rows: 1
+
+   * - Bit
+     - Name
+     - Set when
+   * - 0
+     - ``SLIP``
+     - a trigger slipped
+   * - 1
+     - ``CANCEL``
+     - a period was cancelled
+   * - 2
+     - ``TABLE_FULL``
+     - a trigger was refused because the period table was full
+   * - 3
+     - ``LANE_MASKED``
+     - bw_ingress masked a lane
+   * - 4
+     - ``IFFT_SATURATION``
+     - bw_ifft saturated
+   * - 5
+     - ``EPOCH_DRAINED``
+     - an epoch drain finished
+   * - 6
+     - ``DMA_ERROR``
+     - a record channel stopped on an error response
+   * - 7
+     - ``COMMIT_APPLIED``
+     - a commit applied
+   * - 8
+     - ``WINDOW_REFUSED``
+     - a commit kept the old window start
+   * - 9
+     - ``EXCISE_OVER``
+     - a period had more excision candidates than the budget
+
+Codebook window
+~~~~~~~~~~~~~~~
+
+Byte addresses 0x8000 to 0xFFFF reach one 32-bit weight each, ``{Q, I}`` with
+16 bits each, in the bank that ``HOST_BANK`` selects. The word address
+``byte_address[14:2]`` is ``{direction[5:0], element[3:0], subband[2:0]}``.
+An access, read or write, to the bank that the applied ``BEAM_BANK`` selects
+gets SLVERR at once and is not passed on. Every other access is passed to
+bw_beam, which answers it, and an error answer becomes SLVERR. bw_beam refuses
+an access to a bank while a period in flight still reads it (see
+``STATUS.BANK_BUSY``). To change weights you write the bank that is not in
+use, then set ``BEAM_BANK`` to it and commit. After the commit the old bank
+stays busy until the last period that reads it has loaded its weights.
+
+Register map
+~~~~~~~~~~~~
+
+Access types: RW read and write, RO read only, W1 write 1 for a one-clock
+command (reads 0), W1C write 1 to clear. Shadowed registers are marked S and
+apply at the commit. Direct registers are marked D.
+
+.. list-table:: Control and status
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Bits
+     - Field
+     - Access
+     - Reset
+   * - 0x000
+     - ``ID``
+     - 31:0
+     - 0x4257_0001 (``BW``, version 1)
+     - RO
+     - constant
+   * - 0x004
+     - ``PARAMS``
+     - 7:0, 15:8, 19:16, 23:20
+     - ``LANES``, ``SLOTS``, ``LOG2N_MAX``, table depth (8)
+     - RO
+     - build
+   * - 0x008
+     - ``CTRL``
+     - 0
+     - ``ENABLE``
+     - RW D
+     - 0
+   * -
+     -
+     - 1
+     - ``COMMIT`` (reads 1 while pending)
+     - W1
+     - 0
+   * -
+     -
+     - 2
+     - ``EPOCH_END``, ends the PDAP epoch
+     - W1
+     - 0
+   * -
+     -
+     - 6:4
+     - ``RING_RESTART``, one bit per record channel
+     - W1
+     - 0
+   * - 0x00C
+     - ``STATUS``
+     - 0, 1, 2, 3
+     - ``LOCKED``, ``TABLE_EMPTY``, ``COMMIT_PENDING``, ``RECIP_BUSY``
+     - RO
+     - 0, 1, 0, 0
+   * -
+     -
+     - 4, 6:5
+     - ``DRAINING``, ``BANK_BUSY`` (bit per bank)
+     - RO
+     - 0
+   * -
+     -
+     - 10:8, 13:12
+     - ``RING_STOPPED`` (bit per channel), ``TONE_STATE``
+     - RO
+     - 0
+   * - 0x010
+     - ``IRQ_STATUS``
+     - 9:0
+     - event bits
+     - W1C
+     - 0
+   * - 0x014
+     - ``IRQ_ENABLE``
+     - 9:0
+     - enable per event bit
+     - RW D
+     - 0
+   * - 0x018
+     - ``FFT_SIZE``
+     - 3:0
+     - log2 N
+     - RW D, locked
+     - ``LOG2N_MAX``
+   * - 0x01C
+     - ``TOLERANCE``
+     - 7:0
+     - trigger tolerance in clocks
+     - RW S
+     - 4
+   * - 0x020
+     - ``FFT_SCALE``
+     - 11:0
+     - scale-by-half schedule, one bit per FFT stage
+     - RW S
+     - 0xFFF
+
+.. list-table:: Ingress
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Bits
+     - Field
+     - Access
+     - Reset
+   * - 0x040
+     - ``DC_SHIFT``
+     - 3:0
+     - DC tracking shift
+     - RW S
+     - 8
+   * - 0x044
+     - ``SAT_LIMIT``
+     - 15:0
+     - saturated codes per period before a lane breaches
+     - RW S
+     - 0xFFFF
+   * - 0x048
+     - ``DROP_LIMIT``
+     - 15:0
+     - dropouts per period before a lane breaches
+     - RW S
+     - 0xFFFF
+   * - 0x04C
+     - ``VAR_FLOOR``
+     - 31:0
+     - variance below which a lane breaches as stuck
+     - RW S
+     - 0
+   * - 0x050
+     - ``TONE_CTRL``
+     - 0, 7:4, 11:8
+     - ``ENABLE``, ``GAIN``, ``RELEASE_PERIODS``
+     - RW S
+     - 0
+   * - 0x054
+     - ``TONE_RELEASE``
+     - 31:0
+     - amplitude level below which the canceller releases
+     - RW S
+     - 0
+   * - 0x058
+     - ``TONE_STATUS``
+     - 1:0
+     - canceller state (off, acquiring, locked)
+     - RO
+     - 0
+   * - 0x05C
+     - ``TONE_FREQ``
+     - 31:0
+     - canceller frequency
+     - RO
+     - 0
+   * - 0x060
+     - ``LANE_MASK``
+     - LANES-1:0
+     - lanes masked by the hardware
+     - RO
+     - 0
+   * - 0x064
+     - ``LANE_UNMASK``
+     - LANES-1:0
+     - unmask the lanes written with 1
+     - W1
+     - 0
+
+.. list-table:: Excision and beamforming
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Bits
+     - Field
+     - Access
+     - Reset
+   * - 0x080
+     - ``EXCISE_CTRL``
+     - 0
+     - ``ENABLE``
+     - RW S
+     - 0
+   * - 0x084
+     - ``EXCISE_RATIO``
+     - 15:0
+     - excision threshold ratio
+     - RW S
+     - 0
+   * - 0x088
+     - ``EXCISE_STAT``
+     - 4:0, 27:16
+     - bins zeroed and candidates over the budget in the last period
+     - RO
+     - 0
+   * - 0x0C0
+     - ``BEAM_BANK``
+     - 0
+     - codebook bank used by the beams
+     - RW S
+     - 0
+   * - 0x0C4
+     - ``BEAM_SHIFT``
+     - 3:0
+     - beam output shift
+     - RW S
+     - 0
+   * - 0x0C8
+     - ``HOST_BANK``
+     - 0
+     - codebook bank reached through the window
+     - RW D
+     - 1
+   * - 0x0CC
+     - ``SCHED_LEN``
+     - 2:0
+     - number of sweep steps, 1 to 4
+     - RW S
+     - 1
+   * - 0x0D0 + 8t
+     - ``SCHED_STEP_LO`` (t = 0 to 3)
+     - 4s+2:4s
+     - entry of slot s, s = 0 to 7
+     - RW S
+     - see below
+   * - 0x0D4 + 8t
+     - ``SCHED_STEP_HI`` (t = 0 to 3)
+     - 4s+2:4s
+     - entry of slot 8+s, s = 0 to 7
+     - RW S
+     - see below
+
+A sweep entry has bit 2 set to enable the slot, and bits 1:0 select direction
+16 x bits + s for slot s. After reset step 0 enables every slot with
+direction s, and steps 1 to 3 are zero. Entries of slots beyond ``SLOTS`` read
+as zero.
+
+.. list-table:: Zadoff-Chu reference
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Bits
+     - Field
+     - Access
+     - Reset
+   * - 0x100
+     - ``ZC_ROOT``
+     - 11:0
+     - root u
+     - RW S
+     - 0
+   * - 0x104
+     - ``ZC_PRIME``
+     - 11:0
+     - prime length Nzc. A write starts the reciprocal.
+     - RW S
+     - 0
+   * - 0x108
+     - ``ZC_K0``
+     - 11:0
+     - first occupied bin k0
+     - RW S
+     - 0
+   * - 0x10C
+     - ``ZC_LEN``
+     - 12:0
+     - occupied length L
+     - RW S
+     - 0
+   * - 0x110
+     - ``ZC_SHIFT``
+     - 11:0
+     - cyclic shift s
+     - RW S
+     - 0
+   * - 0x114
+     - ``ZC_AMP``
+     - 15:0
+     - reference amplitude
+     - RW S
+     - 0
+   * - 0x118
+     - ``ZC_RECIP``
+     - 31:0
+     - reciprocal of the last written ``ZC_PRIME``
+     - RO
+     - 0
+
+.. list-table:: Window, detection, snapshots and epochs
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Bits
+     - Field
+     - Access
+     - Reset
+   * - 0x140
+     - ``WIN_START``
+     - 11:0
+     - first delay bin w0 of the window
+     - RW S
+     - 0
+   * - 0x144
+     - ``DET_CTRL``
+     - 0, 5:4
+     - ``ENABLE``, ``TAIL`` (T = 64 x 2^TAIL bins)
+     - RW S
+     - 0
+   * - 0x148
+     - ``DET_THRESH``
+     - 15:0
+     - detection threshold factor
+     - RW S
+     - 0
+   * - 0x14C
+     - ``SNAP_SEL``
+     - 19:0
+     - four snapshot entries of 5 bits, ``{enable, slot[3:0]}``
+     - RW S
+     - 0
+   * - 0x150
+     - ``EPOCH_LEN``
+     - 15:0
+     - valid periods per epoch
+     - RW S
+     - 0
+   * - 0x154
+     - ``PATH_COUNT``
+     - 31:0
+     - path records emitted
+     - RO
+     - 0
+   * - 0x158
+     - ``EPOCH_COUNT``
+     - 31:0
+     - epochs drained
+     - RO
+     - 0
+   * - 0x15C
+     - ``PDAP_SAT_COUNT``
+     - 31:0
+     - PDAP accumulator saturations
+     - RO
+     - 0
+
+.. list-table:: Record rings, channel c at 0x200 + 0x20 x c (0 path, 1 drain, 2 snapshot)
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Bits
+     - Field
+     - Access
+     - Reset
+   * - 0x00, 0x04
+     - ``RING_BASE_LO``, ``RING_BASE_HI``
+     - 31:0
+     - ring base address
+     - RW D
+     - 0
+   * - 0x08
+     - ``RING_SIZE``
+     - 31:0
+     - ring size
+     - RW D
+     - 0
+   * - 0x0C
+     - ``RING_READ``
+     - 31:0
+     - host read pointer
+     - RW D
+     - 0
+   * - 0x10
+     - ``RING_WRITE``
+     - 31:0
+     - hardware write pointer
+     - RO
+     - 0
+   * - 0x14
+     - ``RING_ADMIT``
+     - 31:0
+     - admit pointer
+     - RO
+     - 0
+   * - 0x18
+     - ``RING_DROPS``
+     - 31:0
+     - records dropped
+     - RO
+     - 0
+
+.. list-table:: Record error, counters and statistics
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Bits
+     - Field
+     - Access
+     - Reset
+   * - 0x260
+     - ``DMA_ERROR``
+     - 1:0, 5:4
+     - channel and response of the last error
+     - RO
+     - 0
+   * - 0x264, 0x268
+     - ``DMA_ERROR_ADDR_LO``, ``_HI``
+     - 31:0
+     - burst address of the last error
+     - RO
+     - 0
+   * - 0x300 to 0x318
+     - ``TRIGGERS``, ``VALID``, ``INVALID``, ``PAUSED``, ``SLIPS``,
+       ``CANCELLED``, ``TABLE_FULL``
+     - 31:0
+     - period counters, one word each in this order
+     - RO
+     - 0
+   * - 0x31C
+     - ``LAST_PERIOD``
+     - 31:0
+     - number of the last opened period
+     - RO
+     - 0
+   * - 0x400 + 0x10 x l
+     - ``LANE_POWER``
+     - 31:0
+     - mean power of lane l in the last period
+     - RO
+     - 0
+   * - 0x404 + 0x10 x l
+     - ``LANE_VARIANCE``
+     - 31:0
+     - variance of lane l in the last period
+     - RO
+     - 0
+   * - 0x408 + 0x10 x l
+     - ``LANE_COUNTS``
+     - 15:0, 31:16
+     - saturated codes and dropouts of lane l in the last period
+     - RO
+     - 0
+   * - 0x500 + 4 x s
+     - ``SLOT_FLOOR``
+     - 31:0
+     - last noise floor of slot s
+     - RO
+     - 0
+
+The meaning and format of each unit setting and statistic, beyond its width,
+are given in the section of the unit that uses it. The period counters are
+defined in the section on periods and validity, and the ring pointers in the
+record writer's section. The snapshot, detection, excision and ZC fields are
+copied into the period entry at the ``BW_CFG_*`` positions of the shared
+definitions.
