@@ -1,0 +1,153 @@
+Record formats
+--------------
+
+The block writes three kinds of record into host memory: path records, PDAP
+drain records and impulse-response snapshots. Every record is built from
+256-bit beats, and every beat is written as 32 bytes in little-endian order,
+so bit ``8k`` of a beat is bit 0 of byte ``k``. A path record is one beat. A
+drain record and a snapshot are a header beat followed by 128 body beats, 4,128
+bytes in all.
+
+Every header carries the record type in bits 3 to 0 and the slot in bits 7 to 4.
+Bits that the tables below do not list are zero in every record.
+
+.. list-table:: Record types
+   :header-rows: 1
+
+   * - Type
+     - Record
+   * - 1
+     - Path record
+   * - 2
+     - PDAP drain record
+   * - 3
+     - Impulse-response snapshot
+
+Path record
+~~~~~~~~~~~
+
+A path record describes one peak of one beam in one period. bw_detect emits
+it, and the detection section gives the rules that decide which peaks are
+reported and in which order.
+
+.. list-table:: Path record
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 3:0
+     - type
+     - 1
+   * - 7:4
+     - slot
+     - Slot ``s`` of the beam, 0 to 15.
+   * - 13:8
+     - direction
+     - Codebook direction of the beam in the period, ``16 * hi + s``, where
+       ``hi`` is the sweep entry's direction field.
+   * - 16:14
+     - rank
+     - Position of the peak in the beam's list, 0 for the strongest.
+   * - 17
+     - paused
+     - The period was paused. Records are only written for valid and paused
+       periods, so a record with this bit clear belongs to a valid period.
+   * - 63:32
+     - period
+     - Period number from the period table.
+   * - 127:64
+     - timestamp
+     - Trigger timestamp of the period.
+   * - 137:128
+     - bin
+     - Window bin ``j`` of the peak, 0 to 1,023. The delay in samples from
+       the start of the period is ``w0 + j``.
+   * - 155:144
+     - w0
+     - Window start of the period.
+   * - 191:160
+     - power
+     - Peak power ``I^2 + Q^2``, unsigned.
+   * - 223:192
+     - floor
+     - Noise floor of the beam in the period, unsigned.
+   * - 227:224
+     - count
+     - Number of the beam's peaks above the threshold in the period, 1 to 8.
+
+PDAP drain record
+~~~~~~~~~~~~~~~~~
+
+A drain record holds the profile of one direction at the end of an epoch.
+bw_pdap emits it as a header beat and 128 body beats.
+
+.. list-table:: Drain record header
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 3:0
+     - type
+     - 2
+   * - 7:4
+     - slot
+     - Bank ``s`` that holds the direction, which is the direction modulo 16.
+   * - 13:8
+     - direction
+     - Codebook direction ``16 * hi + s``.
+   * - 63:32
+     - epoch
+     - Epoch number. The first epoch after reset is 0.
+   * - 95:64
+     - periods
+     - Number of periods that were added to this direction in the epoch.
+   * - 127:96
+     - last period
+     - Period number of the last period added to this direction.
+   * - 191:128
+     - timestamp
+     - Trigger timestamp of that last period.
+
+Body beat ``i`` (0 to 127) holds window bins ``8i`` to ``8i+7``. Bin ``8i+b``
+is the 32-bit unsigned accumulated power in bits ``32b+31`` to ``32b``.
+
+Impulse-response snapshot
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A snapshot holds the complex delay window of one beam in one period. bw_dma
+builds it from the window stream for each slot that the period's snapshot
+selection names.
+
+.. list-table:: Snapshot header
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 3:0
+     - type
+     - 3
+   * - 7:4
+     - slot
+     - Slot ``s`` of the beam.
+   * - 13:8
+     - direction
+     - Codebook direction of the beam in the period, ``16 * hi + s``.
+   * - 17
+     - paused
+     - The period was paused.
+   * - 63:32
+     - period
+     - Period number.
+   * - 127:64
+     - timestamp
+     - Trigger timestamp of the period.
+   * - 139:128
+     - w0
+     - Window start of the period.
+
+Body beat ``i`` (0 to 127) holds window bins ``8i`` to ``8i+7``. Bin ``8i+b``
+is in bits ``32b+31`` to ``32b`` as ``{Q[15:0], I[15:0]}``, in the same
+packing as the window stream.
