@@ -8,3 +8,6 @@ rtl/zc/bw_zc_recip_checker.sv
 rtl/framer/bw_framer_checker.sv
 rtl/csr/bw_csr_axil_checker.sv
 rtl/csr/bw_csr_commit_checker.sv
+rtl/detect/bw_detect_checker.sv
+rtl/pdap/bw_pdap_bank_checker.sv
+rtl/pdap/bw_pdap_checker.sv

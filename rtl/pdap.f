@@ -1,2 +1,3 @@
 +incdir+rtl/include
+rtl/pdap/bw_pdap_bank.v
 rtl/pdap/bw_pdap.v
