@@ -151,8 +151,9 @@ strongest become the prior list of the next frame.
 Counts and hint
 ~~~~~~~~~~~~~~~
 
-For every complete frame, ``stat_valid`` is high for one clock, 19 clocks
-after the bin at position N-1 arrives (when that bin leaves), with ``stat_zeroed`` = Z (0 to 16) and
-``stat_over`` = the number of candidates counted over the budget. If Z > 0,
-``tone_hint_valid`` is high in the same clock, with ``tone_hint_bin`` the bin
-with the largest P among the zeroed bins (the earliest of equal ones).
+For every complete frame, ``stat_valid`` is high for one clock, 19 clocks after
+the bin at position N-1 arrives (when that bin leaves), with ``stat_zeroed`` =
+Z (0 to 16) and ``stat_over`` = the number of candidates counted over the
+budget. If Z > 0, ``tone_hint_valid`` is high in the same clock, with
+``tone_hint_bin`` the bin with the largest P among the zeroed bins (the
+earliest of equal ones).

@@ -337,14 +337,14 @@ updates b1 and its clock, whatever the state.
 Frequency loop
 ^^^^^^^^^^^^^^
 
-When a tracked period completes, and no lane that is unmasked in it (``table_mask`` of the period's tag, read at E+4) had a dropped
-or saturated sample, the unit measures the drift between the half-period
-correlations of each lane and sums it over the unmasked lanes. Multiplying
-each lane's second half by the conjugate of its own first half keeps the sum
-from cancelling when the lane amplitudes add to zero, for example a tone
-arriving at 30 degrees on a half-wavelength array. A frequency error of e
-bins turns the second half by pi e against the first, so a half-bin error
-reads as pi/2 and is unambiguous.
+When a tracked period completes, and no lane that is unmasked in it
+(``table_mask`` of the period's tag, read at E+4) had a dropped or saturated
+sample, the unit measures the drift between the half-period correlations of
+each lane and sums it over the unmasked lanes. Multiplying each lane's second
+half by the conjugate of its own first half keeps the sum from cancelling when
+the lane amplitudes add to zero, for example a tone arriving at 30 degrees on a
+half-wavelength array. A frequency error of e bins turns the second half by pi
+e against the first, so a half-bin error reads as pi/2 and is unambiguous.
 
 #. For each lane, h is the index of the highest set bit of the OR of
    v ^ (v >> 28) over the four 29-bit components v of Z1 and Z2 (h = -1 when
@@ -380,13 +380,13 @@ the unmasked lanes, M = sum of (AI^2 + AQ^2), saturated to 2^32 - 1. When M <
 it returns to zero. When the count reaches ``cfg_tone_release_periods`` (or
 1, when that is zero), the canceller goes off.
 
-The frequency update, the state change and the release of a period take
-effect together, from clock E+64 on, provided the canceller is still on in
-clock E+63. A release also clears every stored
-amplitude from E+64 on, so the first period whose ``sop`` comes after that
-subtracts nothing. When ``cfg_tone_enable`` is low, the canceller is off and
-every stored amplitude is zero from the next clock on, and a pending start is
-dropped. f keeps its last value when the canceller goes off.
+The frequency update, the state change and the release of a period take effect
+together, from clock E+64 on, provided the canceller is still on in clock E+63.
+A release also clears every stored amplitude from E+64 on, so the first period
+whose ``sop`` comes after that subtracts nothing. When ``cfg_tone_enable`` is
+low, the canceller is off and every stored amplitude is zero from the next
+clock on, and a pending start is dropped. f keeps its last value when the
+canceller goes off.
 
 With the canceller off, or never started, the output is bit-identical to the
 output of the same unit without a canceller.

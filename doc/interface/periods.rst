@@ -83,14 +83,13 @@ the sample of clock t-1. A slip marks invalid:
 * every earlier period whose frame has not completely left bw_fft, that is,
   every entry in use whose bw_fft post has not arrived by the end of clock t-1.
 
-A period whose bw_fft post has arrived is never invalidated by a later slip,
-so a period whose window may already be in bw_pdap keeps its state. When a
-slip replaces a wrap for which an early on-time trigger is already pending,
-that pending trigger is counted invalid at once, so that every trigger is
-still counted exactly once. Every slip that opens a period increments
-``SLIPS``. A relock after a
-cancel, after a table-full refusal or after a re-enable with periods in the
-table is a slip like any other.
+A period whose bw_fft post has arrived is never invalidated by a later slip, so
+a period whose window may already be in bw_pdap keeps its state. When a slip
+replaces a wrap for which an early on-time trigger is already pending, that
+pending trigger is counted invalid at once, so that every trigger is still
+counted exactly once. Every slip that opens a period increments ``SLIPS``. A
+relock after a cancel, after a table-full refusal or after a re-enable with
+periods in the table is a slip like any other.
 
 The period table
 ~~~~~~~~~~~~~~~~

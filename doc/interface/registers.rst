@@ -66,13 +66,13 @@ ready, and then every shadowed register takes its shadow value in the same
 clock. A write to ``ZC_PRIME`` with a strobe on byte 0 or 1 starts the
 reciprocal. ``STATUS.RECIP_BUSY`` is high for the 27 clocks that follow the
 clock of that write, and the new ``ZC_RECIP`` is readable from the clock after
-them. A new write restarts the count. While ``CTRL.ENABLE`` is clear no period opens, so a pending commit
-applies as soon as the reciprocal is ready. ``STATUS.COMMIT_PENDING`` reads 1
-until the commit has applied, and ``IRQ_STATUS.COMMIT_APPLIED`` is set when it
-does. A second commit while one is pending has no further effect, and shadow
-writes made while the commit is pending apply with it. A shadow write that
-takes effect in the clock of the application goes into the shadow only and
-applies with the next commit.
+them. A new write restarts the count. While ``CTRL.ENABLE`` is clear no period
+opens, so a pending commit applies as soon as the reciprocal is ready.
+``STATUS.COMMIT_PENDING`` reads 1 until the commit has applied, and
+``IRQ_STATUS.COMMIT_APPLIED`` is set when it does. A second commit while one is
+pending has no further effect, and shadow writes made while the commit is
+pending apply with it. A shadow write that takes effect in the clock of the
+application goes into the shadow only and applies with the next commit.
 
 Each opened period copies the applied values of the period settings into its
 entry of the period table, and every unit works on a period with that copy.

@@ -32,6 +32,8 @@ module bw_beam_weights #(
     end
   end
 
+  // Keep both weight sets in flops, 131,072 bits in the shipped build, because
+  // every clock reads one subband of all 256 weights at once.
   genvar slot, lane;
   generate
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_slot

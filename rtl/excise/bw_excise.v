@@ -308,7 +308,9 @@ module bw_excise #(
       .tone_hint_bin  (tone_hint_bin)
   );
 
-  // Sideband and data delay
+  // Delay the sideband and the data to the decision. The data delay is 18
+  // clocks of every lane, 9,216 bits in the shipped build, and stays in flops
+  // because a RAM would have to read and write on every clock.
   reg [DATA_W-1:0] out_reg;
 
   assign side_at_mean = side_reg[MEAN_STAGE-1];

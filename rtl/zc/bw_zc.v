@@ -105,7 +105,9 @@ module bw_zc #(
       .reference_q (reference_q)
   );
 
-  // Hold the beams until their reference is ready
+  // Hold the beams until their reference is ready. This alignment delay is
+  // 22 clocks of every slot, 11,264 bits in the shipped build, and stays in
+  // flops because a RAM would have to read and write on every clock.
   wire [DATA_W-1:0] beam_delayed;
 
   bw_zc_delay #(

@@ -403,6 +403,19 @@ module tb_bw_beam;
     end
   end
 
+  // Record the clocks of the last accept and of each entry opening
+  int               accept_clock;
+  int               open_clock   [DEPTH];
+  logic [DEPTH-1:0] open_probe;
+
+  always @(posedge clk) begin
+    if (cb_valid && cb_ready) accept_clock <= clock;
+    for (int entry = 0; entry < DEPTH; entry++) begin
+      if (table_open[entry] && !open_probe[entry]) open_clock[entry] <= clock;
+    end
+    open_probe <= table_open;
+  end
+
   // Host side, one access at a time like the register block
   task automatic host_access(bit write, bit bank, int direction, int element, int subband,
                              bit [31:0] wdata, int intent = -1, bit now = 1'b0);
@@ -602,6 +615,8 @@ module tb_bw_beam;
     period_t period;
     int n;
     int tag;
+    int meet_tags[2];
+    int meet_accepts[2];
     rst        = 1'b1;
     s_valid    = 1'b0;
     s_sop      = 1'b0;
@@ -706,6 +721,53 @@ module tb_bw_beam;
       // Both banks are free once the table is empty
       host_access(1'b1, 1'b0, 6, 0, 7, random_weight(0), 0);
       host_access(1'b1, 1'b1, 6, 0, 7, random_weight(0), 0);
+    end
+
+    // Codebook writes that meet a period opening, at N = 1,024. A write accepted in
+    // the clock before a bank 1 entry opens is taken and used by that period. A
+    // write offered in the clock in which a bank 0 entry opens waits one clock and
+    // is refused.
+    log2n = 10;
+    cfg_log2n = 4'd10;
+    n = 1024;
+    meet_tags[0] = (tag + 3) % DEPTH;
+    meet_tags[1] = (tag + 5) % DEPTH;
+    for (int index = 0; index < 6; index++) begin
+      period = make_period(tag, (index == 3 || index == 4) ? 1'b1 : 1'b0, n, n / 2);
+      if (index == 3) begin
+        period.mask = '0;
+        period.shift = 0;
+        period.sweep[0] = 3'b101;
+      end
+      plan.push_back(period);
+      tag = (tag + 1) % DEPTH;
+    end
+    fork
+      play();
+      begin
+        int refusals_before;
+        wait_play(3 * n - n / 2 - 2);
+        $display("beam: write to bank 1 in the clock before its entry opens");
+        host_access(1'b1, 1'b1, 16, 0, 0, 32'h3000_c000, 0, 1'b1);
+        meet_accepts[0] = accept_clock;
+        refusals_before = refusals;
+        wait_play(5 * n - n / 2 - 1);
+        $display("beam: write to bank 0 in the clock in which its entry opens");
+        host_access(1'b1, 1'b0, 7, 0, 0, 32'h1111_2222, 1, 1'b1);
+        meet_accepts[1] = accept_clock;
+        if (refusals != refusals_before + 1) begin
+          $error("the write at the bank 0 opening was not refused");
+          errors++;
+        end
+      end
+    join
+    idle_check();
+    $display("beam: accepts at %0d and %0d, openings at %0d and %0d", meet_accepts[0],
+             meet_accepts[1], open_clock[meet_tags[0]], open_clock[meet_tags[1]]);
+    if (open_clock[meet_tags[0]] != meet_accepts[0] + 1 ||
+        meet_accepts[1] != open_clock[meet_tags[1]] + 1) begin
+      $error("the codebook writes did not meet the openings as planned");
+      errors++;
     end
 
     // Reset in the middle of a period, with a host access right after it

@@ -459,6 +459,12 @@ module tb_bw_framer #(
   int     frame_tag;
   longint frame_start;
   int     frame_length;
+  longint frame_mask_at;
+
+  // Pick the lane masks of the next frames (0 random, 1 none, 2 every lane)
+  int     mask_mode;
+  int     masks_posted;
+  int     full_masks_posted;
 
   function automatic void schedule(input int kind, input longint at, input int tag,
                                    input bit [LANES-1:0] bits_a, input bit [LANES-1:0] bits_b,
@@ -480,14 +486,23 @@ module tb_bw_framer #(
   endfunction
 
   // Schedule everything that the units report for one frame
+  // Post the lane mask of a frame shortly after its sop, as bw_ingress does
+  function automatic void frame_started(input int tag);
+    bit [LANES-1:0] mask;
+    int mask_draw = $urandom_range(99);
+    case (mask_mode)
+      1: mask = '0;
+      2: mask = '1;
+      default: mask = mask_draw < 70 ? '0 : (mask_draw < 95 ? random_lanes(300) : '1);
+    endcase
+    schedule(K_MASK, now + $urandom_range(1, 40), tag, mask, '0, 0, frame_mask_at);
+  endfunction
+
   function automatic void frame_ended(input int tag, input longint start, input int length,
                                       input int n);
     longint mask_at, ing_at, fft_at, beam_at, zc_at, class_at, done_at, at;
-    bit [LANES-1:0] mask;
     bit classed;
-    int mask_draw = $urandom_range(99);
-    mask = mask_draw < 70 ? '0 : (mask_draw < 95 ? random_lanes(300) : '1);
-    schedule(K_MASK, start + $urandom_range(1, 40), tag, mask, '0, 0, mask_at);
+    mask_at = frame_mask_at;
     schedule(K_ING, now + 1, tag, random_lanes(fault_rate), random_lanes(fault_rate), 0, ing_at);
     schedule(K_FFT, now + fft_latency, tag, random_lanes(fault_rate), '0, 0, fft_at);
     schedule(K_BEAM, fft_at + 2, tag, '0, '0, $urandom_range(999) < fault_rate, beam_at);
@@ -520,6 +535,7 @@ module tb_bw_framer #(
       frame_tag = m_tag;
       frame_start = now;
       frame_length = 0;
+      frame_started(m_tag);
     end
     if (m_valid) frame_length++;
   endfunction
@@ -536,13 +552,19 @@ module tb_bw_framer #(
     pdap_release_valid = 0;
     dma_release_valid = 0;
     for (int p = posts.size() - 1; p >= 0; p--) begin
-      if (posts[p].time_at == now) begin
+      if (posts[p].time_at < now) begin
+        fail($sformatf(
+             "post of kind %0d for tag %0d fell behind the clock", posts[p].kind, posts[p].tag));
+        posts.delete(p);
+      end else if (posts[p].time_at == now) begin
         post_t post = posts[p];
         case (post.kind)
           K_MASK: begin
             mask_post_valid = 1;
             mask_post_tag   = post.tag;
             mask_post_lanes = post.bits_a;
+            masks_posted++;
+            if (&post.bits_a) full_masks_posted++;
           end
           K_ING: begin
             ing_flag_valid = 1;
@@ -849,6 +871,80 @@ module tb_bw_framer #(
     drain_and_check("two early triggers before one wrap");
   endtask
 
+  // A slip marks the new period, the period that it cuts and the earlier periods
+  // still in bw_fft, and no period whose frame has left bw_fft
+  task automatic scenario_slip_marks();
+    longint wrap;
+    longint slip_at;
+    int n = period_n();
+    int first_tag = model_next_tag;
+    int tags[4];
+    int kept = counter(C_VALID) + counter(C_PAUSED);
+    int invalid = counter(C_INVALID);
+    int slips = counter(C_SLIPS);
+    int saved_fft = fft_latency;
+    int saved_faults = fault_rate;
+    for (int p = 0; p < 4; p++) tags[p] = (first_tag + p) % DEPTH;
+    fft_latency = n / 2 + 30;
+    fault_rate  = 0;
+    mask_mode   = 1;
+    start_locked(4, wrap);
+    trigger_at(wrap + n);
+    trigger_at(wrap + 2 * n);
+    slip_at = wrap + 2 * n + n / 4;
+    trigger_at(slip_at);
+    trigger_at(slip_at + n);
+    trigger_at(slip_at + 2 * n);
+    release_hold_until = slip_at + 100;
+    run(slip_at - now + 2);
+    $display("[%0d] slip marks: entries %0d %0d %0d %0d open %b invalid %b", now, tags[0], tags[1],
+             tags[2], tags[3], table_open, table_invalid);
+    if (!table_open[tags[0]] || table_invalid[tags[0]])
+      fail("slip marked a period whose frame had left bw_fft");
+    if (!table_invalid[tags[1]]) fail("slip missed the period still in bw_fft");
+    if (!table_invalid[tags[2]]) fail("slip missed the period that it cut");
+    if (!table_invalid[tags[3]]) fail("slip did not mark the period that it opened");
+    run(3 * n);
+    release_hold_until = 0;
+    drain_and_check("slip marks only the periods that it damages");
+    expect_delta("slip marks", C_SLIPS, slips, 1);
+    if (counter(C_VALID) + counter(C_PAUSED) - kept != 3)
+      fail("slip marks: the three undamaged periods were not all counted valid or paused");
+    expect_delta("slip marks, invalid periods", C_INVALID, invalid, 3);
+    fft_latency = saved_fft;
+    fault_rate  = saved_faults;
+    mask_mode   = 0;
+  endtask
+
+  // A period whose lanes are all masked is invalid, one with a fault on a masked
+  // lane only is not
+  task automatic scenario_all_masked();
+    longint wrap;
+    int n = period_n();
+    int kept = counter(C_VALID) + counter(C_PAUSED);
+    int invalid = counter(C_INVALID);
+    int full_before = full_masks_posted;
+    int saved_faults = fault_rate;
+    fault_rate = 0;
+    mask_mode  = 1;
+    start_locked(4, wrap);
+    trigger_at(wrap + n);
+    trigger_at(wrap + 2 * n);
+    trigger_at(wrap + 3 * n);
+    run(n + n / 2);
+    mask_mode = 2;
+    run(n);
+    mask_mode = 1;
+    run(2 * n);
+    if (full_masks_posted != full_before + 1) fail("all-masked scenario posted no full mask");
+    drain_and_check("period with every lane masked");
+    if (counter(C_VALID) + counter(C_PAUSED) - kept != 3)
+      fail("every lane masked: the other three periods were not all counted valid or paused");
+    expect_delta("every lane masked, invalid periods", C_INVALID, invalid, 1);
+    fault_rate = saved_faults;
+    mask_mode  = 0;
+  endtask
+
   task automatic scenario_late();
     longint wrap;
     int n = period_n();
@@ -1045,6 +1141,9 @@ module tb_bw_framer #(
     commit_rate = 0;
     commit_next = 0;
     commits_applied = 0;
+    mask_mode = 0;
+    masks_posted = 0;
+    full_masks_posted = 0;
     periods_seen = 0;
     mask_post_lanes = '0;
     ing_flag_tag = '0;
@@ -1080,6 +1179,8 @@ module tb_bw_framer #(
     scenario_early_one(1);
     scenario_early_one(0);
     scenario_two_early();
+    scenario_slip_marks();
+    scenario_all_masked();
     scenario_late();
     scenario_missing();
     scenario_bounce();
@@ -1112,8 +1213,9 @@ module tb_bw_framer #(
     scenario_random(20, $urandom_range(5 * period_n(), 9 * period_n()));
     scenario_random(20);
 
-    $display("framer test: %0d cycles, %0d periods, %0d commits", now, periods_seen,
-             commits_applied);
+    $display("framer test: %0d cycles, %0d periods, %0d commits, %0d mask posts, %0d full", now,
+             periods_seen, commits_applied, masks_posted, full_masks_posted);
+    if (full_masks_posted < 2) fail("random traffic posted no full lane mask");
     if (errors == 0) begin
       $display("PASS");
     end else begin

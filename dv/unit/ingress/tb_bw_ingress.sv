@@ -206,10 +206,23 @@ module tb_bw_ingress;
     longint due;
     int     lanes;
   } unmask_t;
-  unmask_t unmasks[$];
+  unmask_t       unmasks         [$];
+
+  // Frequency at which the canceller last started
+  longint        start_freq_seen;
+  int            starts_seen;
+  logic    [1:0] previous_state;
+
+  always @(posedge clk) begin
+    if (!rst && dut_out.tone_state == 2'(STATE_ACQUIRING) && previous_state == 2'(STATE_OFF)) begin
+      start_freq_seen = dut_out.tone_freq;
+      starts_seen++;
+    end
+    previous_state = dut_out.tone_state;
+  end
 
   // Suppression measurement
-  bit measuring;
+  bit  measuring;
   real corr_dut_i[LANES];
   real corr_dut_q[LANES];
   real corr_ref_i[LANES];
@@ -471,6 +484,18 @@ module tb_bw_ingress;
     end
   endtask
 
+  // Convert between bin positions and frequency words
+  function automatic longint bin_freq(real position);
+    return longint'(position * (2.0 ** (32 - LOG2N))) & 64'hffff_ffff;
+  endfunction
+
+  function automatic real freq_error_bins(logic [31:0] freq, real position);
+    longint delta = longint'(freq) - bin_freq(position);
+    if (delta > 64'sh7fff_ffff) delta -= 64'sh1_0000_0000;
+    if (delta < -64'sh8000_0000) delta += 64'sh1_0000_0000;
+    return real'(delta) / (2.0 ** (32 - LOG2N));
+  endfunction
+
   // Tone between bins k and k+1, started from the hints
   task automatic tone_run(string name, real step, int first_bin, int second_bin, int periods,
                           output real suppression);
@@ -490,6 +515,7 @@ module tb_bw_ingress;
 
   initial begin
     real suppression;
+    real loop_error;
     int  masked_before;
     void'($urandom(SEED));
     model = new(LANES);
@@ -498,6 +524,8 @@ module tb_bw_ingress;
     errors = 0;
     checks = 0;
     checking = 0;
+    starts_seen = 0;
+    start_freq_seen = 0;
     measuring = 0;
     frame_tag = 0;
     for (int d = 0; d < DEPTH; d++) for (int l = 0; l < LANES; l++) table_bits[d][l] = 0;
@@ -594,28 +622,80 @@ module tb_bw_ingress;
       cfg_var_floor = 100;
     end
 
+    // Cut periods of a bouncing trigger would breach the variance floor if they were
+    // judged, so none of them may mask a healthy lane or count as history
+    $display("scenario: bouncing trigger between complete periods");
+    clear_scenario();
+    run_period();
+    for (int bounce = 0; bounce < 6; bounce++) run_period(3 + 7 * bounce);
+    run_period();
+    for (int bounce = 0; bounce < 4; bounce++) run_period(2);
+    run_period();
+    run_period();
+    expect_true(dut_out.lane_mask == '0,
+                "short periods of a bouncing trigger mask no healthy lane");
+    if (!SHORT) begin
+      // Mask a lane that breaches in two complete periods with bounces between them
+      stuck_lane = LANES - 1;
+      run_period();
+      run_period(5);
+      run_period(9);
+      stuck_lane = -1;
+      run_period(17);
+      stuck_lane = LANES - 1;
+      run_period();
+      stuck_lane = -1;
+      run_period(40);
+      expect_true(dut_out.lane_mask == (LANES)'(1) << (LANES - 1),
+                  "bounces between two breaching periods leave the history of that lane");
+      unmasks.push_back('{due: cycle + 5, lanes: (1 << LANES) - 1});
+      run_period();
+      expect_true(dut_out.lane_mask == '0, "host unmask after the bounce scenario");
+    end
+
     // Tone midway between bins, started half a bin off
     $display("scenario: tone midway between two bins");
     clear_scenario();
     apply_reset(3);
     tone_run("half-bin start", 0.7, 100, 100, 16, suppression);
+    expect_true(starts_seen == 1 && start_freq_seen == bin_freq(100.0),
+                "repeated hint starts the canceller at the centre of bin 100");
+    loop_error = freq_error_bins(dut_out.tone_freq, 100.5);
+    $display("  loop moved the frequency to %.4f bins", 100.5 + loop_error);
+    expect_true(loop_error < 1.0 / 32 && loop_error > -1.0 / 32,
+                "drift between half-period sums moves the frequency within 1/32 bin of the tone");
     expect_true(dut_out.tone_state == STATE_LOCKED, "canceller locked on a half-bin tone");
     expect_true(suppression >= 30.0, "tone midway between bins suppressed by 30 dB");
 
     // Dropout while locked
     $display("scenario: dropout period during lock");
-    drop_lane = 0;
-    drop_from = cycle + 300;
-    drop_to   = cycle + 305;
-    run_period();
-    drop_lane = -1;
-    run_period();
-    start_measure();
-    run_period();
-    suppression = stop_measure();
-    $display("  after dropout: state %0d, suppression %.1f dB", dut_out.tone_state, suppression);
-    expect_true(dut_out.tone_state == STATE_LOCKED, "still locked after a dropout period");
-    expect_true(suppression >= 30.0, "suppression kept after a dropout period");
+    begin
+      logic [31:0] freq_before;
+      logic [31:0] freq_dropout;
+      freq_before = dut_out.tone_freq;
+      drop_lane = 0;
+      drop_from = cycle + 300;
+      drop_to = cycle + 305;
+      run_period();
+      drop_lane = -1;
+      freq_dropout = dut_out.tone_freq;
+      start_measure();
+      run_period();
+      suppression = stop_measure();
+      $display("  period after the dropout: state %0d, suppression %.1f dB, frequency %h %h %h",
+               dut_out.tone_state, suppression, freq_before, freq_dropout, dut_out.tone_freq);
+      // The update of the period before the dropout lands in the dropout period, and
+      // the update that the dropout period would make lands in the next one
+      expect_true(freq_dropout != freq_before, "loop updates the frequency in a clean period");
+      expect_true(dut_out.tone_freq == freq_dropout,
+                  "dropout period on an unmasked lane makes no frequency update");
+      expect_true(dut_out.tone_state == STATE_LOCKED, "still locked after a dropout period");
+      expect_true(suppression >= 30.0, "next period after a dropout is still suppressed by 30 dB");
+      start_measure();
+      run_period();
+      suppression = stop_measure();
+      expect_true(suppression >= 30.0, "second period after a dropout is suppressed by 30 dB");
+    end
 
     // Release when the tone goes away
     $display("scenario: release");
@@ -632,7 +712,10 @@ module tb_bw_ingress;
     $display("scenario: alternating strongest bin");
     clear_scenario();
     apply_reset(3);
+    starts_seen = 0;
     tone_run("alternating hints", 0.3, 101, 100, SHORT ? 8 : 10, suppression);
+    expect_true(starts_seen == 1 && start_freq_seen == bin_freq(100.5),
+                "alternating neighbours start the canceller midway between them");
     expect_true(dut_out.tone_state != STATE_OFF, "alternating neighbours start the canceller");
     expect_true(suppression >= 30.0, "alternating-bin tone suppressed by 30 dB");
 
@@ -640,7 +723,19 @@ module tb_bw_ingress;
     $display("scenario: tone whose lane amplitudes sum to zero");
     clear_scenario();
     apply_reset(3);
-    tone_run("zero-sum array", 2.0 * PI / LANES, 100, 100, 16, suppression);
+    // Half-wavelength spacing turns a 30 degree arrival by pi sin(30) = pi/2 per element,
+    // so the lane amplitudes sum to zero for any multiple of four lanes
+    begin
+      real sum_i = 0.0;
+      real sum_q = 0.0;
+      for (int l = 0; l < LANES; l++) begin
+        sum_i += $cos(PI * $sin(PI / 6.0) * l);
+        sum_q += $sin(PI * $sin(PI / 6.0) * l);
+      end
+      expect_true(sum_i * sum_i + sum_q * sum_q < 1.0e-12,
+                  "lane amplitudes of the 30 degree tone sum to zero");
+    end
+    tone_run("zero-sum array", PI * $sin(PI / 6.0), 100, 100, 16, suppression);
     expect_true(dut_out.tone_state == STATE_LOCKED, "canceller locks on a zero-sum tone");
     expect_true(suppression >= 30.0, "zero-sum tone suppressed by 30 dB");
 
