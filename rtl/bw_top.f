@@ -3,6 +3,7 @@
 -f rtl/csr.f
 -f rtl/framer.f
 -f rtl/ingress.f
+-f rtl/xform/xform.f
 -f rtl/fft.f
 -f rtl/excise.f
 -f rtl/beam.f
