@@ -1,0 +1,334 @@
+Record writer
+-------------
+
+bw_dma writes path records, PDAP drain records and impulse-response snapshots
+into three rings in host memory, one ring per record channel, through the
+block's 256-bit AXI4 master. Each channel has its own FIFO, its own ring and
+its own pointers. A record is either written whole or dropped whole, and every
+dropped record is counted. The record layouts are given in the record formats
+section.
+
+.. list-table:: Record channels
+   :header-rows: 1
+
+   * - Channel
+     - Records
+     - Record size R
+     - Source
+     - FIFO
+   * - 0
+     - path records
+     - 32 bytes (1 beat)
+     - bw_detect, no backpressure
+     - 128 beats
+   * - 1
+     - PDAP drain records
+     - 4,128 bytes (129 beats)
+     - bw_pdap, waits on ``s_drain_ready``
+     - 256 beats
+   * - 2
+     - snapshots
+     - 4,128 bytes (129 beats)
+     - built by bw_dma from the window stream
+     - 512 beats for each of the four selection entries
+
+Rings and pointers
+~~~~~~~~~~~~~~~~~~
+
+You set up each ring with a base address and a size, and you consume records
+by moving its read pointer. bw_dma keeps two pointers of its own for every
+ring. The admit pointer marks the end of the space that has been given to
+admitted records, and the write pointer marks the end of the records that
+are completely in memory.
+
+.. list-table:: Ring registers of channel c
+   :header-rows: 1
+
+   * - Register
+     - Signal
+     - Access
+     - Description
+   * - base
+     - ``cfg_ring_base``
+     - host
+     - 64-bit byte address of the ring. Bits 4 to 0 are ignored, so the ring
+       starts on a 32-byte boundary.
+   * - size
+     - ``cfg_ring_size``
+     - host
+     - Ring size in bytes. It must be a multiple of R and below 2^31.
+       Bits 4 to 0 are ignored. A ring smaller than one record, or with
+       bit 31 set, takes no records.
+   * - read pointer
+     - ``cfg_ring_read``
+     - host
+     - End of the records that you have consumed, in pointer format.
+   * - write pointer
+     - ``ring_write``
+     - read-only
+     - End of the records that are complete in memory.
+   * - admit pointer
+     - ``ring_admit``
+     - read-only
+     - End of the space given to admitted records.
+   * - drops
+     - ``ring_drops``
+     - read-only
+     - Records dropped since reset, 32 bits, wrapping.
+   * - stopped
+     - ``ring_stopped``
+     - read-only
+     - The channel is stopped by a write error.
+   * - restart
+     - ``cmd_ring_restart``
+     - command
+     - A one-clock pulse restarts the channel.
+
+All three pointers have one format. Bits 30 to 0 hold a byte offset from the
+base, which is always a multiple of R, and bit 31 is a wrap bit that toggles
+each time the pointer passes the end of the ring. The ring is empty when the
+read pointer equals the write pointer, and full when the offsets are equal and
+the wrap bits differ. A record at offset ``o`` occupies bytes ``base + o`` to
+``base + o + R - 1``. Every pointer moves one record at a time by the same
+rule:
+
+.. code-block:: text
+
+   next(p) = (p.offset + R >= size) ? {~p.wrap, 0} : {p.wrap, p.offset + R}
+
+Records therefore never straddle the end of the ring. Reset sets the admit and
+write pointers of every channel to 0.
+
+To consume records, you read them from your read pointer up to the write
+pointer and then write the new read pointer. The read pointer must only move
+forward, and never past the write pointer. bw_dma registers the read pointer
+before using it, so space that you free is seen one clock after the register
+changes. Base and size are used as they are in every clock, so change them
+only while the ring is empty and no record is in flight, which is the case
+after reset.
+
+Admission and drops
+~~~~~~~~~~~~~~~~~~~
+
+A record is admitted only when the channel is running and both its FIFO and
+its ring have room for all of it. Admission moves the admit pointer by one
+record, and the record is written at the old admit pointer. The ring has room
+when the bytes between the read pointer and the admit pointer leave at least R
+bytes free:
+
+.. code-block:: text
+
+   used = (admit.wrap == read.wrap) ? admit.offset - read.offset
+                                    : size - read.offset + admit.offset
+   room = (size - used >= R)
+
+A channel is running when it is neither stopped nor restarting. A record that
+is not admitted is dropped whole, nothing of it is written, and the channel's
+drop count rises by one. The channels decide as follows.
+
+Path records
+   A beat on ``s_path_valid`` is one record. It is decided in the clock after
+   it arrives. It is admitted when the channel is running, the path FIFO holds
+   fewer than 128 beats and the ring has room. Otherwise it is dropped.
+
+Drain records
+   A drain record is the beats from one with ``s_drain_first`` set to the
+   next with ``s_drain_last`` set, and the source must send exactly 129
+   beats for every record. The record is decided
+   when its first beat is accepted. It is admitted when the channel is running
+   and the ring has room, and its beats then enter the drain FIFO, with
+   ``s_drain_ready`` low while that FIFO is full. A full FIFO therefore makes
+   the source wait, and only a full ring or a channel that is not running
+   drops a drain record. The beats of a dropped record are accepted at one
+   beat per clock and discarded, so the source never waits for them. A beat
+   that arrives outside a record (before any first beat) is discarded and not
+   counted.
+
+Snapshots
+   The snapshot section below gives the rule, which needs room in the entry's
+   own FIFO for the whole record.
+
+Write pointer
+~~~~~~~~~~~~~
+
+Bursts of a channel are issued in ring order, one record after the other, and
+all carry the channel number as ``awid``. Their responses therefore return in
+issue order. The write pointer moves past a record when the response of the
+burst that carries its last beat is OKAY and every earlier response of the
+channel since reset or the last restart was OKAY as well. A path burst can
+carry several records, and the write pointer then moves past all of them
+together. The write pointer never moves while the channel is stopped. The new
+value is visible in the second clock after the response handshake.
+
+The AXI4 master
+~~~~~~~~~~~~~~~
+
+The master uses the write channels only. ``bready`` is high from the second
+clock after reset on, and ``awvalid`` and ``wvalid`` are low during reset.
+
+.. list-table:: Fixed attributes of every burst
+   :header-rows: 1
+
+   * - Signal
+     - Value
+     - Meaning
+   * - ``awid``
+     - c
+     - channel number, 0 to 2
+   * - ``awsize``
+     - 5
+     - 32 bytes per beat
+   * - ``awburst``
+     - 1
+     - INCR
+   * - ``awcache``
+     - 0010
+     - normal, non-cacheable, non-bufferable, so that OKAY means the data is
+       in memory
+   * - ``awprot``
+     - 010
+     - unprivileged, non-secure, data
+   * - ``wstrb``
+     - all ones
+     - every byte of every beat is written
+
+A burst holds at most 16 beats, never crosses a 4 KB address boundary and never
+crosses the end of a ring. A drain or snapshot burst stays within one record,
+and its length is the smallest of 16, the beats left in the record and the
+beats left before the next 4 KB boundary. Such a burst is issued only when all
+of its beats are in the FIFO. A path burst takes every record that is waiting
+in the path FIFO, up to the smallest of 16, the beats before the next 4 KB
+boundary and the records before the end of the ring.
+
+Arbitration is per burst with a fixed priority: path first, then drain, then
+snapshot. A channel that has beats waiting in its FIFO and can issue holds off
+every lower channel, also in the clocks in which it is still working out its
+next burst. Each channel can have up to 8 bursts issued and waiting for their
+responses, and up to 8 bursts of all channels can wait for their data. Write
+data follows the order of the addresses, and a beat can be presented before
+its address has been accepted.
+
+Snapshots
+~~~~~~~~~
+
+A snapshot holds the delay window of one slot in one period. The period's
+``BW_CFG_SNAP`` field holds four selection entries, entry k in bits 5k+4 to
+5k, each ``{enable, slot}``. An entry is taken when its enable bit is set and
+its slot is below ``SLOTS``, and only when ``table_invalid`` of the period's
+entry is low at the first window bin. Two entries can name the same slot.
+
+The four entries are decided one per clock, entry k in the clock k+2 clocks
+after the window's first bin, so the records of a period enter the ring in
+entry order. Each entry has its own FIFO of 512 beats. Entry k is admitted when
+the snapshot channel is running, the ring has room, its FIFO has room for 129
+beats on top of every beat reserved for records of that entry that have not
+yet left the FIFO, and no earlier window is still being padded (see below).
+Otherwise it is dropped and counted on channel 2.
+
+.. list-table:: Header fields taken from the period's entry
+   :header-rows: 1
+
+   * - Field
+     - Source
+     - Read
+   * - slot
+     - the selection entry
+     - at the first window bin
+   * - direction
+     - ``16 * hi + slot``, with ``hi`` the slot's ``BW_SWEEP_DIR_HI`` in
+       ``BW_CFG_SWEEP``, whether or not the slot is enabled
+     - at the first window bin
+   * - period, timestamp, w0
+     - ``table_period``, ``table_timestamp``, ``BW_CFG_WIN_START``
+     - at the first window bin
+   * - paused
+     - ``table_paused``
+     - 16 clocks after the first window bin
+
+The paused bit is read late because bw_pdap posts the class at the period's
+first bin in the power stream, which lags the window stream.
+
+Body beat i holds window bins 8i to 8i+7 of the slot as they arrive on
+``s_win_data``. The header enters the entry's FIFO 16 clocks after the first
+window bin, and body beat i 8i+17 clocks after it.
+
+A window normally ends with bin 1,023. It is cut when the next window's first
+bin, or the done event of its own period, arrives first. Every body beat that
+has not entered the FIFO by the clock after the cut is written as zeros, at
+one beat per clock, so the record stays whole. If the window is cut before its
+bin 15, the header is written then, with the paused bit of that clock, and
+every body beat is zero. Entries that are not yet decided when the window is
+cut are neither admitted nor counted. While the padding runs, a new window
+takes no snapshots and its taken entries are counted as drops. A cut window
+only happens to a period that is invalid.
+
+For every done event on ``s_win_done_valid``, bw_dma gives one release of the
+same tag in the next clock. Its last use of the entry is the read of the
+paused bit, or the done event itself when that comes first.
+
+Errors, stop and restart
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A response of SLVERR or DECERR stops the channel of its ``bid`` if that
+channel is not stopped already. In the second clock after the response
+handshake, ``ring_stopped`` of the channel rises and ``event_error`` pulses for one
+clock, with ``error_channel``, ``error_resp`` and ``error_addr`` giving the
+channel, the response and the address of the failing burst. These outputs
+hold until the next stop. A stopped channel issues no new address. Its bursts
+that were already issued still send their data and take their responses,
+which are not reported. Its write pointer stays where it is, its admitted
+records stay in its FIFO, and every record that arrives while it is stopped is
+dropped and counted. EXOKAY is taken as OKAY.
+
+The host restarts a channel with a one-clock pulse on ``cmd_ring_restart``.
+From the next clock the channel is restarting. It admits nothing, issues no
+new bursts and waits until every burst that it has issued has sent its data and
+had its response. Then its FIFOs are emptied at one beat per clock. In the
+clock after they are empty, the admit pointer equals the write pointer and
+``ring_stopped`` is low, and from the clock after that the channel admits
+records again. Records that were admitted but not completely written are lost,
+and their space is reused. A restart pulse while a restart is in progress has
+no further effect.
+
+When requests meet
+~~~~~~~~~~~~~~~~~~
+
+A record against a full ring
+   Path records and snapshots are dropped and counted. A drain record is
+   accepted at one beat per clock, discarded and counted. Records that arrive
+   after you free space are admitted normally.
+
+A record against a full FIFO
+   Path records and snapshots are dropped and counted. A drain record waits.
+
+Read pointer written in the clock of an admission
+   The admission uses the read pointer of the clock before, so the space is
+   seen one clock later.
+
+An error during a drain
+   The drain channel stops. The beats of the record being received are
+   consumed and discarded, and the record is not counted because it was
+   already admitted. Every later drain record is consumed at one beat per
+   clock and counted, so bw_pdap finishes the drain and clears its banks
+   without waiting. Path records and snapshots are still written.
+
+A restart with bursts in flight
+   The restart waits for their responses. An OKAY response still moves the
+   write pointer, and an error response is reported if the channel was still
+   running. The admit pointer then takes the write pointer, so a record whose
+   bursts were only partly issued is not counted as written and its space is
+   reused.
+
+A restart while a snapshot is being built
+   The snapshot records of the channel that are being filled are abandoned in
+   the clock of the pulse, and nothing more of them enters the FIFOs.
+
+Two channels with a burst ready
+   The path channel wins, then the drain channel, then snapshots, at every
+   burst.
+
+Reset in mid-traffic
+   Everything in flight is abandoned, every FIFO is emptied, the pointers,
+   drop counts and error outputs return to 0, and ``awvalid`` and ``wvalid``
+   are low until reset ends. The host must quiesce the master first, as the
+   reset section says.

@@ -1,0 +1,251 @@
+// Record writer proof harness
+
+`include "bw_defs.vh"
+
+module bw_dma_formal #(
+    parameter SLOTS        = 1,
+    parameter BODY_BEATS   = 2,
+    parameter RECORD_BEATS = BODY_BEATS + 1,
+    parameter CH           = `BW_DMA_CHANNELS,
+    parameter DEPTH        = `BW_TABLE_DEPTH
+) (
+    input logic clk,
+    input logic rst,
+    input logic [63:0] base_path_in,
+    input logic [63:0] base_drain_in,
+    input logic [63:0] base_snap_in,
+    input logic [CH-1:0] cmd_ring_restart,
+    input logic [CH-1:0] host_catch_up,
+    input logic [DEPTH*`BW_CFG_W-1:0] table_cfg,
+    input logic [DEPTH*64-1:0] table_timestamp,
+    input logic [DEPTH*32-1:0] table_period,
+    input logic [DEPTH-1:0] table_invalid,
+    input logic [DEPTH-1:0] table_paused,
+    input logic s_path_valid,
+    input logic [255:0] s_path_data,
+    input logic s_drain_valid,
+    input logic s_drain_first,
+    input logic s_drain_last,
+    input logic [255:0] s_drain_data,
+    input logic s_win_valid,
+    input logic s_win_sop,
+    input logic [2:0] s_win_tag,
+    input logic [9:0] s_win_index,
+    input logic [SLOTS*32-1:0] s_win_data,
+    input logic s_win_done_valid,
+    input logic [2:0] s_win_done_tag,
+    input logic s_win_done_complete,
+    input logic awready,
+    input logic wready,
+    input logic bvalid,
+    input logic [3:0] bid,
+    input logic [1:0] bresp
+);
+
+  // Every input is free and constrained below. The ring bases are taken in the
+  // first step and then held.
+  logic [     63:0] base_path;
+  logic [     63:0] base_drain;
+  logic [     63:0] base_snap;
+
+  logic             s_drain_ready;
+  logic             release_valid;
+  logic [      2:0] release_tag;
+  logic             awvalid;
+  logic [      3:0] awid;
+  logic [     63:0] awaddr;
+  logic [      7:0] awlen;
+  logic [      2:0] awsize;
+  logic [      1:0] awburst;
+  logic [      3:0] awcache;
+  logic [      2:0] awprot;
+  logic             wvalid;
+  logic [    255:0] wdata;
+  logic [     31:0] wstrb;
+  logic             wlast;
+  logic             bready;
+  logic [CH*32-1:0] ring_write;
+  logic [CH*32-1:0] ring_admit;
+  logic [CH*32-1:0] ring_drops;
+  logic [   CH-1:0] ring_stopped;
+  logic             event_error;
+  logic [      1:0] error_channel;
+  logic [      1:0] error_resp;
+  logic [     63:0] error_addr;
+  logic [CH*32-1:0] host_read;
+
+  // Small rings: four path records, two drain and two snapshot records
+  localparam logic [31:0] PATH_SIZE = 4 * 32;
+  localparam logic [31:0] BLOCK_SIZE = 2 * RECORD_BEATS * 32;
+
+  bw_dma #(
+      .SLOTS      (SLOTS),
+      .PATH_DEPTH (4),
+      .DRAIN_DEPTH(8),
+      .SNAP_DEPTH (8),
+      .BODY_BEATS (BODY_BEATS)
+  ) dut (
+      .clk                (clk),
+      .rst                (rst),
+      .cfg_ring_base      ({base_snap, base_drain, base_path}),
+      .cfg_ring_size      ({BLOCK_SIZE, BLOCK_SIZE, PATH_SIZE}),
+      .cfg_ring_read      (host_read),
+      .cmd_ring_restart   (cmd_ring_restart),
+      .table_cfg          (table_cfg),
+      .table_timestamp    (table_timestamp),
+      .table_period       (table_period),
+      .table_invalid      (table_invalid),
+      .table_paused       (table_paused),
+      .s_path_valid       (s_path_valid),
+      .s_path_data        (s_path_data),
+      .s_drain_valid      (s_drain_valid),
+      .s_drain_ready      (s_drain_ready),
+      .s_drain_first      (s_drain_first),
+      .s_drain_last       (s_drain_last),
+      .s_drain_data       (s_drain_data),
+      .s_win_valid        (s_win_valid),
+      .s_win_sop          (s_win_sop),
+      .s_win_tag          (s_win_tag),
+      .s_win_index        (s_win_index),
+      .s_win_data         (s_win_data),
+      .s_win_done_valid   (s_win_done_valid),
+      .s_win_done_tag     (s_win_done_tag),
+      .s_win_done_complete(s_win_done_complete),
+      .release_valid      (release_valid),
+      .release_tag        (release_tag),
+      .m_axi_awvalid      (awvalid),
+      .m_axi_awready      (awready),
+      .m_axi_awid         (awid),
+      .m_axi_awaddr       (awaddr),
+      .m_axi_awlen        (awlen),
+      .m_axi_awsize       (awsize),
+      .m_axi_awburst      (awburst),
+      .m_axi_awcache      (awcache),
+      .m_axi_awprot       (awprot),
+      .m_axi_wvalid       (wvalid),
+      .m_axi_wready       (wready),
+      .m_axi_wdata        (wdata),
+      .m_axi_wstrb        (wstrb),
+      .m_axi_wlast        (wlast),
+      .m_axi_bvalid       (bvalid),
+      .m_axi_bready       (bready),
+      .m_axi_bid          (bid),
+      .m_axi_bresp        (bresp),
+      .ring_write         (ring_write),
+      .ring_admit         (ring_admit),
+      .ring_drops         (ring_drops),
+      .ring_stopped       (ring_stopped),
+      .event_error        (event_error),
+      .error_channel      (error_channel),
+      .error_resp         (error_resp),
+      .error_addr         (error_addr)
+  );
+
+  // Start in reset
+  logic started = 1'b0;
+  always_ff @(posedge clk) started <= 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (!started) begin
+      base_path  <= base_path_in;
+      base_drain <= base_drain_in;
+      base_snap  <= base_snap_in;
+    end
+  end
+
+  always_comb begin
+    if (!started) assume (rst);
+  end
+
+  // Ring bases are 32-byte aligned and far from the top of memory
+  always_comb begin
+    assume (base_path_in[4:0] == 5'd0 && base_path_in[63:40] == '0);
+    assume (base_drain_in[4:0] == 5'd0 && base_drain_in[63:40] == '0);
+    assume (base_snap_in[4:0] == 5'd0 && base_snap_in[63:40] == '0);
+  end
+
+  // The host catches up with the write pointer whenever it likes
+  always_ff @(posedge clk) begin
+    for (int channel = 0; channel < CH; channel++) begin
+      if (rst) begin
+        host_read[channel*32+:32] <= '0;
+      end else if (host_catch_up[channel]) begin
+        host_read[channel*32+:32] <= ring_write[channel*32+:32];
+      end
+    end
+  end
+
+  // Responses only for bursts that were issued, in the channel's own order
+  logic [4:0] issued_bursts[CH];
+  always_ff @(posedge clk) begin
+    for (int channel = 0; channel < CH; channel++) begin
+      if (rst) begin
+        issued_bursts[channel] <= '0;
+      end else begin
+        issued_bursts[channel] <= issued_bursts[channel] +
+            5'(awvalid && awready && (awid == 4'(channel))) -
+            5'(bvalid && bready && (bid == 4'(channel)));
+      end
+    end
+  end
+
+  always_comb begin
+    if (bvalid) begin
+      assume (bid < 4'd3);
+      assume (issued_bursts[bid[1:0]] != 5'd0);
+    end
+  end
+
+  // The drain source sends whole records and holds a waiting beat
+  logic [7:0] drain_beat;
+  logic       drain_waiting;
+  logic       drain_first_held;
+  logic       drain_last_held;
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      drain_beat    <= '0;
+      drain_waiting <= 1'b0;
+    end else begin
+      if (s_drain_valid && s_drain_ready) begin
+        drain_beat <= s_drain_last ? 8'd0 : drain_beat + 8'd1;
+      end
+      drain_waiting    <= s_drain_valid && !s_drain_ready;
+      drain_first_held <= s_drain_first;
+      drain_last_held  <= s_drain_last;
+    end
+  end
+
+  always_comb begin
+    if (s_drain_valid) begin
+      assume (s_drain_first == (drain_beat == 8'd0));
+      assume (s_drain_last == (drain_beat == 8'(RECORD_BEATS - 1)));
+    end
+    if (drain_waiting && !rst) begin
+      assume (s_drain_valid && s_drain_first == drain_first_held &&
+              s_drain_last == drain_last_held);
+    end
+  end
+
+  // Window bins arrive in order, 16 to a window here
+  logic [4:0] window_next;
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      window_next <= 5'd16;
+    end else if (s_win_valid) begin
+      window_next <= s_win_sop ? 5'd1 : window_next + 5'd1;
+    end
+  end
+
+  always_comb begin
+    if (s_win_valid && s_win_sop) assume (s_win_index == 10'd0);
+    if (s_win_valid && !s_win_sop) begin
+      assume (window_next < 5'd16);
+      assume (s_win_index == {5'd0, window_next});
+    end
+  end
+
+  // Reach a committed record on the block channels
+  drain_record_written :
+  cover property (@(posedge clk) !rst && (ring_write[63:32] != 32'd0));
+
+endmodule

@@ -1,0 +1,1089 @@
+// Record writer testbench
+
+`timescale 1ns / 1ps
+`include "bw_defs.vh"
+
+module tb_bw_dma;
+
+  parameter SLOTS = 4;
+
+  localparam CH = `BW_DMA_CHANNELS;
+  localparam DEPTH = `BW_TABLE_DEPTH;
+  localparam CFG_W = `BW_CFG_W;
+  localparam REC_BYTES = 4128;
+  localparam BODY = `BW_BODY_BEATS;
+  localparam WIN = `BW_WIN_BINS;
+
+  typedef logic [255:0] beat_t;
+
+  // Clock, reset and watchdog
+  logic clk = 1'b0;
+  logic rst;
+  always #1 clk = ~clk;
+
+  longint cycle = 0;
+  longint watchdog_limit = 400000;
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > watchdog_limit) begin
+      $fatal(1, "tb_bw_dma: watchdog after %0d cycles", cycle);
+    end
+  end
+
+  // Design under test
+  logic  [      CH*64-1:0] cfg_ring_base;
+  logic  [      CH*32-1:0] cfg_ring_size;
+  logic  [      CH*32-1:0] cfg_ring_read;
+  logic  [         CH-1:0] cmd_ring_restart;
+  logic  [DEPTH*CFG_W-1:0] table_cfg;
+  logic  [   DEPTH*64-1:0] table_timestamp;
+  logic  [   DEPTH*32-1:0] table_period;
+  logic  [      DEPTH-1:0] table_invalid;
+  logic  [      DEPTH-1:0] table_paused;
+  logic                    s_path_valid;
+  beat_t                   s_path_data;
+  logic                    s_drain_valid;
+  logic                    s_drain_ready;
+  logic                    s_drain_first;
+  logic                    s_drain_last;
+  beat_t                   s_drain_data;
+  logic                    s_win_valid;
+  logic                    s_win_sop;
+  logic  [            2:0] s_win_tag;
+  logic  [            9:0] s_win_index;
+  logic  [   SLOTS*32-1:0] s_win_data;
+  logic                    s_win_done_valid;
+  logic  [            2:0] s_win_done_tag;
+  logic                    s_win_done_complete;
+  logic                    release_valid;
+  logic  [            2:0] release_tag;
+  logic                    awvalid;
+  logic                    awready;
+  logic  [            3:0] awid;
+  logic  [           63:0] awaddr;
+  logic  [            7:0] awlen;
+  logic  [            2:0] awsize;
+  logic  [            1:0] awburst;
+  logic  [            3:0] awcache;
+  logic  [            2:0] awprot;
+  logic                    wvalid;
+  logic                    wready;
+  beat_t                   wdata;
+  logic  [           31:0] wstrb;
+  logic                    wlast;
+  logic                    bvalid;
+  logic                    bready;
+  logic  [            3:0] bid;
+  logic  [            1:0] bresp;
+  logic  [      CH*32-1:0] ring_write;
+  logic  [      CH*32-1:0] ring_admit;
+  logic  [      CH*32-1:0] ring_drops;
+  logic  [         CH-1:0] ring_stopped;
+  logic                    event_error;
+  logic  [            1:0] error_channel;
+  logic  [            1:0] error_resp;
+  logic  [           63:0] error_addr;
+
+  bw_dma #(
+      .SLOTS(SLOTS)
+  ) dut (
+      .clk                (clk),
+      .rst                (rst),
+      .cfg_ring_base      (cfg_ring_base),
+      .cfg_ring_size      (cfg_ring_size),
+      .cfg_ring_read      (cfg_ring_read),
+      .cmd_ring_restart   (cmd_ring_restart),
+      .table_cfg          (table_cfg),
+      .table_timestamp    (table_timestamp),
+      .table_period       (table_period),
+      .table_invalid      (table_invalid),
+      .table_paused       (table_paused),
+      .s_path_valid       (s_path_valid),
+      .s_path_data        (s_path_data),
+      .s_drain_valid      (s_drain_valid),
+      .s_drain_ready      (s_drain_ready),
+      .s_drain_first      (s_drain_first),
+      .s_drain_last       (s_drain_last),
+      .s_drain_data       (s_drain_data),
+      .s_win_valid        (s_win_valid),
+      .s_win_sop          (s_win_sop),
+      .s_win_tag          (s_win_tag),
+      .s_win_index        (s_win_index),
+      .s_win_data         (s_win_data),
+      .s_win_done_valid   (s_win_done_valid),
+      .s_win_done_tag     (s_win_done_tag),
+      .s_win_done_complete(s_win_done_complete),
+      .release_valid      (release_valid),
+      .release_tag        (release_tag),
+      .m_axi_awvalid      (awvalid),
+      .m_axi_awready      (awready),
+      .m_axi_awid         (awid),
+      .m_axi_awaddr       (awaddr),
+      .m_axi_awlen        (awlen),
+      .m_axi_awsize       (awsize),
+      .m_axi_awburst      (awburst),
+      .m_axi_awcache      (awcache),
+      .m_axi_awprot       (awprot),
+      .m_axi_wvalid       (wvalid),
+      .m_axi_wready       (wready),
+      .m_axi_wdata        (wdata),
+      .m_axi_wstrb        (wstrb),
+      .m_axi_wlast        (wlast),
+      .m_axi_bvalid       (bvalid),
+      .m_axi_bready       (bready),
+      .m_axi_bid          (bid),
+      .m_axi_bresp        (bresp),
+      .ring_write         (ring_write),
+      .ring_admit         (ring_admit),
+      .ring_drops         (ring_drops),
+      .ring_stopped       (ring_stopped),
+      .event_error        (event_error),
+      .error_channel      (error_channel),
+      .error_resp         (error_resp),
+      .error_addr         (error_addr)
+  );
+
+  // Record sizes and ring geometry
+  function automatic int record_bytes(int channel);
+    return (channel == 0) ? 32 : REC_BYTES;
+  endfunction
+
+  function automatic logic [63:0] base_of(int channel);
+    return cfg_ring_base[channel*64+:64];
+  endfunction
+
+  function automatic int size_of(int channel);
+    return cfg_ring_size[channel*32+:32];
+  endfunction
+
+  // Pointer step of the ring protocol
+  function automatic logic [31:0] ptr_next(int channel, logic [31:0] ptr);
+    int r = record_bytes(channel);
+    if (ptr[30:0] + r >= size_of(channel)) begin
+      return {~ptr[31], 31'd0};
+    end
+    return {ptr[31], ptr[30:0] + 31'(r)};
+  endfunction
+
+  // Payload of source records, identified by word 7
+  function automatic beat_t source_beat(int channel, int seq, int index);
+    beat_t beat;
+    for (int word = 0; word < 7; word++) begin
+      beat[word*32+:32] = (32'(seq) * 32'h9E3779B1) ^ (32'(index) * 32'h85EBCA77) ^
+          (32'(word) * 32'hC2B2AE3D) ^ (32'(channel) << 28);
+    end
+    beat[224+:32] = {4'(channel), 20'(seq), 8'(index)};
+    return beat;
+  endfunction
+
+  // Window bin of a slot in a period
+  function automatic logic [31:0] window_bin(int period, int slot, int bin);
+    return (32'(period) * 32'h27D4EB2F) ^ (32'(slot) * 32'h165667B1) ^ (32'(bin) * 32'h61C88647);
+  endfunction
+
+  // Snapshot periods as the model sees them
+  typedef struct {
+    int          period;
+    int          tag;
+    logic [19:0] snap;
+    logic [47:0] sweep;
+    logic [11:0] w0;
+    logic [63:0] timestamp;
+    bit          invalid;
+    bit          paused;
+    int          bin_count;
+    longint      first_clock;
+    longint      cut_clock;
+  } window_t;
+
+  typedef struct {
+    int    period;
+    int    entry;
+    int    slot;
+    int    window;
+    beat_t beats[BODY+1];
+  } snap_record_t;
+
+  window_t      windows       [ $];
+  snap_record_t snap_expected [ $];
+  int           path_expected [ $];
+  int           drain_expected[ $];
+
+  int           sent          [CH];
+  int           written       [CH];
+  int           skipped       [CH];
+  int           errors = 0;
+
+  // Host memory, 32-byte words
+  beat_t        memory        [longint];
+
+  task automatic fail(string message);
+    errors++;
+    $error("tb_bw_dma: %s (cycle %0d)", message, cycle);
+    if (errors >= 10) $fatal(1, "tb_bw_dma: FAIL, too many errors");
+  endtask
+
+  // ---------------------------------------------------------------------
+  // AXI4 write slave with random latency, backpressure and errors
+  // ---------------------------------------------------------------------
+
+  typedef struct {
+    int          id;
+    logic [63:0] addr;
+    int          beats;
+  } aw_t;
+
+  typedef struct {
+    int          resp;
+    longint      due;
+    logic [63:0] addr;
+  } b_t;
+
+  int           aw_ready_percent = 100;
+  int           w_ready_percent = 100;
+  int           b_latency_min = 1;
+  int           b_latency_max = 4;
+  bit           aw_hold = 0;
+  int           aw_gap = 0;
+  int           aw_gap_count = 0;
+  aw_t          aw_queue               [$];
+  beat_t        w_queue                [$];
+  bit           w_last_queue           [$];
+  b_t           b_queue                [3] [$];
+  int           bursts_seen            [3];
+  int           inject_burst           [3];
+  int           inject_resp            [3];
+  logic  [63:0] inject_addr;
+  int           aw_order               [$];
+  int           max_outstanding = 0;
+  int           outstanding = 0;
+
+  task automatic slave_reset();
+    aw_queue.delete();
+    w_queue.delete();
+    w_last_queue.delete();
+    for (int c = 0; c < 3; c++) begin
+      b_queue[c].delete();
+      bursts_seen[c]  = 0;
+      inject_burst[c] = -1;
+    end
+    outstanding = 0;
+  endtask
+
+  // Unread region of a ring, from the host's read pointer to the write pointer
+  function automatic bit in_unread(int channel, logic [63:0] addr);
+    logic [31:0] read = cfg_ring_read[channel*32+:32];
+    logic [31:0] write = ring_write[channel*32+:32];
+    longint offset = longint'(addr) - longint'(base_of(channel));
+    if (offset < 0 || offset >= size_of(channel)) return 0;
+    if (read == write) return 0;
+    if (read[31] == write[31]) return (offset >= read[30:0]) && (offset < write[30:0]);
+    return (offset >= read[30:0]) || (offset < write[30:0]);
+  endfunction
+
+  task automatic accept_burst();
+    aw_t aw = aw_queue.pop_front();
+    int  resp = `BW_RESP_OKAY;
+    b_t  entry;
+    bursts_seen[aw.id]++;
+    if (inject_burst[aw.id] == bursts_seen[aw.id]) begin
+      resp = inject_resp[aw.id];
+      inject_addr = aw.addr;
+      $display("tb_bw_dma: response %0d for burst %0d of channel %0d at %h", resp,
+               bursts_seen[aw.id], aw.id, aw.addr);
+    end
+    for (int beat = 0; beat < aw.beats; beat++) begin
+      beat_t data = w_queue.pop_front();
+      bit    last = w_last_queue.pop_front();
+      logic [63:0] addr = aw.addr + 64'(beat * 32);
+      if (last != (beat == aw.beats - 1)) fail($sformatf("wlast wrong on beat %0d", beat));
+      if (in_unread(aw.id, addr)) fail($sformatf("write to unread record at %h", addr));
+      if (resp == `BW_RESP_OKAY) memory[addr>>5] = data;
+    end
+    entry.resp = resp;
+    entry.due  = cycle + $urandom_range(b_latency_max, b_latency_min);
+    entry.addr = aw.addr;
+    b_queue[aw.id].push_back(entry);
+  endtask
+
+  always @(posedge clk) begin
+    if (rst) begin
+      awready <= 1'b0;
+      wready  <= 1'b0;
+      bvalid  <= 1'b0;
+      slave_reset();
+    end else begin
+      // Address channel
+      if (awvalid && awready) begin
+        automatic aw_t aw;
+        automatic int  channel = awid;
+        aw.id    = awid;
+        aw.addr  = awaddr;
+        aw.beats = awlen + 1;
+        if (awid > 2) fail($sformatf("awid %0d", awid));
+        if (awlen > 15) fail($sformatf("burst of %0d beats", awlen + 1));
+        if (awsize != 3'd5 || awburst != 2'b01) fail("awsize or awburst");
+        if (awcache != 4'b0010 || awprot != 3'b010) fail("awcache or awprot");
+        if (awaddr[4:0] != 0) fail("unaligned address");
+        if ((awaddr >> 12) != ((awaddr + 64'((awlen + 1) * 32) - 1) >> 12)) begin
+          fail($sformatf("burst at %h crosses 4 KB", awaddr));
+        end
+        if (channel < 3 && (awaddr < base_of(
+                channel
+            ) || awaddr + (awlen + 1) * 32 > base_of(
+                channel
+            ) + size_of(
+                channel
+            ))) begin
+          fail($sformatf("burst at %h outside ring %0d", awaddr, channel));
+        end
+        aw_queue.push_back(aw);
+        aw_order.push_back(channel);
+        outstanding++;
+        if (outstanding > max_outstanding) max_outstanding = outstanding;
+      end
+      if (wvalid && wready) begin
+        if (wstrb != '1) fail("wstrb not all ones");
+        w_queue.push_back(wdata);
+        w_last_queue.push_back(wlast);
+      end
+      while (aw_queue.size() > 0 && w_queue.size() >= aw_queue[0].beats) begin
+        accept_burst();
+      end
+
+      // Response channel, in order per ID and in any order across IDs
+      begin
+        automatic bit presenting = bvalid;
+        if (bvalid && bready) begin
+          void'(b_queue[bid].pop_front());
+          outstanding--;
+          presenting = 0;
+        end
+        if (!presenting) begin
+          automatic int choice = -1;
+          automatic int start = $urandom_range(2, 0);
+          for (int step = 0; step < 3; step++) begin
+            automatic int c = (start + step) % 3;
+            if (choice < 0 && b_queue[c].size() > 0 && b_queue[c][0].due <= cycle) choice = c;
+          end
+          bvalid <= (choice >= 0);
+          if (choice >= 0) begin
+            bid   <= 4'(choice);
+            bresp <= 2'(b_queue[choice][0].resp);
+          end
+        end
+      end
+
+      if (awvalid && awready) begin
+        aw_gap_count <= aw_gap;
+        awready      <= (aw_gap == 0) && !aw_hold && ($urandom_range(99, 0) < aw_ready_percent);
+      end else begin
+        if (aw_gap_count > 0) aw_gap_count <= aw_gap_count - 1;
+        awready <= !aw_hold && (aw_gap_count <= 1) && ($urandom_range(99, 0) < aw_ready_percent);
+      end
+      wready <= ($urandom_range(99, 0) < w_ready_percent);
+    end
+  end
+
+  // Nothing moves on the bus during reset
+  always @(posedge clk) begin
+    if (rst && (awvalid || wvalid)) fail("valid during reset");
+  end
+
+  // ---------------------------------------------------------------------
+  // Host: consume and check records
+  // ---------------------------------------------------------------------
+
+  bit host_enable[CH];
+  int host_period = 16;
+
+  function automatic beat_t zero_beat();
+    return '0;
+  endfunction
+
+  task automatic check_path(beat_t beat);
+    int seq = beat[232+:20];
+    while (path_expected.size() > 0 && path_expected[0] != seq) begin
+      void'(path_expected.pop_front());
+      skipped[0]++;
+    end
+    if (path_expected.size() == 0) begin
+      fail($sformatf("path record %0d out of order or unknown", seq));
+      return;
+    end
+    void'(path_expected.pop_front());
+    if (beat !== source_beat(0, seq, 0)) fail($sformatf("path record %0d content", seq));
+  endtask
+
+  task automatic check_drain(logic [63:0] addr);
+    beat_t first = memory.exists(addr >> 5) ? memory[addr>>5] : 'x;
+    int    seq = first[232+:20];
+    while (drain_expected.size() > 0 && drain_expected[0] != seq) begin
+      void'(drain_expected.pop_front());
+      skipped[1]++;
+    end
+    if (drain_expected.size() == 0) begin
+      fail($sformatf("drain record %0d out of order or unknown", seq));
+      return;
+    end
+    void'(drain_expected.pop_front());
+    for (int beat = 0; beat <= BODY; beat++) begin
+      logic [63:0] beat_addr = addr + 64'(beat * 32);
+      if (!memory.exists(
+              beat_addr >> 5
+          ) || memory[beat_addr>>5] !== source_beat(
+              1, seq, beat
+          )) begin
+        fail($sformatf("drain record %0d beat %0d", seq, beat));
+        break;
+      end
+    end
+  endtask
+
+  task automatic check_snap(logic [63:0] addr);
+    beat_t header = memory.exists(addr >> 5) ? memory[addr>>5] : 'x;
+    int    period = header[`BW_SNAP_PERIOD];
+    int    slot = header[`BW_REC_SLOT];
+    while (snap_expected.size() > 0 &&
+           !(snap_expected[0].period == period && snap_expected[0].slot == slot)) begin
+      void'(snap_expected.pop_front());
+      skipped[2]++;
+    end
+    if (snap_expected.size() == 0) begin
+      fail($sformatf("snapshot of period %0d slot %0d out of order or unknown", period, slot));
+      return;
+    end
+    for (int beat = 0; beat <= BODY; beat++) begin
+      logic [63:0] beat_addr = addr + 64'(beat * 32);
+      if (!memory.exists(
+              beat_addr >> 5
+          ) || memory[beat_addr>>5] !== snap_expected[0].beats[beat]) begin
+        fail($sformatf(
+             "snapshot of period %0d slot %0d beat %0d: %h, expected %h",
+             period,
+             slot,
+             beat,
+             memory[beat_addr>>5],
+             snap_expected[0].beats[beat]
+             ));
+        break;
+      end
+    end
+    void'(snap_expected.pop_front());
+  endtask
+
+  // Read every complete record, clear it and move the read pointer
+  task automatic host_consume(int channel);
+    logic [31:0] read = cfg_ring_read[channel*32+:32];
+    logic [31:0] write = ring_write[channel*32+:32];
+    int guard = 0;
+    while (read != write && guard < 100000) begin
+      logic [63:0] addr = base_of(channel) + 64'(read[30:0]);
+      guard++;
+      case (channel)
+        0: check_path(memory.exists(addr >> 5) ? memory[addr>>5] : 'x);
+        1: check_drain(addr);
+        default: check_snap(addr);
+      endcase
+      for (int beat = 0; beat < record_bytes(channel) / 32; beat++) begin
+        memory.delete((addr >> 5) + beat);
+      end
+      written[channel]++;
+      read = ptr_next(channel, read);
+    end
+    cfg_ring_read[channel*32+:32] = read;
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst && (cycle % host_period) == 0) begin
+      for (int channel = 0; channel < CH; channel++) begin
+        if (host_enable[channel]) host_consume(channel);
+      end
+    end
+  end
+
+  // Pointers must only move by the protocol's rules
+  logic [CH*32-1:0] last_write;
+  always @(posedge clk) begin
+    if (rst) begin
+      last_write <= '0;
+    end else begin
+      for (int channel = 1; channel < CH; channel++) begin
+        automatic logic [31:0] previous = last_write[channel*32+:32];
+        automatic logic [31:0] current = ring_write[channel*32+:32];
+        if (current != previous && current != ptr_next(channel, previous)) begin
+          fail($sformatf("write pointer %0d jumped from %h to %h", channel, previous, current));
+        end
+      end
+      last_write <= ring_write;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Sources
+  // ---------------------------------------------------------------------
+
+  int path_seq = 0;
+  int drain_seq = 0;
+
+  task automatic send_path(int count, int gap_max);
+    for (int index = 0; index < count; index++) begin
+      s_path_valid <= 1'b1;
+      s_path_data  <= source_beat(0, path_seq, 0);
+      path_expected.push_back(path_seq);
+      path_seq++;
+      sent[0]++;
+      @(posedge clk);
+      s_path_valid <= 1'b0;
+      repeat ($urandom_range(gap_max, 0)) @(posedge clk);
+    end
+  endtask
+
+  task automatic send_drain(int count, int gap_percent);
+    for (int index = 0; index < count; index++) begin
+      drain_expected.push_back(drain_seq);
+      sent[1]++;
+      for (int beat = 0; beat <= BODY; beat++) begin
+        while ($urandom_range(
+            99, 0
+        ) < gap_percent) begin
+          s_drain_valid <= 1'b0;
+          @(posedge clk);
+        end
+        s_drain_valid <= 1'b1;
+        s_drain_first <= (beat == 0);
+        s_drain_last  <= (beat == BODY);
+        s_drain_data  <= source_beat(1, drain_seq, beat);
+        @(posedge clk);
+        while (!s_drain_ready) @(posedge clk);
+      end
+      s_drain_valid <= 1'b0;
+      drain_seq++;
+    end
+  endtask
+
+  int period_number = 1;
+
+  // Expected snapshot records of a window, built from the record layout
+  task automatic expect_window(window_t window);
+    if (window.invalid) return;
+    for (int entry = 0; entry < `BW_SNAP_MAX; entry++) begin
+      logic [4:0] selection = window.snap[entry*5+:5];
+      snap_record_t record;
+      int slot = selection[3:0];
+      if (!selection[4] || slot >= SLOTS) continue;
+      record.period = window.period;
+      record.entry = entry;
+      record.slot = slot;
+      record.beats[0] = '0;
+      record.beats[0][`BW_REC_TYPE] = `BW_REC_TYPE_SNAP;
+      record.beats[0][`BW_REC_SLOT] = 4'(slot);
+      record.beats[0][`BW_REC_DIR] = {window.sweep[slot*3+:2], 4'(slot)};
+      record.beats[0][`BW_SNAP_PAUSED] = window.paused;
+      record.beats[0][`BW_SNAP_PERIOD] = 32'(window.period);
+      record.beats[0][`BW_SNAP_TIMESTAMP] = window.timestamp;
+      record.beats[0][`BW_SNAP_WIN_START] = window.w0;
+      for (int beat = 0; beat < BODY; beat++) begin
+        // A cut window keeps the beats written by the clock after the cut
+        bit kept = (window.bin_count == WIN) || ((window.bin_count > 15) &&
+            (window.first_clock + 8 * beat + 17 <= window.cut_clock + 1));
+        record.beats[beat+1] = '0;
+        if (kept) begin
+          for (int bin = 0; bin < 8; bin++) begin
+            record.beats[beat+1][bin*32+:32] = window_bin(window.period, slot, 8 * beat + bin);
+          end
+        end
+      end
+      snap_expected.push_back(record);
+      sent[2]++;
+    end
+  endtask
+
+  // Send one window of a period, cut after the given number of bins
+  // Modes: 0 done one clock after the last bin, 1 done after the gap, 2 the next
+  // window follows at once and cuts this one
+  task automatic send_window(logic [19:0] snap, int bin_total, bit invalid, bit paused, int gap,
+                             int mode);
+    window_t window;
+    int tag = period_number % DEPTH;
+    window.period    = period_number;
+    window.tag       = tag;
+    window.snap      = snap;
+    window.sweep     = {$urandom, $urandom};
+    window.w0        = 12'($urandom);
+    window.timestamp = {$urandom, $urandom};
+    window.invalid   = invalid;
+    window.paused    = paused;
+    window.bin_count = bin_total;
+    period_number++;
+
+    table_cfg[tag*CFG_W+:CFG_W] = '0;
+    table_cfg[tag*CFG_W+`BW_CFG_SNAP_LSB+:20] = snap;
+    table_cfg[tag*CFG_W+`BW_CFG_SWEEP_LSB+:48] = window.sweep;
+    table_cfg[tag*CFG_W+191+:12] = window.w0;
+    table_period[tag*32+:32] = 32'(window.period);
+    table_timestamp[tag*64+:64] = window.timestamp;
+    table_invalid[tag] = invalid;
+    table_paused[tag] = paused;
+
+    window.first_clock = cycle;
+    for (int bin = 0; bin < bin_total; bin++) begin
+      s_win_valid <= 1'b1;
+      s_win_sop   <= (bin == 0);
+      s_win_tag   <= 3'(tag);
+      s_win_index <= 10'(bin);
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        s_win_data[slot*32+:32] <= window_bin(window.period, slot, bin);
+      end
+      @(posedge clk);
+    end
+    s_win_valid <= 1'b0;
+    s_win_sop   <= 1'b0;
+
+    // A cut window ends on its done event or on the next first bin
+    if (mode == 1) begin
+      repeat (gap) @(posedge clk);
+      window.cut_clock = cycle;
+      s_win_done_valid    <= 1'b1;
+      s_win_done_tag      <= 3'(tag);
+      s_win_done_complete <= 1'b0;
+      @(posedge clk);
+      s_win_done_valid <= 1'b0;
+      expect_window(window);
+    end else begin
+      window.cut_clock = (mode == 2) ? cycle : cycle + 1;
+      expect_window(window);
+      fork
+        begin
+          @(posedge clk);
+          s_win_done_valid    <= 1'b1;
+          s_win_done_tag      <= 3'(tag);
+          s_win_done_complete <= (bin_total == WIN);
+          @(posedge clk);
+          s_win_done_valid <= 1'b0;
+        end
+      join_none
+      repeat (gap) @(posedge clk);
+    end
+  endtask
+
+  // Releases must match done events one for one
+  int done_count = 0;
+  int release_count = 0;
+  always @(posedge clk) begin
+    if (!rst) begin
+      if (s_win_done_valid) done_count <= done_count + 1;
+      if (release_valid) release_count <= release_count + 1;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Scenarios
+  // ---------------------------------------------------------------------
+
+  task automatic setup_rings(int path_records, int drain_records, int snap_records,
+                             logic [63:0] path_base, logic [63:0] drain_base,
+                             logic [63:0] snap_base);
+    cfg_ring_base = {snap_base, drain_base, path_base};
+    cfg_ring_size = {
+      32'(snap_records * REC_BYTES), 32'(drain_records * REC_BYTES), 32'(path_records * 32)
+    };
+    cfg_ring_read = '0;
+  endtask
+
+  task automatic apply_reset();
+    rst <= 1'b1;
+    s_path_valid <= 1'b0;
+    s_drain_valid <= 1'b0;
+    s_drain_first <= 1'b0;
+    s_drain_last <= 1'b0;
+    s_win_valid <= 1'b0;
+    s_win_sop <= 1'b0;
+    s_win_done_valid <= 1'b0;
+    cmd_ring_restart <= '0;
+    repeat (4) @(posedge clk);
+    rst <= 1'b0;
+    @(posedge clk);
+    memory.delete();
+    path_expected.delete();
+    drain_expected.delete();
+    snap_expected.delete();
+    cfg_ring_read = '0;
+    done_count = 0;
+    release_count = 0;
+    for (int channel = 0; channel < CH; channel++) begin
+      sent[channel] = 0;
+      written[channel] = 0;
+      skipped[channel] = 0;
+    end
+  endtask
+
+  task automatic wait_idle();
+    int quiet = 0;
+    while (quiet < 200) begin
+      automatic bit settled;
+      @(posedge clk);
+      settled = !awvalid && !wvalid && (outstanding == 0);
+      for (int channel = 0; channel < CH; channel++) begin
+        if (!ring_stopped[channel] && ring_write[channel*32+:32] != ring_admit[channel*32+:32])
+          settled = 0;
+      end
+      quiet = settled ? quiet + 1 : 0;
+    end
+    for (int channel = 0; channel < CH; channel++) begin
+      if (host_enable[channel]) host_consume(channel);
+    end
+  endtask
+
+  // Every record was written or counted as a drop
+  task automatic check_counts(string name, bit exact);
+    for (int channel = 0; channel < CH; channel++) begin
+      int drops = ring_drops[channel*32+:32];
+      $display("tb_bw_dma: %s channel %0d: sent %0d, written %0d, dropped %0d", name, channel,
+               sent[channel], written[channel], drops);
+      if (exact && written[channel] + drops != sent[channel]) begin
+        fail($sformatf(
+             "%s channel %0d: %0d written + %0d dropped != %0d sent",
+             name,
+             channel,
+             written[channel],
+             drops,
+             sent[channel]
+             ));
+      end
+      if (written[channel] + drops > sent[channel]) begin
+        fail($sformatf("%s channel %0d: more records than sent", name, channel));
+      end
+    end
+  endtask
+
+  function automatic logic [19:0] random_selection();
+    logic [19:0] selection;
+    int top = (SLOTS < 16) ? SLOTS : SLOTS - 1;
+    for (int entry = 0; entry < `BW_SNAP_MAX; entry++) begin
+      selection[entry*5+:5] = {($urandom_range(3, 0) != 0), 4'($urandom_range(top, 0))};
+    end
+    return selection;
+  endfunction
+
+  function automatic logic [19:0] all_entries();
+    return {5'h13, 5'h12, 5'h11, 5'h10};
+  endfunction
+
+  task automatic send_windows(int count, int gap_max, bit allow_invalid);
+    for (int index = 0; index < count; index++) begin
+      send_window(random_selection(), WIN, allow_invalid && ($urandom_range(4, 0) == 0),
+                  $urandom_range(1, 0), $urandom_range(gap_max, 0), 0);
+    end
+  endtask
+
+  // Random traffic on every channel
+  task automatic test_random(int rounds);
+    $display("tb_bw_dma: random traffic, %0d rounds", rounds);
+    aw_ready_percent = 70;
+    w_ready_percent  = 75;
+    b_latency_min    = 2;
+    b_latency_max    = 40;
+    fork
+      send_path(rounds * 60, 6);
+      send_drain(rounds, 10);
+      send_windows(rounds, 40, 1);
+    join
+    wait_idle();
+    check_counts("random", 1);
+  endtask
+
+  // Host stops reading: records are dropped whole, then flow again
+  task automatic test_full_ring();
+    $display("tb_bw_dma: full ring");
+    host_enable = '{0, 0, 0};
+    fork
+      send_path(40, 1);
+      send_drain(4, 0);
+      repeat (2) send_window(all_entries(), WIN, 0, 0, 10, 0);
+    join
+    wait_idle();
+    for (int channel = 0; channel < CH; channel++) begin
+      if (ring_drops[channel*32+:32] == 0) fail($sformatf("no drops on full ring %0d", channel));
+      if (ring_write[channel*32+:32] != {1'b1, 31'd0}) begin
+        fail($sformatf("ring %0d not exactly full: %h", channel, ring_write[channel*32+:32]));
+      end
+    end
+    host_enable = '{1, 1, 1};
+    wait_idle();
+    fork
+      send_path(20, 2);
+      send_drain(2, 0);
+      send_windows(2, 200, 0);
+    join
+    wait_idle();
+    check_counts("full ring", 1);
+  endtask
+
+  // Path records are granted ahead of drain and snapshot bursts
+  task automatic test_priority();
+    int first_drain;
+    int first_snap;
+    int last_path;
+    int last_drain;
+    $display("tb_bw_dma: priority order");
+    aw_hold = 1;
+    fork
+      send_drain(1, 0);
+      send_window(all_entries(), WIN, 0, 0, 0, 0);
+    join
+    send_path(60, 0);
+    repeat (50) @(posedge clk);
+    aw_order.delete();
+    aw_hold = 0;
+    wait_idle();
+    aw_gap = 0;
+    // The burst held previous the release is left out
+    first_drain = -1;
+    first_snap = -1;
+    last_path = -1;
+    last_drain = -1;
+    for (int index = 1; index < aw_order.size(); index++) begin
+      if (aw_order[index] == 0) last_path = index;
+      if (aw_order[index] == 1) last_drain = index;
+      if (aw_order[index] == 1 && first_drain < 0) first_drain = index;
+      if (aw_order[index] == 2 && first_snap < 0) first_snap = index;
+    end
+    $display("tb_bw_dma: burst order %p", aw_order);
+    $display("tb_bw_dma: %0d bursts, path up to %0d, drain %0d to %0d, snapshots from %0d",
+             aw_order.size(), last_path, first_drain, last_drain, first_snap);
+    if (first_drain < 0 || first_snap < 0) fail("priority test had no drain or snapshot burst");
+    if (last_path > first_drain || last_path > first_snap) begin
+      fail("drain or snapshot burst granted while path records were waiting");
+    end
+    if (last_drain > first_snap) fail("snapshot burst granted while a drain record was waiting");
+    check_counts("priority", 1);
+  endtask
+
+  // Pointer wrap on small rings, with a 4 KB crossing
+  task automatic test_wrap();
+    $display("tb_bw_dma: pointer wrap");
+    host_period = 4;
+    fork
+      send_path(200, 3);
+      send_drain(7, 5);
+      send_windows(6, 300, 0);
+    join
+    wait_idle();
+    for (int channel = 0; channel < CH; channel++) begin
+      if (written[channel] * record_bytes(channel) <= size_of(channel)) begin
+        fail($sformatf("ring %0d never wrapped", channel));
+      end
+    end
+    check_counts("wrap", 1);
+    host_period = 16;
+  endtask
+
+  // SLVERR in the middle of a drain, then a restart
+  task automatic test_drain_error();
+    logic [63:0] failing;
+    int drops_before;
+    $display("tb_bw_dma: error during a drain");
+    inject_burst[1] = 12;
+    inject_resp[1]  = `BW_RESP_SLVERR;
+    b_latency_max   = 20;
+    fork
+      send_drain(6, 0);
+      send_path(100, 10);
+      begin
+        while (!event_error) @(posedge clk);
+        if (error_channel != 2'd1 || error_resp != `BW_RESP_SLVERR) fail("error report fields");
+        failing = error_addr;
+        $display("tb_bw_dma: drain stopped at %h", failing);
+      end
+    join
+    wait_idle();
+    if (!ring_stopped[1]) fail("drain channel not stopped");
+    if (ring_stopped[0] || ring_stopped[2]) fail("other channel stopped");
+    if (failing != inject_addr)
+      fail($sformatf("error address %h, failing burst at %h", failing, inject_addr));
+    if (ring_drops[32+:32] < 4) fail("drain records after the stop not counted");
+    if (ring_drops[0+:32] + written[0] != sent[0]) fail("path channel affected by the drain error");
+    drops_before = ring_drops[32+:32];
+
+    // Restart and drain again
+    cmd_ring_restart <= 3'b010;
+    @(posedge clk);
+    cmd_ring_restart <= 3'b000;
+    repeat (20) @(posedge clk);
+    if (ring_stopped[1]) fail("restart did not clear the stop");
+    if (ring_admit[32+:32] != ring_write[32+:32]) fail("restart left admit ahead of write");
+    drain_expected.delete();
+    send_drain(3, 0);
+    wait_idle();
+    if (ring_drops[32+:32] != drops_before) fail("drain records dropped after restart");
+    check_counts("drain error", 0);
+  endtask
+
+  // DECERR on a path burst stops only the path channel
+  task automatic test_path_error();
+    $display("tb_bw_dma: error on a path burst");
+    inject_burst[0]  = 5;
+    inject_resp[0]   = `BW_RESP_DECERR;
+    aw_ready_percent = 50;
+    fork
+      send_path(300, 3);
+      send_drain(2, 0);
+      send_windows(2, 30, 0);
+      begin
+        while (!event_error) @(posedge clk);
+        if (error_channel != 2'd0 || error_resp != `BW_RESP_DECERR) fail("error report fields");
+        if (error_addr != inject_addr) fail("error address");
+      end
+    join
+    wait_idle();
+    if (!ring_stopped[0] || ring_stopped[1] || ring_stopped[2]) fail("wrong channels stopped");
+    if (ring_drops[0+:32] == 0) fail("path records after the stop not counted");
+    check_counts("path error", 0);
+    if (written[1] + ring_drops[32+:32] != sent[1] || written[2] + ring_drops[64+:32] != sent[2]) begin
+      fail("other channels affected by the path error");
+    end
+    cmd_ring_restart <= 3'b001;
+    @(posedge clk);
+    cmd_ring_restart <= 3'b000;
+    repeat (30) @(posedge clk);
+    if (ring_stopped[0]) fail("restart did not clear the stop");
+    send_path(40, 2);
+    wait_idle();
+    check_counts("path restart", 0);
+  endtask
+
+  // A restart with bursts in flight waits for their responses
+  task automatic test_restart_in_flight();
+    $display("tb_bw_dma: restart with bursts in flight");
+    b_latency_min = 200;
+    b_latency_max = 300;
+    fork
+      send_windows(2, 0, 0);
+      begin
+        repeat (600) @(posedge clk);
+        cmd_ring_restart <= 3'b100;
+        @(posedge clk);
+        cmd_ring_restart <= 3'b000;
+        if (outstanding == 0) fail("no burst in flight at the restart");
+      end
+    join
+    b_latency_min = 1;
+    b_latency_max = 8;
+    wait_idle();
+    if (ring_admit[64+:32] != ring_write[64+:32]) fail("restart left admit ahead of write");
+    snap_expected.delete();
+    send_windows(2, 100, 0);
+    wait_idle();
+    check_counts("restart in flight", 0);
+  endtask
+
+  // Cut windows keep their records whole
+  task automatic test_cut_window();
+    $display("tb_bw_dma: cut windows");
+    send_window(all_entries(), 300, 0, 0, 5, 1);
+    repeat (300) @(posedge clk);
+    send_window(all_entries(), 100, 0, 1, 0, 2);
+    send_window(all_entries(), 600, 0, 0, 0, 0);
+    repeat (400) @(posedge clk);
+    send_window(all_entries(), 13, 0, 0, 3, 1);
+    repeat (300) @(posedge clk);
+    send_window(all_entries(), 40, 0, 1, 0, 0);
+    repeat (300) @(posedge clk);
+    send_window(all_entries(), WIN, 0, 0, 50, 0);
+    wait_idle();
+    check_counts("cut window", 1);
+  endtask
+
+  // Reset in the middle of traffic, then traffic again
+  task automatic test_reset_mid_traffic();
+    $display("tb_bw_dma: reset in mid-traffic");
+    aw_ready_percent = 60;
+    fork
+      begin
+        fork
+          send_path(400, 4);
+          send_drain(3, 5);
+          send_windows(3, 20, 0);
+        join_none
+        repeat (1500) @(posedge clk);
+        disable fork;
+      end
+    join
+    apply_reset();
+    if (ring_write != '0 || ring_admit != '0 || ring_drops != '0) fail("pointers after reset");
+    fork
+      send_path(50, 3);
+      send_drain(2, 5);
+      send_windows(2, 50, 0);
+    join
+    wait_idle();
+    check_counts("after reset", 1);
+  endtask
+
+  // ---------------------------------------------------------------------
+
+  initial begin
+    string test;
+    int seed;
+    if (!$value$plusargs("test=%s", test)) test = "random";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    $display("tb_bw_dma: test %s, seed %0d, %0d slots", test, seed, SLOTS);
+
+    table_cfg = '0;
+    table_timestamp = '0;
+    table_period = '0;
+    table_invalid = '0;
+    table_paused = '0;
+    s_path_data = '0;
+    s_drain_data = '0;
+    s_win_data = '0;
+    s_win_tag = '0;
+    s_win_index = '0;
+    s_win_done_tag = '0;
+    s_win_done_complete = 1'b0;
+    bid = '0;
+    bresp = '0;
+    host_enable = '{1, 1, 1};
+    for (int c = 0; c < 3; c++) inject_burst[c] = -1;
+
+    case (test)
+      "full_ring":
+      setup_rings(16, 2, 3, 64'h0000_0001_0000_0000, 64'h0000_0002_0000_0FE0,
+                  64'h0000_0003_0000_0000);
+      "wrap":
+      setup_rings(12, 2, 2, 64'h0000_0001_0000_0F80, 64'h0000_0002_0000_0FE0,
+                  64'h0000_0003_0000_0020);
+      default:
+      setup_rings(64, 4, 8, 64'h0000_0001_0000_0000, 64'h0000_0002_0000_0FE0,
+                  64'h0000_0003_0000_0040);
+    endcase
+    apply_reset();
+
+    case (test)
+      "random":      test_random(6);
+      "full_ring":   test_full_ring();
+      "priority":    test_priority();
+      "wrap":        test_wrap();
+      "drain_error": test_drain_error();
+      "path_error":  test_path_error();
+      "restart":     test_restart_in_flight();
+      "cut":         test_cut_window();
+      "reset":       test_reset_mid_traffic();
+      default:       fail($sformatf("unknown test %s", test));
+    endcase
+
+    if (release_count != done_count) begin
+      fail($sformatf("%0d releases for %0d done events", release_count, done_count));
+    end
+    $display("tb_bw_dma: at most %0d bursts outstanding", max_outstanding);
+    if (errors == 0) begin
+      $display("tb_bw_dma: PASS (%s)", test);
+    end else begin
+      $display("tb_bw_dma: FAIL (%s), %0d errors", test, errors);
+    end
+    $finish;
+  end
+
+endmodule

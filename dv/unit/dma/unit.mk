@@ -1,0 +1,23 @@
+# Record writer
+
+DMA_SOURCES := -f rtl/dma.f rtl/dma/bw_dma_checker.sv
+DMA_SIM = $(SIM_RUN) -f rtl/common.f -f rtl/macros.f -f rtl/common_sva.f +incdir+rtl/include \
+	$(DMA_SOURCES) dv/unit/dma/tb_bw_dma.sv --top tb_bw_dma
+
+DMA_CASES := random full_ring priority wrap drain_error path_error restart cut reset
+DMA_TESTS := $(foreach case,$(DMA_CASES),test-dma-$(case)) test-dma-full
+
+UNIT_TESTS += test-dma
+.PHONY: test-dma $(DMA_TESTS)
+test-dma: $(DMA_TESTS)
+
+# Reduced build, one case each, from a random start state
+define dma_case
+test-dma-$(1):
+	$$(call run_test,dma_$(1),$$(DMA_SIM) -G SLOTS=4 --seed 3 +test=$(1) +seed=3 $$(call SIM_RANDOM_INIT,bw_dma,3))
+endef
+$(foreach case,$(DMA_CASES),$(eval $(call dma_case,$(case))))
+
+# Full build, random traffic
+test-dma-full:
+	$(call run_test,dma_full,$(DMA_SIM) -G SLOTS=16 --seed 11 +test=random +seed=11 $(call SIM_RANDOM_INIT,bw_dma,11))

@@ -1,0 +1,476 @@
+// Record writer
+
+`include "bw_defs.vh"
+
+module bw_dma #(
+    parameter SLOTS       = 16,
+    parameter PATH_DEPTH  = 128,
+    parameter DRAIN_DEPTH = 256,
+    parameter SNAP_DEPTH  = 512,
+    parameter BODY_BEATS  = `BW_BODY_BEATS
+) (
+    input  wire                                    clk,
+    input  wire                                    rst,
+    input  wire [         `BW_DMA_CHANNELS*64-1:0] cfg_ring_base,
+    input  wire [         `BW_DMA_CHANNELS*32-1:0] cfg_ring_size,
+    input  wire [         `BW_DMA_CHANNELS*32-1:0] cfg_ring_read,
+    input  wire [            `BW_DMA_CHANNELS-1:0] cmd_ring_restart,
+    input  wire [   `BW_TABLE_DEPTH*`BW_CFG_W-1:0] table_cfg,
+    input  wire [    `BW_TABLE_DEPTH*`BW_TS_W-1:0] table_timestamp,
+    input  wire [`BW_TABLE_DEPTH*`BW_PERIOD_W-1:0] table_period,
+    input  wire [             `BW_TABLE_DEPTH-1:0] table_invalid,
+    input  wire [             `BW_TABLE_DEPTH-1:0] table_paused,
+    input  wire                                    s_path_valid,
+    input  wire [                   `BW_REC_W-1:0] s_path_data,
+    input  wire                                    s_drain_valid,
+    output wire                                    s_drain_ready,
+    input  wire                                    s_drain_first,
+    input  wire                                    s_drain_last,
+    input  wire [                   `BW_REC_W-1:0] s_drain_data,
+    input  wire                                    s_win_valid,
+    input  wire                                    s_win_sop,
+    input  wire [                   `BW_TAG_W-1:0] s_win_tag,
+    input  wire [             `BW_WIN_INDEX_W-1:0] s_win_index,
+    input  wire [            SLOTS*`BW_CPLX_W-1:0] s_win_data,
+    input  wire                                    s_win_done_valid,
+    input  wire [                   `BW_TAG_W-1:0] s_win_done_tag,
+    // An early end is found from the bin index, so the completion flag is unused
+    input  wire                                    s_win_done_complete,
+    output wire                                    release_valid,
+    output wire [                   `BW_TAG_W-1:0] release_tag,
+    output wire                                    m_axi_awvalid,
+    input  wire                                    m_axi_awready,
+    output wire [                             3:0] m_axi_awid,
+    output wire [                            63:0] m_axi_awaddr,
+    output wire [                             7:0] m_axi_awlen,
+    output wire [                             2:0] m_axi_awsize,
+    output wire [                             1:0] m_axi_awburst,
+    output wire [                             3:0] m_axi_awcache,
+    output wire [                             2:0] m_axi_awprot,
+    output wire                                    m_axi_wvalid,
+    input  wire                                    m_axi_wready,
+    output wire [                           255:0] m_axi_wdata,
+    output wire [                            31:0] m_axi_wstrb,
+    output wire                                    m_axi_wlast,
+    input  wire                                    m_axi_bvalid,
+    output wire                                    m_axi_bready,
+    input  wire [                             3:0] m_axi_bid,
+    input  wire [                             1:0] m_axi_bresp,
+    output wire [         `BW_DMA_CHANNELS*32-1:0] ring_write,
+    output wire [         `BW_DMA_CHANNELS*32-1:0] ring_admit,
+    output wire [         `BW_DMA_CHANNELS*32-1:0] ring_drops,
+    output wire [            `BW_DMA_CHANNELS-1:0] ring_stopped,
+    output wire                                    event_error,
+    output wire [                             1:0] error_channel,
+    output wire [                             1:0] error_resp,
+    output wire [                            63:0] error_addr
+);
+
+  localparam CHANNELS = `BW_DMA_CHANNELS;
+  localparam ENTRIES = `BW_SNAP_MAX;
+  localparam SOURCES = 2 + ENTRIES;
+  localparam REC_W = `BW_REC_W;
+  localparam AVAIL_W = 10;
+  localparam ORDER_DEPTH = 16;
+  localparam RECORD_BEATS = BODY_BEATS + 1;
+  localparam PATH_COUNT_W = $clog2(PATH_DEPTH + 1);
+  localparam DRAIN_COUNT_W = $clog2(DRAIN_DEPTH + 1);
+  localparam SNAP_COUNT_W = $clog2(SNAP_DEPTH + 1);
+  localparam ORDER_COUNT_W = $clog2(ORDER_DEPTH + 1);
+
+  localparam CH_PATH = 0;
+  localparam CH_DRAIN = 1;
+  localparam CH_SNAP = 2;
+
+  // Drain input states
+  localparam [1:0] DRAIN_IDLE = 2'd0;
+  localparam [1:0] DRAIN_PASS = 2'd1;
+  localparam [1:0] DRAIN_DISCARD = 2'd2;
+
+  integer                     source;
+
+  wire    [     CHANNELS-1:0] running;
+  wire    [     CHANNELS-1:0] stopped;
+  wire    [     CHANNELS-1:0] flush;
+  wire    [     CHANNELS-1:0] discard;
+  wire    [     CHANNELS-1:0] channel_empty;
+  wire    [      SOURCES-1:0] bus_pop;
+  wire    [     CHANNELS-1:0] room;
+  wire    [     CHANNELS-1:0] admit;
+  wire    [     CHANNELS-1:0] drop;
+  wire    [     CHANNELS-1:0] grant;
+  wire    [     CHANNELS-1:0] commit_valid;
+  wire    [   CHANNELS*5-1:0] commit_records;
+  wire    [  CHANNELS*32-1:0] admit_ptr;
+  wire    [  CHANNELS*32-1:0] write_ptr;
+  wire    [     CHANNELS-1:0] cand_valid;
+  wire    [     CHANNELS-1:0] cand_planning;
+  wire    [  CHANNELS*59-1:0] cand_addr;
+  wire    [   CHANNELS*5-1:0] cand_len;
+  wire    [   CHANNELS*5-1:0] cand_records;
+  wire    [   CHANNELS*3-1:0] cand_source;
+
+  wire    [      SOURCES-1:0] fifo_push;
+  wire    [      SOURCES-1:0] fifo_ready;
+  wire    [SOURCES*REC_W-1:0] fifo_in;
+  wire    [      SOURCES-1:0] fifo_valid;
+  wire    [      SOURCES-1:0] fifo_pop;
+  wire    [SOURCES*REC_W-1:0] fifo_out;
+
+  reg     [      AVAIL_W-1:0] avail_reg       [ 0:SOURCES-1];
+  reg     [             31:0] drops_reg       [0:CHANNELS-1];
+
+  // Path input
+  reg                         path_valid_reg;
+  reg     [        REC_W-1:0] path_data_reg;
+
+  // Drain input
+  reg     [              1:0] drain_state_reg;
+  reg                         drain_ready;
+  wire                        drain_fire;
+  wire                        drain_open;
+
+  // FIFO levels
+  wire    [ PATH_COUNT_W-1:0] path_count;
+  wire    [DRAIN_COUNT_W-1:0] drain_count;
+  wire    [ORDER_COUNT_W-1:0] order_count;
+  wire    [      ENTRIES-1:0] snap_empty;
+  wire                        order_ready;
+
+  // Snapshot order
+  wire                        order_valid;
+  wire    [              1:0] order_entry;
+  wire                        order_pop;
+  wire                        snap_admit;
+  wire                        snap_drop;
+  wire    [              1:0] snap_entry;
+  wire    [      ENTRIES-1:0] snap_write;
+  wire    [ENTRIES*REC_W-1:0] snap_data;
+
+  // Register the path records
+  always @(posedge clk) begin
+    if (rst) begin
+      path_valid_reg <= 1'b0;
+    end else begin
+      path_valid_reg <= s_path_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    path_data_reg <= s_path_data;
+  end
+
+  assign admit[CH_PATH] = path_valid_reg && running[CH_PATH] && fifo_ready[0] && room[CH_PATH];
+  assign drop[CH_PATH] = path_valid_reg && !admit[CH_PATH];
+  assign fifo_push[0] = admit[CH_PATH];
+  assign fifo_in[0*REC_W+:REC_W] = path_data_reg;
+
+  // Decide a drain record at its first beat
+  assign drain_open = running[CH_DRAIN] && room[CH_DRAIN];
+
+  always @(*) begin
+    case (drain_state_reg)
+      DRAIN_IDLE: drain_ready = (s_drain_first && drain_open) ? fifo_ready[1] : 1'b1;
+      DRAIN_PASS: drain_ready = running[CH_DRAIN] ? fifo_ready[1] : 1'b1;
+      default:    drain_ready = 1'b1;
+    endcase
+  end
+
+  assign s_drain_ready = drain_ready;
+  assign drain_fire = s_drain_valid && drain_ready;
+  assign admit[CH_DRAIN] = drain_fire && (drain_state_reg == DRAIN_IDLE) && s_drain_first &&
+      drain_open;
+  assign drop[CH_DRAIN] = drain_fire && (drain_state_reg == DRAIN_IDLE) && s_drain_first &&
+      !drain_open;
+  assign fifo_push[1] = admit[CH_DRAIN] ||
+      (drain_fire && (drain_state_reg == DRAIN_PASS) && running[CH_DRAIN]);
+  assign fifo_in[1*REC_W+:REC_W] = s_drain_data;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      drain_state_reg <= DRAIN_IDLE;
+    end else begin
+      case (drain_state_reg)
+        DRAIN_IDLE: begin
+          if (drain_fire && s_drain_first && !s_drain_last) begin
+            drain_state_reg <= drain_open ? DRAIN_PASS : DRAIN_DISCARD;
+          end
+        end
+        DRAIN_PASS: begin
+          if (drain_fire && s_drain_last) begin
+            drain_state_reg <= DRAIN_IDLE;
+          end else if (!running[CH_DRAIN]) begin
+            drain_state_reg <= DRAIN_DISCARD;
+          end
+        end
+        default: begin
+          if (drain_fire && s_drain_last) begin
+            drain_state_reg <= DRAIN_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  // Snapshots
+  bw_dma_snap #(
+      .SLOTS     (SLOTS),
+      .BODY_BEATS(BODY_BEATS),
+      .FIFO_DEPTH(SNAP_DEPTH)
+  ) u_snap (
+      .clk             (clk),
+      .rst             (rst),
+      .table_cfg       (table_cfg),
+      .table_timestamp (table_timestamp),
+      .table_period    (table_period),
+      .table_invalid   (table_invalid),
+      .table_paused    (table_paused),
+      .s_win_valid     (s_win_valid),
+      .s_win_sop       (s_win_sop),
+      .s_win_tag       (s_win_tag),
+      .s_win_index     (s_win_index),
+      .s_win_data      (s_win_data),
+      .s_win_done_valid(s_win_done_valid),
+      .s_win_done_tag  (s_win_done_tag),
+      .release_valid   (release_valid),
+      .release_tag     (release_tag),
+      .running         (running[CH_SNAP]),
+      .abandon         (cmd_ring_restart[CH_SNAP]),
+      .flush           (flush[CH_SNAP]),
+      .room            (room[CH_SNAP]),
+      .order_room      (order_ready),
+      .admit           (snap_admit),
+      .drop            (snap_drop),
+      .admit_entry     (snap_entry),
+      .fifo_pop        (fifo_pop[SOURCES-1:2] & fifo_valid[SOURCES-1:2]),
+      .fifo_write      (snap_write),
+      .fifo_data       (snap_data)
+  );
+
+  assign admit[CH_SNAP] = snap_admit;
+  assign drop[CH_SNAP] = snap_drop;
+  assign fifo_push[SOURCES-1:2] = snap_write;
+  assign fifo_in[SOURCES*REC_W-1:2*REC_W] = snap_data;
+
+  // Record FIFOs
+
+  bw_fifo #(
+      .WIDTH(REC_W),
+      .DEPTH(PATH_DEPTH)
+  ) u_path_fifo (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(fifo_push[0]),
+      .s_ready(fifo_ready[0]),
+      .s_data (fifo_in[0*REC_W+:REC_W]),
+      .m_valid(fifo_valid[0]),
+      .m_ready(fifo_pop[0]),
+      .m_data (fifo_out[0*REC_W+:REC_W]),
+      .count  (path_count)
+  );
+
+  bw_fifo #(
+      .WIDTH(REC_W),
+      .DEPTH(DRAIN_DEPTH)
+  ) u_drain_fifo (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(fifo_push[1]),
+      .s_ready(fifo_ready[1]),
+      .s_data (fifo_in[1*REC_W+:REC_W]),
+      .m_valid(fifo_valid[1]),
+      .m_ready(fifo_pop[1]),
+      .m_data (fifo_out[1*REC_W+:REC_W]),
+      .count  (drain_count)
+  );
+
+  genvar index;
+  generate
+    for (index = 0; index < ENTRIES; index = index + 1) begin : g_snap_fifo
+      wire [SNAP_COUNT_W-1:0] count;
+
+      bw_fifo #(
+          .WIDTH(REC_W),
+          .DEPTH(SNAP_DEPTH)
+      ) u_fifo (
+          .clk    (clk),
+          .rst    (rst),
+          .s_valid(fifo_push[2+index]),
+          .s_ready(fifo_ready[2+index]),
+          .s_data (fifo_in[(2+index)*REC_W+:REC_W]),
+          .m_valid(fifo_valid[2+index]),
+          .m_ready(fifo_pop[2+index]),
+          .m_data (fifo_out[(2+index)*REC_W+:REC_W]),
+          .count  (count)
+      );
+
+      assign snap_empty[index] = (count == {SNAP_COUNT_W{1'b0}});
+    end
+  endgenerate
+
+  // Entry order of admitted snapshots
+
+  bw_fifo #(
+      .WIDTH(2),
+      .DEPTH(ORDER_DEPTH)
+  ) u_order_fifo (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(snap_admit),
+      .s_ready(order_ready),
+      .s_data (snap_entry),
+      .m_valid(order_valid),
+      .m_ready(order_pop),
+      .m_data (order_entry),
+      .count  (order_count)
+  );
+
+  assign order_pop = (grant[CH_SNAP] && (cand_records[CH_SNAP*5+:5] != 5'd0)) || discard[CH_SNAP];
+
+  // Empty the FIFOs of a restarting channel before it runs again
+  assign channel_empty[CH_PATH] = (path_count == {PATH_COUNT_W{1'b0}});
+  assign channel_empty[CH_DRAIN] = (drain_count == {DRAIN_COUNT_W{1'b0}});
+  assign channel_empty[CH_SNAP] = (&snap_empty) && (order_count == {ORDER_COUNT_W{1'b0}});
+  assign fifo_pop = bus_pop | {{ENTRIES{discard[CH_SNAP]}}, discard[CH_DRAIN], discard[CH_PATH]};
+
+  // Beats in each FIFO not yet given to a burst
+  always @(posedge clk) begin
+    for (source = 0; source < SOURCES; source = source + 1) begin
+      if (rst || flush[(source<2)?source : CH_SNAP]) begin
+        avail_reg[source] <= {AVAIL_W{1'b0}};
+      end else begin
+        avail_reg[source] <= avail_reg[source] + {{(AVAIL_W - 1) {1'b0}}, fifo_push[source]} -
+            ((grant[(source < 2) ? source : CH_SNAP] &&
+              (cand_source[((source < 2) ? source : CH_SNAP)*3+:3] == source[2:0])) ?
+             {{(AVAIL_W - 5) {1'b0}}, cand_len[((source < 2) ? source : CH_SNAP)*5+:5]} :
+             {AVAIL_W{1'b0}});
+      end
+    end
+  end
+
+  // Rings and burst planners
+  generate
+    for (index = 0; index < CHANNELS; index = index + 1) begin : g_channel
+      localparam CHANNEL_BEATS = (index == CH_PATH) ? 1 : RECORD_BEATS;
+
+      wire               source_valid;
+      wire [AVAIL_W-1:0] source_avail;
+
+      bw_dma_ring #(
+          .RECORD_BEATS(CHANNEL_BEATS)
+      ) u_ring (
+          .clk           (clk),
+          .rst           (rst),
+          .cfg_size      (cfg_ring_size[index*32+:32]),
+          .cfg_read      (cfg_ring_read[index*32+:32]),
+          .admit         (admit[index]),
+          .room          (room[index]),
+          .commit_valid  (commit_valid[index]),
+          .commit_records(commit_records[index*5+:5]),
+          .restart_load  (flush[index]),
+          .admit_ptr     (admit_ptr[index*32+:32]),
+          .write_ptr     (write_ptr[index*32+:32])
+      );
+
+      if (index == CH_SNAP) begin : g_snap_source
+        assign source_valid = order_valid;
+        assign source_avail = avail_reg[2+order_entry];
+        assign cand_source[index*3+:3] = 3'd2 + {1'b0, order_entry};
+      end else begin : g_source
+        assign source_valid = 1'b1;
+        assign source_avail = avail_reg[index];
+        assign cand_source[index*3+:3] = index;
+      end
+
+      bw_dma_plan #(
+          .RECORD_BEATS(CHANNEL_BEATS),
+          .AVAIL_W     (AVAIL_W)
+      ) u_plan (
+          .clk         (clk),
+          .rst         (rst),
+          .cfg_base    (cfg_ring_base[index*64+:64]),
+          .cfg_size    (cfg_ring_size[index*32+:32]),
+          .restart_load(flush[index]),
+          .write_offset(write_ptr[index*32+:31]),
+          .source_valid(source_valid),
+          .avail       (source_avail),
+          .cand_valid  (cand_valid[index]),
+          .planning    (cand_planning[index]),
+          .cand_addr   (cand_addr[index*59+:59]),
+          .cand_len    (cand_len[index*5+:5]),
+          .cand_records(cand_records[index*5+:5]),
+          .grant       (grant[index])
+      );
+    end
+  endgenerate
+
+  // Bursts onto the bus
+  bw_dma_axi #(
+      .SOURCES(SOURCES)
+  ) u_axi (
+      .clk           (clk),
+      .rst           (rst),
+      .cmd_restart   (cmd_ring_restart),
+      .cand_valid    (cand_valid),
+      .cand_planning (cand_planning),
+      .cand_addr     (cand_addr),
+      .cand_len      (cand_len),
+      .cand_records  (cand_records),
+      .cand_source   (cand_source),
+      .grant         (grant),
+      .src_valid     (fifo_valid),
+      .src_data      (fifo_out),
+      .src_ready     (bus_pop),
+      .m_axi_awvalid (m_axi_awvalid),
+      .m_axi_awready (m_axi_awready),
+      .m_axi_awid    (m_axi_awid),
+      .m_axi_awaddr  (m_axi_awaddr),
+      .m_axi_awlen   (m_axi_awlen),
+      .m_axi_awsize  (m_axi_awsize),
+      .m_axi_awburst (m_axi_awburst),
+      .m_axi_awcache (m_axi_awcache),
+      .m_axi_awprot  (m_axi_awprot),
+      .m_axi_wvalid  (m_axi_wvalid),
+      .m_axi_wready  (m_axi_wready),
+      .m_axi_wdata   (m_axi_wdata),
+      .m_axi_wstrb   (m_axi_wstrb),
+      .m_axi_wlast   (m_axi_wlast),
+      .m_axi_bvalid  (m_axi_bvalid),
+      .m_axi_bready  (m_axi_bready),
+      .m_axi_bid     (m_axi_bid),
+      .m_axi_bresp   (m_axi_bresp),
+      .commit_valid  (commit_valid),
+      .commit_records(commit_records),
+      .running       (running),
+      .stopped       (stopped),
+      .channel_empty (channel_empty),
+      .discard       (discard),
+      .flush         (flush),
+      .event_error   (event_error),
+      .error_channel (error_channel),
+      .error_resp    (error_resp),
+      .error_addr    (error_addr)
+  );
+
+  // Count dropped records
+  always @(posedge clk) begin
+    for (source = 0; source < CHANNELS; source = source + 1) begin
+      if (rst) begin
+        drops_reg[source] <= 32'd0;
+      end else if (drop[source]) begin
+        drops_reg[source] <= drops_reg[source] + 32'd1;
+      end
+    end
+  end
+
+  generate
+    for (index = 0; index < CHANNELS; index = index + 1) begin : g_status
+      assign ring_drops[index*32+:32] = drops_reg[index];
+    end
+  endgenerate
+
+  assign ring_write   = write_ptr;
+  assign ring_admit   = admit_ptr;
+  assign ring_stopped = stopped;
+
+endmodule

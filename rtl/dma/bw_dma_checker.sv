@@ -1,0 +1,377 @@
+// Record writer checker
+
+module bw_dma_checker #(
+    parameter BODY_BEATS = 128
+) (
+    input logic         clk,
+    input logic         rst,
+    input logic [191:0] cfg_ring_base,
+    input logic [ 95:0] cfg_ring_size,
+    input logic [  2:0] admit,
+    input logic [  2:0] drop,
+    input logic [  2:0] flush,
+    input logic [  2:0] grant,
+    input logic [ 14:0] cand_len,
+    input logic [  5:0] fifo_push,
+    input logic [  5:0] fifo_ready,
+    input logic         s_drain_valid,
+    input logic         s_drain_ready,
+    input logic         s_drain_first,
+    input logic         s_drain_last,
+    input logic [255:0] s_drain_data,
+    input logic         s_win_done_valid,
+    input logic         release_valid,
+    input logic         m_axi_awvalid,
+    input logic         m_axi_awready,
+    input logic [  3:0] m_axi_awid,
+    input logic [ 63:0] m_axi_awaddr,
+    input logic [  7:0] m_axi_awlen,
+    input logic [  2:0] m_axi_awsize,
+    input logic [  1:0] m_axi_awburst,
+    input logic         m_axi_wvalid,
+    input logic         m_axi_wready,
+    input logic         m_axi_wlast,
+    input logic         m_axi_bvalid,
+    input logic         m_axi_bready,
+    input logic [  3:0] m_axi_bid,
+    input logic [  1:0] m_axi_bresp,
+    input logic [ 95:0] ring_write,
+    input logic [ 95:0] ring_admit
+);
+
+  localparam CHANNELS = 3;
+  localparam logic [31:0] BLOCK_BEATS = BODY_BEATS + 1;
+  localparam QUEUE = 16;
+
+  // Shadow state of each channel since reset or its last restart
+  logic [31:0] admitted    [CHANNELS];
+  logic [31:0] issued      [CHANNELS];
+  logic [31:0] okay        [CHANNELS];
+  logic [31:0] committed   [CHANNELS];
+  logic        failed      [CHANNELS];
+  logic [30:0] issue_record[CHANNELS];
+  logic [ 7:0] issue_beat  [CHANNELS];
+  logic [31:0] last_write  [CHANNELS];
+  logic [31:0] last_admit  [CHANNELS];
+  logic [ 4:0] b_len       [CHANNELS] [QUEUE];
+  logic [ 3:0] b_head      [CHANNELS];
+  logic [ 3:0] b_tail      [CHANNELS];
+  logic [ 4:0] w_len       [   QUEUE];
+  logic [ 3:0] w_head;
+  logic [ 3:0] w_tail;
+  logic [ 4:0] w_beat;
+  logic [ 7:0] burst_ok;
+  logic [ 2:0] address_ok;
+  logic [ 2:0] write_ok;
+  logic [ 2:0] admit_ok;
+  logic [ 2:0] commit_ok;
+  logic [ 2:0] issue_ok;
+  logic        wlast_ok;
+  logic [ 2:0] admit_prev;
+  logic [ 2:0] flush_prev;
+
+  function automatic logic [31:0] record_beats(int channel);
+    return (channel == 0) ? 32'd1 : BLOCK_BEATS;
+  endfunction
+
+  function automatic logic [31:0] ring_size(int channel);
+    return {1'b0, cfg_ring_size[channel*32+5+:26], 5'd0};
+  endfunction
+
+  // Pointer step of the ring protocol
+  function automatic logic [31:0] step(int channel, logic [31:0] pointer);
+    logic [31:0] sum;
+    sum = {1'b0, pointer[30:0]} + (record_beats(channel) << 5);
+    if (sum >= ring_size(channel)) return {~pointer[31], 31'd0};
+    return {pointer[31], sum[30:0]};
+  endfunction
+
+  // Bytes from one pointer to a later one
+  function automatic logic [31:0] distance(int channel, logic [31:0] from, logic [31:0] to);
+    if (from[31] == to[31]) return {1'b0, to[30:0]} - {1'b0, from[30:0]};
+    return ring_size(channel) - {1'b0, from[30:0]} + {1'b0, to[30:0]};
+  endfunction
+
+  always_comb begin
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      logic [31:0] now_write;
+      logic [31:0] now_admit;
+      logic [31:0] moved;
+      logic [63:0] expected;
+      now_write = ring_write[channel*32+:32];
+      now_admit = ring_admit[channel*32+:32];
+      moved = distance(channel, last_write[channel], now_write);
+
+      // The write pointer moves by whole records, at most one burst of them
+      if (channel == 0) begin
+        write_ok[channel] = (now_write == last_write[channel]) ||
+            ((moved[4:0] == 5'd0) && (moved >= 32'd32) && (moved <= 32'd512));
+      end else begin
+        write_ok[channel] = (now_write == last_write[channel]) ||
+            (now_write == step(channel, last_write[channel]));
+      end
+
+      // The admit pointer moves one record per admission, or back to the
+      // write pointer at a restart
+      admit_ok[channel] =
+          (flush_prev[channel] ?
+           1'b1 : (admit_prev[channel] ? (now_admit == step(channel, last_admit[channel])) :
+                   (now_admit == last_admit[channel]))) && !(admit[channel] && drop[channel]);
+
+      // Records are written over only when all their beats had OKAY
+      commit_ok[channel] = (committed[channel] * record_beats(channel)) <= okay[channel];
+
+      // Beats are issued only for admitted records
+      issue_ok[channel] = (okay[channel] <= issued[channel]) &&
+          (issued[channel] <= admitted[channel] * record_beats(channel));
+
+      // Bursts follow the admitted records in ring order
+      expected = cfg_ring_base[channel*64+:64] + {33'd0, issue_record[channel]} +
+          {51'd0, issue_beat[channel], 5'd0};
+      address_ok[channel] = !(m_axi_awvalid && (m_axi_awid == channel[3:0])) ||
+          ((m_axi_awaddr == {expected[63:5], 5'd0}) &&
+           ({1'b0, issue_beat[channel]} + 9'(m_axi_awlen) + 9'd1 <= record_beats(channel)[8:0] ||
+          channel == 0));
+    end
+
+    // Burst shape
+    burst_ok = 8'hFF;
+    if (m_axi_awvalid) begin
+      burst_ok[0] = (m_axi_awlen <= 8'd15);
+      burst_ok[1] = (m_axi_awsize == 3'd5) && (m_axi_awburst == 2'b01);
+      burst_ok[2] = ({1'b0, m_axi_awaddr[11:5]} + {1'b0, m_axi_awlen[6:0]} <= 8'd127);
+      burst_ok[3] = (m_axi_awaddr[4:0] == 5'd0) && (m_axi_awid <= 4'd2);
+    end
+
+    wlast_ok = !m_axi_wvalid || ((w_head != w_tail) && (m_axi_wlast == (w_beat == w_len[w_head])));
+  end
+
+  // Track the shadow state
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      for (int channel = 0; channel < CHANNELS; channel++) begin
+        admitted[channel]     <= '0;
+        issued[channel]       <= '0;
+        okay[channel]         <= '0;
+        committed[channel]    <= '0;
+        failed[channel]       <= 1'b0;
+        issue_record[channel] <= '0;
+        issue_beat[channel]   <= '0;
+        last_write[channel]   <= '0;
+        last_admit[channel]   <= '0;
+        b_head[channel]       <= '0;
+        b_tail[channel]       <= '0;
+      end
+      w_head <= '0;
+      w_tail <= '0;
+      w_beat <= '0;
+      admit_prev <= '0;
+      flush_prev <= '0;
+    end else begin
+      admit_prev <= admit;
+      flush_prev <= flush;
+      for (int channel = 0; channel < CHANNELS; channel++) begin
+        logic [31:0] now_write;
+        now_write = ring_write[channel*32+:32];
+        last_write[channel] <= now_write;
+        last_admit[channel] <= ring_admit[channel*32+:32];
+
+        if (flush[channel]) begin
+          admitted[channel]     <= '0;
+          issued[channel]       <= '0;
+          okay[channel]         <= '0;
+          committed[channel]    <= '0;
+          failed[channel]       <= 1'b0;
+          issue_record[channel] <= now_write[30:0];
+          issue_beat[channel]   <= '0;
+        end else begin
+          if (admit[channel]) admitted[channel] <= admitted[channel] + 1;
+          if (now_write != last_write[channel]) begin
+            committed[channel] <= committed[channel] +
+                ((channel == 0) ? (distance(channel, last_write[channel], now_write) >> 5) : 1);
+          end
+
+          // Advance the expected issue position
+          if (m_axi_awvalid && m_axi_awready && (m_axi_awid == channel[3:0])) begin
+            issued[channel] <= issued[channel] + 32'(m_axi_awlen) + 1;
+            b_len[channel][b_tail[channel]] <= 5'(m_axi_awlen) + 5'd1;
+            b_tail[channel] <= b_tail[channel] + 1;
+            if (channel == 0) begin
+              logic [31:0] sum;
+              sum = {1'b0, issue_record[channel]} + {22'd0, m_axi_awlen[4:0] + 5'd1, 5'd0};
+              issue_record[channel] <= (sum >= ring_size(channel)) ? 31'd0 : sum[30:0];
+            end else if (9'(issue_beat[channel]) + 9'(m_axi_awlen) + 9'd1 == 9'(record_beats(
+                    channel
+                ))) begin
+              logic [31:0] next_record;
+              next_record = step(channel, {1'b0, issue_record[channel]});
+              issue_record[channel] <= next_record[30:0];
+              issue_beat[channel]   <= '0;
+            end else begin
+              issue_beat[channel] <= issue_beat[channel] + m_axi_awlen + 8'd1;
+            end
+          end
+
+          // Count OKAY beats in response order, up to the first failure
+          if (m_axi_bvalid && m_axi_bready && (m_axi_bid == channel[3:0])) begin
+            b_head[channel] <= b_head[channel] + 1;
+            if (m_axi_bresp >= 2'b10) begin
+              failed[channel] <= 1'b1;
+            end else if (!failed[channel]) begin
+              okay[channel] <= okay[channel] + 32'(b_len[channel][b_head[channel]]);
+            end
+          end
+        end
+      end
+
+      // Write data of granted bursts, in grant order
+      for (int channel = 0; channel < CHANNELS; channel++) begin
+        if (grant[channel]) begin
+          w_len[w_tail] <= cand_len[channel*5+:5] - 5'd1;
+          w_tail <= w_tail + 1;
+        end
+      end
+      if (m_axi_wvalid && m_axi_wready) begin
+        if (m_axi_wlast) begin
+          w_head <= w_head + 1;
+          w_beat <= '0;
+        end else begin
+          w_beat <= w_beat + 1;
+        end
+      end
+    end
+  end
+
+  // Reset keeps the bus quiet
+  reset_quiet :
+  assert property (@(posedge clk) !rst || (!m_axi_awvalid && !m_axi_wvalid));
+
+  // Sequence properties run in simulation only, because the proof flow takes
+  // properties of one expression
+`ifndef FORMAL
+  // Handshakes hold until taken
+  aw_holds :
+  assert property (@(posedge clk) disable iff (rst)
+                   m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
+      m_axi_awaddr
+  ) && $stable(
+      m_axi_awlen
+  ) && $stable(
+      m_axi_awid
+  ));
+
+  w_holds :
+  assert property (@(posedge clk) disable iff (rst)
+                   m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
+      m_axi_wlast
+  ));
+
+`endif
+
+  // Burst rules
+  burst_at_most_16 :
+  assert property (@(posedge clk) rst || burst_ok[0]);
+
+  burst_incr_32_bytes :
+  assert property (@(posedge clk) rst || burst_ok[1]);
+
+  burst_within_4k :
+  assert property (@(posedge clk) rst || burst_ok[2]);
+
+  burst_aligned_known_id :
+  assert property (@(posedge clk) rst || burst_ok[3]);
+
+  wlast_ends_burst :
+  assert property (@(posedge clk) rst || wlast_ok);
+
+  // Record atomicity
+  write_pointer_by_records :
+  assert property (@(posedge clk) rst || (&write_ok));
+
+  admit_pointer_by_records :
+  assert property (@(posedge clk) rst || (&admit_ok));
+
+  bursts_follow_admitted_records :
+  assert property (@(posedge clk) rst || (&address_ok));
+
+  issue_within_admitted :
+  assert property (@(posedge clk) rst || (&issue_ok));
+
+  commit_after_okay :
+  assert property (@(posedge clk) rst || (&commit_ok));
+
+  // FIFO writes land in reserved room
+  fifo_write_has_room :
+  assert property (@(posedge clk) rst || ((fifo_push & ~fifo_ready) == 6'd0));
+
+`ifndef FORMAL
+  // Every done event gets one release in the next clock
+  release_follows_done :
+  assert property (@(posedge clk) disable iff (rst) s_win_done_valid |=> release_valid);
+
+  release_only_after_done :
+  assert property (@(posedge clk) disable iff (rst) !s_win_done_valid |=> !release_valid);
+
+  // The drain source holds its beat while it waits
+  drain_source_holds :
+  assert property (@(posedge clk) disable iff (rst)
+                   s_drain_valid && !s_drain_ready |=> s_drain_valid &&
+                   $stable(
+      {s_drain_first, s_drain_last, s_drain_data}
+  ));
+
+`endif
+
+  // Coverage
+  covers_wrap :
+  cover property (@(posedge clk) disable iff (rst) ring_write[31] || ring_write[63] || ring_write[95]);
+
+  covers_error :
+  cover property (@(posedge clk) disable iff (rst) m_axi_bvalid && m_axi_bresp[1]);
+
+  covers_restart :
+  cover property (@(posedge clk) disable iff (rst) |flush);
+
+  covers_drop :
+  cover property (@(posedge clk) disable iff (rst) |drop);
+
+endmodule
+
+bind bw_dma bw_dma_checker #(
+    .BODY_BEATS(BODY_BEATS)
+) u_dma_checker (
+    .clk             (clk),
+    .rst             (rst),
+    .cfg_ring_base   (cfg_ring_base),
+    .cfg_ring_size   (cfg_ring_size),
+    .admit           (admit),
+    .drop            (drop),
+    .flush           (flush),
+    .grant           (grant),
+    .cand_len        (cand_len),
+    .fifo_push       (fifo_push),
+    .fifo_ready      (fifo_ready),
+    .s_drain_valid   (s_drain_valid),
+    .s_drain_ready   (s_drain_ready),
+    .s_drain_first   (s_drain_first),
+    .s_drain_last    (s_drain_last),
+    .s_drain_data    (s_drain_data),
+    .s_win_done_valid(s_win_done_valid),
+    .release_valid   (release_valid),
+    .m_axi_awvalid   (m_axi_awvalid),
+    .m_axi_awready   (m_axi_awready),
+    .m_axi_awid      (m_axi_awid),
+    .m_axi_awaddr    (m_axi_awaddr),
+    .m_axi_awlen     (m_axi_awlen),
+    .m_axi_awsize    (m_axi_awsize),
+    .m_axi_awburst   (m_axi_awburst),
+    .m_axi_wvalid    (m_axi_wvalid),
+    .m_axi_wready    (m_axi_wready),
+    .m_axi_wlast     (m_axi_wlast),
+    .m_axi_bvalid    (m_axi_bvalid),
+    .m_axi_bready    (m_axi_bready),
+    .m_axi_bid       (m_axi_bid),
+    .m_axi_bresp     (m_axi_bresp),
+    .ring_write      (ring_write),
+    .ring_admit      (ring_admit)
+);
