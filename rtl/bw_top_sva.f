@@ -13,3 +13,4 @@ rtl/pdap/bw_pdap_bank_checker.sv
 rtl/pdap/bw_pdap_checker.sv
 rtl/fft/bw_fft_checker.sv
 rtl/ifft/bw_ifft_checker.sv
+rtl/dma/bw_dma_checker.sv
