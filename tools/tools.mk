@@ -23,3 +23,7 @@ ELAB_LINT = gatesyn lint --top $(1) --rules chip --no-latches \
 SYNTH = gatesyn --no-guess tools/synth.tcl -top $(1) -list $(2) -sdc $(3) \
 	-libs "$(4)" -dont_use "$(5)" -out $(6) -parameters "$(7)" -reset "$(8)" \
 	-threads $(JOBS)
+
+# Simulator: read and elaborate one testbench without running it. Takes the
+# same words as SIM_RUN and exits nonzero when the design does not build.
+SIM_CHECK = poppy sim --timescale 1ns/1ps --lint-only
