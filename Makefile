@@ -103,3 +103,173 @@ synth:
 
 clean:
 	rm -rf $(BUILD)
+
+# Coverage
+#
+# Verilator builds every testbench again with line, branch and user coverage
+# and runs it from a random initial state. Each dv/unit/<unit>/unit.mk, and
+# dv/top.mk, lists its tests for this next to the simulator's targets:
+#
+#   COV_TESTS += <name>
+#   COV_SOURCES_<name> := <-f lists, -I folders, sources, C and C++ models,
+#                          --top and -G settings>
+#   COV_PLUSARGS_<name> := <plusargs of the run>      (if any)
+#   COV_SEED_<name> := <seed>                          (1 if unset)
+#
+# The sources are the words that SIM_RUN takes for that test, less its seed,
+# random-start options and plusargs. Verilator gets -G name=value as
+# -Gname=value and -I folder as -Ifolder. The test runs from the project
+# root, and tests with the same sources share one build.
+#
+# A test that does not build or fails under Verilator fails the target, and
+# so does a design file that no test reaches, a line or branch total under
+# the goal, or a cover point that is never hit. dv/coverage/exclusions holds
+# the exclusions, each with its reason.
+COV_DIR := $(BUILD)/coverage
+COV_GOAL ?= 90
+COV_TIMEOUT ?= 1200
+COV_BUILD_JOBS ?= 4
+COV_TESTS ?=
+COV_RUNS := $(addprefix coverage-run-,$(COV_TESTS))
+COV_VERILATOR = verilator --binary --timing --assert \
+	--coverage-line --coverage-user --timescale 1ns/1ps \
+	--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+	--build-jobs $(COV_BUILD_JOBS) -CFLAGS -I$(CURDIR)/dv/models
+
+.PHONY: coverage $(COV_RUNS)
+coverage:
+	@rm -rf $(COV_DIR)
+	@mkdir -p $(COV_DIR)
+	@status=0; \
+	if [ -z "$(strip $(COV_TESTS))" ]; then \
+	  echo "coverage: no test lists COV_TESTS"; \
+	  exit 1; \
+	fi; \
+	$(MAKE) --no-print-directory -k -j$(JOBS) $(COV_RUNS) || status=$$?; \
+	scripts/coverage/merge.sh $(COV_DIR) || status=1; \
+	python3 scripts/coverage/report.py --dir $(COV_DIR) --design $(TOP_LIST) \
+	  --exclusions dv/coverage/exclusions --goal $(COV_GOAL) || status=1; \
+	exit $$status
+
+# Sources of one test for Verilator, with its C and C++ models by full path
+cov_sources = $(foreach word,$(subst -I ,-I,$(subst -G ,-G,$(strip $(COV_SOURCES_$(1))))),$(if $(filter %.c %.cc %.cpp,$(word)),$(CURDIR)/$(word),$(word)))
+
+# Build one test under Verilator and run it. Tests with the same sources
+# share one build, which the first of them makes under a lock.
+$(COV_RUNS): coverage-run-%:
+	@mkdir -p $(COV_DIR)/$*
+	@key=$$(echo $(call cov_sources,$*) | md5sum | cut -c1-12); \
+	obj=$(COV_DIR)/build-$$key; \
+	( flock 9; \
+	  if [ ! -x $$obj/sim ] && [ ! -f $$obj.failed ]; then \
+	    echo "coverage: $* building in $$obj"; \
+	    timeout $(COV_TIMEOUT) $(COV_VERILATOR) $(call cov_sources,$*) \
+	      --Mdir $$obj -o sim > $$obj.log 2>&1 || touch $$obj.failed; \
+	  fi ) 9> $$obj.lock; \
+	if [ ! -x $$obj/sim ]; then \
+	  echo "does not build under Verilator, log in $$obj.log" > $(COV_DIR)/$*.result; \
+	  echo "coverage: $* does not build under Verilator, log in $$obj.log"; \
+	else \
+	  echo "coverage: $* running"; \
+	  timeout $(COV_TIMEOUT) $$obj/sim +verilator+seed+$(or $(COV_SEED_$*),1) \
+	    +verilator+rand+reset+2 +verilator+coverage+file+$(COV_DIR)/$*/coverage.dat \
+	    $(COV_PLUSARGS_$*) > $(COV_DIR)/$*/run.log 2>&1; \
+	  status=$$?; \
+	  if [ $$status -eq 0 ] && [ -s $(COV_DIR)/$*/coverage.dat ]; then \
+	    echo pass > $(COV_DIR)/$*.result; \
+	    echo "coverage: $* passed"; \
+	  else \
+	    echo "fails under Verilator (status $$status), log in $(COV_DIR)/$*/run.log" > $(COV_DIR)/$*.result; \
+	    echo "coverage: $* FAILED under Verilator (status $$status), log in $(COV_DIR)/$*/run.log"; \
+	  fi; \
+	fi
+
+# Formal proofs
+#
+# Each dv/formal/<name>/formal.mk adds its proofs to FORMAL_TARGETS, one entry
+# for each task, as <sby file>:<task> from the project root (for example
+# dv/formal/pdap/pdap.sby:prove), or as <sby file> for a file without tasks.
+# SymbiYosys runs in the folder of the .sby file, so that its [files] are
+# relative to it. Only a pass counts. A failed, undecided, erroring or
+# timed-out proof fails the target, and a bounded proof reports its depth.
+FORMAL_DIR := $(BUILD)/formal
+FORMAL_TIMEOUT ?= 1800
+FORMAL_TARGETS ?=
+-include dv/formal/*/formal.mk
+
+formal_file = $(word 1,$(subst :, ,$(1)))
+formal_task = $(word 2,$(subst :, ,$(1)))
+formal_folder = $(notdir $(patsubst %/,%,$(dir $(call formal_file,$(1)))))
+formal_base = $(basename $(notdir $(call formal_file,$(1))))
+formal_name = $(call formal_folder,$(1))$(if $(filter-out $(call formal_folder,$(1)),$(call formal_base,$(1))),_$(call formal_base,$(1)))$(if $(call formal_task,$(1)),_$(call formal_task,$(1)))
+FORMAL_RUNS := $(foreach entry,$(FORMAL_TARGETS),formal-run-$(call formal_name,$(entry)))
+
+# $(call formal_rule,entry)
+define formal_rule
+.PHONY: formal-run-$(call formal_name,$(1))
+formal-run-$(call formal_name,$(1)):
+	@echo "formal: $(call formal_name,$(1)) started"
+	@name=$(call formal_name,$(1)); \
+	file=$(call formal_file,$(1)); \
+	task=$(call formal_task,$(1)); \
+	if [ ! -f $$$$file ]; then \
+	  echo fail > $(FORMAL_DIR)/$$$$name.result; \
+	  echo "formal: $$$$name FAILED, no file $$$$file"; \
+	  exit 0; \
+	fi; \
+	(cd $$$$(dirname $$$$file) && timeout $(FORMAL_TIMEOUT) sby -f \
+	  -d $(CURDIR)/$(FORMAL_DIR)/$$$$name $$$$(basename $$$$file) $$$$task) \
+	  > $(FORMAL_DIR)/$$$$name.log 2>&1; \
+	status=$$$$?; \
+	mode=$$$$(sed -n -E "s/^($$$${task:-none}:)? *mode +([a-z]+).*/\2/p" $$$$file | tail -1); \
+	depth=$$$$(sed -n -E "s/^($$$${task:-none}:)? *depth +([0-9]+).*/\2/p" $$$$file | tail -1); \
+	case $$$$mode in \
+	  prove) kind="unbounded proof" ;; \
+	  bmc|cover) kind="bounded $$$$mode, depth $$$${depth:-20}" ;; \
+	  *) kind="mode $$$${mode:-unknown}" ;; \
+	esac; \
+	if [ $$$$status -eq 0 ] && grep -q "DONE (PASS" $(FORMAL_DIR)/$$$$name.log; then \
+	  echo pass > $(FORMAL_DIR)/$$$$name.result; \
+	  echo "formal: $$$$name passed ($$$$kind)"; \
+	else \
+	  echo fail > $(FORMAL_DIR)/$$$$name.result; \
+	  if [ $$$$status -eq 124 ]; then verdict="timed out after $(FORMAL_TIMEOUT) s"; \
+	  else verdict=$$$$(grep -o "DONE ([A-Z]*" $(FORMAL_DIR)/$$$$name.log | tail -1 | cut -c7-); fi; \
+	  echo "formal: $$$$name FAILED ($$$$kind, $$$${verdict:-no verdict}, status $$$$status), log in $(FORMAL_DIR)/$$$$name.log"; \
+	fi
+endef
+$(foreach entry,$(FORMAL_TARGETS),$(eval $(call formal_rule,$(entry))))
+
+.PHONY: formal
+formal:
+	@rm -rf $(FORMAL_DIR)
+	@mkdir -p $(FORMAL_DIR)
+	@status=0; \
+	if [ -z "$(strip $(FORMAL_TARGETS))" ]; then \
+	  echo "formal: no dv/formal/*/formal.mk lists a proof"; \
+	  exit 1; \
+	fi; \
+	$(MAKE) --no-print-directory -k -j$(JOBS) $(FORMAL_RUNS) || status=$$?; \
+	scripts/test_summary.sh $(FORMAL_DIR) dv/known_failures.txt $$status
+
+# Mutants
+#
+# dv/mutants/mutants.tsv holds deliberate test bugs: one-line faults that
+# scripts/mutants/draw.py drew across the units' RTL. For every unit listed in
+# dv/mutants/active_units.txt, scripts/mutants/run.sh first runs the unit's
+# test on an unchanged copy, then applies each mutant to its own copy of the
+# tree in $(BUILD)/mutants/<id>/ and runs the mutant's catching test there.
+# A mutant is killed only when that test fails on its own checks or cycle
+# watchdog. A survivor fails the target unless dv/mutants/waivers.txt gives
+# its reason (two at most), and so does a mutant that does not build, times
+# out or whose line is gone.
+MUTANT_DIR := $(BUILD)/mutants
+MUTANT_TIMEOUT ?= 600
+MUTANT_JOBS ?= 4
+
+.PHONY: mutants
+mutants:
+	@MAKE="$(MAKE)" SIM_CHECK="$(SIM_CHECK)" scripts/mutants/run.sh \
+	  --table dv/mutants/mutants.tsv --active dv/mutants/active_units.txt \
+	  --waivers dv/mutants/waivers.txt --dir $(MUTANT_DIR) \
+	  --timeout $(MUTANT_TIMEOUT) --jobs $(MUTANT_JOBS)

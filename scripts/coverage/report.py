@@ -1,0 +1,240 @@
+#!/usr/bin/env python3
+# Coverage report
+
+import argparse
+import fnmatch
+import glob
+import os
+import re
+import sys
+
+
+def read_list(path, files):
+    """Expand a file list into its sources."""
+    words = re.sub(r"//.*", "", open(path).read()).split()
+    index = 0
+    while index < len(words):
+        word = words[index]
+        if word == "-f":
+            index += 1
+            read_list(words[index], files)
+        elif word.startswith("+incdir+"):
+            pass
+        elif word.startswith(("-", "+")):
+            raise SystemExit(f"coverage: {path}: unknown option {word}")
+        elif word not in files:
+            files.append(word)
+        index += 1
+
+
+def read_info(path):
+    """Lines and branches of every source in an lcov file."""
+    lines = {}
+    branches = {}
+    source = None
+    for number, text in enumerate(open(path), 1):
+        text = text.strip()
+        key, _, value = text.partition(":")
+        if key == "SF":
+            source = os.path.normpath(value)
+            lines.setdefault(source, {})
+            branches.setdefault(source, {})
+        elif key == "DA":
+            line, count = value.split(",")[:2]
+            points = lines[source]
+            points[int(line)] = points.get(int(line), 0) + int(count)
+        elif key == "BRDA":
+            line, block, branch, count = value.split(",")
+            points = branches[source]
+            point = (int(line), block, branch)
+            hits = 0 if count == "-" else int(count)
+            points[point] = points.get(point, 0) + hits
+        elif key in ("TN", "FN", "FNDA", "FNF", "FNH", "LF", "LH", "BRF", "BRH") or text in ("", "end_of_record"):
+            pass
+        else:
+            raise SystemExit(f"coverage: {path}:{number}: line not understood: {text}")
+    return lines, branches
+
+
+def read_user_points(path):
+    """Cover properties and covergroup bins of a coverage data file."""
+    points = {}
+    for number, text in enumerate(open(path, encoding="utf-8", errors="replace"), 1):
+        if not text.startswith("C '"):
+            continue
+        match = re.match(r"C '(.*)' (\d+)$", text.rstrip("\n"))
+        if not match:
+            raise SystemExit(f"coverage: {path}:{number}: line not understood")
+        fields = dict(field.split("\x02", 1) for field in match.group(1).split("\x01") if "\x02" in field)
+        if fields.get("t") not in ("user", "covergroup"):
+            continue
+        source = os.path.normpath(fields.get("f", ""))
+        if not source.startswith(("rtl/", "dv/")):
+            continue
+        name = fields.get("h", "?")
+        if fields.get("t") == "covergroup" and "bin" in fields:
+            name = f"{name} ({fields['bin']})"
+        key = (name, source, int(fields.get("l", 0)))
+        points[key] = points.get(key, 0) + int(match.group(2))
+    return points
+
+
+def read_exclusions(path):
+    """Exclusions as (pattern, first, last, reason), and cover point names."""
+    entries = []
+    covers = []
+    if not os.path.exists(path):
+        raise SystemExit(f"coverage: no exclusion file {path}")
+    for number, text in enumerate(open(path), 1):
+        text = text.strip()
+        if not text or text.startswith("#"):
+            continue
+        parts = text.split(None, 1)
+        if len(parts) < 2 or len(parts[1].split()) < 3:
+            raise SystemExit(f"coverage: {path}:{number}: an exclusion needs a reason of a few words")
+        target, reason = parts
+        if target.startswith("cover:"):
+            covers.append([target[6:], reason, 0])
+            continue
+        match = re.fullmatch(r"([^:]+)(?::(\d+)(?:-(\d+))?)?", target)
+        if not match:
+            raise SystemExit(f"coverage: {path}:{number}: not understood: {target}")
+        first = int(match.group(2)) if match.group(2) else None
+        last = int(match.group(3)) if match.group(3) else first
+        entries.append([match.group(1), first, last, reason, 0])
+    return entries, covers
+
+
+def excluded(entries, source, line=None):
+    for entry in entries:
+        pattern, first, last = entry[:3]
+        if not fnmatch.fnmatch(source, pattern):
+            continue
+        if first is None or (line is not None and first <= line <= last):
+            entry[4] += 1
+            return True
+    return False
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--dir", required=True)
+    parser.add_argument("--design", required=True)
+    parser.add_argument("--exclusions", required=True)
+    parser.add_argument("--goal", type=float, required=True)
+    options = parser.parse_args()
+
+    failures = []
+    report = []
+
+    def say(text):
+        print(text)
+        report.append(text)
+
+    # Check that every run passed
+    results = sorted(glob.glob(os.path.join(options.dir, "*.result")))
+    if not results:
+        failures.append("no coverage run recorded a result")
+    for result in results:
+        name = os.path.basename(result)[: -len(".result")]
+        verdict = open(result).read().strip()
+        if verdict != "pass":
+            failures.append(f"test {name} {verdict}")
+
+    info = os.path.join(options.dir, "merged.info")
+    data = os.path.join(options.dir, "merged.dat")
+    missing = [path for path in (info, data) if not os.path.exists(path)]
+    if missing:
+        for failure in failures + [f"no merged coverage in {path}" for path in missing]:
+            say(f"coverage: FAILED, {failure}")
+        return 1
+
+    entries, covers = read_exclusions(options.exclusions)
+    lines, branches = read_info(info)
+    design = []
+    read_list(options.design, design)
+    design = [os.path.normpath(source) for source in design]
+
+    # Measure the RTL's own files
+    sources = sorted(set(design) | {source for source in lines if source.startswith("rtl/")})
+    say(f"{'file':48} {'lines':>16} {'branches':>16}")
+    line_hit = line_total = branch_hit = branch_total = 0
+    for source in sources:
+        if excluded(entries, source):
+            say(f"{source:48} {'excluded':>16} {'excluded':>16}")
+            continue
+        if source not in lines:
+            failures.append(f"no test reaches {source}")
+            say(f"{source:48} {'not reached':>16} {'not reached':>16}")
+            continue
+        file_lines = {line: hits for line, hits in lines[source].items() if not excluded(entries, source, line)}
+        file_branches = {point: hits for point, hits in branches[source].items() if not excluded(entries, source, point[0])}
+        hit = sum(1 for hits in file_lines.values() if hits)
+        taken = sum(1 for hits in file_branches.values() if hits)
+        line_hit += hit
+        line_total += len(file_lines)
+        branch_hit += taken
+        branch_total += len(file_branches)
+        line_text = f"{hit}/{len(file_lines)} {percent(hit, len(file_lines)):5.1f}%"
+        branch_text = f"{taken}/{len(file_branches)} {percent(taken, len(file_branches)):5.1f}%"
+        say(f"{source:48} {line_text:>16} {branch_text:>16}")
+
+    line_percent = percent(line_hit, line_total)
+    branch_percent = percent(branch_hit, branch_total)
+    say(f"{'total':48} {line_hit}/{line_total} {line_percent:5.1f}% {branch_hit}/{branch_total} {branch_percent:5.1f}%")
+    if line_total == 0:
+        failures.append("no RTL line was measured")
+    if line_percent < options.goal:
+        failures.append(f"line coverage {line_percent:.1f}% is under the goal of {options.goal:g}%")
+    if branch_percent < options.goal:
+        failures.append(f"branch coverage {branch_percent:.1f}% is under the goal of {options.goal:g}%")
+
+    # Check the cover points
+    points = read_user_points(data)
+    missed = []
+    for (name, source, line), hits in sorted(points.items()):
+        if hits:
+            continue
+        waived = False
+        for cover in covers:
+            if fnmatch.fnmatch(name, cover[0]):
+                cover[2] += 1
+                waived = True
+        if not waived:
+            missed.append(f"{name} ({source}:{line})")
+    hit_points = sum(1 for hits in points.values() if hits)
+    say(f"cover points: {hit_points} of {len(points)} hit")
+    for name in missed:
+        say(f"cover point never hit: {name}")
+        failures.append(f"cover point never hit: {name}")
+
+    # Refuse exclusions that match nothing
+    present = set()
+    for root in ("rtl", "dv"):
+        for folder, _, names in os.walk(root):
+            present.update(os.path.normpath(os.path.join(folder, name)) for name in names)
+    for pattern, first, last, reason, uses in entries:
+        if first is None:
+            uses = any(fnmatch.fnmatch(source, pattern) for source in present)
+        if not uses:
+            where = pattern if first is None else f"{pattern}:{first}-{last}"
+            failures.append(f"exclusion {where} matches nothing")
+    for name, reason, uses in covers:
+        if not uses:
+            failures.append(f"exclusion cover:{name} matches no missed cover point")
+
+    for failure in failures:
+        say(f"coverage: FAILED, {failure}")
+    if not failures:
+        say(f"coverage: passed, lines {line_percent:.1f}%, branches {branch_percent:.1f}%, goal {options.goal:g}%")
+    with open(os.path.join(options.dir, "report.txt"), "w") as output:
+        output.write("\n".join(report) + "\n")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
