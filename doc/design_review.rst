@@ -1,0 +1,153 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan, and again later from the plan alone. Each row
+below is a case that failed on the plan, the fix that the design now carries,
+and the test or run that covers it. A test named here is a target of
+``make test`` unless the row says otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 26 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - Slot 3 runs direction 3 in period P and direction 19 in P+1. The last
+       8 bins of P use all 8 subbands of direction 3 while the first bin of
+       P+1 needs direction 19, so one weight register set corrupts a period.
+     - high
+     - bw_beam loads a staging set during the period, and the active set
+       takes it on the start marker.
+     - ``test-beam`` (a swap and a direction change on one boundary), ``test-top-corner-swap_root``
+   * - R2
+     - The window start changes from 0 to 2,048 at P+1. A setting latched at
+       the unit input is already P+1's when P's window is cut. Later FFT
+       stages and the last excision decisions have the same hazard.
+     - high
+     - Every stage reads its setting by tag when the period's start marker
+       reaches that stage.
+     - ``test-fft`` (scaling change between frames), ``test-ifft`` (window change between frames)
+   * - R3
+     - The ZC prime length changes at P while P-1 and P-2 are still in
+       bw_zc. A reciprocal computed at commit reduces them with the wrong
+       modulus.
+     - medium
+     - The reciprocal is computed when the length is written, the commit
+       waits for it, and it travels in the period entry.
+     - ``test-zc`` (parameter change on every back-to-back period, the reciprocal of every length), ``test-csr`` (commit waits for the reciprocal)
+   * - R4
+     - Lane 5 breaches in P-1 and P. The verdict on P arrives after P+1 has
+       opened, so P+1 runs unmasked.
+     - medium
+     - bw_ingress writes the new period's mask within a fixed bound, and no
+       unit reads it before the period's first bin leaves bw_fft.
+     - ``test-ingress`` (mask post clock compared with the model), the bw_framer checker (no post after the class report)
+   * - R5
+     - The path ring has room for one record and 8 records arrive on
+       consecutive clocks. With only an OKAY-driven write pointer all 8 are
+       admitted and overwrite unread records.
+     - high
+     - Each channel admits against its own admit pointer. The host-visible
+       write pointer still moves on OKAY.
+     - ``test-dma`` (full ring), ``make formal`` (record atomicity, bounded at depth 12)
+   * - R6
+     - A trigger 12 clocks late with tolerance 8 cancels the period and
+       relocks off phase. The restart damages P-1, which is still flushing,
+       but the relock was not a slip.
+     - high
+     - A relock is a slip, and a slip invalidates the earlier periods whose
+       bins have not all left bw_fft.
+     - ``test-framer`` (missing trigger, then relock)
+   * - R7
+     - Two triggers within tolerance of one wrap stamp one period, or a burst
+       of slips opens more periods than the table holds.
+     - medium
+     - Only the first trigger of a wrap is on time. With the table full a
+       trigger is counted invalid and opens nothing.
+     - ``test-framer`` (two early triggers, table full)
+   * - R8
+     - With a window start of 3,072 at N = 4,096 the host sets N = 1,024, so
+       no window bin ever passes.
+     - medium
+     - N is writable only while disabled with the period table empty, and
+       the window rule is checked again on that write.
+     - ``test-csr`` (``FFT_SIZE`` writes while locked and with a bad window)
+   * - R9
+     - A tone midway between two bins leaves 2.5% of its power outside the
+       16 strongest bins, 4 dB above the signal for a tone 20 dB above it.
+     - high
+     - bw_ingress cancels one tone per lane ahead of the FFT, and excision
+       removes what remains.
+     - ``test-ingress`` (half-bin tone suppressed by more than 30 dB), ``test-top-tone``
+   * - R10
+     - A 16-bit IFFT that rounds at all 12 stages reaches 44.8 dB CIR
+       accuracy at best against the 45 dB target.
+     - high
+     - bw_ifft carries guard bits and rounds once at the window. The ZC
+       output uses full scale with a fine amplitude register.
+     - ``test-ifft`` (SNR against float64), ``test-top-accuracy-4k``
+   * - R11
+     - Draining one direction from a single-port bank while clearing it
+       moves one beat per 2 clocks, so a drain pauses 4 periods.
+     - medium
+     - Lazy clear with an empty bit per bank and direction. The drain reads
+       one word per clock into FIFOs that read and write in the same clock.
+     - ``test-pdap`` (``pdap_budget``: 8,256 beats in 8,256 clocks), ``test-top-drain-4k``
+   * - R12
+     - At N = 1,024 and 2,048 the 264 KB drain can't cross a 256-bit port in
+       two periods.
+     - medium
+     - The two-period figure is read at N = 4,096. The cost at the smaller
+       sizes is measured and listed as a known limitation.
+     - No run measures the drain cost at N = 1,024 and 2,048 yet.
+   * - R13
+     - A slip at sample 2,000 of period C invalidates period A, whose window
+       is already in the PDAP, because A's IFFT frame has not drained.
+     - high
+     - A slip invalidates the new period, the cut period and only the
+       earlier periods whose bins have not all left bw_fft. Each stage
+       restarts when the marker reaches it.
+     - ``test-framer`` (slip marking)
+   * - R14
+     - A tone at bin 100.5 alternates its strongest zeroed bin between 100
+       and 101, so the canceller never starts, and a half-bin error reads as
+       an ambiguous drift of pi.
+     - high
+     - Adjacent strongest bins in consecutive periods count as one tone, and
+       the drift is measured between half-period correlations.
+     - ``test-ingress`` (alternating strongest bins, convergence to the half bin)
+   * - R15
+     - A tone at 30 degrees on the array makes the 16 lane amplitudes sum to
+       zero, so a loop driven by the summed amplitude steers at random.
+     - high
+     - The drift is the angle of the sum over lanes of each new amplitude
+       times the conjugate of the previous one. Release uses summed lane
+       powers.
+     - ``test-ingress`` (tone at 30 degrees on a half-wavelength array)
+   * - R16
+     - A bouncing trigger makes two 20-sample periods, whose variance reads
+       below the stuck-lane floor, so all 16 lanes are masked.
+     - high
+     - Cut-short and cancelled periods leave the lane health history
+       unchanged. A period with every lane masked is invalid.
+     - ``test-ingress`` (bouncing trigger), ``test-framer`` (every lane masked)
+   * - R17
+     - A dropout over half of period P halves P's tone estimate, so the
+       valid period P+1 is cancelled with the wrong amplitude.
+     - medium
+     - A lane with a dropout or saturated code keeps its last good estimate
+       for that period, and the frequency update is skipped.
+     - ``test-ingress`` (dropout period during lock)
+   * - R18
+     - Two early triggers before one wrap. The second is a slip, so the
+       first one's period never opens and the class counts fall one short of
+       the trigger count.
+     - medium
+     - A slip that replaces a wrap with a pending on-time trigger counts
+       that trigger as one invalid period at once.
+     - ``test-framer`` (two early triggers before one wrap)
