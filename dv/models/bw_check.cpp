@@ -1,0 +1,522 @@
+// Comparison of host memory and registers with the transaction model
+
+#include <algorithm>
+#include <cmath>
+#include <cstring>
+#include <fstream>
+#include <map>
+#include <sstream>
+
+#include "../../sw/include/bw_regs.h"
+#include "bw_model.h"
+#include "bw_world.h"
+#include "svdpi.h"
+
+using namespace bw;
+
+namespace {
+
+std::map<uint32_t, uint32_t> final_registers;
+
+constexpr uint32_t kRing = 0x200;
+constexpr uint32_t kRecordBytes[3] = {32, 4128, 4128};
+
+struct Ring {
+  uint64_t base = 0;
+  uint32_t size = 0;
+  uint32_t write = 0;
+  uint32_t drops = 0;
+};
+
+// Ring geometry from the accesses that configured it
+Ring ring_of(int channel) {
+  Ring ring;
+  const uint32_t block = kRing + 0x20 * uint32_t(channel);
+  for (const auto &access : world().accesses) {
+    if (!access.write || access.response != 0) continue;
+    if (access.address == block) ring.base = (ring.base & ~0xffffffffull) | access.data;
+    if (access.address == block + 4) ring.base = (ring.base & 0xffffffffull) | (uint64_t(access.data) << 32);
+    if (access.address == block + 8) ring.size = access.data;
+  }
+  ring.base &= ~0x1full;
+  ring.write = final_registers.count(block + 0x10) ? final_registers[block + 0x10] : 0;
+  ring.drops = final_registers.count(block + 0x18) ? final_registers[block + 0x18] : 0;
+  return ring;
+}
+
+Beat read_beat(uint64_t address) {
+  Beat beat{};
+  uint8_t bytes[32];
+  world().dram.read(address, bytes, 32);
+  for (int word = 0; word < 8; ++word)
+    beat[word] = uint32_t(bytes[4 * word]) | uint32_t(bytes[4 * word + 1]) << 8 |
+                 uint32_t(bytes[4 * word + 2]) << 16 | uint32_t(bytes[4 * word + 3]) << 24;
+  return beat;
+}
+
+std::string hex(const Beat &beat) {
+  char text[80];
+  std::string out;
+  for (int word = 7; word >= 0; --word) {
+    std::snprintf(text, sizeof text, "%08x", beat[word]);
+    out += text;
+    if (word) out += "_";
+  }
+  return out;
+}
+
+// Records that the ring holds, oldest first, assuming that it never wrapped
+int records_written(const Ring &ring, int channel) {
+  const uint32_t record = kRecordBytes[channel];
+  if (ring.size < record) return 0;
+  const uint32_t per_lap = ring.size / record;
+  return int((ring.write & 0x7fffffffu) / record + ((ring.write >> 31) ? per_lap : 0));
+}
+
+// Compare a ring with the model's records. A dropped record leaves a gap, so the ring
+// must hold the model's records in order with some of them left out.
+int compare_records(const char *name, int channel, const std::vector<std::vector<Beat>> &expected) {
+  const Ring ring = ring_of(channel);
+  const uint32_t record = kRecordBytes[channel];
+  const int written = records_written(ring, channel);
+  const bool errors_expected = world().scenario.integer("error_channel", -1) == channel;
+  const int expected_count = int(expected.size());
+  int mismatches = 0;
+  std::printf("[check] %s ring: %d records written, %d expected, %u dropped\n", name, written, expected_count,
+              ring.drops);
+  if (!errors_expected && written + int(ring.drops) != expected_count) {
+    std::printf("[check] MISMATCH %s: %d written + %u dropped, the model has %d records\n", name, written,
+                ring.drops, expected_count);
+    ++mismatches;
+  }
+  if (ring.size < record) return mismatches;
+  const uint32_t per_lap = ring.size / record;
+  const int first = std::max(0, written - int(per_lap));
+  const bool gaps = ring.drops != 0 || errors_expected;
+  int next = 0;
+  int reported = 0;
+  for (int i = first; i < written; ++i) {
+    const uint64_t address = ring.base + uint64_t(i % per_lap) * record;
+    std::vector<Beat> seen(expected.empty() ? 1 : expected[0].size());
+    for (size_t beat = 0; beat < seen.size(); ++beat) seen[beat] = read_beat(address + 32 * beat);
+    int match = -1;
+    const int horizon = gaps ? expected_count : std::min(expected_count, next + 1);
+    for (int candidate = next; candidate < horizon; ++candidate) {
+      if (expected[candidate] == seen) {
+        match = candidate;
+        break;
+      }
+      if (!gaps) break;
+    }
+    if (match >= 0) {
+      next = match + 1;
+      continue;
+    }
+    ++mismatches;
+    if (reported++ < 6) {
+      const int shown = std::min(next, expected_count - 1);
+      size_t beat = 0;
+      if (shown >= 0)
+        while (beat + 1 < seen.size() && seen[beat] == expected[shown][beat]) ++beat;
+      std::printf("[check] MISMATCH %s record %d at 0x%llx, beat %zu\n  expected %s\n  seen     %s\n", name, i,
+                  (unsigned long long)(address + 32 * beat),
+                  beat, shown >= 0 ? hex(expected[shown][beat]).c_str() : "nothing", hex(seen[beat]).c_str());
+    }
+    if (!gaps) ++next;
+  }
+  if (reported > 6) std::printf("[check] %d further %s mismatches not shown\n", reported - 6, name);
+  return mismatches;
+}
+
+const char *register_name(uint32_t address) {
+  static const std::map<uint32_t, const char *> names = {
+      {0x300, "TRIGGERS"},   {0x304, "VALID"},       {0x308, "INVALID"},     {0x30c, "PAUSED"},
+      {0x310, "SLIPS"},      {0x314, "CANCELLED"},   {0x318, "TABLE_FULL"},  {0x31c, "LAST_PERIOD"},
+      {0x154, "PATH_COUNT"}, {0x158, "EPOCH_COUNT"}, {0x15c, "PDAP_SAT_COUNT"}, {0x060, "LANE_MASK"},
+      {0x088, "EXCISE_STAT"}, {0x058, "TONE_STATUS"}, {0x05c, "TONE_FREQ"}};
+  const auto found = names.find(address);
+  if (found != names.end()) return found->second;
+  if (address >= 0x500 && address < 0x540) return "SLOT_FLOOR";
+  if (address >= 0x400 && address < 0x500) return (address & 0xf) == 0 ? "LANE_POWER" : ((address & 0xf) == 4 ? "LANE_VARIANCE" : "LANE_COUNTS");
+  return "register";
+}
+
+// Peaks of the path ring that the smoke test expects
+int check_expected_paths(const Model &model) {
+  int failures = 0;
+  const auto &lines = world().scenario.all("expect_path");
+  if (lines.empty()) return 0;
+  const Ring ring = ring_of(0);
+  const int written = records_written(ring, 0);
+  for (const auto &words : lines) {
+    const int slot = int(parse_integer(words.at(0)));
+    const int direction = int(parse_integer(words.at(1)));
+    const int bin = int(parse_integer(words.at(2)));
+    int seen = 0, right = 0;
+    for (int i = 0; i < written; ++i) {
+      const Beat record = read_beat(ring.base + 32ull * uint64_t(i));
+      if (beat_get(record, 3, 0) != 1 || int(beat_get(record, 7, 4)) != slot || beat_get(record, 16, 14) != 0)
+        continue;
+      ++seen;
+      if (int(beat_get(record, 13, 8)) == direction && int(beat_get(record, 137, 128)) == bin) ++right;
+    }
+    std::printf("[check] slot %d: %d strongest-path records, %d at direction %d and bin %d\n", slot, seen, right,
+                direction, bin);
+    if (seen == 0 || right != seen) {
+      std::printf("[check] MISMATCH slot %d: expected the strongest path at direction %d, bin %d\n", slot, direction,
+                  bin);
+      ++failures;
+    }
+  }
+  (void)model;
+  return failures;
+}
+
+// Records of a period must be in memory within three periods of its last sample
+int check_latency(const Model &model) {
+  const Ring ring = ring_of(0);
+  const int written = records_written(ring, 0);
+  long worst = 0;
+  int late = 0;
+  int size = 0;
+  for (int i = 0; i < written; ++i) {
+    const uint64_t address = ring.base + 32ull * uint64_t(i);
+    const uint32_t number = uint32_t(beat_get(read_beat(address), 63, 32));
+    const Period *period = nullptr;
+    for (const auto &p : model.periods())
+      if (p.number == number) period = &p;
+    if (!period) continue;
+    size = 1 << period->log2n;
+    const long delay = world().dram.line_write_cycle(address) - (period->open + size - 1);
+    worst = std::max(worst, delay);
+    if (delay > 3l * size) ++late;
+  }
+  std::printf("[check] path record latency: worst %ld clocks after the period's last sample (%.2f periods)\n", worst,
+              size ? double(worst) / size : 0.0);
+  if (late) std::printf("[check] MISMATCH %d path records reached memory later than three periods\n", late);
+  std::FILE *file = std::fopen((world().output_dir + "/latency.txt").c_str(), "w");
+  if (file) {
+    std::fprintf(file, "%ld %d\n", worst, size);
+    std::fclose(file);
+  }
+  return late;
+}
+
+// Write what the float chain needs: lane codes, settings, weights and snapshots
+void dump_float_chain(const Model &model) {
+  const World &w = world();
+  const std::string dir = w.output_dir;
+  std::ofstream samples(dir + "/chain_samples.bin", std::ios::binary);
+  std::ofstream snaps(dir + "/chain_snapshots.bin", std::ios::binary);
+  std::ofstream meta(dir + "/chain.json");
+  meta << "{\n  \"lanes\": " << w.lanes << ",\n  \"slots\": " << w.slots << ",\n  \"periods\": [\n";
+  const Ring ring = ring_of(2);
+  const int written = records_written(ring, 2);
+  std::map<uint32_t, std::vector<int>> snapshots_of;
+  for (int i = 0; i < written; ++i) {
+    const Beat header = read_beat(ring.base + 4128ull * uint64_t(i));
+    snapshots_of[uint32_t(beat_get(header, 63, 32))].push_back(i);
+  }
+  bool first = true;
+  long sample_offset = 0, snap_offset = 0;
+  for (const auto &period : model.periods()) {
+    if (!period.complete()) continue;
+    const int size = 1 << period.log2n;
+
+    // Raw lane codes straight from the stream
+    for (const auto &clock : w.stream) {
+      if (clock.cycle < period.open || clock.cycle >= period.open + size) continue;
+      for (int lane = 0; lane < w.lanes; ++lane) {
+        const int16_t code[2] = {int16_t(sign_extend(clock.words[lane] & 0xfff, 12)),
+                                 int16_t(sign_extend((clock.words[lane] >> 16) & 0xfff, 12))};
+        samples.write(reinterpret_cast<const char *>(code), sizeof code);
+      }
+    }
+    std::ostringstream slots_text, weights_text, snaps_text;
+    for (int s = 0; s < w.slots; ++s) {
+      slots_text << (s ? ", " : "") << int(period.sweep[s]);
+      for (int e = 0; e < w.lanes; ++e)
+        for (int b = 0; b < 8; ++b) {
+          const uint32_t d = 16 * (period.sweep[s] & 3) + uint32_t(s);
+          weights_text << (s || e || b ? ", " : "") << model.codebook(int(period.cfg.beam_bank))[(d << 7) | (e << 3) | b];
+        }
+    }
+    int count = 0;
+
+    // Without the block's snapshots, take the model's own, to check the model against the float chain
+    if (w.scenario.integer("chain_from_model", 0)) {
+      for (size_t i = 0; i < model.expected().snap.size(); ++i) {
+        if (beat_get(model.expected().snap[i][0], 63, 32) != period.number) continue;
+        snaps_text << (count ? ", " : "") << beat_get(model.expected().snap[i][0], 7, 4);
+        for (int beat = 1; beat < 129; ++beat)
+          snaps.write(reinterpret_cast<const char *>(model.expected().snap[i][beat].data()), 32);
+        ++count;
+      }
+    }
+    for (int i : snapshots_of[period.number]) {
+      const Beat header = read_beat(ring.base + 4128ull * uint64_t(i));
+      snaps_text << (count ? ", " : "") << beat_get(header, 7, 4);
+      for (int beat = 1; beat < 129; ++beat) {
+        const Beat body = read_beat(ring.base + 4128ull * uint64_t(i) + 32ull * uint64_t(beat));
+        snaps.write(reinterpret_cast<const char *>(body.data()), 32);
+      }
+      ++count;
+    }
+    meta << (first ? "" : ",\n") << "    {\"number\": " << period.number << ", \"log2n\": " << period.log2n
+         << ", \"valid\": " << (period.klass == kValid ? 1 : 0) << ", \"open\": " << period.open
+         << ", \"sample_offset\": " << sample_offset << ", \"fft_scale\": " << period.cfg.fft_scale
+         << ", \"dc_shift\": " << period.cfg.dc_shift << ", \"beam_shift\": " << period.cfg.beam_shift
+         << ", \"mask\": " << period.mask << ", \"zc\": [" << period.cfg.zc.root << ", " << period.cfg.zc.prime
+         << ", " << period.cfg.zc.first_bin << ", " << period.cfg.zc.length << ", " << period.cfg.zc.shift << ", "
+         << period.cfg.zc.amplitude << "], \"win_start\": " << period.cfg.win_start << ", \"sweep\": ["
+         << slots_text.str() << "], \"weights\": [" << weights_text.str() << "], \"snap_offset\": " << snap_offset
+         << ", \"snap_slots\": [" << snaps_text.str() << "]}";
+    first = false;
+    sample_offset += long(size) * w.lanes;
+    snap_offset += count;
+  }
+  meta << "\n  ],\n  \"paths\": [";
+
+  // Path records as written, for the strongest-path comparison
+  const Ring paths = ring_of(0);
+  const bool from_model = w.scenario.integer("chain_from_model", 0) != 0;
+  const int path_records = from_model ? int(model.expected().path.size()) : records_written(paths, 0);
+  for (int i = 0; i < path_records; ++i) {
+    const Beat record = from_model ? model.expected().path[i] : read_beat(paths.base + 32ull * uint64_t(i));
+    meta << (i ? ", " : "") << "[" << beat_get(record, 63, 32) << ", " << beat_get(record, 7, 4) << ", "
+         << beat_get(record, 13, 8) << ", " << beat_get(record, 16, 14) << ", " << beat_get(record, 137, 128) << ", "
+         << beat_get(record, 191, 160) << ", " << beat_get(record, 223, 192) << "]";
+  }
+  meta << "],\n  \"model_paths\": [";
+  for (size_t i = 0; i < model.expected().path.size(); ++i) {
+    const Beat &record = model.expected().path[i];
+    meta << (i ? ", " : "") << "[" << beat_get(record, 63, 32) << ", " << beat_get(record, 7, 4) << ", "
+         << beat_get(record, 13, 8) << ", " << beat_get(record, 16, 14) << ", " << beat_get(record, 137, 128) << ", "
+         << beat_get(record, 191, 160) << ", " << beat_get(record, 223, 192) << "]";
+  }
+  meta << "]\n}\n";
+}
+
+// Show where the block's snapshots leave the model's, bin by bin
+int diagnose_snapshots(const Model &model) {
+  const Ring ring = ring_of(2);
+  const int written = records_written(ring, 2);
+  int differing = 0;
+  for (int i = 0; i < written; ++i) {
+    const uint64_t address = ring.base + 4128ull * uint64_t(i);
+    const Beat header = read_beat(address);
+    for (const auto &record : model.expected().snap) {
+      if (beat_get(record[0], 63, 32) != beat_get(header, 63, 32) ||
+          beat_get(record[0], 7, 4) != beat_get(header, 7, 4))
+        continue;
+      int shown = 0, count = 0;
+      for (int j = 0; j < 1024; ++j) {
+        const uint32_t seen = read_beat(address + 32ull * uint64_t(1 + j / 8))[j % 8];
+        const uint32_t expected = record[1 + j / 8][j % 8];
+        if (seen == expected) continue;
+        ++count;
+        if (shown++ < 4)
+          std::printf("[check] snapshot of period %llu slot %llu bin %d: expected (%d, %d), seen (%d, %d)\n",
+                      (unsigned long long)beat_get(header, 63, 32), (unsigned long long)beat_get(header, 7, 4), j,
+                      int16_t(expected & 0xffff), int16_t(expected >> 16), int16_t(seen & 0xffff),
+                      int16_t(seen >> 16));
+      }
+      if (count) {
+        std::printf("[check] snapshot of period %llu slot %llu: %d of 1,024 bins differ\n",
+                    (unsigned long long)beat_get(header, 63, 32), (unsigned long long)beat_get(header, 7, 4), count);
+        ++differing;
+      }
+    }
+  }
+  return differing;
+}
+
+}  // namespace
+
+extern "C" {
+
+// Check a testbench register address against the software header
+int bw_regmap_check(const char *name, int address) {
+  static const std::map<std::string, uint32_t> header = {
+      {"ID", BW_ID},                 {"PARAMS", BW_PARAMS},         {"CTRL", BW_CTRL},
+      {"STATUS", BW_STATUS},         {"IRQ_STATUS", BW_IRQ_STATUS}, {"IRQ_ENABLE", BW_IRQ_ENABLE},
+      {"FFT_SIZE", BW_FFT_SIZE},     {"TOLERANCE", BW_TOLERANCE},   {"FFT_SCALE", BW_FFT_SCALE},
+      {"DC_SHIFT", BW_DC_SHIFT},     {"SAT_LIMIT", BW_SAT_LIMIT},   {"DROP_LIMIT", BW_DROP_LIMIT},
+      {"VAR_FLOOR", BW_VAR_FLOOR},   {"TONE_CTRL", BW_TONE_CTRL},   {"TONE_RELEASE", BW_TONE_RELEASE},
+      {"TONE_STATUS", BW_TONE_STATUS}, {"TONE_FREQ", BW_TONE_FREQ}, {"LANE_MASK", BW_LANE_MASK},
+      {"LANE_UNMASK", BW_LANE_UNMASK}, {"EXCISE_CTRL", BW_EXCISE_CTRL}, {"EXCISE_RATIO", BW_EXCISE_RATIO},
+      {"EXCISE_STAT", BW_EXCISE_STAT}, {"BEAM_BANK", BW_BEAM_BANK}, {"BEAM_SHIFT", BW_BEAM_SHIFT},
+      {"HOST_BANK", BW_HOST_BANK},   {"SCHED_LEN", BW_SCHED_LEN},   {"SCHED_STEP_LO", BW_SCHED_STEP_LO(0)},
+      {"SCHED_STEP_HI", BW_SCHED_STEP_HI(0)}, {"ZC_ROOT", BW_ZC_ROOT}, {"ZC_PRIME", BW_ZC_PRIME},
+      {"ZC_K0", BW_ZC_K0},           {"ZC_LEN", BW_ZC_LEN},         {"ZC_SHIFT", BW_ZC_SHIFT},
+      {"ZC_AMP", BW_ZC_AMP},         {"ZC_RECIP", BW_ZC_RECIP},     {"WIN_START", BW_WIN_START},
+      {"DET_CTRL", BW_DET_CTRL},     {"DET_THRESH", BW_DET_THRESH}, {"SNAP_SEL", BW_SNAP_SEL},
+      {"EPOCH_LEN", BW_EPOCH_LEN},   {"PATH_COUNT", BW_PATH_COUNT}, {"EPOCH_COUNT", BW_EPOCH_COUNT},
+      {"PDAP_SAT_COUNT", BW_PDAP_SAT_COUNT}, {"RING", BW_RING(0)},  {"RING_STRIDE", BW_RING(1) - BW_RING(0)},
+      {"RING_WRITE", BW_RING_WRITE(0) - BW_RING(0)}, {"RING_DROPS", BW_RING_DROPS(0) - BW_RING(0)},
+      {"DMA_ERROR", BW_DMA_ERROR},   {"TRIGGERS", BW_TRIGGERS},     {"LAST_PERIOD", BW_LAST_PERIOD},
+      {"LANE_POWER", BW_LANE_POWER(0)}, {"LANE_STRIDE", BW_LANE_POWER(1) - BW_LANE_POWER(0)},
+      {"SLOT_FLOOR", BW_SLOT_FLOOR(0)}, {"CODEBOOK", BW_CODEBOOK}, {"ID_VALUE", BW_ID_VALUE}};
+  const auto found = header.find(name);
+  if (found == header.end()) {
+    std::printf("[harness] register %s is not in the header\n", name);
+    return 1;
+  }
+  if (found->second != uint32_t(address)) {
+    std::printf("[harness] register %s: testbench 0x%x, header 0x%x\n", name, uint32_t(address), found->second);
+    return 1;
+  }
+  return 0;
+}
+
+int bw_period_start(int period) { return int(world().channel.period_start(period)); }
+
+int bw_trigger_count() { return int(world().channel.triggers().size()); }
+
+void bw_note_final(int address, int value) { final_registers[uint32_t(address)] = uint32_t(value); }
+
+// Weight of direction d, element e and subband b for the scenario's array and carrier
+int bw_codebook_word(int direction, int element, int subband) {
+  const World &w = world();
+  const int variant = int(w.scenario.integer("codebook_variant", 0));
+  const double amplitude = w.scenario.real("weight_amp", 32767.0) / (variant == 1 ? 2.0 : 1.0);
+  const double sine = double(((direction + 32) % 64) - 32) / 32.0;
+  const int size = w.channel.size();
+  double centre = (subband + 0.5) * size / 8.0;
+  if (centre >= size / 2) centre -= size;
+  const double ratio = w.scenario.real("carrier_ratio", 0.0);
+  const double squint = ratio > 0.0 ? 1.0 + centre / (size * ratio) : 1.0;
+  double phase = M_PI * element * sine * squint;
+  if (variant == 2) phase = -phase;
+  const long weight_i = std::lround(amplitude * std::cos(phase));
+  const long weight_q = std::lround(amplitude * std::sin(phase));
+  return int((uint32_t(weight_q) << 16) | (uint32_t(weight_i) & 0xffff));
+}
+
+// Scenario actions by name, for the testbench's event list
+int bw_scn_event(int line, int *period, int *offset, int *argument, int *value) {
+  const auto &lines = world().scenario.all("event");
+  if (line < 0 || size_t(line) >= lines.size()) return -1;
+  const auto &words = lines[line];
+  *period = int(parse_integer(words.at(0)));
+  *offset = int(parse_integer(words.at(1)));
+  *argument = words.size() > 3 ? int(parse_integer(words[3])) : 0;
+  *value = words.size() > 4 ? int(parse_integer(words[4])) : 0;
+  static const char *const actions[] = {"write", "commit", "epoch_end", "reset", "ring_restart", "codebook", "enable",
+                                        "consume", "read"};
+  for (int action = 0; action < 9; ++action)
+    if (words.at(2) == actions[action]) return action;
+  fatal("unknown scenario action " + words.at(2));
+}
+
+int bw_check_run(const char *test) {
+  std::printf("[check] running the transaction model for %s\n", test);
+  Model model(world());
+
+  // Take the class of periods that end near a drain from their own records
+  std::map<uint32_t, bool> observed;
+  for (int channel : {0, 2}) {
+    const Ring ring = ring_of(channel);
+    for (int i = 0; i < records_written(ring, channel); ++i) {
+      const Beat header = read_beat(ring.base + uint64_t(i) * kRecordBytes[channel]);
+      observed[uint32_t(beat_get(header, 63, 32))] = beat_get(header, 17, 17);
+    }
+  }
+  model.set_observed_paused(observed);
+  model.run();
+  if (!model.notes.empty()) std::printf("[check] notes:\n%s", model.notes.c_str());
+  const auto &expected = model.expected();
+  int mismatches = 0;
+
+  // Registers
+  for (const auto &entry : expected.registers) {
+    const auto seen = final_registers.find(entry.first);
+    if (seen == final_registers.end()) continue;
+    if (seen->second != entry.second) {
+      std::printf("[check] MISMATCH %s (0x%03x): expected 0x%08x, seen 0x%08x\n", register_name(entry.first),
+                  entry.first, entry.second, seen->second);
+      ++mismatches;
+    }
+  }
+  std::printf("[check] %zu periods in the model, triggers %d\n", model.periods().size(), model.triggers());
+  const bool show = world().scenario.integer("show_periods", 0) != 0;
+  for (const auto &period : model.periods()) {
+    if (!show) break;
+    if (period.number <= 3 || period.klass != kValid)
+      std::printf("[check] model period %u: class %d, mask 0x%x, dropout 0x%x, saturation 0x%x, overflow 0x%x, beam %d, "
+                  "reference %d, window %d, slip %d, cut %d\n",
+                  period.number, int(period.klass), period.mask, period.dropout, period.saturation, period.overflow,
+                  int(period.beam_saturation), int(period.zc_saturation), int(period.ifft_saturation),
+                  int(period.slip_mark), int(period.cut));
+    if (period.window.empty() || period.number > 3) continue;
+    for (size_t slot = 0; slot < period.window.size(); ++slot) {
+      double energy = 0.0;
+      int largest = 0, peak_bin = 0;
+      long peak_power = 0;
+      for (int j = 0; j < 1024; ++j) {
+        const Sample &x = period.window[slot][j];
+        const long power = long(x.i) * x.i + long(x.q) * x.q;
+        energy += double(power);
+        largest = std::max(largest, std::max(std::abs(x.i), std::abs(x.q)));
+        if (power > peak_power) {
+          peak_power = power;
+          peak_bin = j;
+        }
+      }
+      std::printf("[check] model period %u slot %zu: window RMS %.1f, largest component %d, peak bin %d power %ld\n",
+                  period.number, slot, std::sqrt(energy / 1024.0), largest, peak_bin, peak_power);
+    }
+  }
+
+  // Records
+  std::vector<std::vector<Beat>> path;
+  for (const auto &beat : expected.path) path.push_back({beat});
+  mismatches += compare_records("path", 0, path);
+  mismatches += compare_records("drain", 1, expected.drain);
+  mismatches += compare_records("snapshot", 2, expected.snap);
+
+  // Bounds that the scenario states on a register
+  for (const char *kind : {"expect_min", "expect_max"}) {
+    for (const auto &words : world().scenario.all(kind)) {
+      const uint32_t address = uint32_t(parse_integer(words.at(0)));
+      const uint32_t bound = uint32_t(parse_integer(words.at(1)));
+      const auto seen = final_registers.find(address);
+      const bool minimum = kind[8] == 'i';
+      if (seen == final_registers.end() || (minimum ? seen->second < bound : seen->second > bound)) {
+        std::printf("[check] MISMATCH %s (0x%03x) reads %u, the scenario's %s is %u\n", register_name(address),
+                    address, seen == final_registers.end() ? 0 : seen->second, minimum ? "minimum" : "maximum", bound);
+        ++mismatches;
+      }
+    }
+  }
+
+  // Values that the scenario states outright
+  for (const auto &words : world().scenario.all("expect_reg")) {
+    const uint32_t address = uint32_t(parse_integer(words.at(0)));
+    const uint32_t value = uint32_t(parse_integer(words.at(1)));
+    const uint32_t mask = words.size() > 2 ? uint32_t(parse_integer(words[2])) : 0xffffffffu;
+    const auto seen = final_registers.find(address);
+    if (seen == final_registers.end()) {
+      std::printf("[check] MISMATCH register 0x%03x was not read\n", address);
+      ++mismatches;
+    } else if ((seen->second & mask) != (value & mask)) {
+      std::printf("[check] MISMATCH %s (0x%03x): scenario expects 0x%08x under mask 0x%08x, seen 0x%08x\n",
+                  register_name(address), address, value, mask, seen->second);
+      ++mismatches;
+    }
+  }
+  diagnose_snapshots(model);
+  mismatches += check_expected_paths(model);
+  mismatches += check_latency(model);
+  if (world().scenario.integer("show_bursts", 0)) {
+    for (const auto &burst : world().dram.bursts())
+      std::printf("[check] burst id %u at 0x%llx, %u beats, address %ld, data %ld, response %u at %ld\n", burst.id,
+                  (unsigned long long)burst.address, burst.beats, burst.address_cycle, burst.data_cycle,
+                  burst.response, burst.response_cycle);
+  }
+  dump_float_chain(model);
+  std::printf("[check] %d mismatches\n", mismatches);
+  return mismatches;
+}
+
+}  // extern "C"

@@ -1,0 +1,185 @@
+// Bit-accurate unit arithmetic of the transaction model
+
+#include "bw_dsp.h"
+
+#include <cmath>
+
+namespace bw {
+
+const Twiddle &twiddle(int exponent) {
+  static std::vector<Twiddle> table = [] {
+    std::vector<Twiddle> values(4096);
+    for (int e = 0; e < 4096; ++e) {
+      const double angle = 2.0 * M_PI * e / 4096.0;
+      long c = std::lround(32768.0 * std::cos(angle));
+      long s = std::lround(32768.0 * std::sin(angle));
+      if (c > 32767) c = 32767;
+      if (s > 32767) s = 32767;
+      if (s < -32767) s = -32767;
+      values[e] = {int32_t(c), int32_t(s)};
+    }
+    return values;
+  }();
+  return table[exponent & 4095];
+}
+
+static inline int bit_of(long p, long w) { return int((p / w) & 1); }
+
+void fft_frame(std::vector<Sample> &x, int log2n, uint32_t scale, bool &overflow) {
+  const long size = 1l << log2n;
+  overflow = false;
+  auto quantize = [&](int64_t w, bool halve) -> int32_t {
+    if (halve) return int32_t((w + 1) >> 1);
+    const int32_t q = sat16(w);
+    if (q != w) overflow = true;
+    return q;
+  };
+  for (int stage = 0; stage < log2n; ++stage) {
+    const long span = size >> (stage + 1);
+    const int log_span = log2n - 1 - stage;
+    const bool second_kind = (log_span % 2) == 0;
+    const bool halve = (scale >> stage) & 1;
+
+    // Butterflies
+    for (long p = 0; p < size; ++p) {
+      if (bit_of(p, span)) continue;
+      const Sample a = x[p];
+      Sample c = x[p + span];
+      if (second_kind && bit_of(p, 2 * span)) c = {c.q, -c.i};
+      x[p] = {quantize(int64_t(a.i) + c.i, halve), quantize(int64_t(a.q) + c.q, halve)};
+      x[p + span] = {quantize(int64_t(a.i) - c.i, halve), quantize(int64_t(a.q) - c.q, halve)};
+    }
+
+    // Twiddle multiply after a second-kind stage
+    if (second_kind && span >= 4) {
+      for (long p = 0; p < size; ++p) {
+        const long exponent = (p % span) * (bit_of(p, 2 * span) + 2 * bit_of(p, span)) * (1024 / span);
+        const Twiddle &t = twiddle(int(exponent));
+        const int64_t r = int64_t(x[p].i) * t.c + int64_t(x[p].q) * t.s;
+        const int64_t i = int64_t(x[p].q) * t.c - int64_t(x[p].i) * t.s;
+        const int64_t ri = (r + (1 << 14)) >> 15;
+        const int64_t ii = (i + (1 << 14)) >> 15;
+        x[p] = {sat16(ri), sat16(ii)};
+        if (x[p].i != ri || x[p].q != ii) overflow = true;
+      }
+    }
+  }
+}
+
+void ifft_frame(const std::vector<Sample> &in, int log2n, std::vector<Sample> &out, bool &saturated) {
+  const long size = 1l << log2n;
+  std::vector<int64_t> xi(size), xq(size);
+  for (long p = 0; p < size; ++p) {
+    xi[p] = int64_t(in[p].i) * 8;
+    xq[p] = int64_t(in[p].q) * 8;
+  }
+  for (int stage = 0; stage < log2n; ++stage) {
+    const long span = 1l << stage;
+    const bool second_kind = (stage % 2) == 0;
+
+    // Conjugate twiddle ahead of a second-kind stage
+    if (second_kind && span >= 4) {
+      for (long p = 0; p < size; ++p) {
+        const long exponent = (p % span) * (bit_of(p, 2 * span) + 2 * bit_of(p, span)) * (1024 / span);
+        const Twiddle &t = twiddle(int(exponent));
+        const int64_t r = xi[p] * t.c - xq[p] * t.s;
+        const int64_t i = xq[p] * t.c + xi[p] * t.s;
+        xi[p] = (r + (1 << 14)) >> 15;
+        xq[p] = (i + (1 << 14)) >> 15;
+      }
+    }
+
+    // Butterflies, turning by +j in the first kind
+    for (long p = 0; p < size; ++p) {
+      if (bit_of(p, span)) continue;
+      const int64_t ai = xi[p], aq = xq[p];
+      int64_t ci = xi[p + span], cq = xq[p + span];
+      if (!second_kind && bit_of(p, span / 2)) {
+        const int64_t turned = ci;
+        ci = -cq;
+        cq = turned;
+      }
+      xi[p] = (ai + ci + 1) >> 1;
+      xq[p] = (aq + cq + 1) >> 1;
+      xi[p + span] = (ai - ci + 1) >> 1;
+      xq[p + span] = (aq - cq + 1) >> 1;
+    }
+  }
+
+  // Round the guard bits away at the window
+  out.resize(size);
+  saturated = false;
+  for (long p = 0; p < size; ++p) {
+    const int64_t ri = (xi[p] + 4) >> 3;
+    const int64_t rq = (xq[p] + 4) >> 3;
+    out[p] = {sat16(ri), sat16(rq)};
+    if (out[p].i != ri || out[p].q != rq) saturated = true;
+  }
+}
+
+int32_t zc_table_cos(int r) { return int32_t(std::lround(32767.0 * std::cos(2.0 * M_PI * r / 4096.0))); }
+int32_t zc_table_sin(int r) { return int32_t(std::lround(32767.0 * std::sin(2.0 * M_PI * r / 4096.0))); }
+
+uint32_t zc_reciprocal(uint32_t prime) { return prime ? (1u << 25) / prime : 0x03ffffffu; }
+
+Sample zc_reference(const ZcSetting &zc, uint32_t bin, int log2n) {
+  const uint32_t size = 1u << log2n;
+  const uint32_t offset = (bin - zc.first_bin) & (size - 1);
+  if (zc.prime == 0 || offset >= zc.length) return {0, 0};
+  const uint64_t m = (uint64_t(offset) + zc.shift) % zc.prime;
+  const uint64_t triangle = (m * (m + 1) / 2) % zc.prime;
+  const uint64_t phase = (uint64_t(zc.root) * triangle) % zc.prime;
+  const uint32_t address = uint32_t(((8192 * phase / zc.prime) + 1) >> 1) & 4095;
+  const int quarter = address >> 10;
+  const int r = address & 1023;
+  const int32_t table_c = zc_table_cos(r), table_s = zc_table_sin(r);
+  int32_t c = 0, s = 0;
+  switch (quarter) {
+    case 0: c = table_c; s = table_s; break;
+    case 1: c = -table_s; s = table_c; break;
+    case 2: c = -table_c; s = -table_s; break;
+    default: c = table_s; s = -table_c; break;
+  }
+  const int64_t amplitude = zc.amplitude;
+  return {int32_t((amplitude * c + (1 << 15)) >> 16), int32_t((amplitude * s + (1 << 15)) >> 16)};
+}
+
+Sample zc_multiply(const Sample &beam, const Sample &reference, bool &saturated) {
+  const int64_t re = int64_t(beam.i) * reference.i - int64_t(beam.q) * reference.q;
+  const int64_t im = int64_t(beam.i) * reference.q + int64_t(beam.q) * reference.i;
+  const int64_t yr = (re + (1 << 14)) >> 15;
+  const int64_t yi = (im + (1 << 14)) >> 15;
+  const Sample out{sat16(yr), sat16(yi)};
+  if (out.i != yr || out.q != yi) saturated = true;
+  return out;
+}
+
+Sample beam_sum(const Sample *lanes, const uint32_t *weights, int lane_count, uint32_t lane_mask, int shift,
+                bool &saturated) {
+  int64_t re = 0, im = 0;
+  for (int e = 0; e < lane_count; ++e) {
+    if ((lane_mask >> e) & 1) continue;
+    const Sample w = unpack(weights[e]);
+    re += int64_t(w.i) * lanes[e].i - int64_t(w.q) * lanes[e].q;
+    im += int64_t(w.i) * lanes[e].q + int64_t(w.q) * lanes[e].i;
+  }
+  const int64_t yr = (re + (int64_t(1) << (14 + shift))) >> (15 + shift);
+  const int64_t yi = (im + (int64_t(1) << (14 + shift))) >> (15 + shift);
+  const Sample out{sat16(yr), sat16(yi)};
+  if (out.i != yr || out.q != yi) saturated = true;
+  return out;
+}
+
+int32_t ingress_sine(int a) {
+  a &= 1023;
+  const int quarter = a >> 8, r = a & 255;
+  auto table = [](int i) { return int32_t(std::lround(32767.0 * std::sin(M_PI * i / 512.0))); };
+  switch (quarter) {
+    case 0: return table(r);
+    case 1: return table(256 - r);
+    case 2: return -table(r);
+    default: return -table(256 - r);
+  }
+}
+
+}  // namespace bw

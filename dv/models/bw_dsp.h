@@ -1,0 +1,60 @@
+// Bit-accurate unit arithmetic of the transaction model
+
+#ifndef BW_DSP_H
+#define BW_DSP_H
+
+#include <array>
+#include <cstdint>
+#include <vector>
+
+namespace bw {
+
+struct Sample {
+  int32_t i = 0;
+  int32_t q = 0;
+  bool operator==(const Sample &other) const { return i == other.i && q == other.q; }
+  bool operator!=(const Sample &other) const { return !(*this == other); }
+};
+
+inline uint32_t pack(const Sample &value) { return (uint32_t(value.q) << 16) | (uint32_t(value.i) & 0xffff); }
+inline Sample unpack(uint32_t word) { return {int16_t(word & 0xffff), int16_t(word >> 16)}; }
+
+// Arithmetic shift and saturation of signed values
+inline int64_t shift_right(int64_t value, int bits) { return value >> bits; }
+inline int32_t sat16(int64_t value) { return int32_t(value > 32767 ? 32767 : (value < -32768 ? -32768 : value)); }
+
+// Twiddle table shared by both transforms, T(e) for e = 0 to 4,095
+struct Twiddle {
+  int32_t c;
+  int32_t s;
+};
+const Twiddle &twiddle(int exponent);
+
+// Forward transform of one lane frame, positions in, positions out (bins bit-reversed)
+void fft_frame(std::vector<Sample> &x, int log2n, uint32_t scale, bool &overflow);
+
+// Inverse transform of one slot frame, bit-reversed bins in, time samples out, and the window rounding
+void ifft_frame(const std::vector<Sample> &in, int log2n, std::vector<Sample> &out, bool &saturated);
+
+// ZC reference of bin k
+struct ZcSetting {
+  uint32_t root = 0, prime = 0, first_bin = 0, length = 0, shift = 0, amplitude = 0;
+};
+Sample zc_reference(const ZcSetting &zc, uint32_t bin, int log2n);
+Sample zc_multiply(const Sample &beam, const Sample &reference, bool &saturated);
+
+// Sine table of the reference and the barrett reduction
+int32_t zc_table_cos(int r);
+int32_t zc_table_sin(int r);
+uint32_t zc_reciprocal(uint32_t prime);
+
+// Beam sum of one slot for one bin
+Sample beam_sum(const Sample *lanes, const uint32_t *weights, int lane_count, uint32_t lane_mask, int shift,
+                bool &saturated);
+
+// Ingress NCO quarter-wave table
+int32_t ingress_sine(int a);
+
+}  // namespace bw
+
+#endif

@@ -1,0 +1,943 @@
+// Transaction model of the block
+
+#include "bw_model.h"
+
+#include <algorithm>
+#include <cmath>
+#include <cstring>
+
+namespace bw {
+
+namespace reg {
+constexpr uint32_t kCtrl = 0x008, kFftSize = 0x018, kTolerance = 0x01c, kFftScale = 0x020;
+constexpr uint32_t kDcShift = 0x040, kSatLimit = 0x044, kDropLimit = 0x048, kVarFloor = 0x04c;
+constexpr uint32_t kToneCtrl = 0x050, kToneRelease = 0x054, kToneStatus = 0x058, kToneFreq = 0x05c;
+constexpr uint32_t kLaneMask = 0x060, kLaneUnmask = 0x064;
+constexpr uint32_t kExciseCtrl = 0x080, kExciseRatio = 0x084, kExciseStat = 0x088;
+constexpr uint32_t kBeamBank = 0x0c0, kBeamShift = 0x0c4, kHostBank = 0x0c8, kSchedLen = 0x0cc, kSched = 0x0d0;
+constexpr uint32_t kZcRoot = 0x100, kZcPrime = 0x104, kZcK0 = 0x108, kZcLen = 0x10c, kZcShift = 0x110;
+constexpr uint32_t kZcAmp = 0x114;
+constexpr uint32_t kWinStart = 0x140, kDetCtrl = 0x144, kDetThresh = 0x148, kSnapSel = 0x14c, kEpochLen = 0x150;
+constexpr uint32_t kPathCount = 0x154, kEpochCount = 0x158, kPdapSat = 0x15c;
+constexpr uint32_t kTriggers = 0x300, kLastPeriod = 0x31c;
+constexpr uint32_t kLanePower = 0x400, kSlotFloor = 0x500, kCodebook = 0x8000;
+}  // namespace reg
+
+// Clocks from a period's opening to its first window bin at bw_pdap, w0 = 0
+static long transform_latency(int log2n) {
+  const long n = log2n, size = 1l << log2n;
+  return size + 2 * n + 3 * ((n - 1) / 2) + 1;
+}
+
+static long window_latency(int log2n, int lanes) {
+  int log_lanes = 0;
+  while ((1 << log_lanes) < lanes) ++log_lanes;
+  return 1 + 8 + transform_latency(log2n) + 19 + 6 + log_lanes + 25 + transform_latency(log2n) + 2;
+}
+
+void beat_set(Beat &beat, int high, int low, uint64_t value) {
+  for (int bit = low; bit <= high; ++bit) {
+    const uint32_t mask = 1u << (bit % 32);
+    if ((value >> (bit - low)) & 1) beat[bit / 32] |= mask;
+    else beat[bit / 32] &= ~mask;
+  }
+}
+
+uint64_t beat_get(const Beat &beat, int high, int low) {
+  uint64_t value = 0;
+  for (int bit = high; bit >= low; --bit) value = (value << 1) | ((beat[bit / 32] >> (bit % 32)) & 1);
+  return value;
+}
+
+bool Period::invalid() const {
+  return slip_mark || cut || cancelled || !fft_exact || ((dropout | saturation | overflow) & ~mask) != 0 ||
+         beam_saturation || zc_saturation || mask == 0xffffu >> (16 - int(lanes.size()));
+}
+
+// Registers, flywheel and period table
+void Model::frame_periods() {
+  const int lanes = world_.lanes;
+  start_cycle_ = world_.reset_cycle + 1;
+  codebook_[0].assign(64 * 16 * 8, 0);
+  codebook_[1].assign(64 * 16 * 8, 0);
+
+  PeriodConfig shadow, applied;
+  for (int slot = 0; slot < world_.slots; ++slot) shadow.sched[0][slot / 8] |= 4u << (4 * (slot % 8));
+  applied = shadow;
+  int log2n = world_.log2n_max;
+  bool enabled = false;
+  long commit_cycle = -1;
+  uint32_t host_bank = 1;
+
+  // Codebook writes before the last reset persist
+  for (const auto &access : world_.accesses) {
+    if (!access.write || access.response != 0) continue;
+    if (access.cycle <= start_cycle_ && access.address == reg::kHostBank) host_bank = access.data & 1;
+    if (access.cycle <= start_cycle_ && access.address >= reg::kCodebook)
+      codebook_[host_bank][(access.address - reg::kCodebook) >> 2] = access.data;
+  }
+  host_bank = 1;
+
+  size_t next_access = 0;
+  while (next_access < world_.accesses.size() && world_.accesses[next_access].cycle < start_cycle_) ++next_access;
+
+  bool locked = false;
+  int index = 0;
+  int running = -1;
+  bool waiting = false;
+  bool early_pending = false;
+  uint64_t early_stamp = 0;
+  bool relock_is_slip = false;
+  uint32_t number = 0;
+  uint32_t step = 0;
+
+  auto open_period = [&](long clock, bool triggered, uint64_t stamp, bool slip) {
+    Period period;
+    period.number = ++number;
+    period.open = clock;
+    period.log2n = log2n;
+    period.triggered = triggered;
+    period.timestamp = triggered ? stamp : 0;
+    period.slip_mark = slip;
+    if (commit_cycle >= 0 && commit_cycle < clock) {
+      const uint32_t old_window = applied.win_start;
+      applied = shadow;
+      if (applied.win_start + 1024 > (1u << log2n)) applied.win_start = old_window;
+      commit_cycle = -1;
+      step = 0;
+    } else if (!periods_.empty()) {
+      const uint32_t length = std::min(4u, std::max(1u, applied.sched_len));
+      step = (step + 1) % length;
+    }
+    period.cfg = applied;
+    period.step = step;
+    for (int slot = 0; slot < 16; ++slot)
+      period.sweep[slot] = (applied.sched[step][slot / 8] >> (4 * (slot % 8))) & 7;
+    period.lanes.assign(lanes, std::vector<Sample>());
+    periods_.push_back(period);
+    running = int(periods_.size()) - 1;
+    waiting = !triggered;
+    index = 0;
+  };
+
+  auto close_running = [&](bool cut) {
+    if (running < 0) return;
+    Period &period = periods_[running];
+    if (cut && period.samples < (1 << period.log2n)) period.cut = true;
+    running = -1;
+  };
+
+  auto fft_post = [&](const Period &period) {
+    return period.open + 9 + period.samples + transform_latency(period.log2n);
+  };
+
+  auto slip = [&](long clock, uint64_t stamp) {
+    ++counters_[4];
+    if (early_pending) {
+      ++counters_[2];
+      early_pending = false;
+    }
+    close_running(true);
+    for (auto &period : periods_)
+      if (fft_post(period) > clock - 1) period.slip_mark = true;
+    open_period(clock, true, stamp, true);
+    locked = true;
+    relock_is_slip = false;
+  };
+
+  for (const auto &clock : world_.stream) {
+    if (clock.cycle < start_cycle_) continue;
+    const long t = clock.cycle;
+
+    // Apply the accesses that took effect before this clock
+    while (next_access < world_.accesses.size() && world_.accesses[next_access].cycle < t) {
+      const auto &access = world_.accesses[next_access++];
+      if (!access.write || access.response != 0) continue;
+      const uint32_t a = access.address, d = access.data;
+      if (a >= reg::kCodebook) {
+        codebook_[host_bank][(a - reg::kCodebook) >> 2] = d;
+        continue;
+      }
+      switch (a) {
+        case reg::kCtrl:
+          enabled = d & 1;
+          if ((d >> 1) & 1 && commit_cycle < 0) commit_cycle = access.cycle;
+          if ((d >> 2) & 1) epoch_commands_.push_back(access.cycle);
+          break;
+        case reg::kFftSize: log2n = int(d & 15); break;
+        case reg::kTolerance: shadow.tolerance = d & 0xff; break;
+        case reg::kFftScale: shadow.fft_scale = d & 0xfff; break;
+        case reg::kDcShift: shadow.dc_shift = d & 15; break;
+        case reg::kSatLimit: shadow.sat_limit = d & 0xffff; break;
+        case reg::kDropLimit: shadow.drop_limit = d & 0xffff; break;
+        case reg::kVarFloor: shadow.var_floor = d; break;
+        case reg::kToneCtrl: shadow.tone_ctrl = d & 0xff1; break;
+        case reg::kToneRelease: shadow.tone_release = d; break;
+        case reg::kLaneUnmask:
+          unmask_cycles_.push_back(access.cycle);
+          unmask_lanes_.push_back(d);
+          break;
+        case reg::kExciseCtrl: shadow.excise_enable = d & 1; break;
+        case reg::kExciseRatio: shadow.excise_ratio = d & 0xffff; break;
+        case reg::kBeamBank: shadow.beam_bank = d & 1; break;
+        case reg::kBeamShift: shadow.beam_shift = d & 15; break;
+        case reg::kHostBank: host_bank = d & 1; break;
+        case reg::kSchedLen: shadow.sched_len = d & 7; break;
+        case reg::kZcRoot: shadow.zc.root = d & 0xfff; break;
+        case reg::kZcPrime: shadow.zc.prime = d & 0xfff; break;
+        case reg::kZcK0: shadow.zc.first_bin = d & 0xfff; break;
+        case reg::kZcLen: shadow.zc.length = d & 0x1fff; break;
+        case reg::kZcShift: shadow.zc.shift = d & 0xfff; break;
+        case reg::kZcAmp: shadow.zc.amplitude = d & 0xffff; break;
+        case reg::kWinStart: shadow.win_start = d & 0xfff; break;
+        case reg::kDetCtrl: shadow.det_ctrl = d & 0x31; break;
+        case reg::kDetThresh: shadow.det_thresh = d & 0xffff; break;
+        case reg::kSnapSel: shadow.snap_sel = d & 0xfffff; break;
+        case reg::kEpochLen: shadow.epoch_len = d & 0xffff; break;
+        default:
+          if (a >= reg::kSched && a < reg::kSched + 32) {
+            // Entries of slots beyond the build read as zero
+            const int first_slot = ((a - reg::kSched) & 4) ? 8 : 0;
+            const int present = std::max(0, std::min(8, world_.slots - first_slot));
+            const uint32_t value = d & 0x77777777u & uint32_t((1ull << (4 * present)) - 1);
+            shadow.sched[(a - reg::kSched) / 8][((a - reg::kSched) >> 2) & 1] = value;
+          }
+          break;
+      }
+    }
+
+    // A commit while disabled applies at once
+    if (!enabled && commit_cycle >= 0) {
+      const uint32_t old_window = applied.win_start;
+      applied = shadow;
+      if (applied.win_start + 1024 > (1u << log2n)) applied.win_start = old_window;
+      commit_cycle = -1;
+    }
+
+    const bool trigger = clock.trigger && enabled;
+    if (trigger) ++triggers_;
+    const int size = 1 << log2n;
+    const int tolerance = int(applied.tolerance);
+
+    if (!enabled) {
+      if (locked) {
+        if (running >= 0 && periods_[running].samples < (1 << periods_[running].log2n)) {
+          periods_[running].cut = true;
+          if (!periods_[running].triggered) {
+            periods_[running].cancelled = true;
+            ++counters_[5];
+          }
+        }
+        if (early_pending) ++counters_[2];
+        early_pending = false;
+        running = -1;
+        locked = false;
+      }
+      continue;
+    }
+
+    if (!locked) {
+      if (trigger) {
+        if (relock_is_slip) slip(t, clock.timestamp);
+        else {
+          open_period(t, true, clock.timestamp, false);
+          locked = true;
+        }
+      }
+    } else {
+      index = (index + 1) % size;
+      if (index == 0) {
+        if (trigger && early_pending) {
+          slip(t, clock.timestamp);
+        } else {
+          close_running(false);
+          const bool on_time = trigger || early_pending;
+          open_period(t, on_time, early_pending ? early_stamp : clock.timestamp, false);
+          early_pending = false;
+        }
+      } else if (waiting && index == tolerance + 1) {
+        // The cancel comes first, and a trigger in its clock relocks as a slip
+        periods_[running].cancelled = true;
+        ++counters_[5];
+        running = -1;
+        locked = false;
+        relock_is_slip = true;
+        if (trigger) slip(t, clock.timestamp);
+      } else if (trigger && index <= tolerance && waiting) {
+        periods_[running].triggered = true;
+        periods_[running].timestamp = clock.timestamp;
+        waiting = false;
+      } else if (trigger && tolerance > 0 && index >= size - tolerance && !early_pending) {
+        early_pending = true;
+        early_stamp = clock.timestamp;
+      } else if (trigger) {
+        slip(t, clock.timestamp);
+      }
+    }
+
+    // Hand the lane sample to the running period
+    if (running >= 0) {
+      Period &period = periods_[running];
+      for (int lane = 0; lane < lanes; ++lane) {
+        const uint32_t word = clock.words[lane];
+        const bool valid = (clock.valid >> lane) & 1;
+        // Keep the raw code, flagged dropped with a value outside the code range
+        period.lanes[lane].push_back(valid ? Sample{int32_t(sign_extend(word & 0xfff, 12)),
+                                                    int32_t(sign_extend((word >> 16) & 0xfff, 12))}
+                                           : Sample{0x7fff, 0x7fff});
+      }
+      ++period.samples;
+    }
+  }
+  counters_[7] = number;
+}
+
+static uint32_t lane_variance(const LaneStats &s, int log2n) {
+  const uint64_t mean_square = uint64_t(s.sum_i * s.sum_i + s.sum_q * s.sum_q) >> log2n;
+  return uint32_t((s.power - mean_square) >> log2n);
+}
+
+static int highest_bit(uint64_t value) {
+  int bit = -1;
+  while (value) {
+    ++bit;
+    value >>= 1;
+  }
+  return bit;
+}
+
+// Mask of a period as it stands 40 clocks after its start reaches bw_ingress
+static uint32_t mask_at(const std::vector<long> &unmask_cycles, const std::vector<uint32_t> &unmask_lanes,
+                        const std::vector<std::pair<long, uint32_t>> &sets, long clock) {
+  struct Event {
+    long cycle;
+    uint32_t set, clear;
+  };
+  std::vector<Event> events;
+  for (size_t i = 0; i < unmask_cycles.size(); ++i) events.push_back({unmask_cycles[i] + 1, 0, unmask_lanes[i]});
+  for (const auto &set : sets) events.push_back({set.first, set.second, 0});
+  std::stable_sort(events.begin(), events.end(), [](const Event &a, const Event &b) { return a.cycle < b.cycle; });
+  uint32_t mask = 0;
+  for (const auto &event : events) {
+    if (event.cycle > clock) break;
+    mask = (mask & ~event.clear) | event.set;
+  }
+  return mask;
+}
+
+// DC removal, tone cancelling, statistics and lane flags of one period
+void Model::condition(Period &period) {
+  const int lanes = world_.lanes;
+  const int log2n = period.log2n;
+  const int size = 1 << log2n;
+  const int shift = int(period.cfg.dc_shift);
+  IngressState &st = ingress_;
+  if (st.dc_i.empty()) {
+    st.dc_i.assign(lanes, 0);
+    st.dc_q.assign(lanes, 0);
+    st.amp_i.assign(lanes, 0);
+    st.amp_q.assign(lanes, 0);
+  }
+  const long start = period.open + 1;  // input clock of the sop
+  const bool tone_enable = period.cfg.tone_ctrl & 1;
+
+  // Disable switches the canceller off at once
+  if (!tone_enable) {
+    st.state = 0;
+    st.start_pending = false;
+    st.pending_change_clock = -1;
+    std::fill(st.amp_i.begin(), st.amp_i.end(), 0);
+    std::fill(st.amp_q.begin(), st.amp_q.end(), 0);
+  }
+
+  // Take the hints that arrived before this sop, in time order with the frequency loop
+  while (!hints_.empty() && hints_.front().clock < start) {
+    const Hint hint = hints_.front();
+    hints_.erase(hints_.begin());
+    if (st.pending_change_clock >= 0 && st.pending_change_clock <= hint.clock) {
+      st.set_frequency(st.pending_change_clock, st.pending_frequency);
+      st.state = st.pending_state;
+      if (st.pending_clear) {
+        std::fill(st.amp_i.begin(), st.amp_i.end(), 0);
+        std::fill(st.amp_q.begin(), st.amp_q.end(), 0);
+      }
+      st.pending_change_clock = -1;
+    }
+    tone_hint(hint.clock, hint.bin, hint.log2n, hint.enabled);
+  }
+
+  // A pending start takes effect at the first sop after its hint
+  if (st.start_pending && tone_enable) {
+    st.start_pending = false;
+    st.pending_change_clock = -1;
+    st.set_frequency(start + 1, st.start_frequency);
+    st.state = 1;
+    st.release_count = 0;
+    std::fill(st.amp_i.begin(), st.amp_i.end(), 0);
+    std::fill(st.amp_q.begin(), st.amp_q.end(), 0);
+  }
+  const std::vector<int64_t> cancel_i = st.amp_i, cancel_q = st.amp_q;
+  const bool cancelling = st.state != 0 || st.pending_change_clock >= 0;
+
+  period.stats.assign(lanes, LaneStats());
+  std::vector<int64_t> z1_i(lanes, 0), z1_q(lanes, 0), z2_i(lanes, 0), z2_q(lanes, 0);
+  for (int n = 0; n < int(period.lanes[0].size()); ++n) {
+    const long clock = start + n;
+
+    // The last period's frequency loop lands during this one
+    if (st.pending_change_clock >= 0 && clock == st.pending_change_clock) {
+      st.set_frequency(clock, st.pending_frequency);
+      st.state = st.pending_state;
+      if (st.pending_clear) {
+        std::fill(st.amp_i.begin(), st.amp_i.end(), 0);
+        std::fill(st.amp_q.begin(), st.amp_q.end(), 0);
+      }
+      st.pending_change_clock = -1;
+    }
+    const int a = int(st.phase(clock) >> 22);
+    const int64_t nco_c = ingress_sine(a + 256), nco_s = ingress_sine(a);
+    for (int lane = 0; lane < lanes; ++lane) {
+      Sample &sample = period.lanes[lane][n];
+      const bool dropped = sample.i == 0x7fff;
+      const int32_t code_i = dropped ? 0 : sample.i, code_q = dropped ? 0 : sample.q;
+      const bool saturated = !dropped && (code_i == -2048 || code_i == 2047 || code_q == -2048 || code_q == 2047);
+      const int64_t x_i = int64_t(code_i) * 16, x_q = int64_t(code_q) * 16;
+      if (shift == 0) st.dc_i[lane] = st.dc_q[lane] = 0;
+      int64_t y_i = sat16(x_i - ((st.dc_i[lane] + (1 << 15)) >> 16));
+      int64_t y_q = sat16(x_q - ((st.dc_q[lane] + (1 << 15)) >> 16));
+      if (dropped) y_i = y_q = 0;
+
+      // Correlate with the NCO before the subtraction
+      const int64_t r_i = (y_i * nco_c + y_q * nco_s + (1 << 14)) >> 15;
+      const int64_t r_q = (y_q * nco_c - y_i * nco_s + (1 << 14)) >> 15;
+      if (n < size / 2) {
+        z1_i[lane] += r_i;
+        z1_q[lane] += r_q;
+      } else {
+        z2_i[lane] += r_i;
+        z2_q[lane] += r_q;
+      }
+      Sample out{int32_t(y_i), int32_t(y_q)};
+      if (cancelling) {
+        const int64_t c_i = (cancel_i[lane] * nco_c - cancel_q[lane] * nco_s + (1 << 14)) >> 15;
+        const int64_t c_q = (cancel_i[lane] * nco_s + cancel_q[lane] * nco_c + (1 << 14)) >> 15;
+        out = {sat16(y_i - c_i), sat16(y_q - c_q)};
+      }
+      if (dropped) out = {0, 0};
+
+      // Track the DC offset on clean samples only
+      if (shift != 0 && !dropped && !saturated) {
+        st.dc_i[lane] = int32_t(uint32_t(st.dc_i[lane] - (st.dc_i[lane] >> shift) + (x_i << (16 - shift))));
+        st.dc_q[lane] = int32_t(uint32_t(st.dc_q[lane] - (st.dc_q[lane] >> shift) + (x_q << (16 - shift))));
+      }
+      LaneStats &s = period.stats[lane];
+      s.sum_i += code_i;
+      s.sum_q += code_q;
+      s.power += uint64_t(int64_t(code_i) * code_i + int64_t(code_q) * code_q);
+      if (saturated) {
+        ++s.sat;
+        period.saturation |= 1u << lane;
+      }
+      if (dropped) {
+        ++s.drop;
+        period.dropout |= 1u << lane;
+      }
+      sample = out;
+    }
+  }
+  if (!period.complete()) return;
+
+  // Lane health: a lane that breaches twice in a row is masked 30 clocks after the period ends
+  const long end = period.open + size;
+  uint32_t breach = 0;
+  for (int lane = 0; lane < lanes; ++lane) {
+    const LaneStats &s = period.stats[lane];
+    if (s.sat > period.cfg.sat_limit || s.drop > period.cfg.drop_limit ||
+        lane_variance(s, log2n) < period.cfg.var_floor)
+      breach |= 1u << lane;
+  }
+  const uint32_t masked = breach & breach_history_;
+  breach_history_ = breach;
+  if (masked) mask_events_.push_back({end + 30, masked, 0});
+
+  // Canceller estimates, frequency loop and release
+  if (st.state == 0) return;
+  const int64_t half = int64_t(1) << (log2n - 1);
+  std::vector<int64_t> estimate_i(lanes), estimate_q(lanes);
+  for (int lane = 0; lane < lanes; ++lane) {
+    estimate_i[lane] = std::min<int64_t>(65535, std::max<int64_t>(-65536, (z1_i[lane] + z2_i[lane] + half) >> log2n));
+    estimate_q[lane] = std::min<int64_t>(65535, std::max<int64_t>(-65536, (z1_q[lane] + z2_q[lane] + half) >> log2n));
+    if (!((period.dropout | period.saturation) >> lane & 1)) {
+      st.amp_i[lane] = estimate_i[lane];
+      st.amp_q[lane] = estimate_q[lane];
+    }
+  }
+  if ((period.dropout | period.saturation) & ~period.mask) return;
+  int64_t sum_i = 0, sum_q = 0;
+  uint64_t level = 0;
+  for (int lane = 0; lane < lanes; ++lane) {
+    if ((period.mask >> lane) & 1) continue;
+    uint64_t folded = 0;
+    for (int64_t v : {z1_i[lane], z1_q[lane], z2_i[lane], z2_q[lane]})
+      folded |= uint64_t(v ^ (v >> 28)) & ((1ull << 29) - 1);
+    const int h = highest_bit(folded);
+    const int u = std::max(0, h - 14);
+    const int64_t a_i = z1_i[lane] >> u, a_q = z1_q[lane] >> u, b_i = z2_i[lane] >> u, b_q = z2_q[lane] >> u;
+    sum_i += (b_i * a_i + b_q * a_q) * (int64_t(1) << (2 * u));
+    sum_q += (b_q * a_i - b_i * a_q) * (int64_t(1) << (2 * u));
+    level += uint64_t(estimate_i[lane] * estimate_i[lane] + estimate_q[lane] * estimate_q[lane]);
+  }
+  uint32_t frequency = st.frequency;
+  int state = st.state;
+  if (sum_i != 0 || sum_q != 0) {
+    const int h = highest_bit(uint64_t(sum_i ^ (sum_i >> 63)) | uint64_t(sum_q ^ (sum_q >> 63)));
+    const int t = std::max(0, h - 21);
+    int64_t x = sum_i >> t, y = sum_q >> t, z = 0;
+    if (x < 0) {
+      z = y >= 0 ? 32768 : -32768;
+      x = -x;
+      y = -y;
+    }
+    static const int64_t angles[14] = {8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1};
+    for (int i = 0; i < 14; ++i) {
+      const int64_t nx = y >= 0 ? x + (y >> i) : x - (y >> i);
+      const int64_t ny = y >= 0 ? y - (x >> i) : y + (x >> i);
+      z += y >= 0 ? angles[i] : -angles[i];
+      x = nx;
+      y = ny;
+    }
+    const int64_t theta = int16_t(uint16_t(z & 0xffff));
+    const int gain = int((period.cfg.tone_ctrl >> 4) & 15);
+    const int64_t step = (theta * (int64_t(1) << (17 - log2n))) >> gain;
+    frequency = uint32_t(uint64_t(int64_t(frequency) + step));
+    const int64_t magnitude = theta < 0 ? -theta : theta;
+    if (magnitude < 1024) state = 2;
+    else if (state == 2 && magnitude >= 4096) state = 1;
+  }
+  const uint32_t power = level > 0xffffffffull ? 0xffffffffu : uint32_t(level);
+  st.release_count = power < period.cfg.tone_release ? st.release_count + 1 : 0;
+  const uint32_t release_periods = std::max(1u, (period.cfg.tone_ctrl >> 8) & 15);
+  bool clear = false;
+  if (st.release_count >= release_periods) {
+    state = 0;
+    clear = true;
+  }
+  if (world_.scenario.integer("show_tone", 0))
+    std::printf("[model] period %u: tone state %d -> %d, frequency 0x%08x -> 0x%08x, level %u, D (%lld, %lld) at "
+                "%.1f, lane 0 Z1 (%lld, %lld) Z2 (%lld, %lld)\n",
+                period.number, st.state, state, st.frequency, frequency, power, (long long)sum_i, (long long)sum_q,
+                std::atan2(double(sum_q), double(sum_i)) * 32768.0 / M_PI, (long long)z1_i[0], (long long)z1_q[0],
+                (long long)z2_i[0], (long long)z2_q[0]);
+  st.pending_change_clock = end + 64;
+  st.pending_frequency = frequency;
+  st.pending_state = state;
+  st.pending_clear = clear;
+}
+
+// A hint from bw_excise may start the canceller at the next sop
+void Model::tone_hint(long clock, uint32_t bin, int log2n, bool enabled) {
+  IngressState &st = ingress_;
+  const uint32_t size = 1u << log2n;
+  if (world_.scenario.integer("show_tone", 0))
+    std::printf("[model] hint bin %u at clock %ld, canceller state %d\n", bin, clock, st.state);
+  if (st.state == 0 && enabled && st.have_hint && clock - st.hint_clock <= long(size + size / 2)) {
+    const uint32_t previous = st.hint_bin;
+    if (bin == previous) {
+      st.start_pending = true;
+      st.start_hint_clock = clock;
+      st.start_frequency = previous << (32 - log2n);
+    } else if (bin == ((previous + 1) & (size - 1))) {
+      st.start_pending = true;
+      st.start_hint_clock = clock;
+      st.start_frequency = (2 * previous + 1) << (31 - log2n);
+    } else if (bin == ((previous - 1) & (size - 1))) {
+      st.start_pending = true;
+      st.start_hint_clock = clock;
+      st.start_frequency = (2 * bin + 1) << (31 - log2n);
+    }
+  }
+  st.have_hint = true;
+  st.hint_bin = bin;
+  st.hint_clock = clock;
+}
+
+void Model::transform(Period &period) {
+  for (size_t lane = 0; lane < period.lanes.size(); ++lane) {
+    auto &x = period.lanes[lane];
+    x.resize(1u << period.log2n);
+    bool overflow = false;
+    fft_frame(x, period.log2n, period.cfg.fft_scale, overflow);
+    if (overflow) period.overflow |= 1u << lane;
+  }
+}
+
+// Zero the strongest bins across all lanes, in arrival order
+void Model::excise(Period &period, bool complete) {
+  const int size = 1 << period.log2n;
+  const int lanes = int(period.lanes.size());
+  std::vector<uint64_t> power(size, 0);
+  for (int j = 0; j < size; ++j) {
+    uint64_t sum = 0;
+    for (int lane = 0; lane < lanes; ++lane) {
+      if ((period.mask >> lane) & 1) continue;
+      const Sample &x = period.lanes[lane][j];
+      sum += uint64_t(int64_t(x.i) * x.i + int64_t(x.q) * x.q);
+    }
+    power[j] = sum >> 8;
+  }
+  struct Candidate {
+    uint64_t power;
+    int position;
+  };
+  std::vector<Candidate> candidates;
+  std::vector<bool> zeroed(size, false);
+  const bool enabled = period.cfg.excise_enable & 1;
+  const uint64_t ratio = period.cfg.excise_ratio;
+  uint32_t zero_count = 0, over = 0;
+  uint32_t reserve = uint32_t(prior_list_.size());
+  for (int j = 0; j < size; ++j) {
+    uint64_t ahead = 0, behind = 0;
+    for (int o = 1; o <= 8; ++o) {
+      if (j + o < size) ahead += power[j + o];
+      if (j - o >= 0) behind += power[j - o];
+    }
+    uint64_t mean;
+    if (j < 8) mean = ahead >> 3;
+    else if (j >= size - 8) mean = behind >> 3;
+    else mean = (ahead + behind) >> 4;
+    const bool candidate = enabled && power[j] * 256 > ratio * mean;
+    const uint32_t bin = bit_reverse(uint32_t(j), period.log2n);
+    const bool prior = std::find(prior_list_.begin(), prior_list_.end(), bin) != prior_list_.end();
+    if (candidate) candidates.push_back({power[j], j});
+    if (prior) {
+      if (candidate) {
+        zeroed[j] = true;
+        ++zero_count;
+      }
+      --reserve;
+    } else if (candidate) {
+      if (zero_count + reserve < 16) {
+        zeroed[j] = true;
+        ++zero_count;
+      } else {
+        ++over;
+      }
+    }
+  }
+  for (int j = 0; j < size; ++j)
+    if (zeroed[j])
+      for (int lane = 0; lane < lanes; ++lane) period.lanes[lane][j] = {0, 0};
+  if (!complete) return;
+  std::stable_sort(candidates.begin(), candidates.end(),
+                   [](const Candidate &a, const Candidate &b) { return a.power > b.power; });
+  prior_list_.clear();
+  for (size_t i = 0; i < candidates.size() && i < 16; ++i)
+    prior_list_.push_back(bit_reverse(uint32_t(candidates[i].position), period.log2n));
+  excise_stat_ = zero_count | (over << 16);
+
+  // Hint the strongest zeroed bin to the tone canceller
+  int strongest = -1;
+  for (int j = 0; j < size; ++j)
+    if (zeroed[j] && (strongest < 0 || power[j] > power[strongest])) strongest = j;
+  if (strongest >= 0) {
+    const long clock = period.open + 9 + size + 18 - 1 + transform_latency(period.log2n);
+    hints_.push_back({clock, bit_reverse(uint32_t(strongest), period.log2n), period.log2n,
+                      (period.cfg.tone_ctrl & 1) != 0});
+  }
+}
+
+// Beams, reference, inverse transform and window of one period
+void Model::beams(Period &period) {
+  const int size = 1 << period.log2n;
+  const int lanes = int(period.lanes.size());
+  const int slots = world_.slots;
+  const auto &bank = codebook_[period.cfg.beam_bank & 1];
+  std::vector<std::vector<Sample>> beam(slots, std::vector<Sample>(size));
+  std::vector<Sample> lane_bins(lanes);
+  std::vector<uint32_t> weights(lanes);
+  for (int p = 0; p < size; ++p) {
+    const uint32_t k = bit_reverse(uint32_t(p), period.log2n);
+    const uint32_t subband = k >> (period.log2n - 3);
+    for (int lane = 0; lane < lanes; ++lane) lane_bins[lane] = period.lanes[lane][p];
+    const Sample reference = zc_reference(period.cfg.zc, k, period.log2n);
+    for (int slot = 0; slot < slots; ++slot) {
+      const uint8_t entry = period.sweep[slot];
+      Sample value{0, 0};
+      if (entry & 4) {
+        const uint32_t direction = 16 * (entry & 3) + uint32_t(slot);
+        for (int lane = 0; lane < lanes; ++lane) weights[lane] = bank[(direction << 7) | (uint32_t(lane) << 3) | subband];
+        value = beam_sum(lane_bins.data(), weights.data(), lanes, period.mask, int(period.cfg.beam_shift),
+                         period.beam_saturation);
+      }
+      beam[slot][p] = zc_multiply(value, reference, period.zc_saturation);
+    }
+  }
+  const uint32_t w0 = period.cfg.win_start;
+  period.window.assign(slots, std::vector<Sample>(1024));
+  std::vector<Sample> time;
+  for (int slot = 0; slot < slots; ++slot) {
+    bool saturated = false;
+    ifft_frame(beam[slot], period.log2n, time, saturated);
+    for (int j = 0; j < 1024 && w0 + j < uint32_t(size); ++j) {
+      period.window[slot][j] = time[w0 + j];
+    }
+    if (saturated) period.ifft_saturation = true;
+  }
+  period.first_window_bin = period.open + window_latency(period.log2n, lanes) + w0;
+  for (auto &lane : period.lanes) std::vector<Sample>().swap(lane);
+}
+
+struct Peak {
+  uint32_t power;
+  int bin;
+};
+
+static void find_peaks(const std::vector<uint32_t> &power, std::vector<Peak> &list) {
+  list.clear();
+  std::vector<Peak> all;
+  for (int j = 0; j < 1024; ++j) {
+    const uint32_t left = j > 0 ? power[j - 1] : 0;
+    const uint32_t right = j < 1023 ? power[j + 1] : 0;
+    if (power[j] > left && power[j] >= right) all.push_back({power[j], j});
+  }
+  std::stable_sort(all.begin(), all.end(), [](const Peak &a, const Peak &b) { return a.power > b.power; });
+  for (size_t i = 0; i < all.size() && i < 8; ++i) list.push_back(all[i]);
+}
+
+// Detection, PDAP accumulation with epochs and drains, and snapshots
+void Model::detect_and_accumulate() {
+  const int slots = world_.slots;
+  floors_.assign(slots, 0);
+  std::vector<std::vector<std::vector<uint32_t>>> bank(
+      slots, std::vector<std::vector<uint32_t>>(4, std::vector<uint32_t>(1024, 0)));
+  std::vector<std::vector<bool>> empty(slots, std::vector<bool>(4, true));
+  std::vector<std::vector<uint32_t>> added(slots, std::vector<uint32_t>(4, 0));
+  std::vector<std::vector<uint32_t>> last_number(slots, std::vector<uint32_t>(4, 0));
+  std::vector<std::vector<uint64_t>> last_stamp(slots, std::vector<uint64_t>(4, 0));
+  uint32_t epoch_periods = 0;
+  long draining_until = -1;       // last clock of the drain, earliest estimate
+  long draining_slack = 0;
+  long draining_from = -1;
+  size_t next_command = 0;
+  const bool stalls = world_.scenario.has("dram_stall") || world_.scenario.has("dram_blackout");
+
+  auto drain = [&](long decided, long window_end) {
+    int directions = 0;
+    for (int hi = 0; hi < 4; ++hi)
+      for (int s = 0; s < slots; ++s) {
+        if (empty[s][hi]) continue;
+        ++directions;
+        std::vector<Beat> record(129, Beat{});
+        Beat &header = record[0];
+        beat_set(header, 3, 0, 2);
+        beat_set(header, 7, 4, uint64_t(s));
+        beat_set(header, 13, 8, uint64_t(16 * hi + s));
+        beat_set(header, 63, 32, epoch_count_);
+        beat_set(header, 95, 64, added[s][hi]);
+        beat_set(header, 127, 96, last_number[s][hi]);
+        beat_set(header, 191, 128, last_stamp[s][hi]);
+        for (int j = 0; j < 1024; ++j) record[1 + j / 8][j % 8] = bank[s][hi][j];
+        expected_.drain.push_back(record);
+        empty[s][hi] = true;
+        added[s][hi] = 0;
+      }
+    ++epoch_count_;
+    epoch_periods = 0;
+    draining_from = decided + 1;
+    const long start = std::max(decided + 1, window_end + 1);
+    draining_until = start + 129l * directions;
+    draining_slack = 16 + (stalls ? 129l * directions * 4 + 2000 : 0);
+  };
+
+  for (size_t index = 0; index < periods_.size(); ++index) {
+    Period &period = periods_[index];
+    const bool has_window = period.complete() && period.cfg.win_start + 1024 <= (1u << period.log2n);
+    if (!has_window) {
+      if (period.triggered && !period.cancelled) period.klass = kInvalid;
+      continue;
+    }
+    const long first = period.first_window_bin;
+    const long window_end = first + 1023;
+
+    // Epoch commands that reach bw_pdap before this window
+    while (next_command < epoch_commands_.size() && epoch_commands_[next_command] + 2 < first) {
+      const long command = epoch_commands_[next_command++] + 2;
+      if (command <= draining_until) continue;
+      drain(command, command);
+    }
+
+    // Classify the period at its first window bin
+    const bool invalid = period.invalid() || !period.triggered;
+    bool paused = false;
+    if (!invalid && draining_from >= 0 && first >= draining_from) {
+      if (first <= draining_until - 16) paused = true;
+      else if (first <= draining_until + draining_slack) {
+        period.paused_uncertain = true;
+        const auto seen = observed_paused_.find(period.number);
+        paused = seen != observed_paused_.end() ? seen->second : false;
+        notes += "period " + std::to_string(period.number) + " is close to the drain end, class taken from its records\n";
+      }
+    }
+    period.paused = paused;
+    if (period.triggered) period.klass = invalid ? kInvalid : (paused ? kPaused : kValid);
+
+    // Power, floor and peaks of every slot
+    const uint32_t tail_shift = (period.cfg.det_ctrl >> 4) & 3;
+    const int tail = 64 << tail_shift;
+    std::vector<std::vector<uint32_t>> power(slots, std::vector<uint32_t>(1024));
+    for (int s = 0; s < slots; ++s) {
+      uint64_t tail_sum = 0;
+      for (int j = 0; j < 1024; ++j) {
+        const Sample &x = period.window[s][j];
+        power[s][j] = uint32_t(int64_t(x.i) * x.i + int64_t(x.q) * x.q);
+        if (j >= 1024 - tail) tail_sum += power[s][j];
+      }
+      const uint32_t floor = uint32_t(tail_sum >> (6 + tail_shift));
+      const bool enabled = period.sweep[s] & 4;
+      if (invalid || !enabled) continue;
+      floors_[s] = floor;
+      if (!(period.cfg.det_ctrl & 1)) continue;
+      std::vector<Peak> list;
+      find_peaks(power[s], list);
+      int count = 0;
+      for (const auto &peak : list)
+        if (uint64_t(peak.power) * 256 > uint64_t(period.cfg.det_thresh) * floor) ++count;
+      for (int rank = 0; rank < count; ++rank) {
+        Beat record{};
+        beat_set(record, 3, 0, 1);
+        beat_set(record, 7, 4, uint64_t(s));
+        beat_set(record, 13, 8, 16 * (period.sweep[s] & 3) + uint64_t(s));
+        beat_set(record, 16, 14, uint64_t(rank));
+        beat_set(record, 17, 17, paused);
+        beat_set(record, 63, 32, period.number);
+        beat_set(record, 127, 64, period.timestamp);
+        beat_set(record, 137, 128, uint64_t(list[rank].bin));
+        beat_set(record, 155, 144, period.cfg.win_start);
+        beat_set(record, 191, 160, list[rank].power);
+        beat_set(record, 223, 192, floor);
+        beat_set(record, 227, 224, uint64_t(count));
+        expected_.path.push_back(record);
+        expected_.path_period_end.push_back(period.open + (1l << period.log2n) - 1);
+        ++path_count_;
+      }
+    }
+
+    // Snapshots of the selected slots
+    if (!invalid) {
+      for (int entry = 0; entry < 4; ++entry) {
+        const uint32_t selection = (period.cfg.snap_sel >> (5 * entry)) & 31;
+        const int slot = int(selection & 15);
+        if (!(selection & 16) || slot >= slots) continue;
+        std::vector<Beat> record(129, Beat{});
+        Beat &header = record[0];
+        beat_set(header, 3, 0, 3);
+        beat_set(header, 7, 4, uint64_t(slot));
+        beat_set(header, 13, 8, 16 * (period.sweep[slot] & 3) + uint64_t(slot));
+        beat_set(header, 17, 17, paused);
+        beat_set(header, 63, 32, period.number);
+        beat_set(header, 127, 64, period.timestamp);
+        beat_set(header, 139, 128, period.cfg.win_start);
+        for (int j = 0; j < 1024; ++j) record[1 + j / 8][j % 8] = pack(period.window[slot][j]);
+        expected_.snap.push_back(record);
+        expected_.snap_period_index.push_back(int(index));
+      }
+    }
+
+    // Accumulate valid periods into the enabled slots
+    if (invalid || paused) continue;
+    for (int s = 0; s < slots; ++s) {
+      if (!(period.sweep[s] & 4)) continue;
+      const int hi = period.sweep[s] & 3;
+      for (int j = 0; j < 1024; ++j) {
+        uint32_t &value = bank[s][hi][j];
+        if (empty[s][hi]) {
+          value = power[s][j];
+          continue;
+        }
+        const uint64_t sum = uint64_t(value) + power[s][j];
+        if (sum > 0xffffffffull) {
+          value = 0xffffffffu;
+          if (pdap_saturations_ != 0xffffffffu) ++pdap_saturations_;
+        } else {
+          value = uint32_t(sum);
+        }
+      }
+      empty[s][hi] = false;
+      ++added[s][hi];
+      last_number[s][hi] = period.number;
+      last_stamp[s][hi] = period.timestamp;
+    }
+    ++epoch_periods;
+
+    // An epoch ends by count with this window, or by a command during it
+    if (period.cfg.epoch_len != 0 && epoch_periods >= period.cfg.epoch_len) {
+      drain(first, window_end);
+    } else if (next_command < epoch_commands_.size() && epoch_commands_[next_command] + 2 <= window_end &&
+               epoch_commands_[next_command] + 2 > draining_until) {
+      drain(epoch_commands_[next_command++] + 2, window_end);
+    }
+  }
+
+  // Commands after the last window end the epoch at once
+  while (next_command < epoch_commands_.size()) {
+    const long command = epoch_commands_[next_command++] + 2;
+    if (command > draining_until) drain(command, command);
+  }
+}
+
+void Model::finish_registers() {
+  auto &r = expected_.registers;
+  for (const auto &period : periods_) {
+    if (period.klass == kValid) ++counters_[1];
+    if (period.klass == kInvalid) ++counters_[2];
+    if (period.klass == kPaused) ++counters_[3];
+  }
+  counters_[0] = uint32_t(triggers_);
+  for (int i = 0; i < 8; ++i) r[reg::kTriggers + 4 * i] = counters_[i];
+  r[reg::kPathCount] = path_count_;
+  r[reg::kEpochCount] = epoch_count_;
+  r[reg::kPdapSat] = pdap_saturations_;
+  r[reg::kLaneMask] = lane_mask_final_;
+  r[reg::kToneStatus] = uint32_t(ingress_.pending_change_clock >= 0 ? ingress_.pending_state : ingress_.state);
+  r[reg::kToneFreq] = ingress_.pending_change_clock >= 0 ? ingress_.pending_frequency : ingress_.frequency;
+  r[reg::kExciseStat] = excise_stat_;
+  for (int s = 0; s < world_.slots; ++s) r[reg::kSlotFloor + 4 * s] = floors_[s];
+
+  // Lane statistics of the last complete period
+  for (auto it = periods_.rbegin(); it != periods_.rend(); ++it) {
+    if (!it->complete()) continue;
+    for (int lane = 0; lane < world_.lanes; ++lane) {
+      const LaneStats &s = it->stats[lane];
+      r[reg::kLanePower + 16 * lane] = uint32_t(s.power >> it->log2n);
+      r[reg::kLanePower + 16 * lane + 4] = lane_variance(s, it->log2n);
+      r[reg::kLanePower + 16 * lane + 8] = (s.sat & 0xffff) | ((s.drop & 0xffff) << 16);
+    }
+    break;
+  }
+}
+
+void Model::run() {
+  frame_periods();
+  std::vector<std::pair<long, uint32_t>> sets;
+  for (size_t i = 0; i < periods_.size(); ++i) {
+    Period &period = periods_[i];
+    sets.clear();
+    for (const auto &event : mask_events_) sets.push_back({event.cycle, event.set});
+    period.mask = mask_at(unmask_cycles_, unmask_lanes_, sets, period.open + 1 + 40);
+    condition(period);
+    if (!period.complete()) {
+      for (auto &lane : period.lanes) std::vector<Sample>().swap(lane);
+      continue;
+    }
+    transform(period);
+    excise(period, true);
+    beams(period);
+  }
+  sets.clear();
+  for (const auto &event : mask_events_) sets.push_back({event.cycle, event.set});
+  lane_mask_final_ = mask_at(unmask_cycles_, unmask_lanes_, sets, 1l << 60);
+  detect_and_accumulate();
+  finish_registers();
+}
+
+}  // namespace bw

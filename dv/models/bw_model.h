@@ -1,0 +1,179 @@
+// Transaction model of the block
+
+#ifndef BW_MODEL_H
+#define BW_MODEL_H
+
+#include <array>
+#include <cstdint>
+#include <map>
+#include <string>
+#include <vector>
+
+#include "bw_dsp.h"
+#include "bw_world.h"
+
+namespace bw {
+
+using Beat = std::array<uint32_t, 8>;
+
+// Applied settings that a period copies into its table entry
+struct PeriodConfig {
+  uint32_t tolerance = 4;
+  uint32_t fft_scale = 0xfff;
+  uint32_t dc_shift = 8;
+  uint32_t sat_limit = 0xffff;
+  uint32_t drop_limit = 0xffff;
+  uint32_t var_floor = 0;
+  uint32_t tone_ctrl = 0;
+  uint32_t tone_release = 0;
+  uint32_t excise_enable = 0;
+  uint32_t excise_ratio = 0;
+  uint32_t beam_bank = 0;
+  uint32_t beam_shift = 0;
+  uint32_t sched_len = 1;
+  uint32_t sched[4][2] = {{0, 0}, {0, 0}, {0, 0}, {0, 0}};
+  ZcSetting zc;
+  uint32_t win_start = 0;
+  uint32_t det_ctrl = 0;
+  uint32_t det_thresh = 0;
+  uint32_t snap_sel = 0;
+  uint32_t epoch_len = 0;
+};
+
+enum PeriodClass { kValid, kInvalid, kPaused, kUncounted };
+
+struct LaneStats {
+  int64_t sum_i = 0, sum_q = 0;
+  uint64_t power = 0;
+  uint32_t sat = 0, drop = 0;
+};
+
+struct Period {
+  uint32_t number = 0;
+  long open = 0;              // clock of sample 0
+  int log2n = 10;
+  int samples = 0;
+  bool triggered = false;
+  uint64_t timestamp = 0;
+  bool slip_mark = false;
+  bool cut = false;
+  bool cancelled = false;
+  bool fft_exact = true;
+  PeriodConfig cfg;
+  uint32_t step = 0;
+  uint8_t sweep[16] = {0};    // resolved entry of every slot
+  uint32_t mask = 0;
+  uint32_t dropout = 0, saturation = 0, overflow = 0;
+  bool beam_saturation = false, zc_saturation = false;
+  bool ifft_saturation = false;
+  bool paused = false;
+  bool paused_uncertain = false;
+  PeriodClass klass = kUncounted;
+  std::vector<std::vector<Sample>> lanes;  // conditioned samples, then bins
+  std::vector<std::vector<Sample>> window; // per slot, 1,024 bins
+  std::vector<LaneStats> stats;
+  bool complete() const { return !cut && !cancelled && samples == (1 << log2n); }
+  long first_window_bin = 0;  // clock at bw_pdap
+  bool invalid() const;
+};
+
+struct Expected {
+  std::vector<Beat> path;              // one beat a record
+  std::vector<long> path_period_end;   // clock of the period's last sample
+  std::vector<std::vector<Beat>> drain;
+  std::vector<std::vector<Beat>> snap;
+  std::vector<int> snap_period_index;
+  std::map<uint32_t, uint32_t> registers;
+  std::map<uint32_t, uint32_t> register_mask;  // bits that the model predicts
+};
+
+// Lane conditioning state carried from period to period, including the tone canceller
+struct IngressState {
+  std::vector<int64_t> dc_i, dc_q;
+  std::vector<int64_t> amp_i, amp_q;     // stored amplitudes in use
+  int state = 0;                         // 0 off, 1 acquiring, 2 locked
+  uint32_t frequency = 0;
+  uint32_t phase_ref = 0;
+  long phase_clock = 0;
+  uint32_t release_count = 0;
+  bool have_hint = false;
+  uint32_t hint_bin = 0;
+  long hint_clock = 0;
+  bool start_pending = false;
+  uint32_t start_frequency = 0;
+  long start_hint_clock = 0;
+  long pending_change_clock = -1;        // frequency loop result of the last period
+  uint32_t pending_frequency = 0;
+  int pending_state = 0;
+  bool pending_clear = false;
+  uint32_t phase(long clock) const { return phase_ref + uint32_t(clock - phase_clock) * frequency; }
+  void set_frequency(long clock, uint32_t value) {
+    phase_ref = phase(clock);
+    phase_clock = clock;
+    frequency = value;
+  }
+};
+
+class Model {
+ public:
+  explicit Model(const World &world) : world_(world) {}
+  void run();
+  const Expected &expected() const { return expected_; }
+  const std::vector<Period> &periods() const { return periods_; }
+  const std::vector<uint32_t> &codebook(int bank) const { return codebook_[bank]; }
+  int triggers() const { return triggers_; }
+  void set_observed_paused(const std::map<uint32_t, bool> &observed) { observed_paused_ = observed; }
+  std::string notes;
+
+ private:
+  void frame_periods();
+  void condition(Period &period);
+  void tone_hint(long clock, uint32_t bin, int log2n, bool enabled);
+  struct Hint {
+    long clock;
+    uint32_t bin;
+    int log2n;
+    bool enabled;
+  };
+  std::vector<Hint> hints_;
+  void transform(Period &period);
+  void excise(Period &period, bool complete);
+  void beams(Period &period);
+  void detect_and_accumulate();
+  void finish_registers();
+
+  const World &world_;
+  long start_cycle_ = 0;
+  std::vector<Period> periods_;
+  Expected expected_;
+  std::vector<uint32_t> codebook_[2];
+  std::map<uint32_t, bool> observed_paused_;
+  int triggers_ = 0;
+  uint32_t counters_[8] = {0};
+  std::vector<uint32_t> prior_list_;
+  uint32_t excise_stat_ = 0;
+  uint32_t lane_mask_final_ = 0;
+  std::vector<uint32_t> floors_;
+  uint32_t path_count_ = 0;
+  uint32_t epoch_count_ = 0;
+  uint32_t pdap_saturations_ = 0;
+  IngressState ingress_;
+  uint32_t breach_history_ = 0;
+  struct MaskEvent {
+    long cycle;
+    uint32_t set;
+    uint32_t clear;
+  };
+  std::vector<MaskEvent> mask_events_;
+  std::vector<long> unmask_cycles_;
+  std::vector<uint32_t> unmask_lanes_;
+  std::vector<long> epoch_commands_;
+};
+
+// Pack record fields into a beat
+void beat_set(Beat &beat, int high, int low, uint64_t value);
+uint64_t beat_get(const Beat &beat, int high, int low);
+
+}  // namespace bw
+
+#endif

@@ -1,0 +1,170 @@
+// Transaction model self-test against double-precision references
+
+#include <cmath>
+#include <cstdio>
+
+#include "bw_channel.h"
+#include "bw_common.h"
+#include "bw_dsp.h"
+
+using namespace bw;
+
+static int failures = 0;
+
+static void check(bool condition, const char *what) {
+  if (!condition) {
+    ++failures;
+    std::printf("FAIL: %s\n", what);
+  }
+}
+
+// Compare the fixed-point forward transform with a direct DFT
+static void test_fft(int log2n, uint32_t scale, double amplitude, uint64_t seed) {
+  const int size = 1 << log2n;
+  Rng rng(seed);
+  std::vector<Sample> x(size);
+  for (auto &value : x)
+    value = {int32_t(std::lround(rng.gauss() * amplitude)), int32_t(std::lround(rng.gauss() * amplitude))};
+  std::vector<Sample> fixed = x;
+  bool overflow = false;
+  fft_frame(fixed, log2n, scale, overflow);
+  int halvings = 0;
+  for (int s = 0; s < log2n; ++s) halvings += (scale >> s) & 1;
+  const double gain = std::ldexp(1.0, -halvings);
+
+  double error = 0.0, energy = 0.0;
+  for (int p = 0; p < size; ++p) {
+    const int k = int(bit_reverse(uint32_t(p), log2n));
+    cplx sum(0.0, 0.0);
+    for (int m = 0; m < size; ++m)
+      sum += cplx(x[m].i, x[m].q) * std::polar(1.0, -2.0 * M_PI * double(m) * k / size);
+    sum *= gain;
+    error += std::norm(cplx(fixed[p].i, fixed[p].q) - sum);
+    energy += std::norm(sum);
+  }
+  const double snr = 10.0 * std::log10(energy / std::max(error, 1e-30));
+  const double per_bin = error / size;
+  std::printf("[selftest] fft N=%d scale=0x%03x: %.1f dB against the DFT, error %.3f per bin, overflow %d\n", size,
+              scale, snr, per_bin, int(overflow));
+
+  // Rounding adds about half a unit squared per stage, doubled by every later unscaled stage
+  const double bound = 0.5 * log2n * std::ldexp(1.0, log2n - halvings);
+  check(!overflow, "fft overflow on a scaled input");
+  check(per_bin < bound, "fft error above the rounding of its stages");
+}
+
+// An impulse at sample 0 gives the same value in every bin, exactly
+static void test_fft_impulse(int log2n) {
+  const int size = 1 << log2n;
+  std::vector<Sample> x(size);
+  x[0] = {1000, -2000};
+  bool overflow = false;
+  fft_frame(x, log2n, 0, overflow);
+  bool flat = !overflow;
+  for (int p = 0; p < size; ++p) flat = flat && x[p].i == 1000 && x[p].q == -2000;
+  check(flat, "fft of an impulse is flat");
+}
+
+// Compare the fixed-point inverse transform with a direct inverse DFT
+static void test_ifft(int log2n, double amplitude, uint64_t seed) {
+  const int size = 1 << log2n;
+  Rng rng(seed);
+  std::vector<Sample> bins(size);
+  for (auto &value : bins)
+    value = {int32_t(std::lround(rng.gauss() * amplitude)), int32_t(std::lround(rng.gauss() * amplitude))};
+  std::vector<Sample> out;
+  bool saturated = false;
+  ifft_frame(bins, log2n, out, saturated);
+  double error = 0.0, energy = 0.0;
+  for (int n = 0; n < size; ++n) {
+    cplx sum(0.0, 0.0);
+    for (int p = 0; p < size; ++p) {
+      const int k = int(bit_reverse(uint32_t(p), log2n));
+      sum += cplx(bins[p].i, bins[p].q) * std::polar(1.0, 2.0 * M_PI * double(k) * n / size);
+    }
+    sum /= double(size);
+    error += std::norm(cplx(out[n].i, out[n].q) - sum);
+    energy += std::norm(sum);
+  }
+  const double snr = 10.0 * std::log10(energy / std::max(error, 1e-30));
+  std::printf("[selftest] ifft N=%d: %.1f dB against the inverse DFT, error %.3g per sample\n", size, snr,
+              error / size);
+  check(!saturated, "ifft saturation");
+  check(error / size < 0.5, "ifft error above the output rounding");
+}
+
+// A single bin in gives a pure tone out
+static void test_ifft_impulse(int log2n) {
+  const int size = 1 << log2n;
+  std::vector<Sample> bins(size);
+  bins[0] = {int32_t(size), 0};
+  std::vector<Sample> out;
+  bool saturated = false;
+  ifft_frame(bins, log2n, out, saturated);
+  bool flat = true;
+  for (int n = 0; n < size; ++n) flat = flat && out[n].i == 1 && out[n].q == 0;
+  check(flat, "ifft of a DC bin is flat");
+}
+
+// The reference equals the conjugate sequence that the channel sends
+static void test_zc(int log2n) {
+  const int size = 1 << log2n;
+  ZcParams params;
+  params.root = 25;
+  params.prime = size == 1024 ? 1021 : (size == 2048 ? 2039 : 4093);
+  params.first_bin = size - 300;
+  params.length = params.prime - 4;
+  params.shift = 7;
+  const auto sent = zc_spectrum(params, size);
+  ZcSetting zc{uint32_t(params.root), uint32_t(params.prime), uint32_t(params.first_bin),
+               uint32_t(params.length), uint32_t(params.shift), 65535};
+  double worst = 0.0;
+  int occupancy_errors = 0;
+  for (int k = 0; k < size; ++k) {
+    const Sample reference = zc_reference(zc, uint32_t(k), log2n);
+    const cplx value(reference.i / 32767.0, reference.q / 32767.0);
+    if ((std::abs(sent[k]) > 0) != (reference.i != 0 || reference.q != 0)) ++occupancy_errors;
+    if (std::abs(sent[k]) > 0) worst = std::max(worst, std::abs(value - std::conj(sent[k])));
+  }
+  std::printf("[selftest] zc N=%d: largest reference error %.5f, occupancy errors %d\n", size, worst,
+              occupancy_errors);
+  check(occupancy_errors == 0, "zc occupancy");
+  check(worst < 2e-3, "zc reference phase");
+}
+
+// Barrett reduction as the specification gives it agrees with division
+static void test_barrett() {
+  int errors = 0;
+  Rng rng(9);
+  for (uint32_t prime = 1; prime < 4096; ++prime) {
+    const uint64_t recip = zc_reciprocal(prime);
+    for (int trial = 0; trial < 64; ++trial) {
+      const uint64_t x = trial < 2 ? (trial ? (1u << 25) - 1 : prime - 1) : rng.below(1u << 25);
+      const uint64_t q_est = (x * recip) >> 25;
+      const uint64_t r_est = (x - q_est * prime) & 8191;
+      const uint64_t r = r_est >= prime ? r_est - prime : r_est;
+      const uint64_t q = r_est >= prime ? q_est + 1 : q_est;
+      if (r != x % prime || q != x / prime) ++errors;
+    }
+  }
+  std::printf("[selftest] barrett: %d disagreements over every prime length\n", errors);
+  check(errors == 0, "barrett reduction");
+}
+
+int main() {
+  for (int log2n = 10; log2n <= 12; ++log2n) {
+    test_fft(log2n, 0xfff, 4000.0, 11 + log2n);
+    test_fft(log2n, 0x0ff, 200.0, 21 + log2n);
+    test_fft_impulse(log2n);
+    test_ifft(log2n, 4000.0, 31 + log2n);
+    test_ifft_impulse(log2n);
+    test_zc(log2n);
+  }
+  test_barrett();
+  if (failures) {
+    std::printf("FAIL: model self-test, %d failures\n", failures);
+    return 1;
+  }
+  std::printf("PASS: model self-test\n");
+  return 0;
+}

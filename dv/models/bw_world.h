@@ -1,0 +1,55 @@
+// Harness state shared by the DPI entry points
+
+#ifndef BW_WORLD_H
+#define BW_WORLD_H
+
+#include <cstdint>
+#include <string>
+#include <vector>
+
+#include "bw_channel.h"
+#include "bw_dram.h"
+#include "bw_scenario.h"
+
+namespace bw {
+
+// One clock of what the testbench put on the lanes and the strobe
+struct StreamClock {
+  long cycle = 0;
+  long time = 0;           // stream clock, -1 before the stream starts
+  uint32_t valid = 0;
+  bool trigger = false;
+  uint64_t timestamp = 0;
+  std::vector<uint32_t> words;
+};
+
+// One control access as the slave accepted it
+struct RegisterAccess {
+  long cycle = 0;
+  bool write = false;
+  uint32_t address = 0;
+  uint32_t data = 0;
+  uint32_t response = 0;
+};
+
+struct World {
+  Scenario scenario;
+  Channel channel;
+  Dram dram;
+  int lanes = 4;
+  int slots = 4;
+  int log2n_max = 10;
+  bool streaming = false;
+  long stream_time = 0;
+  size_t next_trigger = 0;
+  long reset_cycle = -1;   // last cycle in which the block was in reset
+  std::vector<StreamClock> stream;
+  std::vector<RegisterAccess> accesses;
+  std::string output_dir = ".";
+};
+
+World &world();
+
+}  // namespace bw
+
+#endif
