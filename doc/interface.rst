@@ -96,7 +96,31 @@ transaction that is in flight when reset is asserted is abandoned, so the host
 must quiesce the master before it resets the block. A reset returns every
 register to its reset value, empties the period table and every FIFO, and
 marks every PDAP direction empty. The codebook memory keeps its contents. The
-first access in the clock after reset ends is accepted normally.
+first access in the clock after reset ends is accepted normally. The outputs
+are defined from the first rising edge of ``clk`` at which ``rst_n`` is low.
+
+Accuracy and latency
+--------------------
+
+The accuracy target of the requirements (channel impulse response error
+energy at least 45 dB below the window energy, at an input RMS 12 dB below
+full scale) assumes gain settings that keep every stage near its full scale
+without overflow. At N = 4,096 these are ``FFT_SCALE`` = 0x07F (the first
+seven stages halved), ``BEAM_SHIFT`` = 2 and ``ZC_AMP`` = 0xFFFF. The reset
+value of ``FFT_SCALE`` (0xFFF, every stage halved) never overflows, but at
+N = 4,096 it leaves too little signal above the rounding noise for the
+target.
+
+A single noise-free path at an integer delay leaves every other delay bin at
+the quantization floor, which is a power of at most 2 (one LSB of the window
+output in each component). This holds with DC removal off (``DC_SHIFT`` = 0)
+and with the reference occupying every bin (L = N), because the DC tracker
+and the guard bins both add energy of their own outside the path's bin.
+
+A record has reached memory when the write response of its last burst has
+returned OKAY, which is the clock in which the ring's write pointer moves past
+it. The latency of a path record is counted from the period's last sample at
+the lane inputs to that clock.
 
 .. include:: interface/registers.rst
 
