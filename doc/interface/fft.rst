@@ -166,8 +166,17 @@ For e = 0 to 4,095, T(e) = (C, S) with
 * S = lim(round(32768 x sin(2 pi e / 4096))),
 
 where round is to the nearest integer (no value of the table is a tie) and lim
-limits to -32,767 to 32,767. The limit takes effect only at the values 1 and
--1. The script ``scripts/gen_twiddle.py`` writes the first octant (e = 0 to
+limits to -32,767 to 32,767 at both ends. The limit changes every entry that
+rounds to +32,768 or -32,768, not only the exact values 1 and -1:
+
+* C for e = 4,093 to 4,095 and 0 to 3 (+32,768 becomes 32,767),
+* C for e = 2,045 to 2,051 (-32,768 becomes -32,767),
+* S for e = 1,021 to 1,027 (+32,768 becomes 32,767),
+* S for e = 3,069 to 3,075 (-32,768 becomes -32,767).
+
+The exponents 2,045 to 2,051 occur in the twiddle multiplies of the 2,048 and
+4,096-point transforms, so a model that leaves C at -32,768 there differs from
+the hardware by one unit in some bins. The script ``scripts/gen_twiddle.py`` writes the first octant (e = 0 to
 512) into ``rtl/xform/bw_xform_twiddle_table.vh``, and the hardware unfolds the
 other octants by symmetry. The script checks that the unfolded table equals
 the formula for every e, so you can model the table from the formula alone.

@@ -92,12 +92,14 @@ module bw_xform_delay #(
         hold_reg <= in_word;
       end
 
+      // Keep the RAM idle in reset. The address counter holds an arbitrary value
+      // until the first reset clock, and DEPTH is rarely a power of two.
       bw_ram_sp #(
           .DEPTH(DEPTH),
           .WIDTH(2 * WORD_W)
       ) u_ram (
           .clk  (clk),
-          .en   (1'b1),
+          .en   (!rst),
           .we   (write_phase_reg),
           .addr (address_reg),
           .wdata({in_word, hold_reg}),

@@ -1,6 +1,6 @@
 # Forward transform unit
 
-FFT_SOURCES := -f rtl/common.f -f rtl/macros.f -f rtl/xform/xform.f rtl/fft/bw_fft.v \
+FFT_SOURCES := -f rtl/common.f -f rtl/common_sva.f -f rtl/macros.f -f rtl/xform/xform.f rtl/fft/bw_fft.v \
 	rtl/fft/bw_fft_checker.sv
 FFT_SIM = $(SIM_RUN) $(FFT_SOURCES) dv/unit/fft/tb_bw_fft.sv dv/unit/fft/bw_fft_model.cpp \
 	--top tb_bw_fft

@@ -1,6 +1,6 @@
 # Inverse transform and delay window unit
 
-IFFT_SOURCES := -f rtl/common.f -f rtl/macros.f -f rtl/xform/xform.f rtl/ifft/bw_ifft.v \
+IFFT_SOURCES := -f rtl/common.f -f rtl/common_sva.f -f rtl/macros.f -f rtl/xform/xform.f rtl/ifft/bw_ifft.v \
 	rtl/ifft/bw_ifft_checker.sv
 IFFT_SIM = $(SIM_RUN) $(IFFT_SOURCES) dv/unit/ifft/tb_bw_ifft.sv dv/unit/ifft/bw_ifft_model.cpp \
 	--top tb_bw_ifft
