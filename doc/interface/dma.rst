@@ -102,10 +102,12 @@ write pointers of every channel to 0.
 To consume records, you read them from your read pointer up to the write
 pointer and then write the new read pointer. The read pointer must only move
 forward, and never past the write pointer. bw_dma registers the read pointer
-before using it, so space that you free is seen one clock after the register
-changes. Base and size are used as they are in every clock, so change them
-only while the ring is empty and no record is in flight, which is the case
-after reset.
+and the size before using them, so space that you free, or a new size, is seen
+one clock after the register changes. Change base and size only while the ring
+is empty and no record is in flight, which is the case after reset, and at
+least one clock before the next record arrives. The address of a burst is
+formed from the base once the burst's first beat is in the FIFO, so a ring
+that was idle since reset uses the base that you set up afterwards.
 
 Admission and drops
 ~~~~~~~~~~~~~~~~~~~
@@ -163,8 +165,9 @@ value is visible in the second clock after the response handshake.
 The AXI4 master
 ~~~~~~~~~~~~~~~
 
-The master uses the write channels only. ``bready`` is high from the second
-clock after reset on, and ``awvalid`` and ``wvalid`` are low during reset.
+The master uses the write channels only. ``bready`` is high whenever the
+block is out of reset, and ``bready``, ``awvalid`` and ``wvalid`` are low
+during reset.
 
 .. list-table:: Fixed attributes of every burst
    :header-rows: 1

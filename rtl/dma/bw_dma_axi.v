@@ -97,7 +97,6 @@ module bw_dma_axi #(
   reg     [            255:0] wdata_reg;
   reg                         wlast_reg;
 
-  reg                         bready_reg;
   reg                         b_valid_reg;
   reg     [              1:0] b_id_reg;
   reg                         b_id_high_reg;
@@ -277,14 +276,12 @@ module bw_dma_axi #(
   // Register the response channel
   always @(posedge clk) begin
     if (rst) begin
-      bready_reg    <= 1'b0;
       b_valid_reg   <= 1'b0;
       b_id_reg      <= 2'd0;
       b_id_high_reg <= 1'b0;
       b_resp_reg    <= 2'b00;
     end else begin
-      bready_reg    <= 1'b1;
-      b_valid_reg   <= m_axi_bvalid && bready_reg;
+      b_valid_reg   <= m_axi_bvalid;
       b_id_reg      <= m_axi_bid[1:0];
       b_id_high_reg <= (m_axi_bid[3:2] != 2'b00) || (m_axi_bid[1:0] == 2'b11);
       b_resp_reg    <= m_axi_bresp;
@@ -406,7 +403,7 @@ module bw_dma_axi #(
   assign m_axi_wdata   = wdata_reg;
   assign m_axi_wstrb   = {32{1'b1}};
   assign m_axi_wlast   = wlast_reg;
-  assign m_axi_bready  = bready_reg;
+  assign m_axi_bready  = !rst;
 
   assign event_error   = event_error_reg;
   assign error_channel = error_channel_reg;

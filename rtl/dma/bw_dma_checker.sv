@@ -66,6 +66,7 @@ module bw_dma_checker #(
   logic [ 2:0] admit_ok;
   logic [ 2:0] commit_ok;
   logic [ 2:0] issue_ok;
+  logic [ 2:0] grant_ok;
   logic        wlast_ok;
   logic [ 2:0] admit_prev;
   logic [ 2:0] flush_prev;
@@ -124,6 +125,9 @@ module bw_dma_checker #(
       // Beats are issued only for admitted records
       issue_ok[channel] = (okay[channel] <= issued[channel]) &&
           (issued[channel] <= admitted[channel] * record_beats(channel));
+
+      // A granted burst carries at least one beat
+      grant_ok[channel] = !grant[channel] || (cand_len[channel*5+:5] != 5'd0);
 
       // Bursts follow the admitted records in ring order
       expected = cfg_ring_base[channel*64+:64] + {33'd0, issue_record[channel]} +
@@ -296,6 +300,9 @@ module bw_dma_checker #(
 
   issue_within_admitted :
   assert property (@(posedge clk) rst || (&issue_ok));
+
+  grant_not_empty :
+  assert property (@(posedge clk) rst || (&grant_ok));
 
   commit_after_okay :
   assert property (@(posedge clk) rst || (&commit_ok));

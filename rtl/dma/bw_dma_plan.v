@@ -46,10 +46,15 @@ module bw_dma_plan #(
   wire [LEFT_W-1:0] limit_left;
   wire [       4:0] plan_len;
   wire [       4:0] issue_len;
+  wire              waiting;
 
   assign size_aligned = {1'b0, cfg_size[30:BEAT_SHIFT], {BEAT_SHIFT{1'b0}}};
   assign record_addr  = cfg_base[63:BEAT_SHIFT] + {{(ADDR_W - OFFSET_W + BEAT_SHIFT) {1'b0}},
                                                    issue_offset_reg[OFFSET_W-1:BEAT_SHIFT]};
+
+  // Plan only once a beat waits. Base and size can change while the ring is
+  // idle, so an address taken before its record was admitted may be stale.
+  assign waiting = source_valid && (avail != {AVAIL_W{1'b0}});
 
   // Beats before the next 4 KB boundary, 1 to 128
   assign to_boundary = 8'd128 - {1'b0, addr_reg[6:0]};
@@ -85,9 +90,11 @@ module bw_dma_plan #(
         end else begin
           case (state_reg)
             STATE_START: begin
-              left_reg  <= (ring_gap[SUM_W-1:BEAT_SHIFT] > {{(SUM_W - BEAT_SHIFT - 5) {1'b0}}, MAX_BURST}) ?
+              left_reg <= (ring_gap[SUM_W-1:BEAT_SHIFT] > {{(SUM_W - BEAT_SHIFT - 5) {1'b0}}, MAX_BURST}) ?
                   {{(LEFT_W - 5) {1'b0}}, MAX_BURST} : ring_gap[BEAT_SHIFT+LEFT_W-1:BEAT_SHIFT];
-              state_reg <= STATE_PLAN;
+              if (waiting) begin
+                state_reg <= STATE_PLAN;
+              end
             end
             STATE_PLAN: begin
               state_reg <= STATE_READY;
@@ -123,8 +130,10 @@ module bw_dma_plan #(
         end else begin
           case (state_reg)
             STATE_START: begin
-              left_reg  <= RECORD_LEFT;
-              state_reg <= STATE_PLAN;
+              left_reg <= RECORD_LEFT;
+              if (waiting) begin
+                state_reg <= STATE_PLAN;
+              end
             end
             STATE_PLAN: begin
               state_reg <= STATE_READY;
@@ -164,7 +173,7 @@ module bw_dma_plan #(
   end
 
   // A burst is being planned for beats that are already waiting
-  assign planning  = (state_reg != STATE_READY) && source_valid && (avail != {AVAIL_W{1'b0}});
+  assign planning  = (state_reg != STATE_READY) && waiting;
 
   assign cand_addr = addr_reg;
   assign cand_len  = issue_len;

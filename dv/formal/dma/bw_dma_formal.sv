@@ -14,6 +14,7 @@ module bw_dma_formal #(
     input logic [63:0] base_path_in,
     input logic [63:0] base_drain_in,
     input logic [63:0] base_snap_in,
+    input logic [CH-1:0] ring_open_in,
     input logic [CH-1:0] cmd_ring_restart,
     input logic [CH-1:0] host_catch_up,
     input logic [DEPTH*`BW_CFG_W-1:0] table_cfg,
@@ -42,11 +43,17 @@ module bw_dma_formal #(
     input logic [1:0] bresp
 );
 
-  // Every input is free and constrained below. The ring bases are taken in the
-  // first step and then held.
+  // Every input is free and constrained below. The host may set up the rings
+  // at any step until the first record arrives, and they are then held. A ring
+  // that is not yet open has size 0. The size is registered inside, so the
+  // first record comes at least one clock after the last change.
   logic [     63:0] base_path;
   logic [     63:0] base_drain;
   logic [     63:0] base_snap;
+  logic [   CH-1:0] ring_open;
+  logic             rings_held;
+  logic             rings_changed;
+  logic             record_offered;
 
   logic             s_drain_ready;
   logic             release_valid;
@@ -78,6 +85,13 @@ module bw_dma_formal #(
   localparam logic [31:0] PATH_SIZE = 4 * 32;
   localparam logic [31:0] BLOCK_SIZE = 2 * RECORD_BEATS * 32;
 
+  logic [CH*32-1:0] ring_size;
+  assign ring_size = {
+    ring_open[2] ? BLOCK_SIZE : 32'd0,
+    ring_open[1] ? BLOCK_SIZE : 32'd0,
+    ring_open[0] ? PATH_SIZE : 32'd0
+  };
+
   bw_dma #(
       .SLOTS      (SLOTS),
       .PATH_DEPTH (4),
@@ -88,7 +102,7 @@ module bw_dma_formal #(
       .clk                (clk),
       .rst                (rst),
       .cfg_ring_base      ({base_snap, base_drain, base_path}),
-      .cfg_ring_size      ({BLOCK_SIZE, BLOCK_SIZE, PATH_SIZE}),
+      .cfg_ring_size      (ring_size),
       .cfg_ring_read      (host_read),
       .cmd_ring_restart   (cmd_ring_restart),
       .table_cfg          (table_cfg),
@@ -145,12 +159,28 @@ module bw_dma_formal #(
   logic started = 1'b0;
   always_ff @(posedge clk) started <= 1'b1;
 
+  assign record_offered = s_path_valid || s_drain_valid || s_win_valid;
+
   always_ff @(posedge clk) begin
     if (!started) begin
-      base_path  <= base_path_in;
-      base_drain <= base_drain_in;
-      base_snap  <= base_snap_in;
+      rings_held <= 1'b0;
+    end else if (record_offered) begin
+      rings_held <= 1'b1;
     end
+    if (!started || !(rings_held || record_offered)) begin
+      base_path <= base_path_in;
+      base_drain <= base_drain_in;
+      base_snap <= base_snap_in;
+      ring_open <= ring_open_in;
+      rings_changed <= !started || ({base_path_in, base_drain_in, base_snap_in, ring_open_in} !=
+                                    {base_path, base_drain, base_snap, ring_open});
+    end else begin
+      rings_changed <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    if (started && record_offered) assume (!rings_changed);
   end
 
   always_comb begin

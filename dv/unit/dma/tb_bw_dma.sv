@@ -1021,6 +1021,25 @@ module tb_bw_dma;
     check_counts("after reset", 1);
   endtask
 
+  // Rings set up by the host only after reset, with the writer idle on empty rings
+  task automatic test_late_rings();
+    $display("tb_bw_dma: rings set up after reset");
+    repeat (300) @(posedge clk);
+    setup_rings(64, 4, 8, 64'h0000_0001_0000_0000, 64'h0000_0002_0000_0FE0,
+                64'h0000_0003_0000_0040);
+    repeat (5) @(posedge clk);
+    fork
+      send_path(100, 2);
+      send_drain(2, 5);
+      send_windows(2, 100, 0);
+    join
+    wait_idle();
+    check_counts("late rings", 1);
+    for (int channel = 0; channel < CH; channel++) begin
+      if (written[channel] == 0) fail($sformatf("nothing written on ring %0d", channel));
+    end
+  endtask
+
   // ---------------------------------------------------------------------
 
   initial begin
@@ -1055,6 +1074,11 @@ module tb_bw_dma;
       "wrap":
       setup_rings(12, 2, 2, 64'h0000_0001_0000_0F80, 64'h0000_0002_0000_0FE0,
                   64'h0000_0003_0000_0020);
+      "late_rings": begin
+        cfg_ring_base = '0;
+        cfg_ring_size = '0;
+        cfg_ring_read = '0;
+      end
       default:
       setup_rings(64, 4, 8, 64'h0000_0001_0000_0000, 64'h0000_0002_0000_0FE0,
                   64'h0000_0003_0000_0040);
@@ -1071,6 +1095,7 @@ module tb_bw_dma;
       "restart":     test_restart_in_flight();
       "cut":         test_cut_window();
       "reset":       test_reset_mid_traffic();
+      "late_rings":  test_late_rings();
       default:       fail($sformatf("unknown test %s", test));
     endcase
 
