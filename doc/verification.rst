@@ -33,14 +33,29 @@ stream times (commits, epoch ends, resets, ring restarts, codebook writes).
 After the stream, the transaction model runs on the recorded lane samples and
 register accesses, and the rings and registers are compared with it.
 
+Random tests draw the whole scenario from a seed: N, the Zadoff-Chu set,
+paths, noise, a tone or none, lane faults, strobe errors, host memory timing
+with an occasional write error, and commits in mid-run. Each seed is checked
+bit for bit like a directed test.
+
+The host memory model logs the clock of every write response. A record has
+reached memory at the OKAY response that moves the ring's write pointer past
+it, so the testbench measures the latency of every path record from its
+period's last sample at the lane inputs to that clock. It also checks that
+each ring's final write pointer and the ``DMA_ERROR`` registers agree with the
+responses.
+
 Running the tests
 -----------------
 
-``make test-top`` runs every top-level test in parallel, and each test also
-has its own target. A test writes its log to ``build/test`` and its data to
-``build/dv/<test>``. A failing record comparison prints the record, the beat
-and both values, and the scenario keys ``show_periods``, ``show_bursts`` and
-``show_tone`` print the model's classes, the bursts and the tone loop.
+``make test-top`` runs every top-level test, and each test also has its own
+target. A test writes its log to ``build/test`` and its data to
+``build/test/top_<run>``. A failing record comparison prints the record, the
+beat and both values, and the scenario keys ``show_periods``, ``show_bursts``
+and ``show_tone`` print the model's classes, the bursts and the tone loop. A
+random test leaves its drawn scenario in ``scenario.scn`` beside its data, so
+you can rerun it with these keys added. ``make coverage`` runs the tests that
+``dv/top.mk`` lists in ``COV_TESTS`` under Verilator.
 
 Results
 -------
@@ -80,30 +95,55 @@ it stands. A target that is not met leaves its test failing.
      - none
      - none (32 valid, 3,777 path records, none dropped)
      - ``test-top-throughput-4k``
-   * - Path record latency after the period's last sample, N = 4,096
+   * - Path record latency to the OKAY response, after the period's last
+       sample, N = 4,096
      - at most three periods
-     - 1.33 periods
-     - ``test-top-throughput-4k``
-   * - Path record latency after the period's last sample, N = 1,024
+     - 1.33 periods (5,446 clocks), 1.35 under a 64-direction drain
+     - ``test-top-throughput-4k``, ``test-top-drain-4k``
+   * - Path record latency to the OKAY response, after the period's last
+       sample, N = 1,024
      - at most three periods
-     - 2.18 periods
-     - ``test-top-smoke``
+     - 2.19 periods (2,238 clocks) in the reduced build, 2.41 in the full
+       build with drains
+     - ``test-top-smoke``, ``test-top-exact-full-1k``
    * - Periods paused by an epoch drain of 64 directions, N = 4,096
      - at most two
      - 2
      - ``test-top-drain-4k``
+   * - Periods paused by an epoch drain of 64 directions, N = 2,048
+     - not set (known limitation)
+     - 4
+     - ``test-top-drain-2k``
+   * - Periods paused by an epoch drain of 64 directions, N = 1,024
+     - not set (known limitation)
+     - 9
+     - ``test-top-drain-1k``
+   * - Drawn scenarios bit-exact with the model
+     - every seed
+     - 7 of 7 seeds in the suite
+     - ``test-top-random-*``
    * - Valid + invalid + paused against triggers
      - equal
      - equal in every run
      - ``test-top``
 
+All 33 top-level tests passed in the last run of ``make test-top``. Beyond the
+suite, reduced-build seeds 1 to 40 and full-build seeds 1 to 8 of the random
+test were run once, and all of them passed. Under Verilator, the 22
+reduced-build runs of ``COV_TESTS`` reach 97.8% of the lines and 97.5% of the
+branches of the design files that they touch, and the full-build run passes.
+The whole ``make coverage`` target, with the unit tests, was not run here.
+
 Known issues
 ------------
 
-The data path is bit-exact with the model at N = 1,024 in both builds, in
-every test. At N = 2,048 and 4,096 between 1 and 19 of the 1,024 window bins
-of a beam differ from the model by one unit, so the bit-exact tests at those
-sizes fail while the accuracy target is met. The tone canceller's first
-frequency update after a start differs from the model (a step of 59 units of
-pi/32,768 where the frequency-loop rules give 39), so the tone test fails on
-the bit-exact comparison although both tone targets are met.
+An epoch drain of all 64 directions pauses 9 periods at N = 1,024 and 4 at
+N = 2,048, because 8,256 beats can't cross a 256-bit port in two periods at
+those sizes. The two-period target applies at N = 4,096.
+
+The model does not reproduce a full period table, so no test lets the table
+fill. It takes the class of a period whose first window bin falls near a
+drain's end from the paused bit of that period's own records, because the
+drain's end depends on the host memory's timing. The host programs only the
+codebook directions of the scenario's sweep steps, and the random scenarios
+switch only to those directions.

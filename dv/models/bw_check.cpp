@@ -1,6 +1,7 @@
 // Comparison of host memory and registers with the transaction model
 
 #include <algorithm>
+#include <array>
 #include <cmath>
 #include <cstring>
 #include <fstream>
@@ -172,34 +173,157 @@ int check_expected_paths(const Model &model) {
   return failures;
 }
 
-// Records of a period must be in memory within three periods of its last sample
-int check_latency(const Model &model) {
-  const Ring ring = ring_of(0);
-  const int written = records_written(ring, 0);
-  long worst = 0;
-  int late = 0;
-  int size = 0;
-  for (int i = 0; i < written; ++i) {
-    const uint64_t address = ring.base + 32ull * uint64_t(i);
-    const uint32_t number = uint32_t(beat_get(read_beat(address), 63, 32));
-    const Period *period = nullptr;
-    for (const auto &p : model.periods())
-      if (p.number == number) period = &p;
-    if (!period) continue;
-    size = 1 << period->log2n;
-    const long delay = world().dram.line_write_cycle(address) - (period->open + size - 1);
-    worst = std::max(worst, delay);
-    if (delay > 3l * size) ++late;
+// A record as the write pointer moves past it
+struct Arrival {
+  std::array<uint32_t, 2> head;  // low words of the record's first beat
+  long cycle;                    // clock of the OKAY response
+};
+
+struct Walk {
+  std::vector<Arrival> arrivals;
+  bool stopped_seen = false;
+  long stop_cycle = -1;
+  uint32_t stop_response = 0;
+  uint64_t stop_address = 0;
+};
+
+// Follow one channel's responses in order, as the write pointer does: it moves past a record at the
+// OKAY response of its last burst while the channel runs, an error stops it, and a restart runs it again.
+Walk walk_channel(int channel) {
+  Walk walk;
+  const World &w = world();
+  const uint32_t record_beats = channel == 0 ? 1 : 129;
+  std::vector<long> restarts;
+  for (const auto &access : w.accesses)
+    if (access.write && access.response == 0 && access.address == 0x008 && access.cycle > w.reset_cycle &&
+        ((access.data >> (4 + channel)) & 1))
+      restarts.push_back(access.cycle);
+  size_t next_restart = 0;
+  bool stopped = false;
+  uint32_t partial = 0;
+  std::array<uint32_t, 2> head{};
+  for (const auto &burst : w.dram.bursts()) {
+    if (burst.id != uint32_t(channel) || burst.address_cycle <= w.reset_cycle) continue;
+    while (next_restart < restarts.size() && burst.address_cycle > restarts[next_restart]) {
+      stopped = false;
+      partial = 0;
+      ++next_restart;
+    }
+    if (burst.response_cycle < 0) break;
+    if (burst.response >= 2) {
+      if (!stopped) {
+        walk.stopped_seen = true;
+        walk.stop_cycle = burst.response_cycle;
+        walk.stop_response = burst.response;
+        walk.stop_address = burst.address;
+      }
+      stopped = true;
+      continue;
+    }
+    if (stopped) continue;
+    for (const auto &beat : burst.heads) {
+      if (partial == 0) head = beat;
+      if (++partial == record_beats) {
+        walk.arrivals.push_back({head, burst.response_cycle});
+        partial = 0;
+      }
+    }
   }
-  std::printf("[check] path record latency: worst %ld clocks after the period's last sample (%.2f periods)\n", worst,
-              size ? double(worst) / size : 0.0);
-  if (late) std::printf("[check] MISMATCH %d path records reached memory later than three periods\n", late);
+  return walk;
+}
+
+// Write pointer after a number of records, by the ring's own rule
+uint32_t pointer_after(long records, uint32_t size, uint32_t record) {
+  uint32_t pointer = 0;
+  size &= ~31u;
+  if (size < record || (size >> 31)) return 0;
+  for (long i = 0; i < records; ++i) {
+    const uint32_t offset = pointer & 0x7fffffffu;
+    pointer = offset + record >= size ? (~pointer & 0x80000000u) : (pointer & 0x80000000u) | (offset + record);
+  }
+  return pointer;
+}
+
+// Each ring's write pointer against its OKAY responses, and the error register against the stops
+int check_pointers(const std::vector<Walk> &walks) {
+  int mismatches = 0;
+  long last_stop = -1;
+  uint32_t error = 0;
+  uint64_t error_address = 0;
+  for (int channel = 0; channel < 3; ++channel) {
+    const Ring ring = ring_of(channel);
+    const uint32_t block = kRing + 0x20 * uint32_t(channel);
+    const uint32_t expected = pointer_after(long(walks[channel].arrivals.size()), ring.size, kRecordBytes[channel]);
+    if (final_registers.count(block + 0x10) && final_registers[block + 0x10] != expected) {
+      std::printf("[check] MISMATCH ring %d write pointer 0x%08x, the OKAY responses give 0x%08x\n", channel,
+                  final_registers[block + 0x10], expected);
+      ++mismatches;
+    }
+    if (walks[channel].stopped_seen && walks[channel].stop_cycle > last_stop) {
+      last_stop = walks[channel].stop_cycle;
+      error = uint32_t(channel) | (walks[channel].stop_response << 4);
+      error_address = walks[channel].stop_address;
+    }
+  }
+  if (final_registers.count(0x260)) {
+    const uint64_t seen_address = uint64_t(final_registers[0x264]) | (uint64_t(final_registers[0x268]) << 32);
+    if (final_registers[0x260] != error || seen_address != error_address) {
+      std::printf("[check] MISMATCH DMA_ERROR 0x%02x at 0x%llx, the responses give 0x%02x at 0x%llx\n",
+                  final_registers[0x260], (unsigned long long)seen_address, error,
+                  (unsigned long long)error_address);
+      ++mismatches;
+    }
+  }
+  return mismatches;
+}
+
+// A path record has reached memory in the clock of the OKAY response that moves the write pointer
+// past it. Its latency runs from its period's last sample at the lane inputs to that clock.
+int check_latency(const Model &model, const Walk &walk) {
+  std::map<uint32_t, const Period *> by_number;
+  for (const auto &period : model.periods()) by_number[period.number] = &period;
+  const long limit = world().scenario.integer("latency_limit", 3);
+  long worst = -1;
+  int late = 0, measured = 0, size = 0;
+  for (const auto &arrival : walk.arrivals) {
+    const auto found = by_number.find(arrival.head[1]);
+    if ((arrival.head[0] & 15) != 1 || found == by_number.end()) continue;
+    const Period &period = *found->second;
+    size = 1 << period.log2n;
+    const long delay = arrival.cycle - (period.open + size - 1);
+    ++measured;
+    worst = std::max(worst, delay);
+    if (limit > 0 && delay > limit * size) ++late;
+  }
+  std::printf("[check] path record latency to the OKAY response: worst %ld clocks after the period's last sample "
+              "(%.2f periods, %d records)%s\n",
+              worst, size ? double(worst) / size : 0.0, measured, limit > 0 ? "" : ", not checked here");
+  if (late)
+    std::printf("[check] MISMATCH %d path records reached memory later than %ld periods\n", late, limit);
   std::FILE *file = std::fopen((world().output_dir + "/latency.txt").c_str(), "w");
   if (file) {
-    std::fprintf(file, "%ld %d\n", worst, size);
+    std::fprintf(file, "worst_clocks %ld\nsize %d\nworst_periods %.2f\nrecords %d\n", worst, size,
+                 size ? double(worst) / size : 0.0, measured);
     std::fclose(file);
   }
   return late;
+}
+
+// Periods that each epoch drain paused
+void report_drains(const Model &model) {
+  const auto epochs = final_registers.find(0x158);
+  const auto paused = final_registers.find(0x30c);
+  if (epochs == final_registers.end() || paused == final_registers.end() || epochs->second == 0) return;
+  const int size = model.periods().empty() ? 0 : 1 << model.periods().back().log2n;
+  std::printf("[check] drains: %u epochs, %zu drain records, %u periods paused (%.2f per drain), N = %d\n",
+              epochs->second, model.expected().drain.size(), paused->second,
+              double(paused->second) / epochs->second, size);
+  std::FILE *file = std::fopen((world().output_dir + "/drain.txt").c_str(), "w");
+  if (file) {
+    std::fprintf(file, "epochs %u\nrecords %zu\npaused %u\nsize %d\n", epochs->second,
+                 model.expected().drain.size(), paused->second, size);
+    std::fclose(file);
+  }
 }
 
 // Write what the float chain needs: lane codes, settings, weights and snapshots
@@ -507,7 +631,11 @@ int bw_check_run(const char *test) {
   }
   diagnose_snapshots(model);
   mismatches += check_expected_paths(model);
-  mismatches += check_latency(model);
+  std::vector<Walk> walks;
+  for (int channel = 0; channel < 3; ++channel) walks.push_back(walk_channel(channel));
+  mismatches += check_pointers(walks);
+  mismatches += check_latency(model, walks[0]);
+  report_drains(model);
   if (world().scenario.integer("show_bursts", 0)) {
     for (const auto &burst : world().dram.bursts())
       std::printf("[check] burst id %u at 0x%llx, %u beats, address %ld, data %ld, response %u at %ld\n", burst.id,

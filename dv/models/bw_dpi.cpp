@@ -1,7 +1,9 @@
 // DPI entry points of the harness
 
 #include <cstring>
+#include <fstream>
 
+#include "bw_random.h"
 #include "bw_world.h"
 #include "svdpi.h"
 
@@ -28,12 +30,23 @@ int bw_world_init(const char *scenario_path, int lanes, int slots, int log2n_max
     std::printf("[harness] cannot read scenario %s\n", scenario_path);
     return 1;
   }
+
+  // Draw a random scenario on top of the file, and keep it for a rerun
+  if (w.random_seed != 0) {
+    bw::draw_scenario(w.scenario, uint64_t(w.random_seed), lanes, slots, log2n_max);
+    const std::string text = w.scenario.text_form();
+    std::ofstream(w.output_dir + "/scenario.scn") << text;
+    std::printf("[harness] scenario drawn from seed %ld:\n%s", w.random_seed, text.c_str());
+  }
   w.channel.configure(w.scenario, lanes);
   w.dram.configure(w.scenario);
   std::printf("[harness] scenario %s: %d lanes, N = %d, %zu triggers\n", scenario_path, lanes, w.channel.size(),
               w.channel.triggers().size());
   return 0;
 }
+
+// Seed of a drawn scenario, set before bw_world_init
+void bw_world_random(int seed) { world().random_seed = seed; }
 
 // Override a scenario key from the command line
 void bw_world_set(const char *key, const char *value) { world().scenario.set(key, value); }

@@ -99,6 +99,7 @@ void Dram::pair_bursts(long cycle) {
     addresses_.pop_front();
     long last_cycle = 0;
     const uint32_t response = response_for(burst.address, burst.beats);
+    BurstLog entry{burst.address, burst.beats, burst.id, response, burst.cycle, 0, -1, {}};
     for (uint32_t i = 0; i < burst.beats; ++i) {
       const Beat beat = beats_pending_.front();
       beats_pending_.pop_front();
@@ -110,6 +111,7 @@ void Dram::pair_bursts(long cycle) {
         violation(kRuleLast, beat.cycle, detail);
       }
       last_cycle = beat.cycle;
+      entry.heads.push_back({beat.data[0], beat.data[1]});
       if (response != kRespOkay) continue;
       Line &line = lines_[(burst.address >> 5) + i];
       for (uint32_t byte = 0; byte < kBeatBytes; ++byte)
@@ -117,8 +119,8 @@ void Dram::pair_bursts(long cycle) {
       line.cycle = beat.cycle;
       ++line.writes;
     }
-    BurstLog entry{burst.address, burst.beats, burst.id, response, burst.cycle, last_cycle, -1};
-    log_.push_back(entry);
+    entry.data_cycle = last_cycle;
+    log_.push_back(std::move(entry));
     const long span = latency_max_ - latency_min_ + 1;
     long due = std::max(cycle, last_cycle) + latency_min_ + long(rng_.below(uint32_t(span)));
     if (!responses_.empty()) due = std::max(due, responses_.back().due);

@@ -47,6 +47,7 @@ struct BurstLog {
   long address_cycle = 0;
   long data_cycle = 0;      // last beat accepted
   long response_cycle = -1; // response accepted by the master
+  std::vector<std::array<uint32_t, 2>> heads;  // low two words of every beat
 };
 
 // Protocol violation kinds, counted separately so that a self-test can expect them

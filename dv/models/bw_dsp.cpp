@@ -14,6 +14,7 @@ const Twiddle &twiddle(int exponent) {
       long c = std::lround(32768.0 * std::cos(angle));
       long s = std::lround(32768.0 * std::sin(angle));
       if (c > 32767) c = 32767;
+      if (c < -32767) c = -32767;
       if (s > 32767) s = 32767;
       if (s < -32767) s = -32767;
       values[e] = {int32_t(c), int32_t(s)};
@@ -29,9 +30,9 @@ void fft_frame(std::vector<Sample> &x, int log2n, uint32_t scale, bool &overflow
   const long size = 1l << log2n;
   overflow = false;
   auto quantize = [&](int64_t w, bool halve) -> int32_t {
-    if (halve) return int32_t((w + 1) >> 1);
-    const int32_t q = sat16(w);
-    if (q != w) overflow = true;
+    const int64_t v = halve ? (w + 1) >> 1 : w;
+    const int32_t q = sat16(v);
+    if (q != v) overflow = true;
     return q;
   };
   for (int stage = 0; stage < log2n; ++stage) {

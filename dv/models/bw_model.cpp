@@ -105,6 +105,7 @@ void Model::frame_periods() {
       if (applied.win_start + 1024 > (1u << log2n)) applied.win_start = old_window;
       commit_cycle = -1;
       step = 0;
+      epoch_lengths_.push_back({clock, applied.epoch_len});
     } else if (!periods_.empty()) {
       const uint32_t length = std::min(4u, std::max(1u, applied.sched_len));
       step = (step + 1) % length;
@@ -212,6 +213,7 @@ void Model::frame_periods() {
       applied = shadow;
       if (applied.win_start + 1024 > (1u << log2n)) applied.win_start = old_window;
       commit_cycle = -1;
+      epoch_lengths_.push_back({t, applied.epoch_len});
     }
 
     const bool trigger = clock.trigger && enabled;
@@ -720,6 +722,7 @@ void Model::detect_and_accumulate() {
   long draining_from = -1;
   size_t next_command = 0;
   const bool stalls = world_.scenario.has("dram_stall") || world_.scenario.has("dram_blackout");
+  const bool show = world_.scenario.integer("show_periods", 0) != 0;
 
   auto drain = [&](long decided, long window_end) {
     int directions = 0;
@@ -747,6 +750,9 @@ void Model::detect_and_accumulate() {
     const long start = std::max(decided + 1, window_end + 1);
     draining_until = start + 129l * directions;
     draining_slack = 16 + (stalls ? 129l * directions * 4 + 2000 : 0);
+    if (show)
+      notes += "epoch end decided at " + std::to_string(decided) + ", " + std::to_string(directions) +
+               " directions, draining until about " + std::to_string(draining_until) + "\n";
   };
 
   for (size_t index = 0; index < periods_.size(); ++index) {
@@ -780,6 +786,13 @@ void Model::detect_and_accumulate() {
     }
     period.paused = paused;
     if (period.triggered) period.klass = invalid ? kInvalid : (paused ? kPaused : kValid);
+    if (show) {
+      const auto seen = observed_paused_.find(period.number);
+      notes += "period " + std::to_string(period.number) + ": first window bin at " + std::to_string(first) +
+               ", class " + std::to_string(int(period.klass)) + ", records " +
+               (seen == observed_paused_.end() ? "none" : (seen->second ? "paused" : "not paused")) + ", opened at " +
+               std::to_string(period.open) + ", sweep step " + std::to_string(period.step) + "\n";
+    }
 
     // Power, floor and peaks of every slot
     const uint32_t tail_shift = (period.cfg.det_ctrl >> 4) & 3;
@@ -870,7 +883,11 @@ void Model::detect_and_accumulate() {
     ++epoch_periods;
 
     // An epoch ends by count with this window, or by a command during it
-    if (period.cfg.epoch_len != 0 && epoch_periods >= period.cfg.epoch_len) {
+    // The epoch length is used in its applied form, not the period's copy
+    uint32_t epoch_len = 0;
+    for (const auto &change : epoch_lengths_)
+      if (change.first < first) epoch_len = change.second;
+    if (epoch_len != 0 && epoch_periods >= epoch_len) {
       drain(first, window_end);
     } else if (next_command < epoch_commands_.size() && epoch_commands_[next_command] + 2 <= window_end &&
                epoch_commands_[next_command] + 2 > draining_until) {

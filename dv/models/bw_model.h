@@ -106,8 +106,19 @@ struct IngressState {
   uint32_t pending_frequency = 0;
   int pending_state = 0;
   bool pending_clear = false;
-  uint32_t phase(long clock) const { return phase_ref + uint32_t(clock - phase_clock) * frequency; }
+  uint32_t previous_ref = 0;
+  long previous_clock = 0;
+  uint32_t previous_frequency = 0;
+
+  // A clock before the last change still runs on the frequency it had then
+  uint32_t phase(long clock) const {
+    if (clock < phase_clock) return previous_ref + uint32_t(clock - previous_clock) * previous_frequency;
+    return phase_ref + uint32_t(clock - phase_clock) * frequency;
+  }
   void set_frequency(long clock, uint32_t value) {
+    previous_ref = phase_ref;
+    previous_clock = phase_clock;
+    previous_frequency = frequency;
     phase_ref = phase(clock);
     phase_clock = clock;
     frequency = value;
@@ -168,6 +179,7 @@ class Model {
   std::vector<long> unmask_cycles_;
   std::vector<uint32_t> unmask_lanes_;
   std::vector<long> epoch_commands_;
+  std::vector<std::pair<long, uint32_t>> epoch_lengths_;  // applied EPOCH_LEN from a clock on
 };
 
 // Pack record fields into a beat

@@ -65,6 +65,28 @@ static void test_fft_impulse(int log2n) {
   check(flat, "fft of an impulse is flat");
 }
 
+// A scaled difference of 65,535 limits to 32,767 and flags the lane
+static void test_fft_scaled_limit() {
+  std::vector<Sample> x(1024);
+  x[0] = {32767, 0};
+  x[512] = {-32768, 0};
+  bool overflow = false;
+  fft_frame(x, 10, 0x001, overflow);
+  check(overflow, "fft scaled limit sets the overflow flag");
+  for (const auto &value : x) check(value.i <= 32767 && value.i >= -32768, "fft scaled limit in range");
+}
+
+// Both ends of the twiddle table are limited to 32,767
+static void test_twiddle_limits() {
+  int wrong = 0;
+  for (int e = 0; e < 4096; ++e) {
+    const Twiddle &t = twiddle(e);
+    if (t.c < -32767 || t.c > 32767 || t.s < -32767 || t.s > 32767) ++wrong;
+  }
+  std::printf("[selftest] twiddle: %d entries outside -32,767 to 32,767, C(2,048) = %d\n", wrong, twiddle(2048).c);
+  check(wrong == 0 && twiddle(2045).c == -32767 && twiddle(0).c == 32767, "twiddle limits");
+}
+
 // Compare the fixed-point inverse transform with a direct inverse DFT
 static void test_ifft(int log2n, double amplitude, uint64_t seed) {
   const int size = 1 << log2n;
@@ -160,6 +182,8 @@ int main() {
     test_ifft_impulse(log2n);
     test_zc(log2n);
   }
+  test_fft_scaled_limit();
+  test_twiddle_limits();
   test_barrett();
   if (failures) {
     std::printf("FAIL: model self-test, %d failures\n", failures);

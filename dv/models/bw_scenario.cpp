@@ -63,6 +63,27 @@ void Scenario::set(const std::string &key, const std::string &value) {
   entries_[key] = {values};
 }
 
+// Append one more line of a key that may repeat
+void Scenario::add(const std::string &key, const std::string &value) {
+  std::istringstream value_stream(value);
+  std::vector<std::string> values;
+  std::string word;
+  while (value_stream >> word) values.push_back(word);
+  entries_[key].push_back(values);
+}
+
+// Every line in scenario-file form, keys in order, for a drawn scenario
+std::string Scenario::text_form() const {
+  std::string text;
+  for (const auto &entry : entries_)
+    for (const auto &values : entry.second) {
+      text += entry.first + " =";
+      for (const auto &word : values) text += " " + word;
+      text += "\n";
+    }
+  return text;
+}
+
 const std::vector<std::vector<std::string>> &Scenario::all(const std::string &key) const {
   static const std::vector<std::vector<std::string>> empty;
   const auto found = entries_.find(key);

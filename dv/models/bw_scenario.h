@@ -14,6 +14,8 @@ class Scenario {
  public:
   bool load(const std::string &path);
   void set(const std::string &key, const std::string &value);
+  void add(const std::string &key, const std::string &value);
+  std::string text_form() const;
 
   bool has(const std::string &key) const { return entries_.count(key) != 0; }
   const std::vector<std::vector<std::string>> &all(const std::string &key) const;

@@ -43,6 +43,7 @@ struct World {
   long stream_time = 0;
   size_t next_trigger = 0;
   long reset_cycle = -1;   // last cycle in which the block was in reset
+  long random_seed = 0;
   std::vector<StreamClock> stream;
   std::vector<RegisterAccess> accesses;
   std::string output_dir = ".";

@@ -279,12 +279,14 @@ module bw_tb #(
     int mismatches;
     int triggers;
     int stream_end;
+    int random_seed;
     // Give the asynchronous reset a real falling edge before the first clock
     rst_n = 1'b1;
     #0.5 rst_n = 1'b0;
     if (!$value$plusargs("SCN=%s", scenario)) $fatal(1, "FAIL: no +SCN=scenario");
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "run";
     if (!$value$plusargs("OUT=%s", output_dir)) output_dir = ".";
+    if ($value$plusargs("RANDOM=%d", random_seed)) bw_world_random(random_seed);
     $display("[tb] test %s, %0d lanes, %0d slots, N up to %0d", test_name, LANES, SLOTS, 1 << LOG2N_MAX);
     if (bw_world_init(scenario, LANES, SLOTS, LOG2N_MAX, output_dir) != 0) $fatal(1, "FAIL: scenario not loaded");
     watchdog_limit = longint'(bw_scn_int("watchdog", 0, 2000000));

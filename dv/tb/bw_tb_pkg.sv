@@ -13,6 +13,7 @@ package bw_tb_pkg;
     input string output_dir
   );
   import "DPI-C" function void bw_world_set(input string key, input string value);
+  import "DPI-C" function void bw_world_random(input int seed);
   import "DPI-C" function int bw_scn_int(input string key, input int index, input int fallback);
   import "DPI-C" function int bw_scn_count(input string key);
   import "DPI-C" function int bw_scn_line_int(input string key, input int line, input int index, input int fallback);
@@ -262,6 +263,12 @@ package bw_tb_pkg;
       for (int counter = 0; counter < 8; counter++)
         expect_value(TRIGGERS + 16'(4 * counter), 0, "period counter");
       expect_value(DMA_ERROR, 0, "DMA_ERROR");
+
+      // Refused writes answer SLVERR and change nothing
+      write(ID, 32'h0, RESP_SLVERR);
+      expect_value(ID, ID_VALUE, "ID after a refused write");
+      write(FFT_SIZE, 32'd9, RESP_SLVERR);
+      expect_value(FFT_SIZE, 32'(log2n_max), "FFT_SIZE after a refused size");
     endtask
 
     function bit [31:0] default_step(int first_slot);

@@ -1,0 +1,376 @@
+// Scenario generator for the random top-level tests
+
+#include "bw_random.h"
+
+#include <algorithm>
+#include <cstdio>
+#include <string>
+#include <vector>
+
+#include "bw_common.h"
+
+namespace bw {
+
+namespace {
+
+constexpr uint64_t kRingBase[3] = {0x100000000ull, 0x200000000ull, 0x300000000ull};
+constexpr uint32_t kRingSize[3] = {0x10000, 4128 * 64, 4128 * 256};
+
+std::string hex(uint64_t value) {
+  char text[24];
+  std::snprintf(text, sizeof text, "0x%llx", (unsigned long long)value);
+  return text;
+}
+
+std::string real(double value) {
+  char text[32];
+  std::snprintf(text, sizeof text, "%.4f", value);
+  return text;
+}
+
+std::string number(long value) { return std::to_string(value); }
+
+struct Event {
+  long period;
+  long offset;
+  std::string text;
+};
+
+class Drawer {
+ public:
+  Drawer(Scenario &scenario, uint64_t seed, int lanes, int slots, int log2n_max)
+      : scn_(scenario), rng_(seed * 0x9e3779b97f4a7c15ull + 12345), lanes_(lanes), slots_(slots),
+        log2n_max_(log2n_max) {}
+
+  void draw() {
+    stream();
+    reference();
+    channel();
+    faults();
+    settings();
+    schedule();
+    triggers();
+    memory();
+    commits();
+    finish_events();
+  }
+
+ private:
+  double uniform(double low, double high) { return low + (high - low) * rng_.uniform(); }
+  long between(long low, long high) { return low + long(rng_.below(uint32_t(high - low + 1))); }
+  bool chance(double probability) { return rng_.chance(probability); }
+  void set(const std::string &key, const std::string &value) { scn_.set(key, value); }
+  void add(const std::string &key, const std::string &value) { scn_.add(key, value); }
+  void event(long period, long offset, const std::string &text) { events_.push_back({period, offset, text}); }
+  void write(long period, long offset, uint32_t address, uint64_t value) {
+    event(period, offset, "write " + hex(address) + " " + hex(value));
+  }
+
+  // Draw the size, the length and the window start
+  void stream() {
+    log2n_ = int(between(10, log2n_max_));
+    size_ = 1l << log2n_;
+    if (lanes_ <= 4) periods_ = between(8, 12);
+    else periods_ = log2n_ == 10 ? between(7, 9) : (log2n_ == 11 ? between(5, 6) : between(4, 5));
+    set("log2n", number(log2n_));
+    set("periods", number(periods_));
+    set("watchdog", number(3000000));
+    win_start_ = chance(0.7) ? 0 : between(0, size_ - 1024);
+    set("win_start", number(win_start_));
+  }
+
+  // Draw the Zadoff-Chu set of the channel and the registers
+  void reference() {
+    static const std::vector<long> primes[3] = {{1021, 1019, 1013, 997, 883, 739, 509},
+                                                {2039, 2029, 2017, 1999, 1543, 1021},
+                                                {4093, 4091, 4079, 3989, 3067, 2039}};
+    const auto &list = primes[log2n_ - 10];
+    prime_ = chance(0.6) ? list[0] : list[rng_.below(uint32_t(list.size()))];
+    const long root = between(1, prime_ - 1);
+    const long first_bin = chance(0.5) ? 0 : between(0, size_ - 1);
+    long length = prime_;
+    const double pick = rng_.uniform();
+    if (pick < 0.2) length = size_;
+    else if (pick < 0.4) length = between(prime_ / 2, size_);
+    const long shift = chance(0.5) ? 0 : between(0, prime_ - 1);
+    set("zc", number(root) + " " + number(prime_) + " " + number(first_bin) + " " + number(length) + " " +
+                  number(shift));
+    set("zc_amp", hex(between(0x8000, 0xffff)));
+  }
+
+  // Draw paths, noise, offsets and a tone or none
+  void channel() {
+    set("seed", number(long(rng_.below(1u << 30))));
+    tone_ = chance(0.3);
+    const double clip = chance(0.05) ? 4.0 : 0.0;
+    set("rms_dbfs", real(tone_ ? uniform(-34.0, -26.0) + clip : uniform(-22.0, -10.0) + clip));
+    if (chance(0.8)) set("snr_db", real(uniform(5.0, 35.0)));
+    if (chance(0.3)) set("dc", number(between(-80, 80)) + " " + number(between(-80, 80)));
+    const double shift_pick = rng_.uniform();
+    if (shift_pick < 0.2) set("dc_shift", number(between(4, 12)));
+    else if (shift_pick < 0.3) set("dc_shift", "0");
+    if (chance(0.2)) set("cfo", real(uniform(-0.05, 0.05)));
+    if (chance(0.25)) set("carrier_ratio", real(uniform(5.0, 20.0)));
+
+    const long count = between(1, 4);
+    for (long p = 0; p < count; ++p) {
+      double delay = double(win_start_ + between(0, 1000));
+      if (chance(0.5)) delay += uniform(0.05, 0.95);
+      const double gain = p == 0 ? 0.0 : uniform(-12.0, -1.0);
+      std::string line = real(delay) + " " + real(gain) + " " + real(uniform(-180.0, 180.0)) + " " +
+                         real(uniform(-50.0, 50.0));
+      if (chance(0.2)) line += " " + real(uniform(-0.03, 0.03));
+      add("path", line);
+    }
+
+    if (tone_) {
+      double frequency = double(between(0, size_ - 1));
+      const double kind = rng_.uniform();
+      if (kind < 0.5) frequency += 0.5;
+      else if (kind < 0.75) frequency += uniform(0.05, 0.95);
+      add("tone", real(frequency) + " " + real(uniform(10.0, 20.0)) + " " + real(uniform(-40.0, 40.0)) + " " +
+                      real(uniform(-180.0, 180.0)));
+      if (chance(0.8)) set("excise_ratio", hex(0x1000));
+      if (chance(0.5)) {
+        set("tone_ctrl", hex(0x0401 | (uint32_t(between(0, 2)) << 4)));
+        set("tone_release", hex(0x100));
+      }
+    } else if (chance(0.2)) {
+      set("excise_ratio", hex(between(0x800, 0x4000)));
+    }
+  }
+
+  // Draw dead, stuck and dropped lanes, and the lane health limits
+  void faults() {
+    if (chance(0.5)) {
+      set("var_floor", hex(between(0x100, 0x1000)));
+      set("drop_limit", number(between(0, 20)));
+      set("sat_limit", number(between(0, 100)));
+      health_ = true;
+    }
+    if (!chance(0.35)) return;
+    const long count = between(1, 2);
+    for (long f = 0; f < count; ++f) {
+      const long lane = between(0, lanes_ - 1);
+      const long first = between(0, periods_ - 1);
+      const long last = first + between(0, 2);
+      const double kind = rng_.uniform();
+      if (kind < 0.3) {
+        add("fault", "dead " + number(lane) + " " + number(first) + " " + number(last) + " 0 " + number(size_));
+      } else if (kind < 0.55) {
+        add("fault", "stuck " + number(lane) + " " + number(first) + " " + number(last) + " 0 " + number(size_) +
+                         " " + number(between(-2047, 2046)));
+      } else {
+        const long sample = chance(0.2) ? size_ - 1 : between(0, size_ - 1);
+        add("fault", "dropout " + number(lane) + " " + number(first) + " " + number(last) + " " + number(sample) +
+                         " " + number(between(1, 40)));
+      }
+    }
+    if (health_ && chance(0.5)) write(between(periods_ / 2, periods_ - 1), between(0, size_ / 2), 0x064,
+                                      (1u << lanes_) - 1);
+  }
+
+  // Draw gains, detection, snapshots and epochs
+  void settings() {
+    const uint32_t all = uint32_t(size_ - 1);
+    const uint32_t base = (1u << (log2n_ - 5)) - 1;
+    const double pick = rng_.uniform();
+    uint32_t scale = base;
+
+    // A tone adds up coherently in its bin, so it needs nearly every stage halved
+    if (tone_) scale = pick < 0.5 ? all >> 1 : all;
+    else if (pick < 0.25) scale = (base << 1) | 1;
+    else if (pick < 0.35) scale = all;
+    else if (pick < 0.4) scale = base >> 1;
+    set("fft_scale", hex(scale & all));
+    const long shift = lanes_ <= 4 ? 2 : 4;
+    set("beam_shift", number(tone_ ? shift - 1 + between(-1, 0) : shift + between(0, 1)));
+    det_enabled_ = chance(0.9);
+    set("det_ctrl", hex((det_enabled_ ? 1 : 0) | (uint32_t(between(0, 3)) << 4)));
+    set("det_thresh", hex(between(0x300, 0x2000)));
+    set("snap_sel", hex(snap_selection()));
+    const long epoch = chance(0.3) ? 0 : between(1, 4);
+    epochs_ = epoch != 0;
+    set("epoch_len", number(epoch));
+    if (chance(0.2)) {
+      event(between(1, periods_), between(0, size_ - 1), "epoch_end");
+      epochs_ = true;
+    }
+    set("tolerance", number(tolerance_ = between(1, 8)));
+  }
+
+  uint32_t snap_selection() {
+    uint32_t selection = 0;
+    for (int entry = 0; entry < 4; ++entry)
+      if (entry == 0 || chance(0.5)) {
+        const uint32_t slot = entry == 0 ? uint32_t(between(0, slots_ - 1)) : uint32_t(between(0, 15));
+        selection |= (16u | slot) << (5 * entry);
+      }
+    return selection;
+  }
+
+  // Draw sweep steps of 16 entries. The testbench programs the directions of these steps only.
+  void schedule() {
+    const long steps = between(1, 4);
+    for (long step = 0; step < steps; ++step) {
+      std::string line;
+      for (int slot = 0; slot < 16; ++slot) {
+        const long entry = chance(0.85) ? 4 + between(0, 3) : between(0, 3);
+        line += (slot ? " " : "") + number(entry);
+        if (slot < slots_) programmed_[16 * (entry & 3) + slot] = true;
+      }
+      add("sched", line);
+    }
+  }
+
+  // Draw half a sweep step that names programmed directions only, since the codebook holds
+  // whatever the RAM held before for the others
+  uint32_t step_half(int first_slot) {
+    uint32_t value = 0;
+    for (int s = 0; s < 8; ++s) {
+      const int slot = first_slot + s;
+      uint32_t entry = uint32_t(between(0, 3));
+      if (slot < slots_ && chance(0.85)) {
+        std::vector<uint32_t> choices;
+        for (uint32_t hi = 0; hi < 4; ++hi)
+          if (programmed_[16 * hi + slot]) choices.push_back(4 | hi);
+        if (!choices.empty()) entry = choices[rng_.below(uint32_t(choices.size()))];
+      }
+      value |= entry << (4 * s);
+    }
+    return value;
+  }
+
+  // Move, drop or add a strobe, and disable for a moment
+  void triggers() {
+    const long period = between(1, periods_ - 1);
+    const double pick = rng_.uniform();
+    if (pick < 0.15) {
+      add("trigger_offset", number(period) + " " + number(between(-tolerance_, tolerance_)));
+    } else if (pick < 0.23) {
+      const long outside = tolerance_ + between(1, 5);
+      add("trigger_offset", number(period) + " " + number(chance(0.5) ? outside : -outside));
+    } else if (pick < 0.31) {
+      add("trigger_drop", number(period));
+    } else if (pick < 0.36) {
+      add("trigger_extra", number(256 + period * size_ + between(size_ / 4, 3 * size_ / 4)));
+    }
+    if (chance(0.05)) {
+      const long offset = between(0, size_ / 2);
+      event(period, offset, "enable 0");
+      event(period, offset + 300, "enable 1");
+    }
+  }
+
+  // Draw host memory timing, ring sizes and an occasional error response
+  void memory() {
+    const long latency = between(2, 12);
+    set("dram_latency", number(latency) + " " + number(latency + between(0, 60)));
+    if (chance(0.35))
+      set("dram_stall", real(uniform(0.1, 0.5)) + " " + real(uniform(0.1, 0.5)) + " " + real(uniform(0.0, 0.3)));
+    if (chance(0.3)) set("dram_outstanding", number(between(1, 8)));
+    const long config = lanes_ <= 4 ? 1500 : 70000;
+    // A blackout holds records back for longer than the latency target allows
+    if (chance(0.1)) {
+      add("dram_blackout", number(config + between(0, periods_ * size_)) + " " + number(between(500, 3000)));
+      set("latency_limit", "0");
+    }
+
+    uint32_t sizes[3] = {kRingSize[0], kRingSize[1], kRingSize[2]};
+    if (chance(0.15)) sizes[0] = 32 * uint32_t(between(16, 64));
+    if (chance(0.1)) sizes[1] = 4128 * uint32_t(between(1, 8));
+    if (chance(0.15)) sizes[2] = 4128 * uint32_t(between(2, 6));
+    if (sizes[0] != kRingSize[0] || sizes[1] != kRingSize[1] || sizes[2] != kRingSize[2])
+      for (int channel = 0; channel < 3; ++channel)
+        add("ring", number(channel) + " " + hex(kRingBase[channel] >> 4) + " " + hex(sizes[channel]));
+
+    if (!chance(0.12)) return;
+    std::vector<int> channels;
+    if (det_enabled_) channels.push_back(0);
+    if (epochs_) channels.push_back(1);
+    channels.push_back(2);
+    const int channel = channels[rng_.below(uint32_t(channels.size()))];
+    uint64_t offset = 0;
+    if (channel == 0) offset = 32ull * uint64_t(between(0, 15));
+    else offset = 4128ull * uint64_t(between(0, channel == 1 ? 1 : 2)) + 32ull * uint64_t(between(0, 128));
+    const uint64_t address = kRingBase[channel] + offset % sizes[channel];
+    add("dram_error", std::string(chance(0.8) ? "SLVERR " : "DECERR ") + hex(address) + " " + hex(address + 32) + " 1");
+    set("error_channel", number(channel));
+    if (chance(0.5)) event(between(periods_ / 2, periods_ - 1), between(0, size_ - 1), "ring_restart " + number(channel));
+  }
+
+  // Add shadow writes and commits in mid-run
+  void commits() {
+    const long count = between(1, 3);
+    for (long c = 0; c < count; ++c) {
+      const long period = between(1, periods_ - 1);
+      long offset = between(0, size_ - 400);
+      const long writes = between(0, 3);
+      for (long w = 0; w < writes; ++w, offset += 10) shadow_write(period, offset);
+      // Swap banks once, since the old bank stays busy for a while after the swap
+      if (lanes_ <= 4 && !swapped_ && chance(0.1)) {
+        event(period, offset, "codebook 0 " + number(between(1, 2)));
+        write(period, offset + 1, 0x0c0, 0);
+        swapped_ = true;
+        offset += 2;
+      }
+      event(period, offset, "commit");
+    }
+  }
+
+  void shadow_write(long period, long offset) {
+    switch (rng_.below(12)) {
+      case 0:
+        write(period, offset, 0x140, chance(0.1) ? between(size_ - 1023, 4095) : between(0, size_ - 1024));
+        break;
+      case 1: write(period, offset, 0x148, between(0x300, 0x2000)); break;
+      case 2: write(period, offset, 0x14c, snap_selection()); break;
+      case 3: write(period, offset, 0x0c4, between(1, 5)); break;
+      case 4: write(period, offset, 0x100, between(1, prime_ - 1)); break;
+      case 5: write(period, offset, 0x110, between(0, prime_ - 1)); break;
+      case 6: write(period, offset, 0x104, prime_ == 509 ? 503 : prime_ - 2 * between(1, 3)); break;
+      case 7: write(period, offset, 0x150, between(0, 4)); break;
+      case 8: write(period, offset, 0x020, ((1u << (log2n_ - 5)) - 1) | (chance(0.5) ? 0x100 : 0)); break;
+      case 9: write(period, offset, 0x01c, between(1, 8)); break;
+      case 10: write(period, offset, 0x0cc, between(1, 4)); break;
+      default: {
+        const long half = between(0, 1);
+        write(period, offset, 0x0d0 + 8 * between(0, 3) + 4 * half, step_half(int(8 * half)));
+        break;
+      }
+    }
+  }
+
+  // Sort the events, since the testbench runs them in the order given
+  void finish_events() {
+    std::stable_sort(events_.begin(), events_.end(), [](const Event &a, const Event &b) {
+      return a.period != b.period ? a.period < b.period : a.offset < b.offset;
+    });
+    for (const auto &e : events_) add("event", number(e.period) + " " + number(e.offset) + " " + e.text);
+  }
+
+  Scenario &scn_;
+  Rng rng_;
+  int lanes_, slots_, log2n_max_;
+  int log2n_ = 10;
+  long size_ = 1024;
+  long periods_ = 8;
+  long prime_ = 1021;
+  long win_start_ = 0;
+  long tolerance_ = 4;
+  bool health_ = false;
+  bool tone_ = false;
+  bool det_enabled_ = true;
+  bool epochs_ = false;
+  bool swapped_ = false;
+  bool programmed_[64] = {};
+  std::vector<Event> events_;
+};
+
+}  // namespace
+
+void draw_scenario(Scenario &scenario, uint64_t seed, int lanes, int slots, int log2n_max) {
+  Drawer(scenario, seed, lanes, slots, log2n_max).draw();
+}
+
+}  // namespace bw
