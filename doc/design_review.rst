@@ -104,7 +104,7 @@ and the test or run that covers it. A test named here is a target of
      - medium
      - The two-period figure is read at N = 4,096. The cost at the smaller
        sizes is measured and listed as a known limitation.
-     - No run measures the drain cost at N = 1,024 and 2,048 yet.
+     - ``test-top-drain-1k`` and ``test-top-drain-2k`` measure the cost (9 and 4 paused periods), listed as a known limitation
    * - R13
      - A slip at sample 2,000 of period C invalidates period A, whose window
        is already in the PDAP, because A's IFFT frame has not drained.
