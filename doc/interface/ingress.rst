@@ -335,8 +335,8 @@ subtracts nothing. A later qualifying hint before S replaces f0. Every hint
 updates b1 and its clock, whatever the state.
 
 Because f changes at S+1, the first sample that sees f0 is the one at S+2.
-The samples at S and S+1 both use the phase that the NCO had before the start,
-phi(S+1) = phi(S) + f(S) with the old f, and phi(S+2) = phi(S+1) + f0. These
+The samples at S and S+1 use phases that still advance by the old frequency,
+phi(S) and phi(S+1) = phi(S) + f(S), and phi(S+2) = phi(S+1) + f0. These
 phases enter the correlation of the start period, which is tracked.
 
 Frequency loop
