@@ -62,9 +62,8 @@ module bw_beam_checker #(
 
   // Nothing moves in reset
   quiet_in_reset :
-  assert property (@(posedge clk) $past(
-      rst
-  ) |-> !m_valid && !flag_valid && !cb_rsp_valid && bank_busy == 2'b00);
+  assert property (@(posedge clk)
+      rst |=> !m_valid && !flag_valid && !cb_rsp_valid && bank_busy == 2'b00);
 
   closed_in_reset :
   assert property (@(posedge clk) rst |-> !cb_ready);

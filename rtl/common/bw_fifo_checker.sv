@@ -26,7 +26,7 @@ module bw_fifo_checker #(
 
   // Nothing moves in reset
   reset_closes_ports :
-  assert property (@(posedge clk) $past(rst) |-> !s_ready && !m_valid);
+  assert property (@(posedge clk) rst |=> !s_ready && !m_valid);
 
   // Occupancy bounds
   no_overflow :

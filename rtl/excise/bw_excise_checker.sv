@@ -34,7 +34,7 @@ module bw_excise_checker #(
 
   // Nothing leaves during reset
   quiet_after_reset :
-  assert property (@(posedge clk) $past(rst) |-> !m_valid && !stat_valid && !tone_hint_valid);
+  assert property (@(posedge clk) rst |=> !m_valid && !stat_valid && !tone_hint_valid);
 
   // Fixed latency of the stream
   stream_delayed :

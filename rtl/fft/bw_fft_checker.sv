@@ -89,7 +89,7 @@ module bw_fft_checker #(
 
   // Nothing leaves in reset
   reset_quiet :
-  assert property (@(posedge clk) $past(rst) |-> !m_valid && !flag_valid);
+  assert property (@(posedge clk) rst |=> !m_valid && !flag_valid);
 
   // Sideband
   start_is_valid :

@@ -86,7 +86,7 @@ module bw_ifft_checker #(
 
   // Nothing leaves in reset
   reset_quiet :
-  assert property (@(posedge clk) $past(rst) |-> !m_valid && !done_valid && !event_saturation);
+  assert property (@(posedge clk) rst |=> !m_valid && !done_valid && !event_saturation);
 
   // Window bins are consecutive and start at bin 0
   start_is_bin_zero :

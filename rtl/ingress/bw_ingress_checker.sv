@@ -37,7 +37,7 @@ module bw_ingress_checker #(
 
   // Nothing leaves during reset
   quiet_after_reset :
-  assert property (@(posedge clk) $past(rst) |-> !m_valid && !flag_valid && !mask_post_valid);
+  assert property (@(posedge clk) rst |=> !m_valid && !flag_valid && !mask_post_valid);
 
   // Fixed latency of the stream
   stream_delayed :

@@ -48,7 +48,7 @@ module bw_zc_checker (
 
   // Outputs stay quiet in reset
   quiet_in_reset :
-  assert property (@(posedge clk) $past(rst) |-> !m_valid && !flag_valid);
+  assert property (@(posedge clk) rst |=> !m_valid && !flag_valid);
 
   sop_is_valid :
   assert property (@(posedge clk) disable iff (rst) m_sop |-> m_valid);

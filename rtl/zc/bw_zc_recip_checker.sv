@@ -12,7 +12,7 @@ module bw_zc_recip_checker (
 
   // Nothing runs in reset
   idle_after_reset :
-  assert property (@(posedge clk) $past(rst) |-> !busy && recip == 32'd0);
+  assert property (@(posedge clk) rst |=> !busy && recip == 32'd0);
 
   // A division takes exactly its steps unless restarted
   stays_busy :

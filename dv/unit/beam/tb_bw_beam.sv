@@ -385,10 +385,15 @@ module tb_bw_beam;
     end
   endtask
 
+  // Reset in the previous clock, known from the first clock on
+  bit rst_last = 1'b0;
+
+  always @(posedge clk) rst_last <= rst;
+
   always @(posedge clk) begin
     if (rst) begin
       model_reset();
-      if (m_valid && clock > 0 && $past(rst)) begin
+      if (m_valid && clock > 0 && rst_last) begin
         $error("valid output in reset");
         errors++;
       end
@@ -404,6 +409,25 @@ module tb_bw_beam;
   end
 
   // Record the clocks of the last accept and of each entry opening
+  // Stream loudness of the limit cases, and the direction whose weights
+  // hold lanes 0 to 2 at one half
+  localparam int AT_LIMIT = 2;
+  localparam int PAST_LIMIT = 3;
+  localparam int LIMIT_DIRECTION = 32;
+
+  // Saturation posts and slot 0 bins at -32768, by tag
+  bit post_seen      [DEPTH];
+  bit post_saturation[DEPTH];
+  int limit_bins     [DEPTH];
+
+  always @(posedge clk) begin
+    if (flag_valid) begin
+      post_seen[flag_tag]       <= 1'b1;
+      post_saturation[flag_tag] <= flag_saturation;
+    end
+    if (m_valid && m_data[15:0] == 16'h8000) limit_bins[m_tag] <= limit_bins[m_tag] + 1;
+  end
+
   int               accept_clock;
   int               open_clock   [DEPTH];
   logic [DEPTH-1:0] open_probe;
@@ -498,6 +522,16 @@ module tb_bw_beam;
 
   function automatic bit [LANE_DATA_W-1:0] lane_data(int loudness);
     bit [LANE_DATA_W-1:0] data;
+
+    // Lanes 0 and 1 at -32768, and lane 2 at -2 past the limit
+    if (loudness >= AT_LIMIT) begin
+      data = '0;
+      data[15:0] = 16'h8000;
+      data[47:32] = 16'h8000;
+      if (loudness == PAST_LIMIT) data[79:64] = 16'hfffe;
+      return data;
+    end
+
     for (int lane = 0; lane < LANES; lane++) begin
       data[lane*32+:32] = random_weight(loudness);
     end
@@ -767,6 +801,44 @@ module tb_bw_beam;
     if (open_clock[meet_tags[0]] != meet_accepts[0] + 1 ||
         meet_accepts[1] != open_clock[meet_tags[1]] + 1) begin
       $error("the codebook writes did not meet the openings as planned");
+      errors++;
+    end
+
+    // Slot 0 sums to exactly -2^30, which rounds to the limit without a clip, then
+    // to 2^15 below it, which clips
+    $display("beam: sums at the negative limit and one step past it");
+    for (int element = 0; element < LANES; element++) begin
+      for (int subband = 0; subband < 8; subband++) begin
+        host_access(1'b1, 1'b0, LIMIT_DIRECTION, element, subband,
+                    (element < 3) ? 32'h0000_4000 : 32'd0, 0);
+      end
+    end
+    for (int index = 0; index < 2; index++) begin
+      period = make_period(tag, 1'b0, n, n / 2);
+      period.mask = '0;
+      period.shift = 0;
+      period.loudness = index == 0 ? AT_LIMIT : PAST_LIMIT;
+      for (int slot = 0; slot < SLOTS; slot++) period.sweep[slot] = 3'b000;
+      period.sweep[0]  = {1'b1, 2'(LIMIT_DIRECTION / 16)};
+      meet_tags[index] = tag;
+      post_seen[tag]   = 1'b0;
+      limit_bins[tag]  = 0;
+      plan.push_back(period);
+      tag = (tag + 1) % DEPTH;
+    end
+    play();
+    idle_check();
+    $display("beam: limit periods posted %b and %b, %0d and %0d bins at -32768",
+             post_saturation[meet_tags[0]], post_saturation[meet_tags[1]],
+             limit_bins[meet_tags[0]], limit_bins[meet_tags[1]]);
+    if (!post_seen[meet_tags[0]] || post_saturation[meet_tags[0]] ||
+        limit_bins[meet_tags[0]] != n) begin
+      $error("a sum of exactly -32768 was flagged or not produced");
+      errors++;
+    end
+    if (!post_seen[meet_tags[1]] || !post_saturation[meet_tags[1]] ||
+        limit_bins[meet_tags[1]] != n) begin
+      $error("a sum past -32768 was not clipped and flagged");
       errors++;
     end
 

@@ -20,3 +20,8 @@ test-beam-reduced-seed:
 
 test-beam-full:
 	$(call run_test,beam_full,$(BEAM_SIM) -G LANES=16 -G SLOTS=16 -G LOG2N_MAX=12 --seed 2 $(call SIM_RANDOM_INIT,bw_beam,2))
+
+COV_TESTS += beam_reduced
+COV_SOURCES_beam_reduced := -f rtl/common.f -f rtl/macros.f $(BEAM_SOURCES) $(BEAM_CHECKERS) \
+	dv/unit/beam/tb_bw_beam.sv --top tb_bw_beam -G LANES=4 -G SLOTS=4 -G LOG2N_MAX=10
+COV_SEED_beam_reduced := 1

@@ -35,3 +35,29 @@ test-common-ram-short:
 
 test-common-ram-banked:
 	$(call run_test,common_ram_banked,$(COMMON_SIM) dv/unit/common/tb_bw_ram_sp.sv --top tb_bw_ram_sp -G DEPTH=640 -G WIDTH=256 --seed 8 $(call SIM_RANDOM_INIT,bw_ram_sp,8))
+
+# Coverage of each FIFO and RAM tiling
+COMMON_COV_FIFO := -f rtl/common.f -f rtl/macros.f -f rtl/common_sva.f dv/unit/common/tb_bw_fifo.sv \
+	--top tb_bw_fifo
+COMMON_COV_RAM := -f rtl/common.f -f rtl/macros.f -f rtl/common_sva.f dv/unit/common/tb_bw_ram_sp.sv \
+	--top tb_bw_ram_sp
+
+COV_TESTS += common_fifo_small common_fifo_wide common_fifo_sliced common_fifo_banked
+COV_SOURCES_common_fifo_small := $(COMMON_COV_FIFO) -G WIDTH=32 -G DEPTH=16
+COV_SEED_common_fifo_small := 1
+COV_SOURCES_common_fifo_wide := $(COMMON_COV_FIFO) -G WIDTH=256 -G DEPTH=256
+COV_SEED_common_fifo_wide := 2
+COV_SOURCES_common_fifo_sliced := $(COMMON_COV_FIFO) -G WIDTH=40 -G DEPTH=300
+COV_SEED_common_fifo_sliced := 3
+COV_SOURCES_common_fifo_banked := $(COMMON_COV_FIFO) -G WIDTH=8 -G DEPTH=1000
+COV_SEED_common_fifo_banked := 4
+
+COV_TESTS += common_ram_registers common_ram_deep common_ram_short common_ram_banked
+COV_SOURCES_common_ram_registers := $(COMMON_COV_RAM) -G DEPTH=64 -G WIDTH=32
+COV_SEED_common_ram_registers := 5
+COV_SOURCES_common_ram_deep := $(COMMON_COV_RAM) -G DEPTH=4096 -G WIDTH=39
+COV_SEED_common_ram_deep := 6
+COV_SOURCES_common_ram_short := $(COMMON_COV_RAM) -G DEPTH=60 -G WIDTH=300
+COV_SEED_common_ram_short := 7
+COV_SOURCES_common_ram_banked := $(COMMON_COV_RAM) -G DEPTH=640 -G WIDTH=256
+COV_SEED_common_ram_banked := 8

@@ -645,6 +645,8 @@ module tb_bw_csr #(
           fail($sformatf("rresp %b, expected %b", s_axil_rresp, want.resp));
         if (want.resp == OKAY && s_axil_rdata !== want.data)
           fail($sformatf("rdata %h, expected %h", s_axil_rdata, want.data));
+        if (s_axil_rresp === SLVERR && s_axil_rdata !== 32'd0)
+          fail($sformatf("rdata %h with SLVERR, expected zero", s_axil_rdata));
         reads_done++;
       end
     end
@@ -970,8 +972,10 @@ module tb_bw_csr #(
       axi_write(addrs[i], $urandom);
       axi_read(addrs[i]);
     end
-    if (LANES < 16) axi_read(LANE_STATS + 16 * LANES);
-    if (SLOTS < 16) axi_read(SLOT_FLOOR + 4 * SLOTS);
+    for (int l = LANES; l < 16; l++) begin
+      for (int w = 0; w < 4; w++) axi_read(LANE_STATS + 16 * l + 4 * w);
+    end
+    for (int s = SLOTS; s < 16; s++) axi_read(SLOT_FLOOR + 4 * s);
     // Locked and refused sizes
     axi_write(CTRL, 1);
     axi_write(FFT_SIZE, LOG2N_MAX);

@@ -526,7 +526,11 @@ module tb_bw_dma;
   int path_seq = 0;
   int drain_seq = 0;
 
+  // Each source writes a valid at most once in a clock. A second nonblocking
+  // write to it in the same time step is lost under Verilator's timing, so a
+  // valid falls only where a gap or the end of the stream follows.
   task automatic send_path(int count, int gap_max);
+    int gap;
     for (int index = 0; index < count; index++) begin
       s_path_valid <= 1'b1;
       s_path_data  <= source_beat(0, path_seq, 0);
@@ -534,8 +538,9 @@ module tb_bw_dma;
       path_seq++;
       sent[0]++;
       @(posedge clk);
-      s_path_valid <= 1'b0;
-      repeat ($urandom_range(gap_max, 0)) @(posedge clk);
+      gap = $urandom_range(gap_max, 0);
+      if (gap > 0 || index == count - 1) s_path_valid <= 1'b0;
+      repeat (gap) @(posedge clk);
     end
   endtask
 
@@ -557,12 +562,13 @@ module tb_bw_dma;
         @(posedge clk);
         while (!s_drain_ready) @(posedge clk);
       end
-      s_drain_valid <= 1'b0;
       drain_seq++;
     end
+    s_drain_valid <= 1'b0;
   endtask
 
   int period_number = 1;
+  bit window_follows = 0;
 
   // Expected snapshot records of a window, built from the record layout
   task automatic expect_window(window_t window);
@@ -637,8 +643,10 @@ module tb_bw_dma;
       end
       @(posedge clk);
     end
-    s_win_valid <= 1'b0;
-    s_win_sop   <= 1'b0;
+    if (mode == 1 || gap > 0 || !window_follows) begin
+      s_win_valid <= 1'b0;
+      s_win_sop   <= 1'b0;
+    end
 
     // A cut window ends on its done event or on the next first bin
     if (mode == 1) begin
@@ -772,6 +780,7 @@ module tb_bw_dma;
 
   task automatic send_windows(int count, int gap_max, bit allow_invalid);
     for (int index = 0; index < count; index++) begin
+      window_follows = index < count - 1;
       send_window(random_selection(), WIN, allow_invalid && ($urandom_range(4, 0) == 0),
                   $urandom_range(1, 0), $urandom_range(gap_max, 0), 0);
     end
@@ -983,7 +992,9 @@ module tb_bw_dma;
     $display("tb_bw_dma: cut windows");
     send_window(all_entries(), 300, 0, 0, 5, 1);
     repeat (300) @(posedge clk);
+    window_follows = 1;
     send_window(all_entries(), 100, 0, 1, 0, 2);
+    window_follows = 0;
     send_window(all_entries(), 600, 0, 0, 0, 0);
     repeat (400) @(posedge clk);
     send_window(all_entries(), 13, 0, 0, 3, 1);
@@ -1040,6 +1051,41 @@ module tb_bw_dma;
     end
   endtask
 
+  // The path FIFO fills behind a stalled bus and drops what follows, then
+  // takes and gives a record in every clock
+  task automatic test_path_fifo();
+    int drops;
+    $display("tb_bw_dma: path FIFO full");
+    aw_hold = 1;
+    send_path(150, 0);
+    repeat (20) @(posedge clk);
+    drops = ring_drops[31:0];
+    $display("tb_bw_dma: %0d path records dropped at the full FIFO", drops);
+    if (drops == 0) fail("no path record dropped at a full FIFO");
+    aw_hold = 0;
+    repeat (20) @(posedge clk);
+    send_path(100, 0);
+    wait_idle();
+    check_counts("path FIFO", 1);
+  endtask
+
+  // A snapshot FIFO fills to its last word. With the address channel held,
+  // the first burst of entry 0, 4 beats up to the first 4 KB boundary of the
+  // ring, still leaves as write data, and the room it frees admits a fourth
+  // record behind three waiting ones.
+  task automatic test_snap_fifo();
+    logic [19:0] entry_zero = 20'h00010;
+    $display("tb_bw_dma: snapshot FIFO full");
+    aw_hold = 1;
+    repeat (4) send_window(entry_zero, WIN, 0, 0, 10, 0);
+    repeat (200) @(posedge clk);
+    $display("tb_bw_dma: %0d write beats taken with the address channel held", w_queue.size());
+    aw_hold = 0;
+    wait_idle();
+    check_counts("snapshot FIFO", 1);
+    if (written[2] != 4) fail("four snapshot records were not written");
+  endtask
+
   // ---------------------------------------------------------------------
 
   initial begin
@@ -1074,6 +1120,12 @@ module tb_bw_dma;
       "wrap":
       setup_rings(12, 2, 2, 64'h0000_0001_0000_0F80, 64'h0000_0002_0000_0FE0,
                   64'h0000_0003_0000_0020);
+      "path_fifo":
+      setup_rings(256, 4, 8, 64'h0000_0001_0000_0000, 64'h0000_0002_0000_0FE0,
+                  64'h0000_0003_0000_0040);
+      "snap_fifo":
+      setup_rings(64, 4, 8, 64'h0000_0001_0000_0000, 64'h0000_0002_0000_0FE0,
+                  64'h0000_0003_0000_0F80);
       "late_rings": begin
         cfg_ring_base = '0;
         cfg_ring_size = '0;
@@ -1096,6 +1148,8 @@ module tb_bw_dma;
       "cut":         test_cut_window();
       "reset":       test_reset_mid_traffic();
       "late_rings":  test_late_rings();
+      "path_fifo":   test_path_fifo();
+      "snap_fifo":   test_snap_fifo();
       default:       fail($sformatf("unknown test %s", test));
     endcase
 

@@ -4,7 +4,8 @@ DMA_SOURCES := -f rtl/dma.f rtl/dma/bw_dma_checker.sv
 DMA_SIM = $(SIM_RUN) -f rtl/common.f -f rtl/macros.f -f rtl/common_sva.f +incdir+rtl/include \
 	$(DMA_SOURCES) dv/unit/dma/tb_bw_dma.sv --top tb_bw_dma
 
-DMA_CASES := random full_ring priority wrap drain_error path_error restart cut reset late_rings
+DMA_CASES := random full_ring priority wrap drain_error path_error restart cut reset late_rings \
+	path_fifo snap_fifo
 DMA_TESTS := $(foreach case,$(DMA_CASES),test-dma-$(case)) test-dma-full
 
 UNIT_TESTS += test-dma
@@ -21,3 +22,13 @@ $(foreach case,$(DMA_CASES),$(eval $(call dma_case,$(case))))
 # Full build, random traffic
 test-dma-full:
 	$(call run_test,dma_full,$(DMA_SIM) -G SLOTS=16 --seed 11 +test=random +seed=11 $(call SIM_RANDOM_INIT,bw_dma,11))
+
+# Coverage of every case on the reduced build, which shares one build
+COV_TESTS += $(foreach case,$(DMA_CASES),dma_$(case))
+define dma_coverage
+COV_SOURCES_dma_$(1) := -f rtl/common.f -f rtl/macros.f -f rtl/common_sva.f +incdir+rtl/include \
+	$$(DMA_SOURCES) dv/unit/dma/tb_bw_dma.sv --top tb_bw_dma -G SLOTS=4
+COV_PLUSARGS_dma_$(1) := +test=$(1) +seed=3
+COV_SEED_dma_$(1) := 3
+endef
+$(foreach case,$(DMA_CASES),$(eval $(call dma_coverage,$(case))))

@@ -22,3 +22,9 @@ test-fft-sizes:
 # Shipped build, 16 lanes
 test-fft-full:
 	$(call run_test,fft_full,$(FFT_SIM) -G LANES=16 -G LOG2N_MAX=12 -G TONE_FRAMES=4 -G SEED=3 --seed 3 $(call SIM_RANDOM_INIT,bw_fft,3))
+
+# Coverage on four lanes at every size, which reaches the radix-2 first stage
+COV_TESTS += fft_sizes
+COV_SOURCES_fft_sizes := $(FFT_SOURCES) dv/unit/fft/tb_bw_fft.sv dv/unit/fft/bw_fft_model.cpp \
+	--top tb_bw_fft -G LANES=4 -G LOG2N_MAX=12 -G TONE_FRAMES=16 -G SEED=2
+COV_SEED_fft_sizes := 2

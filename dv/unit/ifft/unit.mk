@@ -22,3 +22,9 @@ test-ifft-sizes:
 # Shipped build, 16 slots
 test-ifft-full:
 	$(call run_test,ifft_full,$(IFFT_SIM) -G SLOTS=16 -G LOG2N_MAX=12 -G TONE_FRAMES=4 -G SEED=3 --seed 3 $(call SIM_RANDOM_INIT,bw_ifft,3))
+
+# Coverage on four slots at every size, which reaches the radix-2 last stage
+COV_TESTS += ifft_sizes
+COV_SOURCES_ifft_sizes := $(IFFT_SOURCES) dv/unit/ifft/tb_bw_ifft.sv dv/unit/ifft/bw_ifft_model.cpp \
+	--top tb_bw_ifft -G SLOTS=4 -G LOG2N_MAX=12 -G TONE_FRAMES=16 -G SEED=2
+COV_SEED_ifft_sizes := 2

@@ -244,8 +244,11 @@ module tb_bw_ingress;
   // Lane sample for input clock t
   function automatic void make_sample(longint t, int lane, output bit valid,
                                       output int unsigned word);
+    // Halve the offset as an integer first, because Verilator takes -x / 2 as
+    // unsigned inside a real expression
+    int  half_offset = -dc_offset[lane] / 2;
     real value_i = dc_offset[lane] + noise_rms * gaussian();
-    real value_q = -dc_offset[lane] / 2 + noise_rms * gaussian();
+    real value_q = half_offset + noise_rms * gaussian();
     int  code_i;
     int  code_q;
     if (tone_on) begin
@@ -697,11 +700,22 @@ module tb_bw_ingress;
       expect_true(suppression >= 30.0, "second period after a dropout is suppressed by 30 dB");
     end
 
-    // Release when the tone goes away
+    // Release when the tone goes away, with a zero count that releases after one
+    // quiet period
     $display("scenario: release");
+    cfg_tone_release_periods = 0;
     tone_on = 0;
-    for (int p = 0; p < 5 && dut_out.tone_state != STATE_OFF; p++) run_period();
-    expect_true(dut_out.tone_state == STATE_OFF, "canceller released after the tone stops");
+    begin
+      int quiet_periods = 0;
+      while (quiet_periods < 5 && dut_out.tone_state != STATE_OFF) begin
+        run_period();
+        quiet_periods++;
+      end
+      $display("  released after %0d quiet periods", quiet_periods);
+      expect_true(dut_out.tone_state == STATE_OFF, "canceller released after the tone stops");
+      expect_true(quiet_periods == 2, "a zero release count releases in the first quiet period");
+    end
+    cfg_tone_release_periods = 2;
     run_period();
     identity_check = 1;
     run_period();

@@ -20,3 +20,15 @@ test-ingress-full:
 # Full widths at N = 2,048 on four lanes
 test-ingress-2k:
 	$(call run_test,ingress_2k,$(INGRESS_SIM) -G LANES=4 -G LOG2N_MAX=12 -G LOG2N=11 -G SEED=3 --seed 3 $(call SIM_RANDOM_INIT,bw_ingress,3))
+
+# Coverage of every size: the estimate scaling differs at N = 2,048 and 4,096
+INGRESS_COV := -I rtl/include -f rtl/ingress.f rtl/ingress/bw_ingress_checker.sv \
+	dv/unit/ingress/bw_ingress_model_pkg.sv dv/unit/ingress/tb_bw_ingress.sv --top tb_bw_ingress
+
+COV_TESTS += ingress_reduced ingress_2k ingress_full
+COV_SOURCES_ingress_reduced := $(INGRESS_COV) -G LANES=4 -G LOG2N_MAX=10 -G LOG2N=10 -G SEED=1
+COV_SEED_ingress_reduced := 1
+COV_SOURCES_ingress_2k := $(INGRESS_COV) -G LANES=4 -G LOG2N_MAX=12 -G LOG2N=11 -G SEED=3
+COV_SEED_ingress_2k := 3
+COV_SOURCES_ingress_full := $(INGRESS_COV) -G LANES=16 -G LOG2N_MAX=12 -G LOG2N=12 -G SEED=2
+COV_SEED_ingress_full := 2

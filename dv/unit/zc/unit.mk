@@ -17,3 +17,8 @@ test-zc-reduced:
 
 test-zc-full:
 	$(call run_test,zc_full,$(ZC_SIM) -G SLOTS=16 -G LOG2N_MAX=12 --seed 2 $(call SIM_RANDOM_INIT,bw_zc,2) $(call SIM_RANDOM_INIT,bw_zc_recip,2))
+
+COV_TESTS += zc_reduced
+COV_SOURCES_zc_reduced := +incdir+rtl/include $(ZC_SOURCES) $(ZC_CHECKERS) dv/unit/zc/tb_bw_zc.sv \
+	--top tb_bw_zc -G SLOTS=4 -G LOG2N_MAX=10
+COV_SEED_zc_reduced := 1
