@@ -53,7 +53,8 @@ The slave answers SLVERR, and changes nothing, in these cases:
   codebook write without all four strobes, or a codebook access that bw_beam
   answers with an error.
 
-Unused bits read as zero and ignore writes.
+A read that is answered with SLVERR returns zero data. Unused bits read as
+zero and ignore writes.
 
 Shadowed registers
 ~~~~~~~~~~~~~~~~~~
