@@ -131,13 +131,16 @@ Each line is a known issue of this version and its reason.
   N = 2,048, because 264 KB can't cross a 256-bit port in two periods at
   those sizes (`test-top-drain-1k`, `test-top-drain-2k`). The two-period
   figure holds at N = 4,096.
-- `make coverage` fails on test-plan cover points, although line and branch
-  coverage of `rtl/` is 99.4% and 99.4%. The target counts a cover point for
-  every instance of a checker, and several are reached only in the unit
-  tests, not in the block's own instance (back-to-back AXI4-Lite accesses,
-  full FIFOs in bw_dma, a refused codebook access), while two are reached
-  nowhere: back-to-back path-record emission in bw_detect and an incomplete
-  window in bw_pdap. Coverage is therefore not yet part of the CI run.
+- `make coverage` fails on 14 test-plan cover points, although line and
+  branch coverage of `rtl/` is 99.4% and 99.4% over 56 Verilator runs. The
+  target counts a cover point for every instance of a checker, and most of
+  the 14 are reached only in the unit tests, not in the block's own instance
+  (back-to-back AXI4-Lite accesses, full FIFOs in bw_dma, a refused codebook
+  access). Two are reached nowhere: back-to-back path-record emission in
+  bw_detect and an incomplete window in bw_pdap. The forwarding line of the
+  PDAP bank is reached only by its proof, and the canceller's branch for a
+  zero drift sum by no test. Coverage is therefore not yet part of the CI
+  run.
 - The bw_dma proof is bounded at 12 clocks on a reduced build and never
   reaches a snapshot record. That every beat of an admitted record is
   eventually written is checked only in simulation.
