@@ -94,12 +94,18 @@ test:
 	$(MAKE) --no-print-directory -k -j$(JOBS) $(UNIT_TESTS) test-top || status=$$?; \
 	scripts/test_summary.sh $(TEST_DIR) dv/known_failures.txt $$status
 
-# Synthesis of the full design
+# Synthesis, by default of the full design. A unit alone takes
+# SYNTH_TOP=<module> SYNTH_PARAMS="<name>=<value> ..." SYNTH_RESET=rst.
+SYNTH_TOP ?= $(TOP)
+SYNTH_PARAMS ?= $(PARAMS_full)
+SYNTH_RESET ?= rst_n
+SYNTH_DIR ?= $(BUILD)/synth$(if $(filter-out $(TOP),$(SYNTH_TOP)),-$(SYNTH_TOP))
+
 synth:
 	@test -d $(LIB_DIR) || { echo "synth: no ASAP7 libraries in $(LIB_DIR)"; exit 1; }
-	@echo "synth: $(TOP), full build"
-	$(call SYNTH,$(TOP),$(TOP_LIST),$(SDC),$(SYNTH_LIBS),$(SYNTH_DONT_USE),$(BUILD)/synth,$(PARAMS_full),rst_n)
-	@cat $(BUILD)/synth/summary.txt
+	@echo "synth: $(SYNTH_TOP), $(SYNTH_PARAMS)"
+	$(call SYNTH,$(SYNTH_TOP),$(TOP_LIST),$(SDC),$(SYNTH_LIBS),$(SYNTH_DONT_USE),$(SYNTH_DIR),$(SYNTH_PARAMS),$(SYNTH_RESET))
+	@cat $(SYNTH_DIR)/summary.txt
 
 clean:
 	rm -rf $(BUILD)

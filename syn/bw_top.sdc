@@ -12,13 +12,21 @@ set input_min 40
 set output_max [expr {0.2 * $clock_period}]
 set output_min -20
 
+# The block's reset input is rst_n, and a unit laid out alone has rst
+set reset_ports [get_ports -quiet {rst_n rst}]
 set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
+if {[llength $reset_ports] > 0} {
+  set data_inputs [delete_from_list $data_inputs $reset_ports]
+}
 set_input_delay -max $input_max -clock clk $data_inputs
 set_input_delay -min $input_min -clock clk $data_inputs
 set_output_delay -max $output_max -clock clk [all_outputs]
 set_output_delay -min $output_min -clock clk [all_outputs]
 
-# The reset input is asynchronous to clk. It only reaches the asynchronous
-# controls of the two-flop synchronizer, which retimes its release, so the
-# path from the port is not timed.
-set_false_path -from [get_ports rst_n]
+# rst_n is asynchronous to clk and only reaches the asynchronous controls of
+# the two-flop synchronizer, which retimes its release. A unit's rst comes
+# from that synchronizer and is buffered in layout, so synthesis leaves it
+# untimed like the block's own reset net.
+if {[llength $reset_ports] > 0} {
+  set_false_path -from $reset_ports
+}
