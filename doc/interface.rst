@@ -106,10 +106,15 @@ The accuracy target of the requirements (channel impulse response error
 energy at least 45 dB below the window energy, at an input RMS 12 dB below
 full scale) assumes gain settings that keep every stage near its full scale
 without overflow. At N = 4,096 these are ``FFT_SCALE`` = 0x07F (the first
-seven stages halved), ``BEAM_SHIFT`` = 2 and ``ZC_AMP`` = 0xFFFF. The reset
-value of ``FFT_SCALE`` (0xFFF, every stage halved) never overflows, but at
-N = 4,096 it leaves too little signal above the rounding noise for the
-target.
+seven stages halved), ``BEAM_SHIFT`` = 2 and ``ZC_AMP`` = 0xFFFF. Halving
+every stage instead (0xFFF) never overflows, but at N = 4,096 it leaves too
+little signal above the rounding noise for the target.
+
+The schedule follows one rule at every N: the first n - 5 stages are halved
+and the last five are not. This gives 0x01F at N = 1,024 and 0x03F at
+N = 2,048. ``FFT_SCALE`` resets to the schedule of the reset N
+(``LOG2N_MAX``). When you select a smaller N, write its schedule too, because
+the reset value then halves more stages than the rule does.
 
 A single noise-free path at an integer delay leaves every other delay bin at
 the quantization floor, which is a power of at most 2 (one LSB of the window

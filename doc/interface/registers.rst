@@ -253,7 +253,11 @@ apply at the commit. Direct registers are marked D.
      - 11:0
      - scale-by-half schedule, one bit per FFT stage
      - RW S
-     - 0xFFF
+     - see below
+
+``FFT_SCALE`` resets to a schedule that halves every stage but the last five
+at the reset N, which is the build's ``LOG2N_MAX``. It is 0x01F when
+``LOG2N_MAX`` is 10, 0x03F when it is 11 and 0x07F when it is 12.
 
 .. list-table:: Ingress
    :header-rows: 1

@@ -246,13 +246,18 @@ module bw_csr #(
 
   localparam [2:0] SWEEP_RESET = 3'b100;
 
+  // Halve every FFT stage but the last five, which suits the reset N
+  localparam UNSCALED_STAGES = 5;
+  localparam [W_FFT_SCALE-1:0] FFT_SCALE_RESET =
+      {W_FFT_SCALE{1'b1}} >> (W_FFT_SCALE - LOG2N_MAX + UNSCALED_STAGES);
+
   function [SHADOW_W-1:0] shadow_reset;
     input [ENTRY_W-1:0] sweep_entry;
     integer reset_slot;
     begin
       shadow_reset = {SHADOW_W{1'b0}};
       shadow_reset[F_TOLERANCE+:W_TOLERANCE] = 8'd4;
-      shadow_reset[F_FFT_SCALE+:W_FFT_SCALE] = 12'hFFF;
+      shadow_reset[F_FFT_SCALE+:W_FFT_SCALE] = FFT_SCALE_RESET;
       shadow_reset[F_DC_SHIFT+:W_DC_SHIFT] = 4'd8;
       shadow_reset[F_SAT_LIMIT+:W_SAT_LIMIT] = 16'hFFFF;
       shadow_reset[F_DROP_LIMIT+:W_DROP_LIMIT] = 16'hFFFF;

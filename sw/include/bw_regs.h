@@ -141,6 +141,9 @@
 #define BW_LOG2N_2K              11u
 #define BW_LOG2N_4K              12u
 
+/* FFT_SCALE schedule that halves all stages but the last five, also the reset value at LOG2N_MAX */
+#define BW_FFT_SCALE_FOR(log2n)  ((1u << ((uint32_t)(log2n) - 5u)) - 1u)
+
 /* TONE_CTRL and TONE_STATUS */
 #define BW_TONE_CTRL_ENABLE      (1u << 0)
 #define BW_TONE_CTRL_GAIN(g)     (((uint32_t)(g) & 0xFu) << 4)

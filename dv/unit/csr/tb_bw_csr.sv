@@ -240,7 +240,7 @@ module tb_bw_csr #(
 
   function automatic void model_init();
     define_shadow(TOLERANCE, 'hFF, 4);
-    define_shadow(FFT_SCALE, 'hFFF, 'hFFF);
+    define_shadow(FFT_SCALE, 'hFFF, (1 << (LOG2N_MAX - 5)) - 1);
     define_shadow(DC_SHIFT, 'hF, 8);
     define_shadow(SAT_LIMIT, 'hFFFF, 'hFFFF);
     define_shadow(DROP_LIMIT, 'hFFFF, 'hFFFF);
