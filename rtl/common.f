@@ -1,5 +1,6 @@
 +incdir+rtl/include
 rtl/common/bw_reset_sync.v
+rtl/common/bw_square.v
 rtl/common/bw_ram_macro.v
 rtl/common/bw_ram_sp.v
 rtl/common/bw_fifo_flop.v

@@ -124,16 +124,35 @@ module bw_ram_sp #(
         assign rdata = row_rdata[0][WIDTH-1:0];
       end
     end else begin : g_registers
-      reg [WIDTH-1:0] mem       [0:DEPTH-1];
-      reg [WIDTH-1:0] rdata_reg;
+      localparam WORDS = 1 << ADDR_W;
+
+      // The read decodes every address, so words beyond DEPTH read as zero
+      // and keep the decoder within the array.
+      wire [WIDTH-1:0] word     [0:WORDS-1];
+      reg  [WIDTH-1:0] rdata_reg;
+
+      genvar word_index;
+      for (word_index = 0; word_index < WORDS; word_index = word_index + 1) begin : g_word
+        if (word_index < DEPTH) begin : g_stored
+          localparam [ADDR_W-1:0] WORD_ADDR = word_index;
+          reg [WIDTH-1:0] word_reg;
+
+          always @(posedge clk) begin
+            if (en && we && addr == WORD_ADDR) begin
+              word_reg <= wdata;
+            end
+          end
+
+          assign word[word_index] = word_reg;
+        end else begin : g_absent
+          assign word[word_index] = {WIDTH{1'b0}};
+        end
+      end
 
       // Read the old word, then write
       always @(posedge clk) begin
         if (en) begin
-          if (we) begin
-            mem[addr] <= wdata;
-          end
-          rdata_reg <= mem[addr];
+          rdata_reg <= word[addr];
         end
       end
 

@@ -4,7 +4,7 @@ COMMON_SIM = $(SIM_RUN) -f rtl/common.f -f rtl/macros.f -f rtl/common_sva.f
 
 COMMON_TESTS := test-common-fifo-small test-common-fifo-wide test-common-fifo-sliced \
 	test-common-fifo-banked test-common-ram-registers test-common-ram-deep \
-	test-common-ram-short test-common-ram-banked
+	test-common-ram-short test-common-ram-banked test-common-ram-odd test-common-square
 
 UNIT_TESTS += test-common
 .PHONY: test-common $(COMMON_TESTS)
@@ -35,6 +35,14 @@ test-common-ram-short:
 
 test-common-ram-banked:
 	$(call run_test,common_ram_banked,$(COMMON_SIM) dv/unit/common/tb_bw_ram_sp.sv --top tb_bw_ram_sp -G DEPTH=640 -G WIDTH=256 --seed 8 $(call SIM_RANDOM_INIT,bw_ram_sp,8))
+
+# RAM wrapper in registers with a depth that is not a power of two
+test-common-ram-odd:
+	$(call run_test,common_ram_odd,$(COMMON_SIM) dv/unit/common/tb_bw_ram_sp.sv --top tb_bw_ram_sp -G DEPTH=14 -G WIDTH=32 --seed 9 $(call SIM_RANDOM_INIT,bw_ram_sp,9))
+
+# Pipelined square, every input value
+test-common-square:
+	$(call run_test,common_square,$(COMMON_SIM) dv/unit/common/tb_bw_square.sv --top tb_bw_square --seed 10)
 
 # Coverage of each FIFO and RAM tiling
 COMMON_COV_FIFO := -f rtl/common.f -f rtl/macros.f -f rtl/common_sva.f dv/unit/common/tb_bw_fifo.sv \
