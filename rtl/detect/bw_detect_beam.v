@@ -37,26 +37,29 @@ module bw_detect_beam #(
   localparam HIGH_W = SUM_W - POWER_W;
   localparam MIN_SHIFT = 6;
 
-  // Take the bin, then square both parts
-  reg [`BW_CPLX_W-1:0] data_reg;
+  // Square both parts over two clocks, then add
+  wire [POWER_W-1:0] square_i;
+  wire [POWER_W-1:0] square_q;
+  reg  [POWER_W-1:0] power_reg;
+
+  bw_square #(
+      .WIDTH(HALF_W)
+  ) u_square_i (
+      .clk   (clk),
+      .value (s_data[HALF_W-1:0]),
+      .square(square_i)
+  );
+
+  bw_square #(
+      .WIDTH(HALF_W)
+  ) u_square_q (
+      .clk   (clk),
+      .value (s_data[2*HALF_W-1:HALF_W]),
+      .square(square_q)
+  );
 
   always @(posedge clk) begin
-    data_reg <= s_data;
-  end
-
-  wire signed [  HALF_W-1:0] in_i = $signed(data_reg[HALF_W-1:0]);
-  wire signed [  HALF_W-1:0] in_q = $signed(data_reg[2*HALF_W-1:HALF_W]);
-  wire signed [2*HALF_W-1:0] square_i = in_i * in_i;
-  wire signed [2*HALF_W-1:0] square_q = in_q * in_q;
-
-  reg         [ POWER_W-1:0] square_i_reg;
-  reg         [ POWER_W-1:0] square_q_reg;
-  reg         [ POWER_W-1:0] power_reg;
-
-  always @(posedge clk) begin
-    square_i_reg <= $unsigned(square_i);
-    square_q_reg <= $unsigned(square_q);
-    power_reg    <= square_i_reg + square_q_reg;
+    power_reg <= square_i + square_q;
   end
 
   // Decide the peak one bin late, when its right neighbour is known

@@ -182,7 +182,15 @@ module bw_pdap_bank #(
 
   // Stage 3: saturating add, each sum enters at the top lane and moves down,
   // so no lane select sits in front of the adder
-  wire [  POWER_W:0] sum = {1'b0, old_reg[POWER_W-1:0]} + {1'b0, power3_reg};
+  localparam LOW_W = POWER_W / 2;
+  localparam HIGH_W = POWER_W - LOW_W;
+
+  // Add in two halves, with the upper half ready for either carry
+  wire [    LOW_W:0] sum_low = {1'b0, old_reg[LOW_W-1:0]} + {1'b0, power3_reg[LOW_W-1:0]};
+  wire [   HIGH_W:0] sum_high = {1'b0, old_reg[POWER_W-1:LOW_W]} + {1'b0, power3_reg[POWER_W-1:LOW_W]};
+  wire [   HIGH_W:0] sum_high_carry = {1'b0, old_reg[POWER_W-1:LOW_W]} +
+      {1'b0, power3_reg[POWER_W-1:LOW_W]} + {{HIGH_W{1'b0}}, 1'b1};
+  wire [  POWER_W:0] sum = {sum_low[LOW_W] ? sum_high_carry : sum_high, sum_low[LOW_W-1:0]};
   wire [POWER_W-1:0] sum_limited = sum[POWER_W] ? POWER_MAX : sum[POWER_W-1:0];
   wire [ WORD_W-1:0] word_next = {sum_limited, acc_reg};
 

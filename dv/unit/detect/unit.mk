@@ -1,6 +1,6 @@
 # Detection
 
-DETECT_SOURCES := -f rtl/detect.f
+DETECT_SOURCES := -f rtl/detect.f rtl/common/bw_square.v
 DETECT_CHECKERS := rtl/detect/bw_detect_checker.sv
 DETECT_TB := dv/unit/detect/bw_detect_model_pkg.sv dv/unit/detect/tb_bw_detect.sv --top tb_bw_detect
 DETECT_SIM = $(SIM_RUN) $(DETECT_SOURCES) $(DETECT_CHECKERS) $(DETECT_TB)

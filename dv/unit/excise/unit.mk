@@ -1,6 +1,6 @@
 # Narrowband excision
 
-EXCISE_SIM = $(SIM_RUN) -I rtl/include -f rtl/excise.f \
+EXCISE_SIM = $(SIM_RUN) -I rtl/include -f rtl/excise.f rtl/common/bw_square.v \
 	rtl/excise/bw_excise_checker.sv rtl/excise/bw_excise_budget_checker.sv \
 	dv/unit/excise/bw_excise_model_pkg.sv \
 	dv/unit/excise/tb_bw_excise.sv --top tb_bw_excise
@@ -24,7 +24,7 @@ test-excise-2k:
 	$(call run_test,excise_2k,$(EXCISE_SIM) -G LANES=4 -G LOG2N_MAX=12 -G LOG2N=11 -G SEED=3 --seed 3 $(call SIM_RANDOM_INIT,bw_excise,3))
 
 COV_TESTS += excise_reduced
-COV_SOURCES_excise_reduced := -I rtl/include -f rtl/excise.f \
+COV_SOURCES_excise_reduced := -I rtl/include -f rtl/excise.f rtl/common/bw_square.v \
 	rtl/excise/bw_excise_checker.sv rtl/excise/bw_excise_budget_checker.sv \
 	dv/unit/excise/bw_excise_model_pkg.sv dv/unit/excise/tb_bw_excise.sv --top tb_bw_excise \
 	-G LANES=4 -G LOG2N_MAX=10 -G LOG2N=10 -G SEED=1
