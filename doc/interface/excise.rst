@@ -52,7 +52,7 @@ Ports
 Latency and frames
 ~~~~~~~~~~~~~~~~~~
 
-The output stream is the input stream delayed by exactly 19 clocks, with the
+The output stream is the input stream delayed by exactly 23 clocks, with the
 data of zeroed bins replaced by zero on every lane. ``m_data`` is zero while
 ``m_valid`` is low. A frame is complete when the bin at position N-1 passes.
 A frame that is cut short (by a new ``s_sop`` or by ``s_valid`` falling)
@@ -151,7 +151,7 @@ strongest become the prior list of the next frame.
 Counts and hint
 ~~~~~~~~~~~~~~~
 
-For every complete frame, ``stat_valid`` is high for one clock, 19 clocks after
+For every complete frame, ``stat_valid`` is high for one clock, 23 clocks after
 the bin at position N-1 arrives (when that bin leaves), with ``stat_zeroed`` =
 Z (0 to 16) and ``stat_over`` = the number of candidates counted over the
 budget. If Z > 0, ``tone_hint_valid`` is high in the same clock, with

@@ -33,9 +33,7 @@ module bw_excise #(
   localparam CFG_W = `BW_CFG_W;
   localparam DATA_W = LANES * 32;
   localparam LANE_BITS = (LANES > 1) ? $clog2(LANES) : 1;
-  localparam GROUPS = (LANES + 3) / 4;
   localparam SQUARE_W = 32;
-  localparam GROUP_W = SQUARE_W + 2;
   localparam TOTAL_W = SQUARE_W + LANE_BITS;
   localparam POWER_SHIFT = 8;
   localparam POWER_W = TOTAL_W - POWER_SHIFT;
@@ -43,9 +41,12 @@ module bw_excise #(
   localparam SUM_W = POWER_W + 3;
   localparam RATIO_W = 16;
   localparam HALF_W = (POWER_W + 1) / 2;
-  localparam LATENCY = 19;
-  localparam MEAN_STAGE = 15;
-  localparam CAND_STAGE = 18;
+  localparam QUARTER_W = (HALF_W + 1) / 2;
+  localparam POWER_STAGE = 7;
+  localparam MEAN_STAGE = POWER_STAGE + 11;
+  localparam CAND_STAGE = MEAN_STAGE + 4;
+  localparam LATENCY = CAND_STAGE + 1;
+  localparam TREE_LANES = 16;
   localparam SIDE_W = 2 + TAG_W + IDX_W;
   localparam POS_W = LOG2N_MAX;
 
@@ -91,69 +92,72 @@ module bw_excise #(
     end
   end
 
-  // Square every lane
-  wire [SQUARE_W-1:0] lane_square[0:LANES-1];
+  // Square every lane over two clocks, then zero the masked lanes
+  wire [SQUARE_W:0] lane_square[0:TREE_LANES-1];
+  reg  [LANES-1:0] counted_reg;
+  reg  [LANES-1:0] counted2_reg;
+
+  always @(posedge clk) begin
+    counted_reg  <= s_valid ? ~mask_now : {LANES{1'b0}};
+    counted2_reg <= counted_reg;
+  end
 
   genvar lane_index;
   generate
-    for (lane_index = 0; lane_index < LANES; lane_index = lane_index + 1) begin : g_square
-      wire signed [15:0] bin_i = $signed(s_data[lane_index*32+:16]);
-      wire signed [15:0] bin_q = $signed(s_data[lane_index*32+16+:16]);
-      wire counted = s_valid && !mask_now[lane_index];
+    for (lane_index = 0; lane_index < TREE_LANES; lane_index = lane_index + 1) begin : g_square
+      if (lane_index < LANES) begin : g_present
+        wire [15:0] bin_i = s_data[lane_index*32+:16];
+        wire [15:0] bin_q = s_data[lane_index*32+16+:16];
+        wire [SQUARE_W-1:0] square_i;
+        wire [SQUARE_W-1:0] square_q;
 
-      reg signed [SQUARE_W-1:0] square_i_reg;
-      reg signed [SQUARE_W-1:0] square_q_reg;
+        bw_square #(
+            .WIDTH(16)
+        ) u_square_i (
+            .clk   (clk),
+            .value (bin_i),
+            .square(square_i)
+        );
 
-      always @(posedge clk) begin
-        if (counted) begin
-          square_i_reg <= bin_i * bin_i;
-          square_q_reg <= bin_q * bin_q;
-        end else begin
-          square_i_reg <= $signed({SQUARE_W{1'b0}});
-          square_q_reg <= $signed({SQUARE_W{1'b0}});
-        end
+        bw_square #(
+            .WIDTH(16)
+        ) u_square_q (
+            .clk   (clk),
+            .value (bin_q),
+            .square(square_q)
+        );
+
+        assign lane_square[lane_index] = counted2_reg[lane_index] ?
+            {1'b0, square_i} + {1'b0, square_q} : {(SQUARE_W + 1) {1'b0}};
+      end else begin : g_absent
+        assign lane_square[lane_index] = {(SQUARE_W + 1) {1'b0}};
       end
-
-      assign lane_square[lane_index] = $unsigned(square_i_reg) + $unsigned(square_q_reg);
     end
   endgenerate
 
-  // Sum over the lanes
-  reg [SQUARE_W-1:0] lane_power_reg[0:LANES-1];
-  integer lane;
-  reg [GROUP_W-1:0] group_power_reg[0:GROUPS-1];
+  // Sum over the lanes, two operands per add
+  reg [SQUARE_W:0] lane_power_reg[0:TREE_LANES-1];
+  reg [SQUARE_W+1:0] lane_pair_reg[0:TREE_LANES/2-1];
+  reg [SQUARE_W+2:0] lane_quad_reg[0:TREE_LANES/4-1];
+  reg [SQUARE_W+3:0] lane_half_reg[0:1];
   reg [POWER_W-1:0] power_reg;
-  reg [TOTAL_W-1:0] total_power;
-  integer group;
+  integer lane;
 
-  reg [GROUP_W-1:0] group_power[0:GROUPS-1];
-
-  always @(*) begin
-    for (group = 0; group < GROUPS; group = group + 1) begin
-      group_power[group] = {GROUP_W{1'b0}};
-      for (lane = 4 * group; lane < 4 * group + 4 && lane < LANES; lane = lane + 1) begin
-        group_power[group] = group_power[group] + {2'b00, lane_power_reg[lane]};
-      end
-    end
-  end
+  wire [SQUARE_W+4:0] total_power = {1'b0, lane_half_reg[0]} + {1'b0, lane_half_reg[1]};
 
   always @(posedge clk) begin
-    for (lane = 0; lane < LANES; lane = lane + 1) begin
+    for (lane = 0; lane < TREE_LANES; lane = lane + 1) begin
       lane_power_reg[lane] <= lane_square[lane];
     end
-    for (group = 0; group < GROUPS; group = group + 1) begin
-      group_power_reg[group] <= group_power[group];
+    for (lane = 0; lane < TREE_LANES / 2; lane = lane + 1) begin
+      lane_pair_reg[lane] <= {1'b0, lane_power_reg[2*lane]} + {1'b0, lane_power_reg[2*lane+1]};
     end
-  end
-
-  always @(*) begin
-    total_power = {TOTAL_W{1'b0}};
-    for (group = 0; group < GROUPS; group = group + 1) begin
-      total_power = total_power + {{(TOTAL_W - GROUP_W) {1'b0}}, group_power_reg[group]};
+    for (lane = 0; lane < TREE_LANES / 4; lane = lane + 1) begin
+      lane_quad_reg[lane] <= {1'b0, lane_pair_reg[2*lane]} + {1'b0, lane_pair_reg[2*lane+1]};
     end
-  end
-
-  always @(posedge clk) begin
+    for (lane = 0; lane < 2; lane = lane + 1) begin
+      lane_half_reg[lane] <= {1'b0, lane_quad_reg[2*lane]} + {1'b0, lane_quad_reg[2*lane+1]};
+    end
     power_reg <= total_power[TOTAL_W-1:POWER_SHIFT];
   end
 
@@ -184,7 +188,7 @@ module bw_excise #(
   end
 
   // Carry the bin to the decision
-  reg [POWER_W-1:0] own_power_reg[5:CAND_STAGE];
+  reg [POWER_W-1:0] own_power_reg[POWER_STAGE+1:CAND_STAGE];
   reg [IDX_W-1:0] index_reg[1:CAND_STAGE];
   reg [CAND_STAGE:1] near_start_reg;
   reg [CAND_STAGE:1] near_end_reg;
@@ -192,8 +196,8 @@ module bw_excise #(
   reg [CAND_STAGE:1] frame_reg;
 
   always @(posedge clk) begin
-    own_power_reg[5] <= power_reg;
-    for (stage = 6; stage <= CAND_STAGE; stage = stage + 1) begin
+    own_power_reg[POWER_STAGE+1] <= power_reg;
+    for (stage = POWER_STAGE + 2; stage <= CAND_STAGE; stage = stage + 1) begin
       own_power_reg[stage] <= own_power_reg[stage-1];
     end
     index_reg[1] <= s_index;
@@ -251,20 +255,36 @@ module bw_excise #(
     end
   end
 
-  // Multiply the mean by the ratio
+  // Multiply the mean by the ratio, first in quarters of the mean
+  reg [RATIO_W+QUARTER_W-1:0] partial_reg[0:3];
   reg [RATIO_W+HALF_W-1:0] product_high_reg;
   reg [RATIO_W+HALF_W-1:0] product_low_reg;
+  reg enable_partial_reg;
   reg enable_bin_reg;
 
-  wire [RATIO_W-1:0] mean_high = {
-    {(RATIO_W - POWER_W + HALF_W) {1'b0}}, mean_reg[POWER_W-1:HALF_W]
+  wire [2*QUARTER_W:0] mean_high = {
+    {(2 * QUARTER_W + 1 - POWER_W + HALF_W) {1'b0}}, mean_reg[POWER_W-1:HALF_W]
   };
-  wire [RATIO_W-1:0] mean_low = {{(RATIO_W - HALF_W) {1'b0}}, mean_reg[HALF_W-1:0]};
+  wire [2*QUARTER_W:0] mean_low = {{(2 * QUARTER_W + 1 - HALF_W) {1'b0}}, mean_reg[HALF_W-1:0]};
 
   always @(posedge clk) begin
-    product_high_reg <= ratio_reg * mean_high;
-    product_low_reg  <= ratio_reg * mean_low;
-    enable_bin_reg   <= enable_reg;
+    partial_reg[0] <= ratio_reg * mean_low[QUARTER_W-1:0];
+    partial_reg[1] <= ratio_reg * mean_low[2*QUARTER_W-1:QUARTER_W];
+    partial_reg[2] <= ratio_reg * mean_high[QUARTER_W-1:0];
+    partial_reg[3] <= ratio_reg * mean_high[2*QUARTER_W-1:QUARTER_W];
+    enable_partial_reg <= enable_reg;
+  end
+
+  // Add the quarters of each half
+  wire [RATIO_W+2*QUARTER_W-1:0] product_high = ({{QUARTER_W{1'b0}}, partial_reg[3]} << QUARTER_W) +
+      {{QUARTER_W{1'b0}}, partial_reg[2]};
+  wire [RATIO_W+2*QUARTER_W-1:0] product_low = ({{QUARTER_W{1'b0}}, partial_reg[1]} << QUARTER_W) +
+      {{QUARTER_W{1'b0}}, partial_reg[0]};
+
+  always @(posedge clk) begin
+    product_high_reg <= product_high[RATIO_W+HALF_W-1:0];
+    product_low_reg  <= product_low[RATIO_W+HALF_W-1:0];
+    enable_bin_reg   <= enable_partial_reg;
   end
 
   // Compare with the bin power
@@ -308,8 +328,8 @@ module bw_excise #(
       .tone_hint_bin  (tone_hint_bin)
   );
 
-  // Delay the sideband and the data to the decision. The data delay is 18
-  // clocks of every lane, 9,216 bits in the shipped build, and stays in flops
+  // Delay the sideband and the data to the decision. The data delay is 22
+  // clocks of every lane, 11,264 bits in the shipped build, and stays in flops
   // because a RAM would have to read and write on every clock.
   reg [DATA_W-1:0] out_reg;
 

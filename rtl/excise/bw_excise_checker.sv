@@ -19,7 +19,7 @@ module bw_excise_checker #(
     input logic                tone_hint_valid
 );
 
-  localparam [4:0] LATENCY = 5'd19;
+  localparam [4:0] LATENCY = 5'd23;
 
   // Clocks since reset, saturating
   logic [4:0] settled;

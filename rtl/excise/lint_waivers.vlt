@@ -10,5 +10,7 @@ lint_off -rule UNUSEDSIGNAL -file "*/bw_excise.v" -match "*'mean_*'*"
 // Only the excision fields of the period configuration are read here.
 lint_off -rule UNUSEDSIGNAL -file "*/bw_excise.v" -match "*'mean_cfg'*"
 
-// The checker compares the output with the input 19 clocks earlier.
+// The products of the reduced build keep a top bit that is always zero.
+lint_off -rule UNUSEDSIGNAL -file "*/bw_excise.v" -match "*'product_*'*"
+// The checker compares the output with the input 23 clocks earlier.
 lint_off -rule TICKCOUNT -file "*/bw_excise_checker.sv"

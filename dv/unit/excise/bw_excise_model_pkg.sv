@@ -4,7 +4,7 @@ package bw_excise_model_pkg;
 
   localparam int MAX_LANES = 16;
   localparam int TABLE_DEPTH = 8;
-  localparam int LATENCY = 19;
+  localparam int LATENCY = 23;
   localparam int LOOK_AHEAD = 8;
   localparam int SETTINGS_DELAY = 15;
   localparam int BUDGET = 16;
