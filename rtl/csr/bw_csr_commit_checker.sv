@@ -8,7 +8,11 @@ module bw_csr_commit_checker #(
     input logic             apply,
     input logic             commit_apply,
     input logic             recip_busy,
-    input logic [WIDTH-1:0] active
+    input logic [WIDTH-1:0] active,
+    input logic             enable,
+    input logic             enable_out,
+    input logic [      3:0] log2n,
+    input logic [      3:0] log2n_out
 );
 
   // Applied values change only at a commit
@@ -21,15 +25,26 @@ module bw_csr_commit_checker #(
   apply_waits_for_recip :
   assert property (@(posedge clk) disable iff (rst) apply |-> !recip_busy);
 
+  // The port copies follow their registers
+  enable_copy_equal :
+  assert property (@(posedge clk) disable iff (rst) enable_out == enable);
+
+  log2n_copy_equal :
+  assert property (@(posedge clk) disable iff (rst) log2n_out == log2n);
+
 endmodule
 
-bind bw_csr bw_csr_commit_checker #(
+bind bw_csr_regs bw_csr_commit_checker #(
     .WIDTH(SHADOW_W)
 ) u_commit_checker (
     .clk         (clk),
     .rst         (rst),
     .apply       (apply),
-    .commit_apply(cfg_commit_apply),
+    .commit_apply(commit_apply),
     .recip_busy  (recip_busy),
-    .active      (active_reg)
+    .active      (active_reg),
+    .enable      (enable_reg),
+    .enable_out  (enable_out_reg),
+    .log2n       (log2n_reg),
+    .log2n_out   (log2n_out_reg)
 );

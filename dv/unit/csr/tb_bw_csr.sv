@@ -1083,7 +1083,7 @@ module tb_bw_csr #(
     if (held_aw.size() != 1 || held_w.size() != 1) fail("COMMIT write not accepted at once");
     opening_next = 1;
     cycle();
-    if (dut.commit_pending_reg !== 1'b1)
+    if (dut.u_regs.commit_pending_reg !== 1'b1)
       fail("COMMIT write did not take effect in the opening clock");
     run(4);
     if (cfg_tolerance !== 3) fail("commit written in the opening clock applied at that opening");

@@ -1,0 +1,107 @@
+// Interrupts and commands of bw_csr
+
+`include "bw_defs.vh"
+
+module bw_csr_events #(
+    parameter LANES     = 16,
+    parameter SLOTS     = 16,
+    parameter LOG2N_MAX = 12
+) (
+    input  wire                        clk,
+    input  wire                        rst,
+    input  wire                        reg_write,
+    input  wire [                13:0] reg_write_word,
+    input  wire [                31:0] reg_write_data,
+    input  wire [                 3:0] reg_write_strb,
+    input  wire                        apply,
+    input  wire                        window_ok,
+    input  wire [                 9:0] irq_enable,
+    input  wire                        event_slip,
+    input  wire                        event_cancel,
+    input  wire                        event_table_full,
+    input  wire                        event_lane_masked,
+    input  wire                        event_ifft_saturation,
+    input  wire                        event_epoch_drained,
+    input  wire                        event_dma_error,
+    input  wire                        excise_stat_valid,
+    input  wire [                 4:0] excise_stat_zeroed,
+    input  wire [     `BW_INDEX_W-1:0] excise_stat_over,
+    output wire [                 9:0] irq_status,
+    output wire [                 4:0] excise_zeroed,
+    output wire [     `BW_INDEX_W-1:0] excise_over,
+    output wire                        irq,
+    output wire                        cmd_epoch_end,
+    output wire [`BW_DMA_CHANNELS-1:0] cmd_ring_restart,
+    output wire [           LANES-1:0] cmd_unmask
+);
+
+`include "bw_csr_map.vh"
+
+  reg  [      IRQ_W-1:0] irq_status_reg;
+  reg  [            4:0] excise_zeroed_reg;
+  reg  [`BW_INDEX_W-1:0] excise_over_reg;
+  reg                    epoch_end_reg;
+  reg  [         CH-1:0] restart_reg;
+  reg  [      LANES-1:0] unmask_reg;
+
+  // Decode the command writes, which are never refused
+  wire [           15:0] write_addr = {reg_write_word, 2'b00};
+  wire [           31:0] write_mask = {
+    {8{reg_write_strb[3]}}, {8{reg_write_strb[2]}}, {8{reg_write_strb[1]}}, {8{reg_write_strb[0]}}
+  };
+  wire [           31:0] write_bits = reg_write_data & write_mask;
+  wire [           31:0] ctrl_bits = (reg_write && write_addr == A_CTRL) ? write_bits : 32'd0;
+
+  // Pulse the commands
+  always @(posedge clk) begin
+    if (rst) begin
+      epoch_end_reg <= 1'b0;
+      restart_reg <= {CH{1'b0}};
+      unmask_reg <= {LANES{1'b0}};
+    end else begin
+      epoch_end_reg <= ctrl_bits[CTRL_EPOCH_END];
+      restart_reg <= ctrl_bits[CTRL_RESTART+:CH];
+      unmask_reg <= (reg_write && write_addr == A_LANE_UNMASK) ? write_bits[LANES-1:0] :
+                    {LANES{1'b0}};
+    end
+  end
+
+  // Collect the interrupt events
+  wire [IRQ_W-1:0] irq_events;
+  assign irq_events[IRQ_SLIP] = event_slip;
+  assign irq_events[IRQ_CANCEL] = event_cancel;
+  assign irq_events[IRQ_TABLE_FULL] = event_table_full;
+  assign irq_events[IRQ_LANE_MASKED] = event_lane_masked;
+  assign irq_events[IRQ_IFFT_SATURATION] = event_ifft_saturation;
+  assign irq_events[IRQ_EPOCH_DRAINED] = event_epoch_drained;
+  assign irq_events[IRQ_DMA_ERROR] = event_dma_error;
+  assign irq_events[IRQ_COMMIT_APPLIED] = apply;
+  assign irq_events[IRQ_WINDOW_REFUSED] = apply & ~window_ok;
+  assign irq_events[IRQ_EXCISE_OVER] = excise_stat_valid & (|excise_stat_over);
+
+  wire [IRQ_W-1:0] irq_clear =
+      (reg_write && write_addr == A_IRQ_STATUS) ? write_bits[IRQ_W-1:0] : {IRQ_W{1'b0}};
+
+  always @(posedge clk) begin
+    if (rst) begin
+      irq_status_reg <= {IRQ_W{1'b0}};
+      excise_zeroed_reg <= 5'd0;
+      excise_over_reg <= {`BW_INDEX_W{1'b0}};
+    end else begin
+      irq_status_reg <= (irq_status_reg & ~irq_clear) | irq_events;
+      if (excise_stat_valid) begin
+        excise_zeroed_reg <= excise_stat_zeroed;
+        excise_over_reg   <= excise_stat_over;
+      end
+    end
+  end
+
+  assign irq_status = irq_status_reg;
+  assign excise_zeroed = excise_zeroed_reg;
+  assign excise_over = excise_over_reg;
+  assign irq = |(irq_status_reg & irq_enable);
+  assign cmd_epoch_end = epoch_end_reg;
+  assign cmd_ring_restart = restart_reg;
+  assign cmd_unmask = unmask_reg;
+
+endmodule
