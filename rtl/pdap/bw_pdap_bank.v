@@ -182,24 +182,7 @@ module bw_pdap_bank #(
 
   // Stage 3: saturating add, each sum enters at the top lane and moves down,
   // so no lane select sits in front of the adder
-  localparam LOW_W = POWER_W / 2;
-  localparam HIGH_W = POWER_W - LOW_W;
-
-  // Add the lower half one clock early, from the bin that old_reg takes next
-  reg  [    LOW_W:0] sum_low_reg;
-
-  wire [  LOW_W-1:0] old_low_next =
-      old_load ? (empty2_reg ? {LOW_W{1'b0}} :
-                  forward ? write_data_reg[LOW_W-1:0] : ram_rdata[LOW_W-1:0]) :
-      add3_reg ? old_reg[POWER_W+LOW_W-1:POWER_W] : old_reg[LOW_W-1:0];
-
-  always @(posedge clk) begin
-    sum_low_reg <= {1'b0, old_low_next} + {1'b0, power2_reg[LOW_W-1:0]};
-  end
-
-  wire [   HIGH_W:0] sum_high = {1'b0, old_reg[POWER_W-1:LOW_W]} +
-      {1'b0, power3_reg[POWER_W-1:LOW_W]} + {{HIGH_W{1'b0}}, sum_low_reg[LOW_W]};
-  wire [  POWER_W:0] sum = {sum_high, sum_low_reg[LOW_W-1:0]};
+  wire [  POWER_W:0] sum = {1'b0, old_reg[POWER_W-1:0]} + {1'b0, power3_reg};
   wire [POWER_W-1:0] sum_limited = sum[POWER_W] ? POWER_MAX : sum[POWER_W-1:0];
   wire [ WORD_W-1:0] word_next = {sum_limited, acc_reg};
 
