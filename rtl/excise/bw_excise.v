@@ -93,7 +93,8 @@ module bw_excise #(
   end
 
   // Square every lane over two clocks, then zero the masked lanes
-  wire [SQUARE_W:0] lane_square[0:TREE_LANES-1];
+  wire [SQUARE_W-1:0] lane_square_i[0:TREE_LANES-1];
+  wire [SQUARE_W-1:0] lane_square_q[0:TREE_LANES-1];
   reg  [LANES-1:0] counted_reg;
   reg  [LANES-1:0] counted2_reg;
 
@@ -106,8 +107,6 @@ module bw_excise #(
   generate
     for (lane_index = 0; lane_index < TREE_LANES; lane_index = lane_index + 1) begin : g_square
       if (lane_index < LANES) begin : g_present
-        wire [15:0] bin_i = s_data[lane_index*32+:16];
-        wire [15:0] bin_q = s_data[lane_index*32+16+:16];
         wire [SQUARE_W-1:0] square_i;
         wire [SQUARE_W-1:0] square_q;
 
@@ -115,7 +114,7 @@ module bw_excise #(
             .WIDTH(16)
         ) u_square_i (
             .clk   (clk),
-            .value (bin_i),
+            .value (s_data[lane_index*32+:16]),
             .square(square_i)
         );
 
@@ -123,41 +122,60 @@ module bw_excise #(
             .WIDTH(16)
         ) u_square_q (
             .clk   (clk),
-            .value (bin_q),
+            .value (s_data[lane_index*32+16+:16]),
             .square(square_q)
         );
 
-        assign lane_square[lane_index] = counted2_reg[lane_index] ?
-            {1'b0, square_i} + {1'b0, square_q} : {(SQUARE_W + 1) {1'b0}};
+        assign lane_square_i[lane_index] = counted2_reg[lane_index] ? square_i : {SQUARE_W{1'b0}};
+        assign lane_square_q[lane_index] = counted2_reg[lane_index] ? square_q : {SQUARE_W{1'b0}};
       end else begin : g_absent
-        assign lane_square[lane_index] = {(SQUARE_W + 1) {1'b0}};
+        assign lane_square_i[lane_index] = {SQUARE_W{1'b0}};
+        assign lane_square_q[lane_index] = {SQUARE_W{1'b0}};
       end
     end
   endgenerate
 
-  // Sum over the lanes, two operands per add
-  reg [SQUARE_W:0] lane_power_reg[0:TREE_LANES-1];
-  reg [SQUARE_W+1:0] lane_pair_reg[0:TREE_LANES/2-1];
-  reg [SQUARE_W+2:0] lane_quad_reg[0:TREE_LANES/4-1];
-  reg [SQUARE_W+3:0] lane_half_reg[0:1];
+  // Sum over the lanes in two narrow trees, one for the lower 16 bits of each
+  // square and one for the upper bits, and join them at the end. Every add
+  // stays below 22 bits, because a wide ripple add does not fit the clock.
+  localparam PART_W = 16;
+  localparam EIGHT_W = PART_W + 4;
+  localparam TOTAL_PART_W = PART_W + 5;
+
+  reg [PART_W:0] lane_low_reg[0:TREE_LANES-1];
+  reg [PART_W:0] lane_high_reg[0:TREE_LANES-1];
+  reg [PART_W+1:0] pair_low_reg[0:TREE_LANES/2-1];
+  reg [PART_W+1:0] pair_high_reg[0:TREE_LANES/2-1];
+  reg [EIGHT_W-1:0] eight_low_reg[0:1];
+  reg [EIGHT_W-1:0] eight_high_reg[0:1];
+  reg [TOTAL_PART_W-1:0] total_low_reg;
+  reg [TOTAL_PART_W-1:0] total_high_reg;
   reg [POWER_W-1:0] power_reg;
   integer lane;
 
-  wire [SQUARE_W+4:0] total_power = {1'b0, lane_half_reg[0]} + {1'b0, lane_half_reg[1]};
+  wire [TOTAL_PART_W:0] total_upper = {1'b0, total_high_reg} +
+      {{(PART_W + 1) {1'b0}}, total_low_reg[TOTAL_PART_W-1:PART_W]};
+  wire [TOTAL_PART_W+PART_W:0] total_power = {total_upper, total_low_reg[PART_W-1:0]};
 
   always @(posedge clk) begin
     for (lane = 0; lane < TREE_LANES; lane = lane + 1) begin
-      lane_power_reg[lane] <= lane_square[lane];
+      lane_low_reg[lane]  <= {1'b0, lane_square_i[lane][PART_W-1:0]} +
+                             {1'b0, lane_square_q[lane][PART_W-1:0]};
+      lane_high_reg[lane] <= {1'b0, lane_square_i[lane][SQUARE_W-1:PART_W]} +
+                             {1'b0, lane_square_q[lane][SQUARE_W-1:PART_W]};
     end
     for (lane = 0; lane < TREE_LANES / 2; lane = lane + 1) begin
-      lane_pair_reg[lane] <= {1'b0, lane_power_reg[2*lane]} + {1'b0, lane_power_reg[2*lane+1]};
-    end
-    for (lane = 0; lane < TREE_LANES / 4; lane = lane + 1) begin
-      lane_quad_reg[lane] <= {1'b0, lane_pair_reg[2*lane]} + {1'b0, lane_pair_reg[2*lane+1]};
+      pair_low_reg[lane]  <= {1'b0, lane_low_reg[2*lane]} + {1'b0, lane_low_reg[2*lane+1]};
+      pair_high_reg[lane] <= {1'b0, lane_high_reg[2*lane]} + {1'b0, lane_high_reg[2*lane+1]};
     end
     for (lane = 0; lane < 2; lane = lane + 1) begin
-      lane_half_reg[lane] <= {1'b0, lane_quad_reg[2*lane]} + {1'b0, lane_quad_reg[2*lane+1]};
+      eight_low_reg[lane] <= {2'b00, pair_low_reg[4*lane]} + {2'b00, pair_low_reg[4*lane+1]} +
+                             {2'b00, pair_low_reg[4*lane+2]} + {2'b00, pair_low_reg[4*lane+3]};
+      eight_high_reg[lane] <= {2'b00, pair_high_reg[4*lane]} + {2'b00, pair_high_reg[4*lane+1]} +
+                              {2'b00, pair_high_reg[4*lane+2]} + {2'b00, pair_high_reg[4*lane+3]};
     end
+    total_low_reg  <= {1'b0, eight_low_reg[0]} + {1'b0, eight_low_reg[1]};
+    total_high_reg <= {1'b0, eight_high_reg[0]} + {1'b0, eight_high_reg[1]};
     power_reg <= total_power[TOTAL_W-1:POWER_SHIFT];
   end
 
@@ -268,10 +286,10 @@ module bw_excise #(
   wire [2*QUARTER_W:0] mean_low = {{(2 * QUARTER_W + 1 - HALF_W) {1'b0}}, mean_reg[HALF_W-1:0]};
 
   always @(posedge clk) begin
-    partial_reg[0] <= ratio_reg * mean_low[QUARTER_W-1:0];
-    partial_reg[1] <= ratio_reg * mean_low[2*QUARTER_W-1:QUARTER_W];
-    partial_reg[2] <= ratio_reg * mean_high[QUARTER_W-1:0];
-    partial_reg[3] <= ratio_reg * mean_high[2*QUARTER_W-1:QUARTER_W];
+    partial_reg[0] <= ratio_reg * {{(RATIO_W - QUARTER_W) {1'b0}}, mean_low[QUARTER_W-1:0]};
+    partial_reg[1] <= ratio_reg * {{(RATIO_W - QUARTER_W) {1'b0}}, mean_low[2*QUARTER_W-1:QUARTER_W]};
+    partial_reg[2] <= ratio_reg * {{(RATIO_W - QUARTER_W) {1'b0}}, mean_high[QUARTER_W-1:0]};
+    partial_reg[3] <= ratio_reg * {{(RATIO_W - QUARTER_W) {1'b0}}, mean_high[2*QUARTER_W-1:QUARTER_W]};
     enable_partial_reg <= enable_reg;
   end
 

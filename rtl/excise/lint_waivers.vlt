@@ -14,3 +14,6 @@ lint_off -rule UNUSEDSIGNAL -file "*/bw_excise.v" -match "*'mean_cfg'*"
 lint_off -rule UNUSEDSIGNAL -file "*/bw_excise.v" -match "*'product_*'*"
 // The checker compares the output with the input 23 clocks earlier.
 lint_off -rule TICKCOUNT -file "*/bw_excise_checker.sv"
+// The power drops the low bits of the lane total, and the reduced build
+// leaves its top bits zero.
+lint_off -rule UNUSEDSIGNAL -file "*/bw_excise.v" -match "*'total_power'*"
