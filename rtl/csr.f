@@ -1,5 +1,4 @@
 +incdir+rtl/include
-+incdir+rtl/csr
 rtl/csr/bw_csr_axil.v
 rtl/csr/bw_csr_regs.v
 rtl/csr/bw_csr_events.v

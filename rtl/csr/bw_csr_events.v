@@ -3,9 +3,7 @@
 `include "bw_defs.vh"
 
 module bw_csr_events #(
-    parameter LANES     = 16,
-    parameter SLOTS     = 16,
-    parameter LOG2N_MAX = 12
+    parameter LANES = 16
 ) (
     input  wire                        clk,
     input  wire                        rst,
@@ -35,7 +33,26 @@ module bw_csr_events #(
     output wire [           LANES-1:0] cmd_unmask
 );
 
-`include "bw_csr_map.vh"
+  // Addresses and bits of the commands
+  localparam CH = `BW_DMA_CHANNELS;
+  localparam IRQ_W = 10;
+  localparam [15:0] A_CTRL = 16'h008;
+  localparam [15:0] A_IRQ_STATUS = 16'h010;
+  localparam [15:0] A_LANE_UNMASK = 16'h064;
+  localparam CTRL_EPOCH_END = 2;
+  localparam CTRL_RESTART = 4;
+
+  // Interrupt bits
+  localparam IRQ_SLIP = 0;
+  localparam IRQ_CANCEL = 1;
+  localparam IRQ_TABLE_FULL = 2;
+  localparam IRQ_LANE_MASKED = 3;
+  localparam IRQ_IFFT_SATURATION = 4;
+  localparam IRQ_EPOCH_DRAINED = 5;
+  localparam IRQ_DMA_ERROR = 6;
+  localparam IRQ_COMMIT_APPLIED = 7;
+  localparam IRQ_WINDOW_REFUSED = 8;
+  localparam IRQ_EXCISE_OVER = 9;
 
   reg  [      IRQ_W-1:0] irq_status_reg;
   reg  [            4:0] excise_zeroed_reg;
