@@ -240,7 +240,7 @@ module tb_bw_csr #(
 
   function automatic void model_init();
     define_shadow(TOLERANCE, 'hFF, 4);
-    define_shadow(FFT_SCALE, 'hFFF, 'hFFF);
+    define_shadow(FFT_SCALE, 'hFFF, (1 << (LOG2N_MAX - 5)) - 1);
     define_shadow(DC_SHIFT, 'hF, 8);
     define_shadow(SAT_LIMIT, 'hFFFF, 'hFFFF);
     define_shadow(DROP_LIMIT, 'hFFFF, 'hFFFF);
@@ -1083,7 +1083,7 @@ module tb_bw_csr #(
     if (held_aw.size() != 1 || held_w.size() != 1) fail("COMMIT write not accepted at once");
     opening_next = 1;
     cycle();
-    if (dut.commit_pending_reg !== 1'b1)
+    if (dut.u_regs.commit_pending_reg !== 1'b1)
       fail("COMMIT write did not take effect in the opening clock");
     run(4);
     if (cfg_tolerance !== 3) fail("commit written in the opening clock applied at that opening");
