@@ -40,7 +40,7 @@ Ports
    * - ``cfg_*``
      - in
      - see below
-     - Settings from bw_csr, used as they stand in each clock.
+     - Settings from bw_csr, see Held settings.
    * - ``cmd_unmask``
      - in
      - LANES
@@ -77,6 +77,43 @@ Ports
      - out
      - 2, 32
      - Register outputs, see Tone canceller.
+
+Held settings
+~~~~~~~~~~~~~
+
+The unit works on a held copy of the ingress settings: ``cfg_dc_shift``,
+``cfg_sat_limit``, ``cfg_drop_limit``, ``cfg_var_floor``,
+``cfg_tone_enable``, ``cfg_tone_gain``, ``cfg_tone_release_level`` and
+``cfg_tone_release_periods``. ``cfg_log2n`` is not part of it. The copy of
+input clock t, H(t), is defined as follows:
+
+* H(t) is the value on the ``cfg_*`` ports in clock t when ``s_valid`` is low
+  in clock t, or when ``s_valid`` and ``s_sop`` are both high in clock t.
+* Otherwise H(t) = H(t-1).
+* In the first clock after reset, H(t-1) stands for the reset values of the
+  ingress registers (DC shift 8, both limits 0xFFFF, floor 0 and every
+  canceller setting 0).
+
+Because a period opens with ``s_sop`` and ends before the next ``s_sop`` or
+the next clock with ``s_valid`` low, H is constant over the input clocks of a
+period. A setting that changes on the ports while a period runs reaches the
+unit when the next period opens, or in the first clock with ``s_valid`` low
+if that comes first.
+
+Wherever this section names a ``cfg_*`` setting of the list, it means H. Work
+that happens in an input clock t uses H(t): the conditioning of the sample and
+the DC update of clock t, the clearing of the DC registers, and the clock by
+clock rules of the canceller (the start, the hint test and the switch off with
+``cfg_tone_enable`` low). The end-of-period work of a complete period uses
+H(E), the copy of its last input clock E, even when it runs during the next
+period:
+
+* the breach test of the lane statistics,
+* the frequency step, the state change and the release test of the canceller,
+  which take effect at E+64 (whether the canceller is still on in clock E+63
+  remains a clock by clock rule).
+
+A cut period has no end-of-period work that uses a setting.
 
 Data path
 ~~~~~~~~~

@@ -77,8 +77,12 @@ application goes into the shadow only and applies with the next commit.
 
 Each opened period copies the applied values of the period settings into its
 entry of the period table, and every unit works on a period with that copy.
-The ingress, tolerance, schedule and epoch settings are used directly in their
-applied form.
+The tolerance, schedule and epoch settings are used directly in their applied
+form. bw_ingress keeps a held copy of the ingress settings that takes the
+applied values when a period opens at its input and in every clock without a
+sample there,
+so every period, including the work that ends it, uses the values that were
+applied when it opened (see Lane ingress, Held settings).
 
 The window rule w0 + 1,024 <= N is checked when the commit applies. If the
 shadow ``WIN_START`` breaks it, the applied window start keeps its value,
