@@ -80,9 +80,8 @@ entry of the period table, and every unit works on a period with that copy.
 The tolerance, schedule and epoch settings are used directly in their applied
 form. bw_ingress keeps a held copy of the ingress settings that takes the
 applied values when a period opens at its input and in every clock without a
-sample there,
-so every period, including the work that ends it, uses the values that were
-applied when it opened (see Lane ingress, Held settings).
+sample there, so every period, including the work that ends it, uses the
+values that were applied when it opened (see Lane ingress, Held settings).
 
 The window rule w0 + 1,024 <= N is checked when the commit applies. If the
 shadow ``WIN_START`` breaks it, the applied window start keeps its value,
