@@ -59,6 +59,8 @@ module bw_ingress #(
   localparam AMP_LOAD_STAGE = 4;
   localparam MASK_POST_DELAY = 40;
   localparam SIDE_W = 2 + TAG_W + IDX_W;
+  localparam GROUP_LANES = 4;
+  localparam GROUPS = (LANES + GROUP_LANES - 1) / GROUP_LANES;
 
   // Period boundaries
   reg              in_period_reg;
@@ -89,16 +91,74 @@ module bw_ingress #(
     end
   end
 
+  // Held settings
+  reg        [15:0] held_sat_limit_reg;
+  reg        [15:0] held_drop_limit_reg;
+  reg        [31:0] held_var_floor_reg;
+  reg               held_tone_enable_reg;
+  reg        [ 3:0] held_tone_gain_reg;
+  reg        [31:0] held_release_level_reg;
+  reg        [ 3:0] held_release_periods_reg;
+
+  wire              settings_take = !s_valid || s_sop;
+  wire       [15:0] now_sat_limit = settings_take ? cfg_sat_limit : held_sat_limit_reg;
+  wire       [15:0] now_drop_limit = settings_take ? cfg_drop_limit : held_drop_limit_reg;
+  wire       [31:0] now_var_floor = settings_take ? cfg_var_floor : held_var_floor_reg;
+  wire              now_tone_enable = settings_take ? cfg_tone_enable : held_tone_enable_reg;
+  wire       [ 3:0] now_tone_gain = settings_take ? cfg_tone_gain : held_tone_gain_reg;
+  wire       [31:0] now_release_level = settings_take ? cfg_tone_release_level : held_release_level_reg;
+  wire       [ 3:0] now_release_periods = settings_take ? cfg_tone_release_periods :
+      held_release_periods_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      held_sat_limit_reg       <= 16'hffff;
+      held_drop_limit_reg      <= 16'hffff;
+      held_var_floor_reg       <= 32'd0;
+      held_tone_enable_reg     <= 1'b0;
+      held_tone_gain_reg       <= 4'd0;
+      held_release_level_reg   <= 32'd0;
+      held_release_periods_reg <= 4'd0;
+    end else begin
+      held_sat_limit_reg       <= now_sat_limit;
+      held_drop_limit_reg      <= now_drop_limit;
+      held_var_floor_reg       <= now_var_floor;
+      held_tone_enable_reg     <= now_tone_enable;
+      held_tone_gain_reg       <= now_tone_gain;
+      held_release_level_reg   <= now_release_level;
+      held_release_periods_reg <= now_release_periods;
+    end
+  end
+
+  // Keep the copy of the last complete period for its end work
+  reg [15:0] end_sat_limit_reg;
+  reg [15:0] end_drop_limit_reg;
+  reg [31:0] end_var_floor_reg;
+  reg [ 3:0] end_tone_gain_reg;
+  reg [31:0] end_release_level_reg;
+  reg [ 3:0] end_release_periods_reg;
+
+  always @(posedge clk) begin
+    if (period_last) begin
+      end_sat_limit_reg       <= now_sat_limit;
+      end_drop_limit_reg      <= now_drop_limit;
+      end_var_floor_reg       <= now_var_floor;
+      end_tone_gain_reg       <= now_tone_gain;
+      end_release_level_reg   <= now_release_level;
+      end_release_periods_reg <= now_release_periods;
+    end
+  end
+
   // Complete period events
-  reg     [      2:0] complete_delay_reg;
+  reg     [      3:0] complete_delay_reg;
   reg     [TAG_W-1:0] complete_tag_reg   [0:2];
   integer             stage;
 
   always @(posedge clk) begin
     if (rst) begin
-      complete_delay_reg <= 3'd0;
+      complete_delay_reg <= 4'd0;
     end else begin
-      complete_delay_reg <= {complete_delay_reg[1:0], complete_reg};
+      complete_delay_reg <= {complete_delay_reg[2:0], complete_reg};
     end
     complete_tag_reg[0] <= period_tag_reg;
     for (stage = 1; stage < 3; stage = stage + 1) begin
@@ -108,6 +168,7 @@ module bw_ingress #(
 
   wire snapshot = complete_delay_reg[1];
   wire period_estimate = complete_delay_reg[2];
+  wire period_update = complete_delay_reg[3];
   wire [TAG_W-1:0] estimate_tag = complete_tag_reg[2];
   wire [LANES-1:0] entry_mask[0:`BW_TABLE_DEPTH-1];
 
@@ -167,6 +228,42 @@ module bw_ingress #(
   wire [LANES*AMP_W-1:0] amp_i;
   wire [LANES*AMP_W-1:0] amp_q;
 
+  // Copies of the DC shift and the NCO for each group of lanes
+  wire [GROUPS*4-1:0] group_dc_shift;
+  wire [GROUPS*16-1:0] group_nco_cos;
+  wire [GROUPS*16-1:0] group_nco_sin;
+  wire [GROUPS*16-1:0] group_cancel_cos;
+  wire [GROUPS*16-1:0] group_cancel_sin;
+
+  genvar group;
+  generate
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_group
+      reg [3:0] dc_shift_reg;
+      reg signed [15:0] nco_cos_reg;
+      reg signed [15:0] nco_sin_reg;
+      reg signed [15:0] cancel_cos_reg;
+      reg signed [15:0] cancel_sin_reg;
+
+      always @(posedge clk) begin
+        if (rst) begin
+          dc_shift_reg <= 4'd8;
+        end else begin
+          dc_shift_reg <= group_dc_shift[group*4+:4];
+        end
+        nco_cos_reg    <= nco_cos;
+        nco_sin_reg    <= nco_sin;
+        cancel_cos_reg <= cancel_cos;
+        cancel_sin_reg <= cancel_sin;
+      end
+
+      assign group_dc_shift[group*4+:4]     = settings_take ? cfg_dc_shift : dc_shift_reg;
+      assign group_nco_cos[group*16+:16]    = nco_cos_reg;
+      assign group_nco_sin[group*16+:16]    = nco_sin_reg;
+      assign group_cancel_cos[group*16+:16] = cancel_cos_reg;
+      assign group_cancel_sin[group*16+:16] = cancel_sin_reg;
+    end
+  endgenerate
+
   genvar lane;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
@@ -181,12 +278,12 @@ module bw_ingress #(
           .stat_enable    (stat_enable),
           .stat_first     (stat_first),
           .second_half    (second_half),
-          .cfg_dc_shift   (cfg_dc_shift),
+          .dc_shift       (group_dc_shift[(lane/GROUP_LANES)*4+:4]),
           .cfg_log2n      (cfg_log2n),
-          .nco_cos        (nco_cos),
-          .nco_sin        (nco_sin),
-          .cancel_cos     (cancel_cos),
-          .cancel_sin     (cancel_sin),
+          .nco_cos        (group_nco_cos[(lane/GROUP_LANES)*16+:16]),
+          .nco_sin        (group_nco_sin[(lane/GROUP_LANES)*16+:16]),
+          .cancel_cos     (group_cancel_cos[(lane/GROUP_LANES)*16+:16]),
+          .cancel_sin     (group_cancel_sin[(lane/GROUP_LANES)*16+:16]),
           .amp_load       (amp_load),
           .out_valid      (out_valid),
           .snapshot       (snapshot),
@@ -244,9 +341,9 @@ module bw_ingress #(
       .clk              (clk),
       .rst              (rst),
       .cfg_log2n        (cfg_log2n),
-      .cfg_sat_limit    (cfg_sat_limit),
-      .cfg_drop_limit   (cfg_drop_limit),
-      .cfg_var_floor    (cfg_var_floor),
+      .cfg_sat_limit    (end_sat_limit_reg),
+      .cfg_drop_limit   (end_drop_limit_reg),
+      .cfg_var_floor    (end_var_floor_reg),
       .cmd_unmask       (cmd_unmask),
       .start            (period_estimate),
       .hold_sum_i       (hold_sum_i),
@@ -289,15 +386,16 @@ module bw_ingress #(
       .clk                     (clk),
       .rst                     (rst),
       .cfg_log2n               (cfg_log2n),
-      .cfg_tone_enable         (cfg_tone_enable),
-      .cfg_tone_gain           (cfg_tone_gain),
-      .cfg_tone_release_level  (cfg_tone_release_level),
-      .cfg_tone_release_periods(cfg_tone_release_periods),
+      .cfg_tone_enable         (now_tone_enable),
+      .cfg_tone_gain           (end_tone_gain_reg),
+      .cfg_tone_release_level  (end_release_level_reg),
+      .cfg_tone_release_periods(end_release_periods_reg),
       .sop_in                  (stat_first),
       .tone_hint_valid         (tone_hint_valid),
       .tone_hint_bin           (tone_hint_bin),
       .period_complete         (complete_reg),
       .period_estimate         (period_estimate),
+      .period_update           (period_update),
       .period_mask             (estimate_mask),
       .period_bad              (lane_period_bad),
       .lane_z1_i               (hold_z1_i),

@@ -13,7 +13,7 @@ module bw_ingress_lane #(
     input  wire                          stat_enable,
     input  wire                          stat_first,
     input  wire                          second_half,
-    input  wire        [            3:0] cfg_dc_shift,
+    input  wire        [            3:0] dc_shift,
     input  wire        [`BW_LOG2N_W-1:0] cfg_log2n,
     input  wire signed [           15:0] nco_cos,
     input  wire signed [           15:0] nco_sin,
@@ -54,7 +54,8 @@ module bw_ingress_lane #(
   localparam AMP_W = 17;
   localparam CANCEL_W = 19;
   localparam NORM_W = 16;
-  localparam Y_DELAY = 6;
+  localparam Y_DELAY = 5;
+  localparam DROP_DELAY = 6;
 
   localparam [4:0] NORM_BIAS = NORM_W - 2;
 
@@ -83,22 +84,64 @@ module bw_ingress_lane #(
   wire signed [SAMPLE_W-1:0] x_i = $signed({code_i, 4'b0000});
   wire signed [SAMPLE_W-1:0] x_q = $signed({code_q, 4'b0000});
 
-  // DC tracking
-  reg signed [DC_W-1:0] dc_i_reg;
-  reg signed [DC_W-1:0] dc_q_reg;
+  // Input term and decoded shift of the DC tracker
+  reg signed [DC_W-1:0] term_i_reg;
+  reg signed [DC_W-1:0] term_q_reg;
+  reg signed [SAMPLE_W-1:0] x_i_reg;
+  reg signed [SAMPLE_W-1:0] x_q_reg;
+  reg [15:1] decay_select_reg;
+  reg dc_clear_reg;
+  reg dc_track_reg;
 
-  wire [4:0] dc_up_shift = 5'd16 - {1'b0, cfg_dc_shift};
+  wire [4:0] dc_up_shift = 5'd16 - {1'b0, dc_shift};
   wire signed [DC_W-1:0] x_i_wide = $signed({{(DC_W - SAMPLE_W) {x_i[SAMPLE_W-1]}}, x_i});
   wire signed [DC_W-1:0] x_q_wide = $signed({{(DC_W - SAMPLE_W) {x_q[SAMPLE_W-1]}}, x_q});
-  wire signed [DC_W-1:0] dc_i_next = dc_i_reg - (dc_i_reg >>> cfg_dc_shift) + (x_i_wide <<< dc_up_shift);
-  wire signed [DC_W-1:0] dc_q_next = dc_q_reg - (dc_q_reg >>> cfg_dc_shift) + (x_q_wide <<< dc_up_shift);
-  wire dc_track = sample_valid && !dropped && !saturated;
+  wire [15:0] decay_decoded = 16'd1 << dc_shift;
 
   always @(posedge clk) begin
-    if (rst || cfg_dc_shift == 4'd0) begin
+    term_i_reg <= x_i_wide <<< dc_up_shift;
+    term_q_reg <= x_q_wide <<< dc_up_shift;
+    x_i_reg <= x_i;
+    x_q_reg <= x_q;
+    decay_select_reg <= decay_decoded[15:1];
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      dc_clear_reg <= 1'b0;
+      dc_track_reg <= 1'b0;
+    end else begin
+      dc_clear_reg <= dc_shift == 4'd0;
+      dc_track_reg <= sample_valid && !dropped && !saturated;
+    end
+  end
+
+  // DC tracking, one clock after the sample
+  reg signed [DC_W-1:0] dc_i_reg;
+  reg signed [DC_W-1:0] dc_q_reg;
+  reg signed [DC_W-1:0] decay_i;
+  reg signed [DC_W-1:0] decay_q;
+  integer shift;
+
+  always @(*) begin
+    decay_i = {DC_W{1'b0}};
+    decay_q = {DC_W{1'b0}};
+    for (shift = 1; shift < 16; shift = shift + 1) begin
+      if (decay_select_reg[shift]) begin
+        decay_i = decay_i | (dc_i_reg >>> shift);
+        decay_q = decay_q | (dc_q_reg >>> shift);
+      end
+    end
+  end
+
+  wire signed [DC_W-1:0] dc_i_next = dc_i_reg - decay_i + term_i_reg;
+  wire signed [DC_W-1:0] dc_q_next = dc_q_reg - decay_q + term_q_reg;
+
+  always @(posedge clk) begin
+    if (rst || dc_clear_reg) begin
       dc_i_reg <= {DC_W{1'b0}};
       dc_q_reg <= {DC_W{1'b0}};
-    end else if (dc_track) begin
+    end else if (dc_track_reg) begin
       dc_i_reg <= dc_i_next;
       dc_q_reg <= dc_q_next;
     end
@@ -116,12 +159,12 @@ module bw_ingress_lane #(
       {{SAMPLE_W{1'b0}}, dc_q_reg[15]}
   );
   wire signed [SAMPLE_W+1:0] y_i_full = $signed(
-      {{2{x_i[SAMPLE_W-1]}}, x_i}
+      {{2{x_i_reg[SAMPLE_W-1]}}, x_i_reg}
   ) - $signed(
       {dc_i_round[SAMPLE_W], dc_i_round}
   );
   wire signed [SAMPLE_W+1:0] y_q_full = $signed(
-      {{2{x_q[SAMPLE_W-1]}}, x_q}
+      {{2{x_q_reg[SAMPLE_W-1]}}, x_q_reg}
   ) - $signed(
       {dc_q_round[SAMPLE_W], dc_q_round}
   );
@@ -145,8 +188,6 @@ module bw_ingress_lane #(
   );
 
   // Stage 1
-  reg signed [SAMPLE_W-1:0] y_i_reg;
-  reg signed [SAMPLE_W-1:0] y_q_reg;
   reg signed [   ADC_W-1:0] stat_i_reg;
   reg signed [   ADC_W-1:0] stat_q_reg;
   reg                       sat_d1_reg;
@@ -158,8 +199,6 @@ module bw_ingress_lane #(
   reg                       flag_sat_reg;
 
   always @(posedge clk) begin
-    y_i_reg    <= dropped ? $signed({SAMPLE_W{1'b0}}) : y_i_sat;
-    y_q_reg    <= dropped ? $signed({SAMPLE_W{1'b0}}) : y_q_sat;
     stat_i_reg <= dropped ? $signed({ADC_W{1'b0}}) : code_i;
     stat_q_reg <= dropped ? $signed({ADC_W{1'b0}}) : code_q;
     sat_d1_reg <= saturated;
@@ -188,6 +227,15 @@ module bw_ingress_lane #(
 
   assign flag_dropout    = flag_drop_reg;
   assign flag_saturation = flag_sat_reg;
+
+  // DC-free sample
+  reg signed [SAMPLE_W-1:0] y_i_reg;
+  reg signed [SAMPLE_W-1:0] y_q_reg;
+
+  always @(posedge clk) begin
+    y_i_reg <= drop_d1_reg ? $signed({SAMPLE_W{1'b0}}) : y_i_sat;
+    y_q_reg <= drop_d1_reg ? $signed({SAMPLE_W{1'b0}}) : y_q_sat;
+  end
 
   // Stage 2, squares of the codes
   reg         [   SQ_W-1:0] square_reg;
@@ -281,6 +329,7 @@ module bw_ingress_lane #(
   reg signed [31:0] prod_qc_reg;
   reg signed [31:0] prod_is_reg;
   reg               half_d2_reg;
+  reg               half_d3_reg;
 
   always @(posedge clk) begin
     prod_ic_reg <= y_i_reg * nco_cos;
@@ -288,14 +337,17 @@ module bw_ingress_lane #(
     prod_qc_reg <= y_q_reg * nco_cos;
     prod_is_reg <= y_i_reg * nco_sin;
     half_d2_reg <= half_d1_reg;
+    half_d3_reg <= half_d2_reg;
   end
 
   // Round the correlation terms
   reg signed  [CORR_W-1:0] corr_i_reg;
   reg signed  [CORR_W-1:0] corr_q_reg;
-  reg                      half_d3_reg;
+  reg                      half_d4_reg;
   reg                      enable_d3_reg;
   reg                      first_d3_reg;
+  reg                      enable_d4_reg;
+  reg                      first_d4_reg;
 
   wire signed [      32:0] corr_i_full = prod_ic_reg + prod_qs_reg + 33'sd16384;
   wire signed [      32:0] corr_q_full = prod_qc_reg - prod_is_reg + 33'sd16384;
@@ -303,16 +355,20 @@ module bw_ingress_lane #(
   always @(posedge clk) begin
     corr_i_reg  <= $signed(corr_i_full[32:15]);
     corr_q_reg  <= $signed(corr_q_full[32:15]);
-    half_d3_reg <= half_d2_reg;
+    half_d4_reg <= half_d3_reg;
   end
 
   always @(posedge clk) begin
     if (rst) begin
       enable_d3_reg <= 1'b0;
       first_d3_reg  <= 1'b0;
+      enable_d4_reg <= 1'b0;
+      first_d4_reg  <= 1'b0;
     end else begin
       enable_d3_reg <= enable_d2_reg;
       first_d3_reg  <= first_d2_reg;
+      enable_d4_reg <= enable_d3_reg;
+      first_d4_reg  <= first_d3_reg;
     end
   end
 
@@ -330,15 +386,15 @@ module bw_ingress_lane #(
   );
 
   always @(posedge clk) begin
-    if (first_d3_reg) begin
-      z1_i_reg <= half_d3_reg ? $signed({Z_W{1'b0}}) : corr_i_wide;
-      z1_q_reg <= half_d3_reg ? $signed({Z_W{1'b0}}) : corr_q_wide;
-      z2_i_reg <= half_d3_reg ? corr_i_wide : $signed({Z_W{1'b0}});
-      z2_q_reg <= half_d3_reg ? corr_q_wide : $signed({Z_W{1'b0}});
-    end else if (enable_d3_reg && !half_d3_reg) begin
+    if (first_d4_reg) begin
+      z1_i_reg <= half_d4_reg ? $signed({Z_W{1'b0}}) : corr_i_wide;
+      z1_q_reg <= half_d4_reg ? $signed({Z_W{1'b0}}) : corr_q_wide;
+      z2_i_reg <= half_d4_reg ? corr_i_wide : $signed({Z_W{1'b0}});
+      z2_q_reg <= half_d4_reg ? corr_q_wide : $signed({Z_W{1'b0}});
+    end else if (enable_d4_reg && !half_d4_reg) begin
       z1_i_reg <= z1_i_reg + corr_i_wide;
       z1_q_reg <= z1_q_reg + corr_q_wide;
-    end else if (enable_d3_reg) begin
+    end else if (enable_d4_reg) begin
       z2_i_reg <= z2_i_reg + corr_i_wide;
       z2_q_reg <= z2_q_reg + corr_q_wide;
     end
@@ -459,11 +515,13 @@ module bw_ingress_lane #(
   reg signed [AMP_W-1:0] active_i_reg;
   reg signed [AMP_W-1:0] active_q_reg;
 
+  wire amp_write = estimate_write && !flag_drop_hold_reg && !flag_sat_hold_reg;
+
   always @(posedge clk) begin
     if (rst || amp_clear) begin
       amp_i_reg <= {AMP_W{1'b0}};
       amp_q_reg <= {AMP_W{1'b0}};
-    end else if (estimate_write && !flag_drop_hold_reg && !flag_sat_hold_reg) begin
+    end else if (amp_write) begin
       amp_i_reg <= est_i;
       amp_q_reg <= est_q;
     end
@@ -473,6 +531,9 @@ module bw_ingress_lane #(
     if (rst) begin
       active_i_reg <= {AMP_W{1'b0}};
       active_q_reg <= {AMP_W{1'b0}};
+    end else if (amp_load && amp_write) begin
+      active_i_reg <= est_i;
+      active_q_reg <= est_q;
     end else if (amp_load) begin
       active_i_reg <= amp_i_reg;
       active_q_reg <= amp_q_reg;
@@ -511,16 +572,15 @@ module bw_ingress_lane #(
 
   // Delay the samples to the subtraction
   reg [2*SAMPLE_W-1:0] y_delay_reg[0:Y_DELAY-1];
-  reg [   Y_DELAY-1:0] drop_delay_reg;
+  reg [DROP_DELAY-1:0] drop_delay_reg;
   integer stage;
 
   always @(posedge clk) begin
-    y_delay_reg[0]    <= {y_q_reg, y_i_reg};
-    drop_delay_reg[0] <= drop_d1_reg;
+    y_delay_reg[0] <= {y_q_reg, y_i_reg};
     for (stage = 1; stage < Y_DELAY; stage = stage + 1) begin
-      y_delay_reg[stage]    <= y_delay_reg[stage-1];
-      drop_delay_reg[stage] <= drop_delay_reg[stage-1];
+      y_delay_reg[stage] <= y_delay_reg[stage-1];
     end
+    drop_delay_reg <= {drop_delay_reg[DROP_DELAY-2:0], drop_d1_reg};
   end
 
   // Subtract and saturate
@@ -558,7 +618,7 @@ module bw_ingress_lane #(
   reg [2*SAMPLE_W-1:0] out_reg;
 
   always @(posedge clk) begin
-    if (rst || !out_valid || drop_delay_reg[Y_DELAY-1]) begin
+    if (rst || !out_valid || drop_delay_reg[DROP_DELAY-1]) begin
       out_reg <= {2 * SAMPLE_W{1'b0}};
     end else begin
       out_reg <= {out_q_sat, out_i_sat};

@@ -17,6 +17,7 @@ module bw_ingress_tone #(
     input  wire        [`BW_INDEX_W-1:0] tone_hint_bin,
     input  wire                          period_complete,
     input  wire                          period_estimate,
+    input  wire                          period_update,
     input  wire        [      LANES-1:0] period_mask,
     input  wire        [      LANES-1:0] period_bad,
     input  wire        [   LANES*16-1:0] lane_z1_i,
@@ -43,7 +44,7 @@ module bw_ingress_tone #(
   localparam CORDIC_W = 24;
   localparam COUNT_W = 7;
   localparam AGE_W = 14;
-  localparam CANCEL_DELAY = 4;
+  localparam CANCEL_DELAY = 3;
   localparam LANE_W = (LANES > 1) ? $clog2(LANES) : 1;
   localparam [6:0] LAST_FEED = LANES[6:0];
 
@@ -52,11 +53,11 @@ module bw_ingress_tone #(
   localparam [1:0] STATE_ACQUIRING = 2'd1;
   localparam [1:0] STATE_LOCKED = 2'd2;
 
-  // Sequence points, in clocks after the estimate
-  localparam [COUNT_W-1:0] AT_NORMALIZE = 7'd23;
-  localparam [COUNT_W-1:0] AT_CORDIC = 7'd25;
-  localparam [COUNT_W-1:0] AT_STEP = 7'd50;
-  localparam [COUNT_W-1:0] AT_COMMIT = 7'd59;
+  // Sequence points, in clocks after the update
+  localparam [COUNT_W-1:0] AT_NORMALIZE = 7'd22;
+  localparam [COUNT_W-1:0] AT_CORDIC = 7'd24;
+  localparam [COUNT_W-1:0] AT_STEP = 7'd49;
+  localparam [COUNT_W-1:0] AT_COMMIT = 7'd58;
 
   localparam [15:0] LOCK_LIMIT = 16'd1024;
   localparam [15:0] UNLOCK_LIMIT = 16'd4096;
@@ -221,7 +222,7 @@ module bw_ingress_tone #(
     end
   end
 
-  assign period_tracked = period_estimate && running && tracked_end_reg;
+  assign period_tracked = period_update && running && tracked_end_reg;
 
   assign estimate_write = period_tracked;
 

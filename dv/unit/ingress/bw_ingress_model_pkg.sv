@@ -33,6 +33,18 @@ package bw_ingress_model_pkg;
     int          release_periods;
   } inputs_t;
 
+  // Ingress settings as the unit holds them
+  typedef struct {
+    int     dc_shift;
+    int     sat_limit;
+    int     drop_limit;
+    longint var_floor;
+    bit     tone_enable;
+    int     tone_gain;
+    longint release_level;
+    int     release_periods;
+  } settings_t;
+
   // Registered outputs of one clock
   typedef struct {
     bit valid;
@@ -127,6 +139,10 @@ package bw_ingress_model_pkg;
 
   class ingress_model;
     int lanes;
+
+    // Held copy, and the copy of the last complete period
+    settings_t held;
+    settings_t period_held;
 
     // Data path
     longint dc_i[MAX_LANES];
@@ -236,6 +252,7 @@ package bw_ingress_model_pkg;
 
     // Counters for the testbench
     int commits;
+    int zero_drifts;
     int last_angle;
 
     function new(int lane_count);
@@ -244,6 +261,15 @@ package bw_ingress_model_pkg;
     endfunction
 
     function void reset();
+      held.dc_shift = 8;
+      held.sat_limit = 16'hffff;
+      held.drop_limit = 16'hffff;
+      held.var_floor = 0;
+      held.tone_enable = 0;
+      held.tone_gain = 0;
+      held.release_level = 0;
+      held.release_periods = 0;
+      period_held = held;
       phase = 0;
       freq = 0;
       in_period = 0;
@@ -350,6 +376,19 @@ package bw_ingress_model_pkg;
         return;
       end
 
+      // Take the settings at a period start or while no sample arrives
+      if (!in.valid || in.sop) begin
+        held.dc_shift = in.dc_shift;
+        held.sat_limit = in.sat_limit;
+        held.drop_limit = in.drop_limit;
+        held.var_floor = in.var_floor;
+        held.tone_enable = in.tone_enable;
+        held.tone_gain = in.tone_gain;
+        held.release_level = in.release_level;
+        held.release_periods = in.release_periods;
+      end
+      if (last) period_held = held;
+
       c = sine_of(((phase >> 22) + 256) & 1023);
       s = sine_of((phase >> 22) & 1023);
 
@@ -392,14 +431,14 @@ package bw_ingress_model_pkg;
         sample.dropped[l] = dropped;
 
         // Track DC
-        if (in.dc_shift == 0) begin
+        if (held.dc_shift == 0) begin
           dc_i[l] = 0;
           dc_q[l] = 0;
         end else if (in.valid && !dropped && !saturated) begin
           dc_i[l] =
-              wrap_signed(dc_i[l] - asr(dc_i[l], in.dc_shift) + (xi <<< (16 - in.dc_shift)), 32);
+              wrap_signed(dc_i[l] - asr(dc_i[l], held.dc_shift) + (xi <<< (16 - held.dc_shift)), 32);
           dc_q[l] =
-              wrap_signed(dc_q[l] - asr(dc_q[l], in.dc_shift) + (xq <<< (16 - in.dc_shift)), 32);
+              wrap_signed(dc_q[l] - asr(dc_q[l], held.dc_shift) + (xq <<< (16 - held.dc_shift)), 32);
         end
 
         // Statistics and correlation
@@ -454,7 +493,7 @@ package bw_ingress_model_pkg;
           write.variance = variance;
           write.sat = sat[l];
           write.drop = drop[l];
-          write.breach = sat[l] > in.sat_limit || drop[l] > in.drop_limit || variance < in.var_floor;
+          write.breach = sat[l] > held.sat_limit || drop[l] > held.drop_limit || variance < held.var_floor;
           health_writes.push_back(write);
           est.est_i[l] = clamp(asr(total_i + (64'sd1 <<< (in.log2n - 1)), in.log2n), 17);
           est.est_q[l] = clamp(asr(total_q + (64'sd1 <<< (in.log2n - 1)), in.log2n), 17);
@@ -485,7 +524,7 @@ package bw_ingress_model_pkg;
 
       // Hints and start
       hint_ok = in.hint_valid && hint_seen && (clock - hint_clock) <= (n + n / 2) &&
-          state == STATE_OFF && in.tone_enable;
+          state == STATE_OFF && held.tone_enable;
       next_start_pending = start_pending;
       next_start_freq = start_freq;
       if (hint_ok) begin
@@ -506,8 +545,8 @@ package bw_ingress_model_pkg;
         hint_bin   = in.hint_bin;
         hint_clock = clock;
       end
-      start_apply = first && start_pending && in.tone_enable && state == STATE_OFF;
-      if (!in.tone_enable || start_apply) next_start_pending = 0;
+      start_apply = first && start_pending && held.tone_enable && state == STATE_OFF;
+      if (!held.tone_enable || start_apply) next_start_pending = 0;
 
       // Estimate of a complete period
       if (estimates.size() > 0 && estimates[0].due == clock) begin
@@ -521,18 +560,19 @@ package bw_ingress_model_pkg;
       next_release_count = release_count;
       if (loop_run.active && loop_run.due == clock) begin
         loop_run.active = 0;
-        if (loop_run.eligible && state != STATE_OFF && in.tone_enable) begin
+        if (loop_run.eligible && state != STATE_OFF && held.tone_enable) begin
           bit low = ((loop_run.power_sum > 64'hffff_ffff) ? 64'hffff_ffff : loop_run.power_sum) <
-              in.release_level;
-          int target = (in.release_periods == 0) ? 1 : in.release_periods;
+              period_held.release_level;
+          int target = (period_held.release_periods == 0) ? 1 : period_held.release_periods;
           longint step_value;
           int size = (loop_run.angle < 0) ? -loop_run.angle : loop_run.angle;
           next_release_count = low ? ((release_count == 15) ? 15 : release_count + 1) : 0;
           release_now = next_release_count >= target;
           commits++;
+          if (loop_run.drift_zero) zero_drifts++;
           last_angle = loop_run.angle;
           if (!loop_run.drift_zero) begin
-            step_value = asr(longint'(loop_run.angle) <<< (17 - in.log2n), in.tone_gain);
+            step_value = asr(longint'(loop_run.angle) <<< (17 - in.log2n), period_held.tone_gain);
             next_freq  = (freq + step_value) & 32'hffff_ffff;
           end
           if (release_now) next_state = STATE_OFF;
@@ -541,7 +581,7 @@ package bw_ingress_model_pkg;
         end
       end
 
-      amp_clear = !in.tone_enable || start_apply || release_now;
+      amp_clear = !held.tone_enable || start_apply || release_now;
 
       // Output of the sample five clocks back
       while (pending.size() > 0 && pending[0].clock <= clock - 5) begin
@@ -587,7 +627,7 @@ package bw_ingress_model_pkg;
       end
 
       // The sequence reads the drift and the new amplitudes
-      if (estimate_now && state != STATE_OFF && tracked_end && in.tone_enable && !start_apply) begin
+      if (estimate_now && state != STATE_OFF && tracked_end && held.tone_enable && !start_apply) begin
         longint drift_i = 0;
         longint drift_q = 0;
         longint power_sum = 0;
@@ -613,10 +653,10 @@ package bw_ingress_model_pkg;
           loop_run.angle = cordic_angle(asr(drift_i, shift), asr(drift_q, shift));
         end
       end
-      if (!in.tone_enable || start_apply) loop_run.active = 0;
+      if (!held.tone_enable || start_apply) loop_run.active = 0;
 
       // Canceller state
-      if (!in.tone_enable) begin
+      if (!held.tone_enable) begin
         next_state = STATE_OFF;
       end else if (start_apply) begin
         next_state = STATE_ACQUIRING;
@@ -652,7 +692,7 @@ package bw_ingress_model_pkg;
       // Periods that opened with the canceller on
       if (complete_pending) tracked_end = tracked && !amp_clear;
       else if (amp_clear) tracked_end = 0;
-      if (first) tracked = (state != STATE_OFF && in.tone_enable && !release_now) || start_apply;
+      if (first) tracked = (state != STATE_OFF && held.tone_enable && !release_now) || start_apply;
       else if (amp_clear) tracked = 0;
 
       // Commit

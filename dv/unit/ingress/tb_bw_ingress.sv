@@ -208,6 +208,23 @@ module tb_bw_ingress;
   } unmask_t;
   unmask_t       unmasks         [$];
 
+  // Settings written at a given input clock
+  localparam int SET_DC_SHIFT = 0;
+  localparam int SET_SAT_LIMIT = 1;
+  localparam int SET_DROP_LIMIT = 2;
+  localparam int SET_VAR_FLOOR = 3;
+  localparam int SET_TONE_ENABLE = 4;
+  localparam int SET_TONE_GAIN = 5;
+  localparam int SET_RELEASE_LEVEL = 6;
+  localparam int SET_RELEASE_PERIODS = 7;
+
+  typedef struct {
+    longint due;
+    int     which;
+    longint value;
+  } setting_t;
+  setting_t setting_changes[$];
+
   // Frequency at which the canceller last started
   longint        start_freq_seen;
   int            starts_seen;
@@ -321,6 +338,42 @@ module tb_bw_ingress;
     return ok;
   endfunction
 
+  function automatic void apply_setting(int which, longint value);
+    case (which)
+      SET_DC_SHIFT: cfg_dc_shift = 4'(value);
+      SET_SAT_LIMIT: cfg_sat_limit = 16'(value);
+      SET_DROP_LIMIT: cfg_drop_limit = 16'(value);
+      SET_VAR_FLOOR: cfg_var_floor = 32'(value);
+      SET_TONE_ENABLE: cfg_tone_enable = 1'(value);
+      SET_TONE_GAIN: cfg_tone_gain = 4'(value);
+      SET_RELEASE_LEVEL: cfg_tone_release_level = 32'(value);
+      default: cfg_tone_release_periods = 4'(value);
+    endcase
+  endfunction
+
+  function automatic void schedule_setting(longint due, int which, longint value);
+    setting_t change;
+    change.due = due;
+    change.which = which;
+    change.value = value;
+    setting_changes.push_back(change);
+  endfunction
+
+  // Random setting, other than the enable, written at input clock due
+  function automatic void schedule_random_setting(longint due);
+    int which = $urandom_range(0, 6);
+    if (which == SET_TONE_ENABLE) which = SET_RELEASE_PERIODS;
+    case (which)
+      SET_DC_SHIFT: schedule_setting(due, which, $urandom_range(0, 15));
+      SET_SAT_LIMIT: schedule_setting(due, which, $urandom_range(0, 2));
+      SET_DROP_LIMIT: schedule_setting(due, which, $urandom_range(0, 2));
+      SET_VAR_FLOOR: schedule_setting(due, which, $urandom_range(0, 400));
+      SET_TONE_GAIN: schedule_setting(due, which, $urandom_range(0, 3));
+      SET_RELEASE_LEVEL: schedule_setting(due, which, $urandom_range(0, 2000000));
+      default: schedule_setting(due, which, $urandom_range(0, 15));
+    endcase
+  endfunction
+
   // One clock: check the outputs, then drive and model the inputs
   task automatic tick(bit valid, bit sop, int index);
     inputs_t in;
@@ -376,6 +429,12 @@ module tb_bw_ingress;
       hint = hints.pop_front();
       tone_hint_valid = 1'b1;
       tone_hint_bin = 12'(hint.bin);
+    end
+    for (int k = setting_changes.size() - 1; k >= 0; k--) begin
+      if (setting_changes[k].due <= cycle) begin
+        apply_setting(setting_changes[k].which, setting_changes[k].value);
+        setting_changes.delete(k);
+      end
     end
     cmd_unmask = '0;
     if (unmasks.size() > 0 && unmasks[0].due <= cycle) begin
@@ -752,6 +811,108 @@ module tb_bw_ingress;
     tone_run("zero-sum array", PI * $sin(PI / 6.0), 100, 100, 16, suppression);
     expect_true(dut_out.tone_state == STATE_LOCKED, "canceller locks on a zero-sum tone");
     expect_true(suppression >= 30.0, "zero-sum tone suppressed by 30 dB");
+
+    // Silent lanes give Z1 = Z2 = 0, so the drift sum is zero: the loop keeps the
+    // frequency and the state, and the release test still counts
+    $display("scenario: zero drift sum");
+    clear_scenario();
+    apply_reset(3);
+    noise_rms = 0.0;
+    for (int l = 0; l < LANES; l++) dc_offset[l] = 0;
+    cfg_var_floor = 0;
+    cfg_tone_release_level = 32'd0;
+    starts_seen = 0;
+    begin
+      int commits_before;
+      int zero_before;
+      run_period(N, 100);
+      run_period(N, 100);
+      for (int p = 0; p < 3; p++) run_period();
+      expect_true(starts_seen == 1 && dut_out.tone_state == STATE_ACQUIRING,
+                  "paired hints start the canceller on silent lanes");
+      commits_before = model.commits;
+      zero_before = model.zero_drifts;
+      for (int p = 0; p < 4; p++) run_period();
+      $display("  %0d loop updates, %0d with a zero drift sum", model.commits - commits_before,
+               model.zero_drifts - zero_before);
+      expect_true(model.commits - commits_before >= 3 &&
+                  model.zero_drifts - zero_before == model.commits - commits_before,
+                  "every loop update on silent lanes has a zero drift sum");
+      expect_true(dut_out.tone_freq == 32'(start_freq_seen),
+                  "zero drift sum leaves the frequency at the start value");
+      expect_true(dut_out.tone_state == STATE_ACQUIRING,
+                  "zero drift sum leaves the canceller acquiring");
+      cfg_tone_release_level = 32'd1;
+      run_period();
+      run_period();
+      run_period();
+      expect_true(dut_out.tone_state == STATE_OFF,
+                  "release counts the periods with a zero drift sum");
+    end
+    cfg_var_floor = 100;
+    cfg_tone_release_level = 32'd50000;
+
+    // Settings written at every point of running periods, including the start,
+    // the last sample, the clock after it and the gaps
+    $display("scenario: settings changed while periods run");
+    clear_scenario();
+    apply_reset(3);
+    cfg_tone_release_level = 32'd0;
+    tone_on   = 1;
+    tone_bins = 100.5;
+    tone_amp  = 300.0;
+    tone_step = 0.7;
+    noise_rms = 30.0;
+    stuck_lane = 1;
+    for (int p = 0; p < 14; p++) begin
+      longint start = cycle;
+      if (p >= 4) begin
+        schedule_random_setting(start);
+        schedule_random_setting(start + 1);
+        schedule_random_setting(start + N - 1);
+        schedule_random_setting(start + N);
+        schedule_random_setting(start + N + 1);
+        for (int k = 0; k < 6; k++) schedule_random_setting(start + $urandom_range(2, N - 2));
+      end
+      if (p == 7) begin
+        drop_lane = 2;
+        drop_from = start + 40;
+        drop_to = start + 41;
+      end else begin
+        drop_lane = -1;
+      end
+      run_period(N, (p < 4) ? 100 : -1);
+      if (p == 9) begin
+        schedule_random_setting(cycle + 2);
+        run_gap(5);
+        run_period(N / 2);
+      end
+    end
+    expect_true(starts_seen >= 1, "canceller ran while the settings changed");
+    begin
+      bit state_held;
+      stuck_lane = -1;
+      if (dut_out.tone_state == STATE_OFF) begin
+        run_period(N, 100);
+        run_period(N, 100);
+        run_period(N);
+      end
+      expect_true(dut_out.tone_state != STATE_OFF, "canceller on before the enable is cleared");
+      schedule_setting(cycle + N / 2, SET_TONE_ENABLE, 0);
+      run_period();
+      state_held = dut_out.tone_state != STATE_OFF;
+      run_period();
+      expect_true(state_held && dut_out.tone_state == STATE_OFF,
+                  "enable cleared within a period turns the canceller off at the next start");
+    end
+    cfg_dc_shift = 6;
+    cfg_sat_limit = 0;
+    cfg_drop_limit = 2;
+    cfg_var_floor = 100;
+    cfg_tone_enable = 1;
+    cfg_tone_gain = 1;
+    cfg_tone_release_level = 32'd50000;
+    cfg_tone_release_periods = 2;
 
     // Reset in mid-period, then traffic at once
     $display("scenario: reset in mid-traffic");
