@@ -239,10 +239,10 @@ module bw_ingress #(
   generate
     for (group = 0; group < GROUPS; group = group + 1) begin : g_group
       reg [3:0] dc_shift_reg;
-      reg signed [15:0] nco_cos_reg;
-      reg signed [15:0] nco_sin_reg;
-      reg signed [15:0] cancel_cos_reg;
-      reg signed [15:0] cancel_sin_reg;
+      reg [15:0] nco_cos_reg;
+      reg [15:0] nco_sin_reg;
+      reg [15:0] cancel_cos_reg;
+      reg [15:0] cancel_sin_reg;
 
       always @(posedge clk) begin
         if (rst) begin
@@ -250,10 +250,10 @@ module bw_ingress #(
         end else begin
           dc_shift_reg <= group_dc_shift[group*4+:4];
         end
-        nco_cos_reg    <= nco_cos;
-        nco_sin_reg    <= nco_sin;
-        cancel_cos_reg <= cancel_cos;
-        cancel_sin_reg <= cancel_sin;
+        nco_cos_reg    <= $unsigned(nco_cos);
+        nco_sin_reg    <= $unsigned(nco_sin);
+        cancel_cos_reg <= $unsigned(cancel_cos);
+        cancel_sin_reg <= $unsigned(cancel_sin);
       end
 
       assign group_dc_shift[group*4+:4]     = settings_take ? cfg_dc_shift : dc_shift_reg;
@@ -280,10 +280,10 @@ module bw_ingress #(
           .second_half    (second_half),
           .dc_shift       (group_dc_shift[(lane/GROUP_LANES)*4+:4]),
           .cfg_log2n      (cfg_log2n),
-          .nco_cos        (group_nco_cos[(lane/GROUP_LANES)*16+:16]),
-          .nco_sin        (group_nco_sin[(lane/GROUP_LANES)*16+:16]),
-          .cancel_cos     (group_cancel_cos[(lane/GROUP_LANES)*16+:16]),
-          .cancel_sin     (group_cancel_sin[(lane/GROUP_LANES)*16+:16]),
+          .nco_cos        ($signed(group_nco_cos[(lane/GROUP_LANES)*16+:16])),
+          .nco_sin        ($signed(group_nco_sin[(lane/GROUP_LANES)*16+:16])),
+          .cancel_cos     ($signed(group_cancel_cos[(lane/GROUP_LANES)*16+:16])),
+          .cancel_sin     ($signed(group_cancel_sin[(lane/GROUP_LANES)*16+:16])),
           .amp_load       (amp_load),
           .out_valid      (out_valid),
           .snapshot       (snapshot),

@@ -96,14 +96,14 @@ module bw_ingress_lane #(
   wire [4:0] dc_up_shift = 5'd16 - {1'b0, dc_shift};
   wire signed [DC_W-1:0] x_i_wide = $signed({{(DC_W - SAMPLE_W) {x_i[SAMPLE_W-1]}}, x_i});
   wire signed [DC_W-1:0] x_q_wide = $signed({{(DC_W - SAMPLE_W) {x_q[SAMPLE_W-1]}}, x_q});
-  wire [15:0] decay_decoded = 16'd1 << dc_shift;
+  wire [15:1] decay_decoded = 15'd1 << (dc_shift - 4'd1);
 
   always @(posedge clk) begin
     term_i_reg <= x_i_wide <<< dc_up_shift;
     term_q_reg <= x_q_wide <<< dc_up_shift;
     x_i_reg <= x_i;
     x_q_reg <= x_q;
-    decay_select_reg <= decay_decoded[15:1];
+    decay_select_reg <= decay_decoded;
   end
 
   always @(posedge clk) begin
