@@ -1,7 +1,8 @@
 // Ingress checker
 
 module bw_ingress_checker #(
-    parameter LANES = 16
+    parameter LANES  = 16,
+    parameter GROUPS = 4
 ) (
     input logic                clk,
     input logic                rst,
@@ -19,7 +20,20 @@ module bw_ingress_checker #(
     input logic [   LANES-1:0] cmd_unmask,
     input logic [   LANES-1:0] lane_mask,
     input logic                event_lane_masked,
-    input logic [         1:0] tone_state
+    input logic [         1:0] tone_state,
+    input logic                settings_take,
+    input logic [        15:0] held_sat_limit,
+    input logic [        15:0] held_drop_limit,
+    input logic [        31:0] held_var_floor,
+    input logic                held_tone_enable,
+    input logic [         3:0] held_tone_gain,
+    input logic [        31:0] held_release_level,
+    input logic [         3:0] held_release_periods,
+    input logic [GROUPS*4-1:0] group_dc_shift,
+    input logic signed [  15:0] nco_cos,
+    input logic signed [  15:0] nco_sin,
+    input logic [GROUPS*16-1:0] group_nco_cos,
+    input logic [GROUPS*16-1:0] group_nco_sin
 );
 
   localparam [3:0] LATENCY = 4'd8;
@@ -76,6 +90,26 @@ module bw_ingress_checker #(
   state_encoded :
   assert property (@(posedge clk) disable iff (rst) tone_state != 2'd3);
 
+  // Held settings change only where a period starts or no sample arrives
+  held_between_starts :
+  assert property (@(posedge clk) disable iff (rst) settled > 1 && !$past(
+      settings_take
+  ) |-> $stable(
+      {held_sat_limit, held_drop_limit, held_var_floor, held_tone_enable, held_tone_gain,
+       held_release_level, held_release_periods}
+  ));
+
+  // Every group of lanes sees the same DC shift and NCO
+  group_shift_agrees :
+  assert property (@(posedge clk) disable iff (rst) group_dc_shift == {GROUPS{group_dc_shift[3:0]}});
+
+  group_nco_copied :
+  assert property (@(posedge clk) disable iff (rst) settled > 1 |-> group_nco_cos == {GROUPS{$past(
+      nco_cos
+  )}} && group_nco_sin == {GROUPS{$past(
+      nco_sin
+  )}});
+
   // Coverage
   lane_masked :
   cover property (@(posedge clk) disable iff (rst) event_lane_masked);
@@ -89,7 +123,8 @@ module bw_ingress_checker #(
 endmodule
 
 bind bw_ingress bw_ingress_checker #(
-    .LANES(LANES)
+    .LANES (LANES),
+    .GROUPS(GROUPS)
 ) u_ingress_checker (
     .clk              (clk),
     .rst              (rst),
@@ -107,5 +142,18 @@ bind bw_ingress bw_ingress_checker #(
     .cmd_unmask       (cmd_unmask),
     .lane_mask        (lane_mask),
     .event_lane_masked(event_lane_masked),
-    .tone_state       (tone_state)
+    .tone_state       (tone_state),
+    .settings_take    (settings_take),
+    .held_sat_limit   (held_sat_limit_reg),
+    .held_drop_limit  (held_drop_limit_reg),
+    .held_var_floor   (held_var_floor_reg),
+    .held_tone_enable (held_tone_enable_reg),
+    .held_tone_gain   (held_tone_gain_reg),
+    .held_release_level(held_release_level_reg),
+    .held_release_periods(held_release_periods_reg),
+    .group_dc_shift   (group_dc_shift),
+    .nco_cos          (nco_cos),
+    .nco_sin          (nco_sin),
+    .group_nco_cos    (group_nco_cos),
+    .group_nco_sin    (group_nco_sin)
 );

@@ -512,8 +512,13 @@ module bw_ingress_lane #(
   // Stored and active amplitudes
   reg signed [AMP_W-1:0] amp_i_reg;
   reg signed [AMP_W-1:0] amp_q_reg;
-  reg signed [AMP_W-1:0] active_i_reg;
-  reg signed [AMP_W-1:0] active_q_reg;
+
+  // Keep one copy of the active amplitude for each product, because the
+  // multipliers of the cancel term load a single register too heavily
+  (* keep *) reg signed [AMP_W-1:0] active_i_cos_reg;
+  (* keep *) reg signed [AMP_W-1:0] active_i_sin_reg;
+  (* keep *) reg signed [AMP_W-1:0] active_q_cos_reg;
+  (* keep *) reg signed [AMP_W-1:0] active_q_sin_reg;
 
   wire amp_write = estimate_write && !flag_drop_hold_reg && !flag_sat_hold_reg;
 
@@ -527,16 +532,20 @@ module bw_ingress_lane #(
     end
   end
 
+  wire signed [AMP_W-1:0] load_i = amp_write ? est_i : amp_i_reg;
+  wire signed [AMP_W-1:0] load_q = amp_write ? est_q : amp_q_reg;
+
   always @(posedge clk) begin
     if (rst) begin
-      active_i_reg <= {AMP_W{1'b0}};
-      active_q_reg <= {AMP_W{1'b0}};
-    end else if (amp_load && amp_write) begin
-      active_i_reg <= est_i;
-      active_q_reg <= est_q;
+      active_i_cos_reg <= {AMP_W{1'b0}};
+      active_i_sin_reg <= {AMP_W{1'b0}};
+      active_q_cos_reg <= {AMP_W{1'b0}};
+      active_q_sin_reg <= {AMP_W{1'b0}};
     end else if (amp_load) begin
-      active_i_reg <= amp_i_reg;
-      active_q_reg <= amp_q_reg;
+      active_i_cos_reg <= load_i;
+      active_i_sin_reg <= load_i;
+      active_q_cos_reg <= load_q;
+      active_q_sin_reg <= load_q;
     end
   end
 
@@ -553,10 +562,10 @@ module bw_ingress_lane #(
   wire signed [ AMP_W-1:0] cancel_sin_wide = $signed({cancel_sin[15], cancel_sin});
 
   always @(posedge clk) begin
-    cancel_ic_reg <= active_i_reg * cancel_cos_wide;
-    cancel_qs_reg <= active_q_reg * cancel_sin_wide;
-    cancel_is_reg <= active_i_reg * cancel_sin_wide;
-    cancel_qc_reg <= active_q_reg * cancel_cos_wide;
+    cancel_ic_reg <= active_i_cos_reg * cancel_cos_wide;
+    cancel_qs_reg <= active_q_sin_reg * cancel_sin_wide;
+    cancel_is_reg <= active_i_sin_reg * cancel_sin_wide;
+    cancel_qc_reg <= active_q_cos_reg * cancel_cos_wide;
   end
 
   reg signed  [CANCEL_W-1:0] cancel_i_reg;
