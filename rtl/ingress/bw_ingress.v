@@ -238,12 +238,11 @@ module bw_ingress #(
   genvar group;
   generate
     for (group = 0; group < GROUPS; group = group + 1) begin : g_group
-      // Keep each group's copies, which synthesis would else join into one
-      (* keep *) reg [3:0] dc_shift_reg;
-      (* keep *) reg [15:0] nco_cos_reg;
-      (* keep *) reg [15:0] nco_sin_reg;
-      (* keep *) reg [15:0] cancel_cos_reg;
-      (* keep *) reg [15:0] cancel_sin_reg;
+      reg [3:0] dc_shift_reg;
+      reg [15:0] nco_cos_reg;
+      reg [15:0] nco_sin_reg;
+      reg [15:0] cancel_cos_reg;
+      reg [15:0] cancel_sin_reg;
 
       always @(posedge clk) begin
         if (rst) begin

@@ -89,9 +89,7 @@ module bw_ingress_lane #(
   reg signed [DC_W-1:0] term_q_reg;
   reg signed [SAMPLE_W-1:0] x_i_reg;
   reg signed [SAMPLE_W-1:0] x_q_reg;
-  // Keep the decoded shift in every lane, so that no single copy drives the
-  // feedback of all lanes
-  (* keep *) reg [15:1] decay_select_reg;
+  reg [15:1] decay_select_reg;
   reg dc_clear_reg;
   reg dc_track_reg;
 
