@@ -61,6 +61,10 @@ foreach folder $includes {
 foreach parameter [dict get $options -parameters] {
   lappend read_options -parameter $parameter
 }
+# Keep the register copies that the RTL makes of a shared operand, one per
+# group of loads, which equal-register merging would otherwise join again
+set_keep_registers
+
 read_rtl {*}$read_options {*}$sources
 
 # Keep register polarity so that the equivalence check can pair registers
