@@ -551,6 +551,11 @@ int bw_check_run(const char *test) {
   if (!model.notes.empty()) std::printf("[check] notes:\n%s", model.notes.c_str());
   const auto &expected = model.expected();
   int mismatches = 0;
+  if (model.undecided) {
+    std::printf("[check] MISMATCH %d period table decisions fall within a release spread, move the triggers\n",
+                model.undecided);
+    mismatches += model.undecided;
+  }
 
   // Registers
   for (const auto &entry : expected.registers) {

@@ -6,6 +6,8 @@
 #include <cmath>
 #include <cstring>
 
+#include "bw_latency.h"
+
 namespace bw {
 
 namespace reg {
@@ -22,18 +24,6 @@ constexpr uint32_t kPathCount = 0x154, kEpochCount = 0x158, kPdapSat = 0x15c;
 constexpr uint32_t kTriggers = 0x300, kLastPeriod = 0x31c;
 constexpr uint32_t kLanePower = 0x400, kSlotFloor = 0x500, kCodebook = 0x8000;
 }  // namespace reg
-
-// Clocks from a period's opening to its first window bin at bw_pdap, w0 = 0
-static long transform_latency(int log2n) {
-  const long n = log2n, size = 1l << log2n;
-  return size + 2 * n + 3 * ((n - 1) / 2) + 1;
-}
-
-static long window_latency(int log2n, int lanes) {
-  int log_lanes = 0;
-  while ((1 << log_lanes) < lanes) ++log_lanes;
-  return 1 + 8 + transform_latency(log2n) + 19 + 6 + log_lanes + 25 + transform_latency(log2n) + 2;
-}
 
 void beat_set(Beat &beat, int high, int low, uint64_t value) {
   for (int bit = low; bit <= high; ++bit) {
@@ -52,6 +42,17 @@ uint64_t beat_get(const Beat &beat, int high, int low) {
 bool Period::invalid() const {
   return slip_mark || cut || cancelled || !fft_exact || ((dropout | saturation | overflow) & ~mask) != 0 ||
          beam_saturation || zc_saturation || mask == 0xffffu >> (16 - int(lanes.size()));
+}
+
+// Clocks in which the last release of a period's entry can arrive. bw_ifft ends a complete window
+// with a done event in the clock after bin 1,023, and a shorter frame in the clock after its last
+// position, whether or not its window started.
+void Model::release_span(const Period &period, long &earliest, long &latest) const {
+  const long window_end = long(period.cfg.win_start) + 1024;
+  const long positions = period.samples >= window_end ? window_end : period.samples;
+  const long done = latency::window_bin(period.open, period.log2n, world_.lanes, positions);
+  earliest = done + latency::kReleaseFirst;
+  latest = done + latency::kReleaseLast;
 }
 
 // Registers, flywheel and period table
@@ -90,6 +91,7 @@ void Model::frame_periods() {
   bool relock_is_slip = false;
   uint32_t number = 0;
   uint32_t step = 0;
+  const bool show_table = world_.scenario.integer("show_periods", 0) != 0;
 
   auto open_period = [&](long clock, bool triggered, uint64_t stamp, bool slip) {
     Period period;
@@ -129,16 +131,57 @@ void Model::frame_periods() {
   };
 
   auto fft_post = [&](const Period &period) {
-    return period.open + 9 + period.samples + transform_latency(period.log2n);
+    return latency::fft_post(period.open, period.log2n, period.samples);
+  };
+
+  // Decide whether a table entry is free in a clock. An entry freed at the end of clock x can be
+  // allocated from x + 1, and a decision that falls inside the release spread is reported.
+  auto entry_free = [&](int index_of_period, long clock, const char *what) {
+    if (index_of_period < 0) return true;
+    if (index_of_period == running) return false;
+    long earliest = 0, latest = 0;
+    release_span(periods_[index_of_period], earliest, latest);
+    if (clock - 1 >= latest) return true;
+    if (clock - 1 < earliest) return false;
+    ++undecided;
+    notes += std::string("table: ") + what + " in clock " + std::to_string(clock) + " falls within the release of period " +
+             std::to_string(periods_[index_of_period].number) + " (" + std::to_string(earliest) + " to " +
+             std::to_string(latest) + "), so the model can't decide it\n";
+    return true;
+  };
+
+  // Entries are allocated in ring order, so the next one is the entry of the period opened 8 periods ago
+  auto next_entry_free = [&](long clock) {
+    return entry_free(int(periods_.size()) - kTableEntries, clock, "an allocation");
+  };
+
+  auto table_empty = [&](long clock) {
+    const int first = std::max(0, int(periods_.size()) - kTableEntries);
+    for (int i = first; i < int(periods_.size()); ++i)
+      if (!entry_free(i, clock, "the empty test of a lock")) return false;
+    return true;
+  };
+
+  // A trigger that would open a period while the table is full opens nothing, and the framer unlocks
+  auto refuse = [&](long clock) {
+    ++counters_[2];
+    ++counters_[6];
+    locked = false;
+    relock_is_slip = true;
+    if (show_table) notes += "table: trigger refused in clock " + std::to_string(clock) + "\n";
   };
 
   auto slip = [&](long clock, uint64_t stamp) {
-    ++counters_[4];
     if (early_pending) {
       ++counters_[2];
       early_pending = false;
     }
     close_running(true);
+    if (!next_entry_free(clock)) {
+      refuse(clock);
+      return;
+    }
+    ++counters_[4];
     for (auto &period : periods_)
       if (fft_post(period) > clock - 1) period.slip_mark = true;
     open_period(clock, true, stamp, true);
@@ -240,7 +283,8 @@ void Model::frame_periods() {
 
     if (!locked) {
       if (trigger) {
-        if (relock_is_slip) slip(t, clock.timestamp);
+        if (!next_entry_free(t)) refuse(t);
+        else if (relock_is_slip || !table_empty(t)) slip(t, clock.timestamp);
         else {
           open_period(t, true, clock.timestamp, false);
           locked = true;
@@ -249,7 +293,15 @@ void Model::frame_periods() {
     } else {
       index = (index + 1) % size;
       if (index == 0) {
-        if (trigger && early_pending) {
+        if (!next_entry_free(t)) {
+          // The running period is complete, and the wrap's triggers are refused
+          close_running(false);
+          if (early_pending) refuse(t);
+          if (trigger) refuse(t);
+          early_pending = false;
+          locked = false;
+          relock_is_slip = true;
+        } else if (trigger && early_pending) {
           slip(t, clock.timestamp);
         } else {
           close_running(false);
@@ -340,7 +392,7 @@ void Model::condition(Period &period) {
     st.amp_i.assign(lanes, 0);
     st.amp_q.assign(lanes, 0);
   }
-  const long start = period.open + 1;  // input clock of the sop
+  const long start = period.open + latency::kFramer;  // input clock of the sop
   const bool tone_enable = period.cfg.tone_ctrl & 1;
 
   // Disable switches the canceller off at once
@@ -450,7 +502,7 @@ void Model::condition(Period &period) {
   if (!period.complete()) return;
 
   // Lane health: a lane that breaches twice in a row is masked 30 clocks after the period ends
-  const long end = period.open + size;
+  const long end = period.open + latency::kFramer + size - 1;
   uint32_t breach = 0;
   for (int lane = 0; lane < lanes; ++lane) {
     const LaneStats &s = period.stats[lane];
@@ -460,7 +512,7 @@ void Model::condition(Period &period) {
   }
   const uint32_t masked = breach & breach_history_;
   breach_history_ = breach;
-  if (masked) mask_events_.push_back({end + 30, masked, 0});
+  if (masked) mask_events_.push_back({end + latency::kMaskSet, masked, 0});
 
   // Canceller estimates, frequency loop and release
   if (st.state == 0) return;
@@ -530,7 +582,7 @@ void Model::condition(Period &period) {
                 period.number, st.state, state, st.frequency, frequency, power, (long long)sum_i, (long long)sum_q,
                 std::atan2(double(sum_q), double(sum_i)) * 32768.0 / M_PI, (long long)z1_i[0], (long long)z1_q[0],
                 (long long)z2_i[0], (long long)z2_q[0]);
-  st.pending_change_clock = end + 64;
+  st.pending_change_clock = end + latency::kToneLoop;
   st.pending_frequency = frequency;
   st.pending_state = state;
   st.pending_clear = clear;
@@ -642,7 +694,7 @@ void Model::excise(Period &period, bool complete) {
   for (int j = 0; j < size; ++j)
     if (zeroed[j] && (strongest < 0 || power[j] > power[strongest])) strongest = j;
   if (strongest >= 0) {
-    const long clock = period.open + 9 + size + 18 - 1 + transform_latency(period.log2n);
+    const long clock = latency::tone_hint(period.open, period.log2n);
     hints_.push_back({clock, bit_reverse(uint32_t(strongest), period.log2n), period.log2n,
                       (period.cfg.tone_ctrl & 1) != 0});
   }
@@ -685,7 +737,7 @@ void Model::beams(Period &period) {
     }
     if (saturated) period.ifft_saturation = true;
   }
-  period.first_window_bin = period.open + window_latency(period.log2n, lanes) + w0;
+  period.first_window_bin = latency::window_bin(period.open, period.log2n, lanes, w0) + latency::kPdap;
   for (auto &lane : period.lanes) std::vector<Sample>().swap(lane);
 }
 
@@ -766,8 +818,8 @@ void Model::detect_and_accumulate() {
     const long window_end = first + 1023;
 
     // Epoch commands that reach bw_pdap before this window
-    while (next_command < epoch_commands_.size() && epoch_commands_[next_command] + 2 < first) {
-      const long command = epoch_commands_[next_command++] + 2;
+    while (next_command < epoch_commands_.size() && epoch_commands_[next_command] + latency::kPdap < first) {
+      const long command = epoch_commands_[next_command++] + latency::kPdap;
       if (command <= draining_until) continue;
       drain(command, command);
     }
@@ -889,15 +941,15 @@ void Model::detect_and_accumulate() {
       if (change.first < first) epoch_len = change.second;
     if (epoch_len != 0 && epoch_periods >= epoch_len) {
       drain(first, window_end);
-    } else if (next_command < epoch_commands_.size() && epoch_commands_[next_command] + 2 <= window_end &&
-               epoch_commands_[next_command] + 2 > draining_until) {
-      drain(epoch_commands_[next_command++] + 2, window_end);
+    } else if (next_command < epoch_commands_.size() && epoch_commands_[next_command] + latency::kPdap <= window_end &&
+               epoch_commands_[next_command] + latency::kPdap > draining_until) {
+      drain(epoch_commands_[next_command++] + latency::kPdap, window_end);
     }
   }
 
   // Commands after the last window end the epoch at once
   while (next_command < epoch_commands_.size()) {
-    const long command = epoch_commands_[next_command++] + 2;
+    const long command = epoch_commands_[next_command++] + latency::kPdap;
     if (command > draining_until) drain(command, command);
   }
 }
@@ -940,7 +992,7 @@ void Model::run() {
     Period &period = periods_[i];
     sets.clear();
     for (const auto &event : mask_events_) sets.push_back({event.cycle, event.set});
-    period.mask = mask_at(unmask_cycles_, unmask_lanes_, sets, period.open + 1 + 40);
+    period.mask = mask_at(unmask_cycles_, unmask_lanes_, sets, period.open + latency::kFramer + latency::kMaskPost);
     condition(period);
     if (!period.complete()) {
       for (auto &lane : period.lanes) std::vector<Sample>().swap(lane);

@@ -135,9 +135,12 @@ class Model {
   int triggers() const { return triggers_; }
   void set_observed_paused(const std::map<uint32_t, bool> &observed) { observed_paused_ = observed; }
   std::string notes;
+  int undecided = 0;  // table decisions that fall within a release spread
 
  private:
   void frame_periods();
+  void release_span(const Period &period, long &earliest, long &latest) const;
+  static constexpr int kTableEntries = 8;
   void condition(Period &period);
   void tone_hint(long clock, uint32_t bin, int log2n, bool enabled);
   struct Hint {

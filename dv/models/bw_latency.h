@@ -1,0 +1,72 @@
+// Unit latencies and event offsets
+
+#ifndef BW_LATENCY_H
+#define BW_LATENCY_H
+
+namespace bw {
+namespace latency {
+
+// Stream delays of the units, in clocks from input to output
+constexpr long kFramer = 1;
+constexpr long kIngress = 8;
+constexpr long kExcise = 19;
+constexpr long kZc = 25;
+
+// Forward and inverse transforms, L(N) = N + 2n + 3 floor((n - 1) / 2) + 1
+inline long fft(int log2n) {
+  const long n = log2n;
+  return (1l << log2n) + 2 * n + 3 * ((n - 1) / 2) + 1;
+}
+
+inline long ifft(int log2n) {
+  const long n = log2n;
+  return (1l << log2n) + 2 * n + 3 * ((n - 1) / 2) + 1;
+}
+
+// Beamformer, 6 + log2(LANES)
+inline long beam(int lanes) {
+  long log_lanes = 0;
+  while ((1l << log_lanes) < lanes) ++log_lanes;
+  return 6 + log_lanes;
+}
+
+// Clock in which sample position p of a period opened in clock t enters each unit
+inline long fft_input(long open) { return open + kFramer + kIngress; }
+inline long excise_input(long open, int log2n) { return fft_input(open) + fft(log2n); }
+inline long ifft_input(long open, int log2n, int lanes) {
+  return excise_input(open, log2n) + kExcise + beam(lanes) + kZc;
+}
+
+// Window bin j leaves bw_ifft in ifft_input + L(N) + w0 + j
+inline long window_bin(long open, int log2n, int lanes, long position) {
+  return ifft_input(open, log2n, lanes) + ifft(log2n) + position;
+}
+
+// The model times bw_pdap's first bin, and the epoch command that meets it, two clocks after the
+// window stream. Only the difference between the two decides a class, so both use this offset.
+constexpr long kPdap = 2;
+
+// bw_fft posts a frame in the clock after its last bin leaves
+inline long fft_post(long open, int log2n, long samples) { return fft_input(open) + samples + fft(log2n); }
+
+// bw_excise hints the tone canceller with its counts, as bw_ingress counts the clock
+inline long tone_hint(long open, int log2n) {
+  return excise_input(open, log2n) + (1l << log2n) - 1 + kExcise - 1;
+}
+
+// bw_ingress events, from the input clock S of the sop or the last input clock E of a period
+constexpr long kMaskPost = 40;    // S + 40
+constexpr long kMaskSet = 30;     // E + 30
+constexpr long kToneLoop = 64;    // E + 64
+
+// The last release of a table entry comes this many clocks after its done event leaves bw_ifft.
+// bw_pdap releases in the clock after the event reaches it over the power stream, bw_dma in the
+// clock after the event, and bw_detect within 200 clocks of the event reaching it.
+constexpr long kPowerStream = 3;
+constexpr long kReleaseFirst = kPowerStream + 1;
+constexpr long kReleaseLast = kPowerStream + 200 + 1;
+
+}  // namespace latency
+}  // namespace bw
+
+#endif
