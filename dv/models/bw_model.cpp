@@ -55,6 +55,23 @@ void Model::release_span(const Period &period, long &earliest, long &latest) con
   latest = done + latency::kReleaseLast;
 }
 
+// Window bins of a period that reach bw_dma before its window is cut, by the done event of its own
+// short frame or by the first bin of the next window, and 1,024 for a whole window
+int Model::window_bins_seen(size_t index) const {
+  const Period &period = periods_[index];
+  const long w0 = period.cfg.win_start;
+  const long first = latency::window_bin(period.open, period.log2n, world_.lanes, w0);
+  long bins = std::min<long>(1024, std::max<long>(0, period.samples - w0));
+  for (size_t next = index + 1; next < periods_.size(); ++next) {
+    const Period &later = periods_[next];
+    const long start = later.cfg.win_start;
+    if (later.samples <= start) continue;
+    bins = std::min(bins, latency::window_bin(later.open, later.log2n, world_.lanes, start) - first);
+    break;
+  }
+  return int(bins);
+}
+
 // Registers, flywheel and period table
 void Model::frame_periods() {
   const int lanes = world_.lanes;
@@ -902,7 +919,15 @@ void Model::detect_and_accumulate() {
         beat_set(header, 63, 32, period.number);
         beat_set(header, 127, 64, period.timestamp);
         beat_set(header, 139, 128, period.cfg.win_start);
-        for (int j = 0; j < 1024; ++j) record[1 + j / 8][j % 8] = pack(period.window[slot][j]);
+
+        // A cut window keeps the body beats whose bins and the 8 after them arrived, and is zero beyond
+        const int seen = window_bins_seen(index);
+        beat_set(header, 18, 18, seen < 1024);
+        for (int j = 0; j < 1024; ++j)
+          if (8 * (j / 8) + 16 <= seen || seen == 1024) record[1 + j / 8][j % 8] = pack(period.window[slot][j]);
+        if (seen < 1024)
+          notes += "period " + std::to_string(period.number) + ": snapshot window cut after " + std::to_string(seen) +
+                   " bins\n";
         expected_.snap.push_back(record);
         expected_.snap_period_index.push_back(int(index));
       }

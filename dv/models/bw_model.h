@@ -140,6 +140,7 @@ class Model {
  private:
   void frame_periods();
   void release_span(const Period &period, long &earliest, long &latest) const;
+  int window_bins_seen(size_t index) const;
   static constexpr int kTableEntries = 8;
   void condition(Period &period);
   void tone_hint(long clock, uint32_t bin, int log2n, bool enabled);
