@@ -72,6 +72,15 @@ int Model::window_bins_seen(size_t index) const {
   return int(bins);
 }
 
+// The held copy of bw_ingress equals the applied settings in every input clock, because a commit
+// applies at the edge before the input clock of a period's sop
+bool Model::tone_enabled_at(long clock) const {
+  uint32_t control = 0;
+  for (const auto &change : tone_controls_)
+    if (change.first <= clock) control = change.second;
+  return (control & 1) != 0;
+}
+
 // Registers, flywheel and period table
 void Model::frame_periods() {
   const int lanes = world_.lanes;
@@ -125,6 +134,7 @@ void Model::frame_periods() {
       commit_cycle = -1;
       step = 0;
       epoch_lengths_.push_back({clock, applied.epoch_len});
+      tone_controls_.push_back({clock + 1, applied.tone_ctrl});
     } else if (!periods_.empty()) {
       const uint32_t length = std::min(4u, std::max(1u, applied.sched_len));
       step = (step + 1) % length;
@@ -274,6 +284,7 @@ void Model::frame_periods() {
       if (applied.win_start + 1024 > (1u << log2n)) applied.win_start = old_window;
       commit_cycle = -1;
       epoch_lengths_.push_back({t, applied.epoch_len});
+      tone_controls_.push_back({t, applied.tone_ctrl});
     }
 
     const bool trigger = clock.trigger && enabled;
@@ -712,8 +723,7 @@ void Model::excise(Period &period, bool complete) {
     if (zeroed[j] && (strongest < 0 || power[j] > power[strongest])) strongest = j;
   if (strongest >= 0) {
     const long clock = latency::tone_hint(period.open, period.log2n);
-    hints_.push_back({clock, bit_reverse(uint32_t(strongest), period.log2n), period.log2n,
-                      (period.cfg.tone_ctrl & 1) != 0});
+    hints_.push_back({clock, bit_reverse(uint32_t(strongest), period.log2n), period.log2n, tone_enabled_at(clock)});
   }
 }
 

@@ -141,6 +141,7 @@ class Model {
   void frame_periods();
   void release_span(const Period &period, long &earliest, long &latest) const;
   int window_bins_seen(size_t index) const;
+  bool tone_enabled_at(long clock) const;
   static constexpr int kTableEntries = 8;
   void condition(Period &period);
   void tone_hint(long clock, uint32_t bin, int log2n, bool enabled);
@@ -184,6 +185,7 @@ class Model {
   std::vector<uint32_t> unmask_lanes_;
   std::vector<long> epoch_commands_;
   std::vector<std::pair<long, uint32_t>> epoch_lengths_;  // applied EPOCH_LEN from a clock on
+  std::vector<std::pair<long, uint32_t>> tone_controls_;  // applied TONE_CTRL from a clock on
 };
 
 // Pack record fields into a beat
