@@ -89,6 +89,7 @@ void Model::frame_periods() {
   codebook_[1].assign(64 * 16 * 8, 0);
 
   PeriodConfig shadow, applied;
+  shadow.fft_scale = fft_scale_reset(world_.log2n_max);
   for (int slot = 0; slot < world_.slots; ++slot) shadow.sched[0][slot / 8] |= 4u << (4 * (slot % 8));
   applied = shadow;
   int log2n = world_.log2n_max;

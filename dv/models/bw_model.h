@@ -16,10 +16,13 @@ namespace bw {
 
 using Beat = std::array<uint32_t, 8>;
 
+// Reset value of FFT_SCALE, which halves every stage but the last five at N = 2^LOG2N_MAX
+inline uint32_t fft_scale_reset(int log2n_max) { return (1u << (log2n_max - 5)) - 1; }
+
 // Applied settings that a period copies into its table entry
 struct PeriodConfig {
   uint32_t tolerance = 4;
-  uint32_t fft_scale = 0xfff;
+  uint32_t fft_scale = 0;
   uint32_t dc_shift = 8;
   uint32_t sat_limit = 0xffff;
   uint32_t drop_limit = 0xffff;

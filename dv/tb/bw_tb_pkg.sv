@@ -225,7 +225,7 @@ package bw_tb_pkg;
       expect_value(IRQ_ENABLE, 0, "IRQ_ENABLE");
       expect_value(FFT_SIZE, 32'(log2n_max), "FFT_SIZE");
       expect_value(TOLERANCE, 4, "TOLERANCE");
-      expect_value(FFT_SCALE, 32'hfff, "FFT_SCALE");
+      expect_value(FFT_SCALE, fft_scale_reset(log2n_max), "FFT_SCALE");
       expect_value(DC_SHIFT, 8, "DC_SHIFT");
       expect_value(SAT_LIMIT, 32'hffff, "SAT_LIMIT");
       expect_value(DROP_LIMIT, 32'hffff, "DROP_LIMIT");
@@ -270,6 +270,11 @@ package bw_tb_pkg;
       write(FFT_SIZE, 32'd9, RESP_SLVERR);
       expect_value(FFT_SIZE, 32'(log2n_max), "FFT_SIZE after a refused size");
     endtask
+
+    // FFT_SCALE halves every stage but the last five at the largest N
+    static function bit [31:0] fft_scale_reset(int log2n_max);
+      return (32'b1 << (log2n_max - 5)) - 1;
+    endfunction
 
     function bit [31:0] default_step(int first_slot);
       bit [31:0] value = 0;
@@ -349,7 +354,7 @@ package bw_tb_pkg;
       log2n = bw_scn_int("log2n", 0, 10);
       write(FFT_SIZE, log2n);
       write(TOLERANCE, bw_scn_int("tolerance", 0, 4));
-      write(FFT_SCALE, bw_scn_int("fft_scale", 0, 'hfff));
+      if (bw_scn_count("fft_scale") != 0) write(FFT_SCALE, bw_scn_int("fft_scale", 0, 0));
       write(DC_SHIFT, bw_scn_int("dc_shift", 0, 8));
       write(SAT_LIMIT, bw_scn_int("sat_limit", 0, 'hffff));
       write(DROP_LIMIT, bw_scn_int("drop_limit", 0, 'hffff));
