@@ -33,6 +33,13 @@ stream times (commits, epoch ends, resets, ring restarts, codebook writes).
 After the stream, the transaction model runs on the recorded lane samples and
 register accesses, and the rings and registers are compared with it.
 
+The model keeps every unit latency that it uses in one header, written from
+the latency formulas of the specification, and it follows the period table
+entry by entry. The release of an entry is only bounded by the specification
+(bw_detect releases within 200 clocks of a period's done event), so a test
+whose trigger or wrap decision falls within that spread fails with a message
+that says so, and a scenario places its triggers clear of it.
+
 Random tests draw the whole scenario from a seed: N, the Zadoff-Chu set,
 paths, noise, a tone or none, lane faults, strobe errors, host memory timing
 with an occasional write error, and commits in mid-run. Each seed is checked
@@ -141,9 +148,23 @@ An epoch drain of all 64 directions pauses 9 periods at N = 1,024 and 4 at
 N = 2,048, because 8,256 beats can't cross a 256-bit port in two periods at
 those sizes. The two-period target applies at N = 4,096.
 
-The model does not reproduce a full period table, so no test lets the table
-fill. It takes the class of a period whose first window bin falls near a
+The model takes the class of a period whose first window bin falls near a
 drain's end from the paused bit of that period's own records, because the
 drain's end depends on the host memory's timing. The host programs only the
 codebook directions of the scenario's sweep steps, and the random scenarios
 switch only to those directions.
+
+The model times bw_pdap's first window bin two clocks after the window stream,
+where the detection section gives three clocks for the power stream. Epoch
+commands are placed in the same frame, so only the 16-clock margin around a
+drain's end depends on it.
+
+Under the current rules a snapshot is taken only for a period that is not
+invalid at its first window bin, and a window can only be cut by a slip or a
+disable that ends its own period early, which marks the period invalid first.
+The short bit of the snapshot header is therefore modelled but never set in a
+top-level test. ``test-top-corner-snapshot_slip`` checks that slips during
+selected windows leave every snapshot whole with the bit clear.
+
+Tests that fail on the RTL as it stands are listed with their reasons in
+``dv/known_failures.txt``.
