@@ -140,6 +140,8 @@ test were run once, and all of them passed. Under Verilator, the 22
 reduced-build runs of ``COV_TESTS`` reach 97.8% of the lines and 97.5% of the
 branches of the design files that they touch, and the full-build run passes.
 The whole ``make coverage`` target, with the unit tests, was not run here.
+The corner tests ``table_full``, ``snapshot_slip``, ``reset_scale`` and
+``ingress_commit`` were added after that run and were run one at a time.
 
 Known issues
 ------------
