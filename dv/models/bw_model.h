@@ -16,10 +16,13 @@ namespace bw {
 
 using Beat = std::array<uint32_t, 8>;
 
+// Reset value of FFT_SCALE, which halves every stage but the last five at N = 2^LOG2N_MAX
+inline uint32_t fft_scale_reset(int log2n_max) { return (1u << (log2n_max - 5)) - 1; }
+
 // Applied settings that a period copies into its table entry
 struct PeriodConfig {
   uint32_t tolerance = 4;
-  uint32_t fft_scale = 0xfff;
+  uint32_t fft_scale = 0;
   uint32_t dc_shift = 8;
   uint32_t sat_limit = 0xffff;
   uint32_t drop_limit = 0xffff;
@@ -135,9 +138,14 @@ class Model {
   int triggers() const { return triggers_; }
   void set_observed_paused(const std::map<uint32_t, bool> &observed) { observed_paused_ = observed; }
   std::string notes;
+  int undecided = 0;  // table decisions that fall within a release spread
 
  private:
   void frame_periods();
+  void release_span(const Period &period, long &earliest, long &latest) const;
+  int window_bins_seen(size_t index) const;
+  bool tone_enabled_at(long clock) const;
+  static constexpr int kTableEntries = 8;
   void condition(Period &period);
   void tone_hint(long clock, uint32_t bin, int log2n, bool enabled);
   struct Hint {
@@ -180,6 +188,7 @@ class Model {
   std::vector<uint32_t> unmask_lanes_;
   std::vector<long> epoch_commands_;
   std::vector<std::pair<long, uint32_t>> epoch_lengths_;  // applied EPOCH_LEN from a clock on
+  std::vector<std::pair<long, uint32_t>> tone_controls_;  // applied TONE_CTRL from a clock on
 };
 
 // Pack record fields into a beat
