@@ -9,7 +9,7 @@ namespace latency {
 // Stream delays of the units, in clocks from input to output
 constexpr long kFramer = 1;
 constexpr long kIngress = 8;
-constexpr long kExcise = 19;
+constexpr long kExcise = 23;
 constexpr long kZc = 25;
 
 // Forward and inverse transforms, L(N) = N + 2n + 3 floor((n - 1) / 2) + 1
