@@ -255,8 +255,15 @@ Body beat i holds window bins 8i to 8i+7 of the slot as they arrive on
 ``s_win_data``. The header enters the entry's FIFO 16 clocks after the first
 window bin, and body beat i 8i+17 clocks after it.
 
+The short bit is only known when the window ends, so a snapshot's bursts wait
+for it. No burst of a snapshot is issued before the second clock after bin
+1,023 of its window, or the first bin or done event that cuts the window,
+arrives. Snapshots that were admitted earlier are not held up by a later
+window.
+
 A window normally ends with bin 1,023. It is cut when the next window's first
-bin, or the done event of its own period, arrives first. Every body beat that
+bin, or the done event of its own period, arrives first. The header of every
+snapshot of a cut window has its short bit set. Every body beat that
 has not entered the FIFO by the clock after the cut is written as zeros, at
 one beat per clock, so the record stays whole. If the window is cut before its
 bin 15, the header is written then, with the paused bit of that clock, and

@@ -138,6 +138,10 @@ selection names.
    * - 17
      - paused
      - The period was paused.
+   * - 18
+     - short
+     - The window was cut before its bin 1,023 arrived. The body is then
+       partly zero, as given below.
    * - 63:32
      - period
      - Period number.
@@ -151,3 +155,13 @@ selection names.
 Body beat ``i`` (0 to 127) holds window bins ``8i`` to ``8i+7``. Bin ``8i+b``
 is in bits ``32b+31`` to ``32b`` as ``{Q[15:0], I[15:0]}``, in the same
 packing as the window stream.
+
+A window is cut when a slip or a disable ends its period early. bw_dma sees
+this as the period's done event, or the next window's first bin, arriving
+before window bin 1,023, and writes the snapshot whole with the short bit
+set. If bins 0 to m-1 of the window arrived, with m below 1,024, body beat
+``i`` holds its bins when ``8i + 16 <= m`` and is zero otherwise. The last 8
+to 15 bins that arrived are therefore zero as well, and every body beat is
+zero when m is below 16. The header fields other than short are those of a
+whole window, except that the paused bit is read when the cut is seen if m is
+below 16.

@@ -166,6 +166,16 @@
 /* SNAP_SEL entry k: {enable, slot} */
 #define BW_SNAP_ENTRY(k, slot)   ((0x10u | ((uint32_t)(slot) & 0xFu)) << (5u * (uint32_t)(k)))
 
+/* Record header, first 32-bit word */
+#define BW_REC_TYPE(v)           BW_FIELD(v, 0, 4)
+#define BW_REC_SLOT(v)           BW_FIELD(v, 4, 4)
+#define BW_REC_DIRECTION(v)      BW_FIELD(v, 8, 6)
+#define BW_REC_TYPE_PATH         1u
+#define BW_REC_TYPE_DRAIN        2u
+#define BW_REC_TYPE_SNAP         3u
+#define BW_SNAP_HDR_PAUSED       (1u << 17)
+#define BW_SNAP_HDR_SHORT        (1u << 18)
+
 /* DMA_ERROR */
 #define BW_DMA_ERROR_CHANNEL(v)  BW_FIELD(v, 0, 2)
 #define BW_DMA_ERROR_RESP(v)     BW_FIELD(v, 4, 2)
