@@ -81,6 +81,7 @@ module bw_dma #(
   localparam CH_PATH = 0;
   localparam CH_DRAIN = 1;
   localparam CH_SNAP = 2;
+  localparam SNAP_SHORT = 18;
 
   // Drain input states
   localparam [1:0] DRAIN_IDLE = 2'd0;
@@ -146,6 +147,9 @@ module bw_dma #(
   wire    [              1:0] snap_entry;
   wire    [      ENTRIES-1:0] snap_write;
   wire    [ENTRIES*REC_W-1:0] snap_data;
+  wire    [      ENTRIES-1:0] snap_final;
+  wire    [      ENTRIES-1:0] snap_short;
+  reg     [SOURCES*REC_W-1:0] bus_data;
 
   // Register the path records
   always @(posedge clk) begin
@@ -244,7 +248,11 @@ module bw_dma #(
       .admit_entry     (snap_entry),
       .fifo_pop        (fifo_pop[SOURCES-1:2] & fifo_valid[SOURCES-1:2]),
       .fifo_write      (snap_write),
-      .fifo_data       (snap_data)
+      .fifo_data       (snap_data),
+      .order_pop       (order_pop && order_valid),
+      .order_entry     (order_entry),
+      .record_final    (snap_final),
+      .header_short    (snap_short)
   );
 
   assign admit[CH_SNAP] = snap_admit;
@@ -372,8 +380,9 @@ module bw_dma #(
           .write_ptr     (write_ptr[index*32+:32])
       );
 
+      // Hold a snapshot until its window has ended
       if (index == CH_SNAP) begin : g_snap_source
-        assign source_valid = order_valid;
+        assign source_valid = order_valid && snap_final[order_entry];
         assign source_avail = avail_reg[2+order_entry];
         assign cand_source[index*3+:3] = 3'd2 + {1'b0, order_entry};
       end else begin : g_source
@@ -404,6 +413,14 @@ module bw_dma #(
     end
   endgenerate
 
+  // Set the short bit of a snapshot header as it leaves
+  always @(*) begin
+    bus_data = fifo_out;
+    for (source = 2; source < SOURCES; source = source + 1) begin
+      bus_data[source*REC_W+SNAP_SHORT] = fifo_out[source*REC_W+SNAP_SHORT] || snap_short[source-2];
+    end
+  end
+
   // Bursts onto the bus
   bw_dma_axi #(
       .SOURCES(SOURCES)
@@ -419,7 +436,7 @@ module bw_dma #(
       .cand_source   (cand_source),
       .grant         (grant),
       .src_valid     (fifo_valid),
-      .src_data      (fifo_out),
+      .src_data      (bus_data),
       .src_ready     (bus_pop),
       .m_axi_awvalid (m_axi_awvalid),
       .m_axi_awready (m_axi_awready),

@@ -33,7 +33,11 @@ module bw_dma_snap #(
     output wire [                             1:0] admit_entry,
     input  wire [                `BW_SNAP_MAX-1:0] fifo_pop,
     output wire [                `BW_SNAP_MAX-1:0] fifo_write,
-    output wire [      `BW_SNAP_MAX*`BW_REC_W-1:0] fifo_data
+    output wire [      `BW_SNAP_MAX*`BW_REC_W-1:0] fifo_data,
+    input  wire                                    order_pop,
+    input  wire [                             1:0] order_entry,
+    output wire [                `BW_SNAP_MAX-1:0] record_final,
+    output wire [                `BW_SNAP_MAX-1:0] header_short
 );
 
   localparam ENTRIES = `BW_SNAP_MAX;
@@ -54,6 +58,8 @@ module bw_dma_snap #(
   localparam [BODY_W-1:0] BODY_TOTAL = BODY_BEATS;
   localparam [2:0] STEP_DONE = 3'd4;
   localparam [SLOT_W:0] SLOT_LIMIT = SLOTS[SLOT_W:0];
+  localparam FINAL_W = 3;
+  localparam [BODY_W-1:0] LAST_BEAT = BODY_BEATS;
 
   integer                       entry;
   integer                       position;
@@ -105,6 +111,13 @@ module bw_dma_snap #(
   // Reservations in the entry FIFOs
   reg     [          RES_W-1:0] reserved_reg         [        0:ENTRIES-1];
 
+  // Ended records and their short bits
+  reg     [        FINAL_W-1:0] final_count_reg      [        0:ENTRIES-1];
+  reg     [                3:0] short_reg            [        0:ENTRIES-1];
+  reg     [                1:0] short_head_reg       [        0:ENTRIES-1];
+  reg     [                1:0] short_tail_reg       [        0:ENTRIES-1];
+  reg     [         BODY_W-1:0] read_beat_reg        [        0:ENTRIES-1];
+
   wire    [          CFG_W-1:0] new_cfg;
   wire    [ENTRIES*ENTRY_W-1:0] new_snap;
   wire                          new_window;
@@ -118,6 +131,8 @@ module bw_dma_snap #(
   wire    [                1:0] step_entry;
   wire                          step_taken;
   wire                          step_admit;
+  wire                          window_end;
+  wire    [        ENTRIES-1:0] end_mask;
   reg     [ ENTRIES*SLOT_W-1:0] new_slot;
   reg     [   ENTRIES*HI_W-1:0] new_hi;
   reg     [        ENTRIES-1:0] new_taken;
@@ -212,6 +227,10 @@ module bw_dma_snap #(
       entry_room[entry] = (reserved_reg[entry] <= ADMIT_LIMIT);
     end
   end
+
+  // A window ends at its last bin or at the cut
+  assign window_end = cut || (window_bin && (in_index_reg == LAST_BIN));
+  assign end_mask = (window_end && !abandon) ? admitted_reg : {ENTRIES{1'b0}};
 
   assign admit       = step_admit;
   assign drop        = step_taken && !step_admit;
@@ -390,6 +409,52 @@ module bw_dma_snap #(
       end
     end
   end
+
+  // Count ended records until their last burst is granted
+  always @(posedge clk) begin
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
+      if (rst || flush) begin
+        final_count_reg[entry] <= {FINAL_W{1'b0}};
+      end else if (end_mask[entry] &&
+                   !(order_pop && (order_entry == entry[1:0]) && (final_count_reg[entry] != 0))) begin
+        final_count_reg[entry] <= final_count_reg[entry] + 1'b1;
+      end else if (!end_mask[entry] && order_pop && (order_entry == entry[1:0]) &&
+                   (final_count_reg[entry] != 0)) begin
+        final_count_reg[entry] <= final_count_reg[entry] - 1'b1;
+      end
+    end
+  end
+
+  // Queue the short bit of each ended record until its header is read
+  always @(posedge clk) begin
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
+      if (rst || flush) begin
+        short_head_reg[entry] <= 2'd0;
+        short_tail_reg[entry] <= 2'd0;
+        read_beat_reg[entry]  <= {BODY_W{1'b0}};
+      end else begin
+        if (end_mask[entry]) begin
+          short_reg[entry][short_tail_reg[entry]] <= cut;
+          short_tail_reg[entry] <= short_tail_reg[entry] + 2'd1;
+        end
+        if (fifo_pop[entry]) begin
+          read_beat_reg[entry] <= (read_beat_reg[entry] == LAST_BEAT) ? {BODY_W{1'b0}} :
+              read_beat_reg[entry] + 1'b1;
+          if (read_beat_reg[entry] == {BODY_W{1'b0}}) begin
+            short_head_reg[entry] <= short_head_reg[entry] + 2'd1;
+          end
+        end
+      end
+    end
+  end
+
+  generate
+    for (index = 0; index < ENTRIES; index = index + 1) begin : g_final
+      assign record_final[index] = (final_count_reg[index] != {FINAL_W{1'b0}});
+      assign header_short[index] = (read_beat_reg[index] == {BODY_W{1'b0}}) &&
+          short_reg[index][short_head_reg[index]];
+    end
+  endgenerate
 
   // Build the FIFO writes
   generate
