@@ -11,6 +11,7 @@ module tb_bw_dma;
   localparam DEPTH = `BW_TABLE_DEPTH;
   localparam CFG_W = `BW_CFG_W;
   localparam REC_BYTES = 4128;
+  localparam SNAP_SHORT = 18;
   localparam BODY = `BW_BODY_BEATS;
   localparam WIN = `BW_WIN_BINS;
 
@@ -570,6 +571,17 @@ module tb_bw_dma;
   int period_number = 1;
   bit window_follows = 0;
 
+  // End of the latest window, before which no snapshot burst may start
+  longint snap_window_end = 0;
+  bit check_snap_hold = 0;
+
+  always @(posedge clk) begin
+    if (!rst && check_snap_hold && awvalid && (awid == 4'd2) &&
+        (cycle <= snap_window_end + 1)) begin
+      fail($sformatf("snapshot burst at %h before its window ended", awaddr));
+    end
+  end
+
   // Expected snapshot records of a window, built from the record layout
   task automatic expect_window(window_t window);
     if (window.invalid) return;
@@ -586,6 +598,7 @@ module tb_bw_dma;
       record.beats[0][`BW_REC_SLOT] = 4'(slot);
       record.beats[0][`BW_REC_DIR] = {window.sweep[slot*3+:2], 4'(slot)};
       record.beats[0][`BW_SNAP_PAUSED] = window.paused;
+      record.beats[0][SNAP_SHORT] = (window.bin_count < WIN);
       record.beats[0][`BW_SNAP_PERIOD] = 32'(window.period);
       record.beats[0][`BW_SNAP_TIMESTAMP] = window.timestamp;
       record.beats[0][`BW_SNAP_WIN_START] = window.w0;
@@ -633,6 +646,7 @@ module tb_bw_dma;
     table_paused[tag] = paused;
 
     window.first_clock = cycle;
+    snap_window_end = 64'h1000_0000_0000_0000;
     for (int bin = 0; bin < bin_total; bin++) begin
       s_win_valid <= 1'b1;
       s_win_sop   <= (bin == 0);
@@ -652,6 +666,7 @@ module tb_bw_dma;
     if (mode == 1) begin
       repeat (gap) @(posedge clk);
       window.cut_clock = cycle;
+      snap_window_end = cycle;
       s_win_done_valid    <= 1'b1;
       s_win_done_tag      <= 3'(tag);
       s_win_done_complete <= 1'b0;
@@ -660,6 +675,7 @@ module tb_bw_dma;
       expect_window(window);
     end else begin
       window.cut_clock = (mode == 2) ? cycle : cycle + 1;
+      snap_window_end = (bin_total == WIN) ? window.cut_clock - 1 : window.cut_clock;
       expect_window(window);
       fork
         begin
@@ -970,7 +986,8 @@ module tb_bw_dma;
     fork
       send_windows(2, 0, 0);
       begin
-        repeat (600) @(posedge clk);
+        // Snapshot bursts start once the first window has ended
+        repeat (1200) @(posedge clk);
         cmd_ring_restart <= 3'b100;
         @(posedge clk);
         cmd_ring_restart <= 3'b000;
@@ -1004,6 +1021,23 @@ module tb_bw_dma;
     send_window(all_entries(), WIN, 0, 0, 50, 0);
     wait_idle();
     check_counts("cut window", 1);
+  endtask
+
+  // Short windows around the beat boundaries, each alone so that its bursts
+  // can be timed against its end
+  task automatic test_short_window();
+    int lengths[7] = '{WIN, 10, 16, 23, 24, 517, WIN - 1};
+    $display("tb_bw_dma: short windows");
+    check_snap_hold = 1;
+    foreach (lengths[index]) begin
+      $display("tb_bw_dma: window of %0d bins", lengths[index]);
+      send_window(all_entries(), lengths[index], 0, index % 2, 5, 0);
+      wait_idle();
+    end
+    send_window(all_entries(), 40, 0, 0, 7, 1);
+    wait_idle();
+    check_snap_hold = 0;
+    check_counts("short window", 1);
   endtask
 
   // Reset in the middle of traffic, then traffic again
@@ -1146,6 +1180,7 @@ module tb_bw_dma;
       "path_error":  test_path_error();
       "restart":     test_restart_in_flight();
       "cut":         test_cut_window();
+      "short":       test_short_window();
       "reset":       test_reset_mid_traffic();
       "late_rings":  test_late_rings();
       "path_fifo":   test_path_fifo();
