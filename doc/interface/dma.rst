@@ -106,8 +106,9 @@ and the size before using them, so space that you free, or a new size, is seen
 one clock after the register changes. Change base and size only while the ring
 is empty and no record is in flight, which is the case after reset, and at
 least one clock before the next record arrives. The address of a burst is
-formed from the base once the burst's first beat is in the FIFO, so a ring
-that was idle since reset uses the base that you set up afterwards.
+formed from the base as it was in the clock in which the burst's first beat
+entered the FIFO or in a later clock, so a ring that was idle since reset
+uses the base that you set up afterwards.
 
 Admission and drops
 ~~~~~~~~~~~~~~~~~~~
