@@ -119,6 +119,7 @@ module bw_dma #(
   wire    [SOURCES*REC_W-1:0] fifo_out;
 
   reg     [      AVAIL_W-1:0] avail_reg       [ 0:SOURCES-1];
+  reg     [              4:0] taken_reg       [ 0:SOURCES-1];
   reg     [             31:0] drops_reg       [0:CHANNELS-1];
 
   // Path input
@@ -341,17 +342,21 @@ module bw_dma #(
   assign channel_empty[CH_SNAP] = (&snap_empty) && (order_count == {ORDER_COUNT_W{1'b0}});
   assign fifo_pop = bus_pop | {{ENTRIES{discard[CH_SNAP]}}, discard[CH_DRAIN], discard[CH_PATH]};
 
-  // Beats in each FIFO not yet given to a burst
+  // Beats in each FIFO not yet given to a burst. A grant is taken off a clock
+  // later, to keep the subtraction off the grant path, so the count reads
+  // high by the taken beats in the clock after a grant. The planner then
+  // only asks whether any beat is left, which it compares against them.
   always @(posedge clk) begin
     for (source = 0; source < SOURCES; source = source + 1) begin
       if (rst || flush[(source<2)?source : CH_SNAP]) begin
         avail_reg[source] <= {AVAIL_W{1'b0}};
+        taken_reg[source] <= 5'd0;
       end else begin
         avail_reg[source] <= avail_reg[source] + {{(AVAIL_W - 1) {1'b0}}, fifo_push[source]} -
-            ((grant[(source < 2) ? source : CH_SNAP] &&
-              (cand_source[((source < 2) ? source : CH_SNAP)*3+:3] == source[2:0])) ?
-             {{(AVAIL_W - 5) {1'b0}}, cand_len[((source < 2) ? source : CH_SNAP)*5+:5]} :
-             {AVAIL_W{1'b0}});
+            {{(AVAIL_W - 5) {1'b0}}, taken_reg[source]};
+        taken_reg[source] <= (grant[(source < 2) ? source : CH_SNAP] &&
+            (cand_source[((source < 2) ? source : CH_SNAP)*3+:3] == source[2:0])) ?
+            cand_len[((source < 2) ? source : CH_SNAP)*5+:5] : 5'd0;
       end
     end
   end
@@ -363,6 +368,7 @@ module bw_dma #(
 
       wire               source_valid;
       wire [AVAIL_W-1:0] source_avail;
+      wire [        4:0] source_taken;
 
       bw_dma_ring #(
           .RECORD_BEATS(CHANNEL_BEATS)
@@ -384,10 +390,12 @@ module bw_dma #(
       if (index == CH_SNAP) begin : g_snap_source
         assign source_valid = order_valid && snap_final[order_entry];
         assign source_avail = avail_reg[2+order_entry];
+        assign source_taken = taken_reg[2+order_entry];
         assign cand_source[index*3+:3] = 3'd2 + {1'b0, order_entry};
       end else begin : g_source
         assign source_valid = 1'b1;
         assign source_avail = avail_reg[index];
+        assign source_taken = taken_reg[index];
         assign cand_source[index*3+:3] = index;
       end
 
@@ -403,6 +411,7 @@ module bw_dma #(
           .write_offset(write_ptr[index*32+:31]),
           .source_valid(source_valid),
           .avail       (source_avail),
+          .avail_taken (source_taken),
           .cand_valid  (cand_valid[index]),
           .planning    (cand_planning[index]),
           .cand_addr   (cand_addr[index*59+:59]),
@@ -469,19 +478,26 @@ module bw_dma #(
       .error_addr    (error_addr)
   );
 
-  // Count dropped records
-  always @(posedge clk) begin
-    for (source = 0; source < CHANNELS; source = source + 1) begin
-      if (rst) begin
-        drops_reg[source] <= 32'd0;
-      end else if (drop[source]) begin
-        drops_reg[source] <= drops_reg[source] + 32'd1;
-      end
-    end
-  end
-
+  // Count dropped records. The upper count steps at most once every 16
+  // drops, so its increment is prepared a clock ahead and the late drop
+  // decision only selects it.
   generate
     for (index = 0; index < CHANNELS; index = index + 1) begin : g_status
+      reg  [27:0] drops_high_next_reg;
+      wire [ 4:0] drops_low_sum;
+
+      assign drops_low_sum = {1'b0, drops_reg[index][3:0]} + {4'd0, drop[index]};
+
+      always @(posedge clk) begin
+        drops_high_next_reg <= drops_reg[index][31:4] + 28'd1;
+        if (rst) begin
+          drops_reg[index] <= 32'd0;
+        end else begin
+          drops_reg[index] <= {drops_low_sum[4] ? drops_high_next_reg : drops_reg[index][31:4],
+                               drops_low_sum[3:0]};
+        end
+      end
+
       assign ring_drops[index*32+:32] = drops_reg[index];
     end
   endgenerate

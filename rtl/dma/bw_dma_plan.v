@@ -12,6 +12,7 @@ module bw_dma_plan #(
     input  wire [       30:0] write_offset,
     input  wire               source_valid,
     input  wire [AVAIL_W-1:0] avail,
+    input  wire [        4:0] avail_taken,
     output wire               cand_valid,
     output wire               planning,
     output wire [       58:0] cand_addr,
@@ -25,6 +26,7 @@ module bw_dma_plan #(
   localparam OFFSET_W = 31;
   localparam BEAT_SHIFT = 5;
   localparam LEFT_W = 9;
+  localparam LOW_W = OFFSET_W - BEAT_SHIFT;
   localparam [SUM_W-1:0] RECORD_BYTES = RECORD_BEATS * 32;
   localparam [LEFT_W-1:0] RECORD_LEFT = RECORD_BEATS[LEFT_W-1:0];
   localparam [4:0] MAX_BURST = 5'd16;
@@ -39,22 +41,41 @@ module bw_dma_plan #(
   reg  [ SUM_W-1:0] issue_offset_reg;
   reg  [LEFT_W-1:0] left_reg;
   reg  [       4:0] len_reg;
+  reg  [ADDR_W-8:0] page_next_reg;
+  reg  [ADDR_W-1:0] base_reg;
+  reg  [ADDR_W-LOW_W-1:0] base_high_next_reg;
 
   wire [ SUM_W-1:0] size_aligned;
   wire [ADDR_W-1:0] record_addr;
+  wire [     LOW_W:0] record_low;
   wire [       7:0] to_boundary;
   wire [LEFT_W-1:0] limit_left;
   wire [       4:0] plan_len;
   wire [       4:0] issue_len;
   wire              waiting;
+  wire [       7:0] page_sum;
+  wire [ADDR_W-1:0] step_addr;
 
   assign size_aligned = {1'b0, cfg_size[30:BEAT_SHIFT], {BEAT_SHIFT{1'b0}}};
-  assign record_addr  = cfg_base[63:BEAT_SHIFT] + {{(ADDR_W - OFFSET_W + BEAT_SHIFT) {1'b0}},
-                                                   issue_offset_reg[OFFSET_W-1:BEAT_SHIFT]};
+
+  // Register the base. It only changes while the ring is idle and a clock
+  // before the next record arrives, so the copy is current when a burst
+  // starts. The upper half is also kept incremented for the carry below.
+  always @(posedge clk) begin
+    base_reg           <= cfg_base[63:BEAT_SHIFT];
+    base_high_next_reg <= cfg_base[63:OFFSET_W] + 1'b1;
+  end
+
+  // Add the record offset to the base in two halves
+  assign record_low  = {1'b0, base_reg[LOW_W-1:0]} + {1'b0, issue_offset_reg[OFFSET_W-1:BEAT_SHIFT]};
+  assign record_addr = {record_low[LOW_W] ? base_high_next_reg : base_reg[ADDR_W-1:LOW_W],
+                        record_low[LOW_W-1:0]};
 
   // Plan only once a beat waits. Base and size can change while the ring is
   // idle, so an address taken before its record was admitted may be stale.
-  assign waiting = source_valid && (avail != {AVAIL_W{1'b0}});
+  // The count still holds the beats of a grant in the clock after it, which
+  // the planner can only spend in START.
+  assign waiting = source_valid && (avail != {{(AVAIL_W - 5) {1'b0}}, avail_taken});
 
   // Beats before the next 4 KB boundary, 1 to 128
   assign to_boundary = 8'd128 - {1'b0, addr_reg[6:0]};
@@ -155,6 +176,17 @@ module bw_dma_plan #(
     end
   endgenerate
 
+  // Step the address within its 4 KB page. The page above is counted a clock
+  // ahead, which holds because the planner always passes through PLAN between
+  // a change of the address and the next grant. The long add is kept off the
+  // grant path so that it doesn't share an adder with the record address.
+  assign page_sum  = {1'b0, addr_reg[6:0]} + {3'd0, issue_len};
+  assign step_addr = {page_sum[7] ? page_next_reg : addr_reg[ADDR_W-1:7], page_sum[6:0]};
+
+  always @(posedge clk) begin
+    page_next_reg <= addr_reg[ADDR_W-1:7] + 1'b1;
+  end
+
   // Burst address and length
   always @(posedge clk) begin
     if (rst) begin
@@ -164,7 +196,7 @@ module bw_dma_plan #(
       if (state_reg == STATE_START) begin
         addr_reg <= record_addr;
       end else if ((state_reg == STATE_READY) && grant) begin
-        addr_reg <= addr_reg + {{(ADDR_W - 5) {1'b0}}, issue_len};
+        addr_reg <= step_addr;
       end
       if (state_reg == STATE_PLAN) begin
         len_reg <= plan_len;
