@@ -1,7 +1,8 @@
 // Record writer checker
 
 module bw_dma_checker #(
-    parameter BODY_BEATS = 128
+    parameter BODY_BEATS     = 128,
+    parameter PROGRESS_LIMIT = 32
 ) (
     input logic         clk,
     input logic         rst,
@@ -10,8 +11,14 @@ module bw_dma_checker #(
     input logic [  2:0] admit,
     input logic [  2:0] drop,
     input logic [  2:0] flush,
+    input logic [  2:0] running,
+    input logic [  2:0] stopped,
     input logic [  2:0] grant,
     input logic [ 14:0] cand_len,
+    input logic [  8:0] cand_source,
+    input logic         order_valid,
+    input logic [  1:0] order_entry,
+    input logic         s_path_valid,
     input logic [  5:0] fifo_push,
     input logic [  5:0] fifo_ready,
     input logic         s_drain_valid,
@@ -36,7 +43,8 @@ module bw_dma_checker #(
     input logic [  3:0] m_axi_bid,
     input logic [  1:0] m_axi_bresp,
     input logic [ 95:0] ring_write,
-    input logic [ 95:0] ring_admit
+    input logic [ 95:0] ring_admit,
+    input logic [ 95:0] ring_drops
 );
 
   localparam CHANNELS = 3;
@@ -70,6 +78,26 @@ module bw_dma_checker #(
   logic        wlast_ok;
   logic [ 2:0] admit_prev;
   logic [ 2:0] flush_prev;
+  logic [ 2:0] drop_prev;
+  logic [ 2:0] stopped_prev;
+  logic [ 2:0] error_prev;
+  logic [ 2:0] error_seen;
+  logic        path_prev;
+  logic [31:0] last_drops  [CHANNELS];
+  logic [ 2:0] drops_ok;
+  logic        path_decided_ok;
+  logic [ 2:0] stop_ok;
+
+  // Progress of each channel while the slave is ready
+  localparam SOURCES = 6;
+  logic [15:0] pushed      [ SOURCES];
+  logic [15:0] granted     [ SOURCES];
+  logic [15:0] waiting     [ SOURCES];
+  logic [ 7:0] stall       [CHANNELS];
+  logic [ 2:0] has_record;
+  logic [ 2:0] has_beats;
+  logic [ 2:0] excused;
+  logic [ 2:0] progress_ok;
 
   function automatic logic [31:0] record_beats(int channel);
     return (channel == 0) ? 32'd1 : BLOCK_BEATS;
@@ -148,6 +176,42 @@ module bw_dma_checker #(
     end
 
     wlast_ok = !m_axi_wvalid || ((w_head != w_tail) && (m_axi_wlast == (w_beat == w_len[w_head])));
+
+    // Each drop adds exactly one to the count
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      drops_ok[channel] = (ring_drops[channel*32+:32] == last_drops[channel] + 32'(drop_prev[channel]));
+    end
+
+    // Every path record is admitted or dropped in the clock after it arrives
+    path_decided_ok = (path_prev == (admit[0] || drop[0]));
+
+    // A channel stops only in the second clock after an error of its own
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      stop_ok[channel] = !(stopped[channel] && !stopped_prev[channel]) || error_seen[channel];
+    end
+
+    // A whole record, or for path records one beat, waits for its bursts
+    for (int source = 0; source < SOURCES; source++) begin
+      waiting[source] = pushed[source] - granted[source];
+    end
+    has_beats[0] = (waiting[0] != 16'd0);
+    has_beats[1] = (waiting[1] != 16'd0);
+    has_beats[2] = 1'b0;
+    has_record[0] = has_beats[0];
+    has_record[1] = (waiting[1] >= 16'(BLOCK_BEATS));
+    has_record[2] = order_valid && (waiting[2+order_entry] >= 16'(BLOCK_BEATS));
+
+    // Waits that the bound excuses: a slave that is not ready, a running
+    // higher channel with beats of its own, or a channel with six or more
+    // bursts still waiting for their responses
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      excused[channel] = !m_axi_awready || !m_axi_wready ||
+          (4'(b_tail[channel] - b_head[channel]) >= 4'd6);
+      for (int higher = 0; higher < channel; higher++) begin
+        excused[channel] = excused[channel] || (running[higher] && has_beats[higher]);
+      end
+      progress_ok[channel] = (stall[channel] <= 8'(PROGRESS_LIMIT));
+    end
   end
 
   // Track the shadow state
@@ -171,9 +235,53 @@ module bw_dma_checker #(
       w_beat <= '0;
       admit_prev <= '0;
       flush_prev <= '0;
+      drop_prev <= '0;
+      stopped_prev <= '0;
+      error_prev <= '0;
+      error_seen <= '0;
+      path_prev <= 1'b0;
+      for (int channel = 0; channel < CHANNELS; channel++) begin
+        last_drops[channel] <= '0;
+        stall[channel] <= '0;
+      end
+      for (int source = 0; source < SOURCES; source++) begin
+        pushed[source]  <= '0;
+        granted[source] <= '0;
+      end
     end else begin
       admit_prev <= admit;
       flush_prev <= flush;
+      drop_prev <= drop;
+      stopped_prev <= stopped;
+      path_prev <= s_path_valid;
+      error_seen <= error_prev;
+      for (int channel = 0; channel < CHANNELS; channel++) begin
+        last_drops[channel] <= ring_drops[channel*32+:32];
+        error_prev[channel] <= m_axi_bvalid && m_axi_bready && (m_axi_bid == channel[3:0]) &&
+            m_axi_bresp[1];
+
+        // Count the clocks that a waiting record goes without a burst
+        if (!running[channel] || !has_record[channel] || excused[channel] || grant[channel]) begin
+          stall[channel] <= '0;
+        end else if (stall[channel] != 8'hFF) begin
+          stall[channel] <= stall[channel] + 8'd1;
+        end
+      end
+
+      // Beats pushed into each FIFO and beats given to bursts
+      for (int source = 0; source < SOURCES; source++) begin
+        int channel;
+        channel = (source < 2) ? source : 2;
+        if (flush[channel]) begin
+          pushed[source]  <= '0;
+          granted[source] <= '0;
+        end else begin
+          pushed[source] <= pushed[source] + 16'(fifo_push[source]);
+          if (grant[channel] && (cand_source[channel*3+:3] == 3'(source))) begin
+            granted[source] <= granted[source] + 16'(cand_len[channel*5+:5]);
+          end
+        end
+      end
       for (int channel = 0; channel < CHANNELS; channel++) begin
         logic [31:0] now_write;
         now_write = ring_write[channel*32+:32];
@@ -307,6 +415,27 @@ module bw_dma_checker #(
   commit_after_okay :
   assert property (@(posedge clk) rst || (&commit_ok));
 
+  // Drops are counted one by one
+  drop_count_exact :
+  assert property (@(posedge clk) rst || (&drops_ok));
+
+  path_record_decided :
+  assert property (@(posedge clk) rst || path_decided_ok);
+
+  // Errors stop their own channel alone
+  stop_only_on_own_error :
+  assert property (@(posedge clk) rst || (&stop_ok));
+
+  // A waiting record gets a burst within the bound while the slave is ready
+  path_progress :
+  assert property (@(posedge clk) rst || progress_ok[0]);
+
+  drain_progress :
+  assert property (@(posedge clk) rst || progress_ok[1]);
+
+  snap_progress :
+  assert property (@(posedge clk) rst || progress_ok[2]);
+
   // FIFO writes land in reserved room
   fifo_write_has_room :
   assert property (@(posedge clk) rst || ((fifo_push & ~fifo_ready) == 6'd0));
@@ -354,8 +483,14 @@ bind bw_dma bw_dma_checker #(
     .admit           (admit),
     .drop            (drop),
     .flush           (flush),
+    .running         (running),
+    .stopped         (stopped),
     .grant           (grant),
     .cand_len        (cand_len),
+    .cand_source     (cand_source),
+    .order_valid     (order_valid),
+    .order_entry     (order_entry),
+    .s_path_valid    (s_path_valid),
     .fifo_push       (fifo_push),
     .fifo_ready      (fifo_ready),
     .s_drain_valid   (s_drain_valid),
@@ -380,5 +515,6 @@ bind bw_dma bw_dma_checker #(
     .m_axi_bid       (m_axi_bid),
     .m_axi_bresp     (m_axi_bresp),
     .ring_write      (ring_write),
-    .ring_admit      (ring_admit)
+    .ring_admit      (ring_admit),
+    .ring_drops      (ring_drops)
 );
