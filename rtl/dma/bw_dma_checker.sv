@@ -98,6 +98,8 @@ module bw_dma_checker #(
   logic [ 2:0] has_beats;
   logic [ 2:0] excused;
   logic [ 2:0] progress_ok;
+  logic [ 3:0] in_flight;
+  localparam logic [7:0] STALL_LIMIT = PROGRESS_LIMIT;
 
   function automatic logic [31:0] record_beats(int channel);
     return (channel == 0) ? 32'd1 : BLOCK_BEATS;
@@ -205,12 +207,12 @@ module bw_dma_checker #(
     // higher channel with beats of its own, or a channel with six or more
     // bursts still waiting for their responses
     for (int channel = 0; channel < CHANNELS; channel++) begin
-      excused[channel] = !m_axi_awready || !m_axi_wready ||
-          (4'(b_tail[channel] - b_head[channel]) >= 4'd6);
+      in_flight = b_tail[channel] - b_head[channel];
+      excused[channel] = !m_axi_awready || !m_axi_wready || (in_flight >= 4'd6);
       for (int higher = 0; higher < channel; higher++) begin
         excused[channel] = excused[channel] || (running[higher] && has_beats[higher]);
       end
-      progress_ok[channel] = (stall[channel] <= 8'(PROGRESS_LIMIT));
+      progress_ok[channel] = (stall[channel] <= STALL_LIMIT);
     end
   end
 
@@ -277,7 +279,7 @@ module bw_dma_checker #(
           granted[source] <= '0;
         end else begin
           pushed[source] <= pushed[source] + 16'(fifo_push[source]);
-          if (grant[channel] && (cand_source[channel*3+:3] == 3'(source))) begin
+          if (grant[channel] && (cand_source[channel*3+:3] == source[2:0])) begin
             granted[source] <= granted[source] + 16'(cand_len[channel*5+:5]);
           end
         end
