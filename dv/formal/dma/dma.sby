@@ -4,9 +4,9 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 12
+bmc: depth 15
 cover: mode cover
-cover: depth 14
+cover: depth 15
 
 [engines]
 smtbmc yices

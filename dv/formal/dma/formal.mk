@@ -1,4 +1,4 @@
-# Record writer atomicity proof, bounded at 12 steps from reset
+# Record writer proof, bounded at 15 steps from reset
 
 FORMAL_TARGETS += dv/formal/dma/dma.sby:bmc dv/formal/dma/dma.sby:cover
 
