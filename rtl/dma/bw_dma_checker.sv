@@ -428,6 +428,10 @@ module bw_dma_checker #(
   stop_only_on_own_error :
   assert property (@(posedge clk) rst || (&stop_ok));
 
+  // A stopped or restarting channel issues no burst
+  grant_only_running :
+  assert property (@(posedge clk) rst || ((grant & ~running) == 3'd0));
+
   // A waiting record gets a burst within the bound while the slave is ready
   path_progress :
   assert property (@(posedge clk) rst || progress_ok[0]);
