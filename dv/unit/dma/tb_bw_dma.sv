@@ -978,6 +978,39 @@ module tb_bw_dma;
     check_counts("path restart", 0);
   endtask
 
+  // A stopped path channel keeps its records and must not hold off the
+  // other channels, checked with a slave that is always ready
+  task automatic test_stopped_path();
+    $display("tb_bw_dma: stopped path channel with records left in its FIFO");
+    // Slow responses fill the outstanding bursts, so that records wait in
+    // the path FIFO when the error arrives
+    inject_burst[0] = 1;
+    inject_resp[0]  = `BW_RESP_SLVERR;
+    b_latency_min   = 200;
+    b_latency_max   = 300;
+    fork
+      send_path(200, 1);
+      begin
+        while (!ring_stopped[0]) @(posedge clk);
+        b_latency_min = 1;
+        b_latency_max = 8;
+        $display("tb_bw_dma: path channel stopped with %0d beats in its FIFO",
+                 dut.g_channel[0].u_plan.avail);
+        if (dut.g_channel[0].u_plan.avail == 0) fail("no path record left waiting");
+        fork
+          send_drain(3, 0);
+          send_windows(2, 10, 0);
+        join
+      end
+    join
+    wait_idle();
+    if (!ring_stopped[0] || ring_stopped[1] || ring_stopped[2]) fail("wrong channels stopped");
+    if (written[1] != sent[1] || written[2] != sent[2]) begin
+      fail("drain or snapshot records lost behind the stopped path channel");
+    end
+    check_counts("stopped path", 0);
+  endtask
+
   // A restart with bursts in flight waits for their responses
   task automatic test_restart_in_flight();
     $display("tb_bw_dma: restart with bursts in flight");
@@ -1178,6 +1211,7 @@ module tb_bw_dma;
       "wrap":        test_wrap();
       "drain_error": test_drain_error();
       "path_error":  test_path_error();
+      "stopped_path": test_stopped_path();
       "restart":     test_restart_in_flight();
       "cut":         test_cut_window();
       "short":       test_short_window();
