@@ -81,6 +81,7 @@ module bw_dma #(
   localparam CH_PATH = 0;
   localparam CH_DRAIN = 1;
   localparam CH_SNAP = 2;
+  localparam SNAP_SHORT = 18;
 
   // Drain input states
   localparam [1:0] DRAIN_IDLE = 2'd0;
@@ -118,6 +119,7 @@ module bw_dma #(
   wire    [SOURCES*REC_W-1:0] fifo_out;
 
   reg     [      AVAIL_W-1:0] avail_reg       [ 0:SOURCES-1];
+  reg     [              4:0] taken_reg       [ 0:SOURCES-1];
   reg     [             31:0] drops_reg       [0:CHANNELS-1];
 
   // Path input
@@ -146,6 +148,9 @@ module bw_dma #(
   wire    [              1:0] snap_entry;
   wire    [      ENTRIES-1:0] snap_write;
   wire    [ENTRIES*REC_W-1:0] snap_data;
+  wire    [      ENTRIES-1:0] snap_final;
+  wire    [      ENTRIES-1:0] snap_short;
+  reg     [SOURCES*REC_W-1:0] bus_data;
 
   // Register the path records
   always @(posedge clk) begin
@@ -244,7 +249,11 @@ module bw_dma #(
       .admit_entry     (snap_entry),
       .fifo_pop        (fifo_pop[SOURCES-1:2] & fifo_valid[SOURCES-1:2]),
       .fifo_write      (snap_write),
-      .fifo_data       (snap_data)
+      .fifo_data       (snap_data),
+      .order_pop       (order_pop && order_valid),
+      .order_entry     (order_entry),
+      .record_final    (snap_final),
+      .header_short    (snap_short)
   );
 
   assign admit[CH_SNAP] = snap_admit;
@@ -333,17 +342,21 @@ module bw_dma #(
   assign channel_empty[CH_SNAP] = (&snap_empty) && (order_count == {ORDER_COUNT_W{1'b0}});
   assign fifo_pop = bus_pop | {{ENTRIES{discard[CH_SNAP]}}, discard[CH_DRAIN], discard[CH_PATH]};
 
-  // Beats in each FIFO not yet given to a burst
+  // Beats in each FIFO not yet given to a burst. A grant is taken off a clock
+  // later, to keep the subtraction off the grant path, so the count reads
+  // high by the taken beats in the clock after a grant. The planner then
+  // only asks whether any beat is left, which it compares against them.
   always @(posedge clk) begin
     for (source = 0; source < SOURCES; source = source + 1) begin
       if (rst || flush[(source<2)?source : CH_SNAP]) begin
         avail_reg[source] <= {AVAIL_W{1'b0}};
+        taken_reg[source] <= 5'd0;
       end else begin
         avail_reg[source] <= avail_reg[source] + {{(AVAIL_W - 1) {1'b0}}, fifo_push[source]} -
-            ((grant[(source < 2) ? source : CH_SNAP] &&
-              (cand_source[((source < 2) ? source : CH_SNAP)*3+:3] == source[2:0])) ?
-             {{(AVAIL_W - 5) {1'b0}}, cand_len[((source < 2) ? source : CH_SNAP)*5+:5]} :
-             {AVAIL_W{1'b0}});
+            {{(AVAIL_W - 5) {1'b0}}, taken_reg[source]};
+        taken_reg[source] <= (grant[(source < 2) ? source : CH_SNAP] &&
+            (cand_source[((source < 2) ? source : CH_SNAP)*3+:3] == source[2:0])) ?
+            cand_len[((source < 2) ? source : CH_SNAP)*5+:5] : 5'd0;
       end
     end
   end
@@ -355,6 +368,7 @@ module bw_dma #(
 
       wire               source_valid;
       wire [AVAIL_W-1:0] source_avail;
+      wire [        4:0] source_taken;
 
       bw_dma_ring #(
           .RECORD_BEATS(CHANNEL_BEATS)
@@ -372,13 +386,16 @@ module bw_dma #(
           .write_ptr     (write_ptr[index*32+:32])
       );
 
+      // Hold a snapshot until its window has ended
       if (index == CH_SNAP) begin : g_snap_source
-        assign source_valid = order_valid;
+        assign source_valid = order_valid && snap_final[order_entry];
         assign source_avail = avail_reg[2+order_entry];
+        assign source_taken = taken_reg[2+order_entry];
         assign cand_source[index*3+:3] = 3'd2 + {1'b0, order_entry};
       end else begin : g_source
         assign source_valid = 1'b1;
         assign source_avail = avail_reg[index];
+        assign source_taken = taken_reg[index];
         assign cand_source[index*3+:3] = index;
       end
 
@@ -394,6 +411,7 @@ module bw_dma #(
           .write_offset(write_ptr[index*32+:31]),
           .source_valid(source_valid),
           .avail       (source_avail),
+          .avail_taken (source_taken),
           .cand_valid  (cand_valid[index]),
           .planning    (cand_planning[index]),
           .cand_addr   (cand_addr[index*59+:59]),
@@ -403,6 +421,14 @@ module bw_dma #(
       );
     end
   endgenerate
+
+  // Set the short bit of a snapshot header as it leaves
+  always @(*) begin
+    bus_data = fifo_out;
+    for (source = 2; source < SOURCES; source = source + 1) begin
+      bus_data[source*REC_W+SNAP_SHORT] = fifo_out[source*REC_W+SNAP_SHORT] || snap_short[source-2];
+    end
+  end
 
   // Bursts onto the bus
   bw_dma_axi #(
@@ -419,7 +445,7 @@ module bw_dma #(
       .cand_source   (cand_source),
       .grant         (grant),
       .src_valid     (fifo_valid),
-      .src_data      (fifo_out),
+      .src_data      (bus_data),
       .src_ready     (bus_pop),
       .m_axi_awvalid (m_axi_awvalid),
       .m_axi_awready (m_axi_awready),
@@ -452,19 +478,26 @@ module bw_dma #(
       .error_addr    (error_addr)
   );
 
-  // Count dropped records
-  always @(posedge clk) begin
-    for (source = 0; source < CHANNELS; source = source + 1) begin
-      if (rst) begin
-        drops_reg[source] <= 32'd0;
-      end else if (drop[source]) begin
-        drops_reg[source] <= drops_reg[source] + 32'd1;
-      end
-    end
-  end
-
+  // Count dropped records. The upper count steps at most once every 16
+  // drops, so its increment is prepared a clock ahead and the late drop
+  // decision only selects it.
   generate
     for (index = 0; index < CHANNELS; index = index + 1) begin : g_status
+      reg  [27:0] drops_high_next_reg;
+      wire [ 4:0] drops_low_sum;
+
+      assign drops_low_sum = {1'b0, drops_reg[index][3:0]} + {4'd0, drop[index]};
+
+      always @(posedge clk) begin
+        drops_high_next_reg <= drops_reg[index][31:4] + 28'd1;
+        if (rst) begin
+          drops_reg[index] <= 32'd0;
+        end else begin
+          drops_reg[index] <= {drops_low_sum[4] ? drops_high_next_reg : drops_reg[index][31:4],
+                               drops_low_sum[3:0]};
+        end
+      end
+
       assign ring_drops[index*32+:32] = drops_reg[index];
     end
   endgenerate
