@@ -23,6 +23,10 @@ set_input_delay -min $input_min -clock clk $data_inputs
 set_output_delay -max $output_max -clock clk [all_outputs]
 set_output_delay -min $output_min -clock clk [all_outputs]
 
+# Fan-out limit on every data net, so that synthesis buffers wide nets
+# itself instead of leaving them to layout
+set_max_fanout 16 [current_design]
+
 # rst_n is asynchronous to clk and only reaches the asynchronous controls of
 # the two-flop synchronizer, which retimes its release. A unit's rst comes
 # from that synchronizer and is buffered in layout, so synthesis leaves it
