@@ -165,3 +165,9 @@ to 15 bins that arrived are therefore zero as well, and every body beat is
 zero when m is below 16. The header fields other than short are those of a
 whole window, except that the paused bit is read when the cut is seen if m is
 below 16.
+
+Note that the block as a whole never writes a snapshot with the short bit set.
+A snapshot is taken only of a period that is valid or paused when its first
+window bin arrives, and the slip or disable that can cut a window has marked
+its period invalid long before that. The bit keeps the record writer's own
+rule for a cut window, which its unit test checks.
