@@ -47,7 +47,9 @@ module bw_beam #(
   localparam SLOT_W = $clog2(SLOTS);
   localparam WORD_W = `BW_SUBBANDS * CPLX_W;
   localparam ADDR_W = `BW_DIR_W + LANE_W;
-  localparam LATENCY = 6 + LANE_W;
+  localparam LATENCY = 7;
+  localparam GROUP = 4;
+  localparam GROUPS = (SLOTS + GROUP - 1) / GROUP;
 
   // Split the period table by entry
   wire [CFG_W-1:0] entry_cfg [0:DEPTH-1];
@@ -81,9 +83,6 @@ module bw_beam #(
 
   // Register the lanes with the masked ones zeroed
   reg [LANES*CPLX_W-1:0] lanes_reg;
-  reg [LANES*CPLX_W-1:0] lanes_delayed_reg;
-  reg [             2:0] subband_reg;
-  reg [             3:0] shift_delayed_reg;
 
   genvar lane;
   generate
@@ -102,11 +101,41 @@ module bw_beam #(
   wire [LOG2N_MAX-1:0] bin = s_index[LOG2N_MAX-1:0];
   wire [LOG2N_MAX-1:0] subband_index = bin >> (cfg_log2n - SUBBAND_BITS);
 
-  always @(posedge clk) begin
-    subband_reg       <= subband_index[2:0];
-    lanes_delayed_reg <= lanes_reg;
-    shift_delayed_reg <= shift_reg;
-  end
+  // Give every group of slots its own copy of the lanes and the shift, and
+  // every slot its own subband, to bound the fan-out of each register. The
+  // copies are kept apart in synthesis, which would else join equal registers.
+  wire [GROUPS*LANES*CPLX_W-1:0] lanes_copy;
+  wire [           GROUPS*4-1:0] shift_copy;
+  wire [            SLOTS*3-1:0] subband_copy;
+
+  genvar group;
+  generate
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_group
+      (* keep *) reg [LANES*CPLX_W-1:0] lanes_copy_reg;
+      (* keep *) reg [             3:0] shift_copy_reg;
+
+      always @(posedge clk) begin
+        lanes_copy_reg <= lanes_reg;
+        shift_copy_reg <= shift_reg;
+      end
+
+      assign lanes_copy[group*LANES*CPLX_W+:LANES*CPLX_W] = lanes_copy_reg;
+      assign shift_copy[group*4+:4] = shift_copy_reg;
+    end
+  endgenerate
+
+  genvar copy;
+  generate
+    for (copy = 0; copy < SLOTS; copy = copy + 1) begin : g_subband
+      (* keep *) reg [2:0] subband_reg;
+
+      always @(posedge clk) begin
+        subband_reg <= subband_index[2:0];
+      end
+
+      assign subband_copy[copy*3+:3] = subband_reg;
+    end
+  endgenerate
 
   // Load the next period's weights
   wire              sop_ready;
@@ -183,7 +212,7 @@ module bw_beam #(
       .stage_word  (stage_word),
       .switch      (take),
       .switch_ready(sop_ready),
-      .subband     (subband_reg),
+      .subband     (subband_copy),
       .weights     (weights)
   );
 
@@ -199,8 +228,8 @@ module bw_beam #(
       ) u_slot (
           .clk     (clk),
           .weights (weights[slot*LANES*CPLX_W+:LANES*CPLX_W]),
-          .lanes   (lanes_delayed_reg),
-          .shift   (shift_delayed_reg),
+          .lanes   (lanes_copy[(slot/GROUP)*LANES*CPLX_W+:LANES*CPLX_W]),
+          .shift   (shift_copy[(slot/GROUP)*4+:4]),
           .beam    (beams[slot*CPLX_W+:CPLX_W]),
           .clipping(clipping[slot])
       );

@@ -3,7 +3,9 @@
 `include "bw_defs.vh"
 
 module bw_beam_checker #(
-    parameter LANES = 16
+    parameter LANES  = 16,
+    parameter SLOTS  = 16,
+    parameter GROUPS = 4
 ) (
     input logic                   clk,
     input logic                   rst,
@@ -30,10 +32,16 @@ module bw_beam_checker #(
     input logic                   load_bank,
     input logic [            1:0] host_active,
     input logic                   stage_write,
-    input logic                   take
+    input logic                   take,
+    input logic [  LANES*32-1:0] lanes,
+    input logic [GROUPS*LANES*32-1:0] lanes_copy,
+    input logic [             3:0] shift,
+    input logic [      GROUPS*4-1:0] shift_copy,
+    input logic [       SLOTS*3-1:0] subband_copy,
+    input logic [         SLOTS-1:0] ready_copy
 );
 
-  localparam LATENCY = 6 + $clog2(LANES);
+  localparam LATENCY = 7;
 
   logic [`BW_TAG_W-1:0] frame_tag;
   logic                 frame_open;
@@ -125,6 +133,18 @@ module bw_beam_checker #(
   bank_port_exclusive :
   assert property (@(posedge clk) disable iff (rst) load_read |-> !host_active[load_bank]);
 
+  // Every copy of a shared operand holds the same value
+  lane_copies_match :
+  assert property (@(posedge clk) disable iff (rst)
+      lanes_copy == {GROUPS{$past(lanes)}} && shift_copy == {GROUPS{$past(shift)}});
+
+  subband_copies_match :
+  assert property (@(posedge clk) disable iff (rst)
+      subband_copy == {SLOTS{subband_copy[2:0]}});
+
+  ready_copies_match :
+  assert property (@(posedge clk) disable iff (rst) ready_copy == '0 || ready_copy == '1);
+
   staging_quiet_at_switch :
   cover property (@(posedge clk) disable iff (rst) take && stage_write);
 
@@ -137,7 +157,9 @@ module bw_beam_checker #(
 endmodule
 
 bind bw_beam bw_beam_checker #(
-    .LANES(LANES)
+    .LANES (LANES),
+    .SLOTS (SLOTS),
+    .GROUPS(GROUPS)
 ) u_bw_beam_checker (
     .clk         (clk),
     .rst         (rst),
@@ -164,5 +186,11 @@ bind bw_beam bw_beam_checker #(
     .load_bank   (load_bank),
     .host_active (host_active),
     .stage_write (stage_write),
-    .take        (take)
+    .take        (take),
+    .lanes       (lanes_reg),
+    .lanes_copy  (lanes_copy),
+    .shift       (shift_reg),
+    .shift_copy  (shift_copy),
+    .subband_copy(subband_copy),
+    .ready_copy  (u_weights.ready)
 );

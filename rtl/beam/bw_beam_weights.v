@@ -14,23 +14,33 @@ module bw_beam_weights #(
     input  wire [`BW_SUBBANDS*`BW_CPLX_W-1:0] stage_word,
     input  wire                               switch,
     input  wire                               switch_ready,
-    input  wire [                        2:0] subband,
+    input  wire [                  SLOTS*3-1:0] subband,
     output wire [ SLOTS*LANES*`BW_CPLX_W-1:0] weights
 );
 
   localparam WORD_W = `BW_SUBBANDS * `BW_CPLX_W;
   localparam WEIGHT_W = `BW_CPLX_W;
 
-  // Weights of the running period are usable
-  reg ready_reg;
+  // Weights of the running period are usable, one copy per slot kept apart
+  // in synthesis
+  wire [SLOTS-1:0] ready;
 
-  always @(posedge clk) begin
-    if (rst) begin
-      ready_reg <= 1'b0;
-    end else if (switch) begin
-      ready_reg <= switch_ready;
+  genvar copy;
+  generate
+    for (copy = 0; copy < SLOTS; copy = copy + 1) begin : g_ready
+      (* keep *) reg ready_reg;
+
+      always @(posedge clk) begin
+        if (rst) begin
+          ready_reg <= 1'b0;
+        end else if (switch) begin
+          ready_reg <= switch_ready;
+        end
+      end
+
+      assign ready[copy] = ready_reg;
     end
-  end
+  endgenerate
 
   // Keep both weight sets in flops, 131,072 bits in the shipped build, because
   // every clock reads one subband of all 256 weights at once.
@@ -63,7 +73,7 @@ module bw_beam_weights #(
 
         // Pick the bin's subband
         always @(posedge clk) begin
-          select_reg <= ready_reg ? subband_weight[subband] : {WEIGHT_W{1'b0}};
+          select_reg <= ready[slot] ? subband_weight[subband[slot*3+:3]] : {WEIGHT_W{1'b0}};
         end
 
         assign weights[(slot*LANES+lane)*WEIGHT_W+:WEIGHT_W] = select_reg;

@@ -4,12 +4,17 @@
 
 module bw_zc #(
     parameter SLOTS     = 16,
-    parameter LOG2N_MAX = 12
+    parameter LOG2N_MAX = 12,
+    parameter LEAD      = 26
 ) (
     input  wire                                 clk,
     input  wire                                 rst,
     input  wire [              `BW_LOG2N_W-1:0] cfg_log2n,
     input  wire [`BW_TABLE_DEPTH*`BW_CFG_W-1:0] table_cfg,
+    input  wire                                 lead_valid,
+    input  wire                                 lead_sop,
+    input  wire [                `BW_TAG_W-1:0] lead_tag,
+    input  wire [              `BW_INDEX_W-1:0] lead_index,
     input  wire                                 s_valid,
     input  wire                                 s_sop,
     input  wire [                `BW_TAG_W-1:0] s_tag,
@@ -31,12 +36,17 @@ module bw_zc #(
   localparam DATA_W = SLOTS * `BW_CPLX_W;
   localparam SAMPLE_W = `BW_SAMPLE_W;
 
-  // Pipeline depths in clocks from the input
-  localparam PHASE_DEPTH = 21;
-  localparam DATA_DEPTH = PHASE_DEPTH + 1;
-  localparam LATENCY = DATA_DEPTH + 3;
+  localparam GROUP = 4;
+  localparam GROUPS = (SLOTS + GROUP - 1) / GROUP;
 
-  // Period parameters held from the last sop
+  // Clocks from lead_* to the reference copies without a hold, and from s_*
+  // to m_*
+  localparam REFERENCE_DEPTH = 27;
+  localparam HOLD = LEAD + 1 - REFERENCE_DEPTH;
+  localparam LATENCY = 4;
+
+  // Period parameters held from the last early sop, read in the clock of
+  // the sop so that a later change of the entry never reaches the period
   reg [11:0] root_reg;
   reg [11:0] nzc_reg;
   reg [11:0] first_bin_reg;
@@ -55,7 +65,7 @@ module bw_zc #(
     end
   endgenerate
 
-  wire [CFG_W-1:0] sop_cfg = entry_cfg[s_tag];
+  wire [CFG_W-1:0] sop_cfg = entry_cfg[lead_tag];
   wire [     31:0] recip_field = sop_cfg[`BW_CFG_ZC_RECIP];
   wire             take = s_valid && s_sop;
 
@@ -69,7 +79,7 @@ module bw_zc #(
       cyclic_shift_reg <= 12'd0;
       recip_reg        <= 26'd0;
       amplitude_reg    <= 16'd0;
-    end else if (take) begin
+    end else if (lead_valid && lead_sop) begin
       root_reg         <= sop_cfg[`BW_CFG_ZC_ROOT];
       nzc_reg          <= sop_cfg[`BW_CFG_ZC_NZC];
       first_bin_reg    <= sop_cfg[`BW_CFG_ZC_K0];
@@ -81,7 +91,7 @@ module bw_zc #(
   end
 
   always @(posedge clk) begin
-    index_reg <= s_index;
+    index_reg <= lead_index;
   end
 
   // Evaluate the reference of every bin
@@ -105,19 +115,58 @@ module bw_zc #(
       .reference_q (reference_q)
   );
 
-  // Hold the beams until their reference is ready. This alignment delay is
-  // 22 clocks of every slot, 11,264 bits in the shipped build, and stays in
-  // flops because a RAM would have to read and write on every clock.
-  wire [DATA_W-1:0] beam_delayed;
+  // Hold the reference until its beam arrives
+  wire [2*SAMPLE_W-1:0] reference_held;
 
-  bw_zc_delay #(
-      .WIDTH(DATA_W),
-      .DEPTH(DATA_DEPTH)
-  ) u_beam_delay (
-      .clk(clk),
-      .in (s_data),
-      .out(beam_delayed)
-  );
+  generate
+    if (HOLD > 0) begin : g_hold
+      bw_zc_delay #(
+          .WIDTH(2 * SAMPLE_W),
+          .DEPTH(HOLD)
+      ) u_reference_hold (
+          .clk(clk),
+          .in ({reference_q, reference_i}),
+          .out(reference_held)
+      );
+    end else begin : g_direct
+      assign reference_held = {reference_q, reference_i};
+    end
+  endgenerate
+
+  // Copy the reference once per group of slots, and the beams once for the
+  // real and once for the imaginary products. The copies are kept apart in
+  // synthesis, which would else join equal registers.
+  wire [GROUPS*SAMPLE_W-1:0] copy_i;
+  wire [GROUPS*SAMPLE_W-1:0] copy_q;
+  wire [        DATA_W-1:0] beam_real;
+  wire [        DATA_W-1:0] beam_imag;
+
+  genvar group;
+  generate
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_copy
+      (* keep *) reg [SAMPLE_W-1:0] copy_i_reg;
+      (* keep *) reg [SAMPLE_W-1:0] copy_q_reg;
+
+      always @(posedge clk) begin
+        copy_i_reg <= reference_held[SAMPLE_W-1:0];
+        copy_q_reg <= reference_held[2*SAMPLE_W-1:SAMPLE_W];
+      end
+
+      assign copy_i[group*SAMPLE_W+:SAMPLE_W] = copy_i_reg;
+      assign copy_q[group*SAMPLE_W+:SAMPLE_W] = copy_q_reg;
+    end
+  endgenerate
+
+  (* keep *) reg [DATA_W-1:0] beam_real_reg;
+  (* keep *) reg [DATA_W-1:0] beam_imag_reg;
+
+  always @(posedge clk) begin
+    beam_real_reg <= s_data;
+    beam_imag_reg <= s_data;
+  end
+
+  assign beam_real = beam_real_reg;
+  assign beam_imag = beam_imag_reg;
 
   // Carry the sideband with the bins
   reg [LATENCY-1:0] valid_pipe_reg;
@@ -155,6 +204,8 @@ module bw_zc #(
   // Multiply every slot by the reference
   localparam PRODUCT_W = 2 * SAMPLE_W;
   localparam SUM_W = PRODUCT_W + 1;
+  localparam UPPER_W = SAMPLE_W + 8;
+  localparam LOWER_W = SAMPLE_W + 9;
   localparam signed [SUM_W-1:0] ROUND_HALF = 33'sd16384;
   localparam signed [SUM_W-16:0] POSITIVE_LIMIT = 18'sd32767;
   localparam signed [SUM_W-16:0] NEGATIVE_LIMIT = -18'sd32768;
@@ -165,20 +216,39 @@ module bw_zc #(
   genvar slot;
   generate
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_slot
-      wire signed [ SAMPLE_W-1:0] beam_i = $signed(beam_delayed[slot*32+:SAMPLE_W]);
-      wire signed [ SAMPLE_W-1:0] beam_q = $signed(beam_delayed[slot*32+SAMPLE_W+:SAMPLE_W]);
+      wire signed [SAMPLE_W-1:0] real_i = $signed(beam_real[slot*32+:SAMPLE_W]);
+      wire signed [SAMPLE_W-1:0] real_q = $signed(beam_real[slot*32+SAMPLE_W+:SAMPLE_W]);
+      wire signed [SAMPLE_W-1:0] imag_i = $signed(beam_imag[slot*32+:SAMPLE_W]);
+      wire signed [SAMPLE_W-1:0] imag_q = $signed(beam_imag[slot*32+SAMPLE_W+:SAMPLE_W]);
+      wire        [SAMPLE_W-1:0] copy_i_slot = copy_i[(slot/GROUP)*SAMPLE_W+:SAMPLE_W];
+      wire        [SAMPLE_W-1:0] copy_q_slot = copy_q[(slot/GROUP)*SAMPLE_W+:SAMPLE_W];
 
-      reg signed  [PRODUCT_W-1:0] ii_reg;
-      reg signed  [PRODUCT_W-1:0] qq_reg;
-      reg signed  [PRODUCT_W-1:0] iq_reg;
-      reg signed  [PRODUCT_W-1:0] qi_reg;
+      // Split the reference into a signed upper and an unsigned lower byte
+      wire signed [         7:0] upper_i = $signed(copy_i_slot[15:8]);
+      wire signed [         7:0] upper_q = $signed(copy_q_slot[15:8]);
+      wire signed [         8:0] lower_i = $signed({1'b0, copy_i_slot[7:0]});
+      wire signed [         8:0] lower_q = $signed({1'b0, copy_q_slot[7:0]});
 
-      // Form the four partial products
+      reg signed  [UPPER_W-1:0] ii_upper_reg;
+      reg signed  [UPPER_W-1:0] qq_upper_reg;
+      reg signed  [UPPER_W-1:0] iq_upper_reg;
+      reg signed  [UPPER_W-1:0] qi_upper_reg;
+      reg signed  [LOWER_W-1:0] ii_lower_reg;
+      reg signed  [LOWER_W-1:0] qq_lower_reg;
+      reg signed  [LOWER_W-1:0] iq_lower_reg;
+      reg signed  [LOWER_W-1:0] qi_lower_reg;
+
+      // Form the partial products of both bytes, because a full product and
+      // its sum do not fit one clock at the slow corner
       always @(posedge clk) begin
-        ii_reg <= beam_i * $signed(reference_i);
-        qq_reg <= beam_q * $signed(reference_q);
-        iq_reg <= beam_i * $signed(reference_q);
-        qi_reg <= beam_q * $signed(reference_i);
+        ii_upper_reg <= real_i * upper_i;
+        qq_upper_reg <= real_q * upper_q;
+        iq_upper_reg <= imag_i * upper_q;
+        qi_upper_reg <= imag_q * upper_i;
+        ii_lower_reg <= real_i * lower_i;
+        qq_lower_reg <= real_q * lower_q;
+        iq_lower_reg <= imag_i * lower_q;
+        qi_lower_reg <= imag_q * lower_i;
       end
 
       reg signed [SUM_W-1:0] real_reg;
@@ -186,8 +256,14 @@ module bw_zc #(
 
       // Combine into real and imaginary parts
       always @(posedge clk) begin
-        real_reg <= $signed({ii_reg[PRODUCT_W-1], ii_reg}) - $signed({qq_reg[PRODUCT_W-1], qq_reg});
-        imag_reg <= $signed({iq_reg[PRODUCT_W-1], iq_reg}) + $signed({qi_reg[PRODUCT_W-1], qi_reg});
+        real_reg <= (($signed({{(SUM_W-UPPER_W) {ii_upper_reg[UPPER_W-1]}}, ii_upper_reg}) -
+                      $signed({{(SUM_W-UPPER_W) {qq_upper_reg[UPPER_W-1]}}, qq_upper_reg})) <<< 8) +
+            $signed({{(SUM_W-LOWER_W) {ii_lower_reg[LOWER_W-1]}}, ii_lower_reg}) -
+            $signed({{(SUM_W-LOWER_W) {qq_lower_reg[LOWER_W-1]}}, qq_lower_reg});
+        imag_reg <= (($signed({{(SUM_W-UPPER_W) {iq_upper_reg[UPPER_W-1]}}, iq_upper_reg}) +
+                      $signed({{(SUM_W-UPPER_W) {qi_upper_reg[UPPER_W-1]}}, qi_upper_reg})) <<< 8) +
+            $signed({{(SUM_W-LOWER_W) {iq_lower_reg[LOWER_W-1]}}, iq_lower_reg}) +
+            $signed({{(SUM_W-LOWER_W) {qi_lower_reg[LOWER_W-1]}}, qi_lower_reg});
       end
 
       // Round to 16 bits and saturate

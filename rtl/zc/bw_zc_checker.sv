@@ -2,9 +2,16 @@
 
 `include "bw_defs.vh"
 
-module bw_zc_checker (
+module bw_zc_checker #(
+    parameter LEAD   = 26,
+    parameter GROUPS = 4
+) (
     input logic                   clk,
     input logic                   rst,
+    input logic                   lead_valid,
+    input logic                   lead_sop,
+    input logic [  `BW_TAG_W-1:0] lead_tag,
+    input logic [`BW_INDEX_W-1:0] lead_index,
     input logic                   s_valid,
     input logic                   s_sop,
     input logic [  `BW_TAG_W-1:0] s_tag,
@@ -14,10 +21,14 @@ module bw_zc_checker (
     input logic [  `BW_TAG_W-1:0] m_tag,
     input logic [`BW_INDEX_W-1:0] m_index,
     input logic                   flag_valid,
-    input logic [  `BW_TAG_W-1:0] flag_tag
+    input logic [  `BW_TAG_W-1:0] flag_tag,
+    input logic [            31:0] reference_held,
+    input logic [   GROUPS*16-1:0] copy_i,
+    input logic [   GROUPS*16-1:0] copy_q
 );
 
-  localparam LATENCY = 25;
+  localparam LATENCY = 4;
+  localparam LEAD_MIN = 26;
 
   localparam LABEL_W = `BW_TAG_W + `BW_INDEX_W;
 
@@ -30,6 +41,17 @@ module bw_zc_checker (
     label_history[0] <= {s_tag, s_index};
     for (int stage = 1; stage < LATENCY; stage++) begin
       label_history[stage] <= label_history[stage-1];
+    end
+  end
+
+  // Count the clocks since reset, up to the lead
+  int settled;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      settled <= 0;
+    end else if (settled < LEAD) begin
+      settled <= settled + 1;
     end
   end
 
@@ -64,6 +86,27 @@ module bw_zc_checker (
   sop_latency :
   assert property (@(posedge clk) disable iff (rst) s_valid && s_sop |-> ##LATENCY m_sop);
 
+  // The reference is computed in time only from a lead this long
+  initial begin
+    lead_long_enough : assert (LEAD >= LEAD_MIN);
+  end
+
+  // The early sideband runs exactly LEAD clocks ahead of the beams
+  lead_carries_valid :
+  assert property (@(posedge clk) disable iff (rst)
+      s_valid |-> $past(lead_valid, LEAD) && s_sop == $past(lead_sop, LEAD) &&
+      s_tag == $past(lead_tag, LEAD) && s_index == $past(lead_index, LEAD));
+
+  lead_carries_gap :
+  assert property (@(posedge clk) disable iff (rst)
+      settled >= LEAD && $past(lead_valid, LEAD) |-> s_valid);
+
+  // Every group of slots gets the same reference
+  copies_match :
+  assert property (@(posedge clk) disable iff (rst)
+      copy_i == {GROUPS{$past(reference_held[15:0])}} &&
+      copy_q == {GROUPS{$past(reference_held[31:16])}});
+
   // One post for every frame, with the first item after it
   post_ends_frame :
   assert property (@(posedge clk) disable iff (rst)
@@ -78,17 +121,27 @@ module bw_zc_checker (
 
 endmodule
 
-bind bw_zc bw_zc_checker u_bw_zc_checker (
-    .clk       (clk),
-    .rst       (rst),
-    .s_valid   (s_valid),
-    .s_sop     (s_sop),
-    .s_tag     (s_tag),
-    .s_index   (s_index),
-    .m_valid   (m_valid),
-    .m_sop     (m_sop),
-    .m_tag     (m_tag),
-    .m_index   (m_index),
-    .flag_valid(flag_valid),
-    .flag_tag  (flag_tag)
+bind bw_zc bw_zc_checker #(
+    .LEAD  (LEAD),
+    .GROUPS(GROUPS)
+) u_bw_zc_checker (
+    .clk        (clk),
+    .rst        (rst),
+    .lead_valid (lead_valid),
+    .lead_sop   (lead_sop),
+    .lead_tag   (lead_tag),
+    .lead_index (lead_index),
+    .s_valid    (s_valid),
+    .s_sop      (s_sop),
+    .s_tag      (s_tag),
+    .s_index    (s_index),
+    .m_valid    (m_valid),
+    .m_sop      (m_sop),
+    .m_tag      (m_tag),
+    .m_index    (m_index),
+    .flag_valid (flag_valid),
+    .flag_tag   (flag_tag),
+    .reference_held(reference_held),
+    .copy_i        (copy_i),
+    .copy_q        (copy_q)
 );

@@ -39,6 +39,16 @@ module bw_zc_mod #(
       localparam LOW_PRODUCT_W = SPLIT_W + RECIP_W;
       localparam SUM_W = HIGH_PRODUCT_W + 1;
 
+      localparam PART_W = RECIP_W / 2;
+
+      reg  [HIGH_W+PART_W-1:0] high_upper_reg;
+      reg  [HIGH_W+PART_W-1:0] high_lower_reg;
+      reg  [SPLIT_W+PART_W-1:0] low_upper_reg;
+      reg  [SPLIT_W+PART_W-1:0] low_lower_reg;
+      reg  [         LOW_W-1:0] low_part_reg;
+      reg  [              11:0] modulus_part_reg;
+      reg  [       RECIP_W-1:0] recip_part_reg;
+
       reg  [HIGH_PRODUCT_W-1:0] high_product_reg;
       reg  [ LOW_PRODUCT_W-1:0] low_product_reg;
       reg  [         LOW_W-1:0] low_split_reg;
@@ -46,14 +56,30 @@ module bw_zc_mod #(
       reg  [       RECIP_W-1:0] recip_split_reg;
       wire [         SUM_W-1:0] sum;
 
-      // Multiply both halves of the dividend by the reciprocal
+      wire [HIGH_W-1:0] dividend_high = dividend[DIVIDEND_W-1:SPLIT_W];
+      wire [SPLIT_W-1:0] dividend_split = dividend[SPLIT_W-1:0];
+      wire [PART_W-1:0] recip_upper = recip[RECIP_W-1:PART_W];
+      wire [PART_W-1:0] recip_lower = recip[PART_W-1:0];
+
+      // Multiply both halves of the dividend by both halves of the reciprocal
       always @(posedge clk) begin
-        high_product_reg  <= {{RECIP_W{1'b0}}, dividend[DIVIDEND_W-1:SPLIT_W]} *
-            {{HIGH_W{1'b0}}, recip};
-        low_product_reg <= {{RECIP_W{1'b0}}, dividend[SPLIT_W-1:0]} * {{SPLIT_W{1'b0}}, recip};
-        low_split_reg <= dividend_low;
-        modulus_split_reg <= modulus;
-        recip_split_reg <= recip;
+        high_upper_reg   <= {{PART_W{1'b0}}, dividend_high} * {{HIGH_W{1'b0}}, recip_upper};
+        high_lower_reg   <= {{PART_W{1'b0}}, dividend_high} * {{HIGH_W{1'b0}}, recip_lower};
+        low_upper_reg    <= {{PART_W{1'b0}}, dividend_split} * {{SPLIT_W{1'b0}}, recip_upper};
+        low_lower_reg    <= {{PART_W{1'b0}}, dividend_split} * {{SPLIT_W{1'b0}}, recip_lower};
+        low_part_reg     <= dividend_low;
+        modulus_part_reg <= modulus;
+        recip_part_reg   <= recip;
+      end
+
+      // Join the partial products of each half
+      always @(posedge clk) begin
+        high_product_reg  <= {high_upper_reg, {PART_W{1'b0}}} +
+            {{PART_W{1'b0}}, high_lower_reg};
+        low_product_reg   <= {low_upper_reg, {PART_W{1'b0}}} + {{PART_W{1'b0}}, low_lower_reg};
+        low_split_reg     <= low_part_reg;
+        modulus_split_reg <= modulus_part_reg;
+        recip_split_reg   <= recip_part_reg;
       end
 
       // Add the halves, the low 12 bits of the low product never carry
@@ -67,16 +93,36 @@ module bw_zc_mod #(
         recip_estimate_reg   <= recip_split_reg;
       end
     end else begin : g_single
+      localparam PART_W = RECIP_W / 2;
       localparam PRODUCT_W = DIVIDEND_W + RECIP_W;
 
-      wire [PRODUCT_W-1:0] product = {{RECIP_W{1'b0}}, dividend} * {{DIVIDEND_W{1'b0}}, recip};
+      reg  [DIVIDEND_W+PART_W-1:0] upper_reg;
+      reg  [DIVIDEND_W+PART_W-1:0] lower_reg;
+      reg  [           LOW_W-1:0] low_part_reg;
+      reg  [                11:0] modulus_part_reg;
+      reg  [         RECIP_W-1:0] recip_part_reg;
+      wire [       PRODUCT_W-1:0] product;
 
-      // Multiply the dividend by the reciprocal
+      wire [PART_W-1:0] recip_upper = recip[RECIP_W-1:PART_W];
+      wire [PART_W-1:0] recip_lower = recip[PART_W-1:0];
+
+      // Multiply the dividend by both halves of the reciprocal
+      always @(posedge clk) begin
+        upper_reg        <= {{PART_W{1'b0}}, dividend} * {{DIVIDEND_W{1'b0}}, recip_upper};
+        lower_reg        <= {{PART_W{1'b0}}, dividend} * {{DIVIDEND_W{1'b0}}, recip_lower};
+        low_part_reg     <= dividend_low;
+        modulus_part_reg <= modulus;
+        recip_part_reg   <= recip;
+      end
+
+      // Join the halves
+      assign product = {upper_reg, {PART_W{1'b0}}} + {{PART_W{1'b0}}, lower_reg};
+
       always @(posedge clk) begin
         estimate_reg         <= product[RECIP_SHIFT-SCALE+:LOW_W];
-        low_estimate_reg     <= dividend_low;
-        modulus_estimate_reg <= modulus;
-        recip_estimate_reg   <= recip;
+        low_estimate_reg     <= low_part_reg;
+        modulus_estimate_reg <= modulus_part_reg;
+        recip_estimate_reg   <= recip_part_reg;
       end
     end
   endgenerate

@@ -25,11 +25,11 @@ module bw_zc_phase #(
   localparam PHASE_PRODUCT_W = 24;
   localparam ADDRESS_SCALE = 13;
 
-  // Stage latencies, a split multiply adds one clock
-  localparam INDEX_LATENCY = (SEQUENCE_W > 13) ? 4 : 3;
-  localparam TRIANGLE_LATENCY = (TRIANGLE_W > 13) ? 4 : 3;
-  localparam PHASE_LATENCY = (PHASE_PRODUCT_W > 13) ? 4 : 3;
-  localparam ADDRESS_LATENCY = 3;
+  // Stage latencies, a split dividend adds one clock
+  localparam INDEX_LATENCY = (SEQUENCE_W > 13) ? 5 : 4;
+  localparam TRIANGLE_LATENCY = (TRIANGLE_W > 13) ? 5 : 4;
+  localparam PHASE_LATENCY = (PHASE_PRODUCT_W > 13) ? 5 : 4;
+  localparam ADDRESS_LATENCY = 4;
   localparam ROOT_DELAY = INDEX_LATENCY + 1 + TRIANGLE_LATENCY;
   localparam AMPLITUDE_DELAY = ROOT_DELAY + 1 + PHASE_LATENCY + ADDRESS_LATENCY + 2;
   localparam OCCUPIED_DELAY = AMPLITUDE_DELAY + 1;
@@ -252,23 +252,27 @@ module bw_zc_phase #(
       .out(occupied_delayed)
   );
 
-  reg signed [32:0] scaled_i_reg;
-  reg signed [32:0] scaled_q_reg;
+  // Multiply by the upper and lower bytes of the table value apart, because a
+  // full 16 by 16 product does not fit one clock at the slow corner
+  reg signed [24:0] upper_i_reg;
+  reg signed [24:0] upper_q_reg;
+  reg        [23:0] lower_i_reg;
+  reg        [23:0] lower_q_reg;
 
   always @(posedge clk) begin
-    scaled_i_reg <= $signed(
-        {17'd0, amplitude_delayed}
-    ) * $signed(
-        {{17{cosine_reg[15]}}, cosine_reg}
-    );
-    scaled_q_reg <= $signed({17'd0, amplitude_delayed}) * $signed({{17{sine_reg[15]}}, sine_reg});
+    upper_i_reg <= $signed({9'd0, amplitude_delayed}) * $signed({{17{cosine_reg[15]}}, cosine_reg[15:8]});
+    upper_q_reg <= $signed({9'd0, amplitude_delayed}) * $signed({{17{sine_reg[15]}}, sine_reg[15:8]});
+    lower_i_reg <= {8'd0, amplitude_delayed} * {16'd0, cosine_reg[7:0]};
+    lower_q_reg <= {8'd0, amplitude_delayed} * {16'd0, sine_reg[7:0]};
   end
 
-  // Round, and zero the guard bins
+  // Join the bytes, round, and zero the guard bins
   localparam signed [32:0] SCALE_HALF = 33'sd32768;
 
-  wire signed [32:0] rounded_i = scaled_i_reg + SCALE_HALF;
-  wire signed [32:0] rounded_q = scaled_q_reg + SCALE_HALF;
+  wire signed [32:0] rounded_i = ($signed({{8{upper_i_reg[24]}}, upper_i_reg}) <<< 8) +
+      $signed({9'd0, lower_i_reg}) + SCALE_HALF;
+  wire signed [32:0] rounded_q = ($signed({{8{upper_q_reg[24]}}, upper_q_reg}) <<< 8) +
+      $signed({9'd0, lower_q_reg}) + SCALE_HALF;
 
   reg [15:0] reference_i_reg;
   reg [15:0] reference_q_reg;

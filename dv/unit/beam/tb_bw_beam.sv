@@ -16,7 +16,7 @@ module tb_bw_beam;
   localparam INDEX_W = `BW_INDEX_W;
   localparam LANE_DATA_W = LANES * 32;
   localparam DATA_W = SLOTS * 32;
-  localparam LATENCY = 6 + $clog2(LANES);
+  localparam LATENCY = 7;
   localparam LOAD_CLOCKS = SLOTS * LANES;
   localparam WATCHDOG_CYCLES = 3_000_000;
 

@@ -8,13 +8,14 @@ module tb_bw_zc;
   parameter SLOTS = 16;
   parameter LOG2N_MAX = 12;
   parameter RANDOM_SETS = 4;
+  parameter LEAD = 26;
 
   localparam CFG_W = `BW_CFG_W;
   localparam DEPTH = `BW_TABLE_DEPTH;
   localparam TAG_W = `BW_TAG_W;
   localparam INDEX_W = `BW_INDEX_W;
   localparam DATA_W = SLOTS * 32;
-  localparam LATENCY = 25;
+  localparam LATENCY = 4;
   localparam WATCHDOG_CYCLES = 2_000_000;
   localparam real PI = 3.14159265358979323846;
 
@@ -22,6 +23,10 @@ module tb_bw_zc;
   logic                   rst;
   logic [            3:0] cfg_log2n;
   logic [DEPTH*CFG_W-1:0] table_cfg;
+  logic                   lead_valid;
+  logic                   lead_sop;
+  logic [      TAG_W-1:0] lead_tag;
+  logic [    INDEX_W-1:0] lead_index;
   logic                   s_valid;
   logic                   s_sop;
   logic [      TAG_W-1:0] s_tag;
@@ -46,12 +51,17 @@ module tb_bw_zc;
 
   bw_zc #(
       .SLOTS    (SLOTS),
-      .LOG2N_MAX(LOG2N_MAX)
+      .LOG2N_MAX(LOG2N_MAX),
+      .LEAD     (LEAD)
   ) dut (
       .clk            (clk),
       .rst            (rst),
       .cfg_log2n      (cfg_log2n),
       .table_cfg      (table_cfg),
+      .lead_valid     (lead_valid),
+      .lead_sop       (lead_sop),
+      .lead_tag       (lead_tag),
+      .lead_index     (lead_index),
       .s_valid        (s_valid),
       .s_sop          (s_sop),
       .s_tag          (s_tag),
@@ -93,6 +103,14 @@ module tb_bw_zc;
     bit [TAG_W-1:0]   tag;
     bit [INDEX_W-1:0] index;
     bit [DATA_W-1:0]  data;
+  } bin_t;
+
+  typedef struct {
+    bit               valid;
+    bit               sop;
+    bit [TAG_W-1:0]   tag;
+    bit [INDEX_W-1:0] index;
+    bit [DATA_W-1:0]  data;
     bit               flag;
     bit [TAG_W-1:0]   flag_tag;
     bit               flag_saturation;
@@ -106,6 +124,7 @@ module tb_bw_zc;
   bit      [TAG_W-1:0] frame_tag;
   bit                  frame_saturated;
   expect_t             expected        [    $];
+  bin_t                upstream        [    $];
 
   int                  cycle;
   int                  errors;
@@ -251,12 +270,15 @@ module tb_bw_zc;
     frame_tag = '0;
     frame_saturated = 1'b0;
     expected.delete();
+    upstream.delete();
+    for (int count = 0; count < LEAD; count++) upstream.push_back('{default: 0});
   endfunction
 
-  // Compare the outputs of this clock with the model
+  // Compare the outputs of this clock with the model. A bin reaches the
+  // outputs LEAD + LATENCY clocks after its sideband was on lead_*.
   task automatic check_outputs();
     expect_t item;
-    if (expected.size() < LATENCY) begin
+    if (expected.size() < LEAD + LATENCY) begin
       if (m_valid || flag_valid) begin
         $error("output before the pipeline filled at cycle %0d", cycle);
         errors++;
@@ -294,16 +316,24 @@ module tb_bw_zc;
     end
   endtask
 
-  // Drive one clock of the bin stream
+  // Drive one clock of the bin stream: its sideband on lead_* now, and the
+  // beams LEAD clocks later on s_*, as the units upstream do
   task automatic drive(bit valid, bit sop, bit [TAG_W-1:0] tag, bit [INDEX_W-1:0] index,
                        bit [DATA_W-1:0] data);
+    bin_t arriving;
     @(negedge clk);
     check_outputs();
-    s_valid = valid;
-    s_sop   = sop;
-    s_tag   = tag;
-    s_index = index;
-    s_data  = data;
+    lead_valid = valid;
+    lead_sop   = sop;
+    lead_tag   = tag;
+    lead_index = index;
+    upstream.push_back('{valid, sop, tag, index, data});
+    arriving = upstream.pop_front();
+    s_valid  = arriving.valid;
+    s_sop    = arriving.sop;
+    s_tag    = arriving.tag;
+    s_index  = arriving.index;
+    s_data   = arriving.data;
     expected.push_back(model_step(valid, sop, tag, index, data));
   endtask
 
@@ -472,6 +502,8 @@ module tb_bw_zc;
     rst = 1'b1;
     s_valid = 1'b0;
     s_sop = 1'b0;
+    lead_valid = 1'b0;
+    lead_sop = 1'b0;
     model_reset();
     repeat (clocks) begin
       @(negedge clk);
@@ -538,12 +570,16 @@ module tb_bw_zc;
     write_entry(tag, sets[8]);
     send_period(tag, sets[8], n, 1);
     tag = 1;
-    idle(LATENCY + 5);
+    idle(LEAD + LATENCY + 5);
   endtask
 
   initial begin
     rst         = 1'b1;
     recip_rst   = 1'b1;
+    lead_valid  = 1'b0;
+    lead_sop    = 1'b0;
+    lead_tag    = '0;
+    lead_index  = '0;
     s_valid     = 1'b0;
     s_sop       = 1'b0;
     s_tag       = '0;
