@@ -556,15 +556,22 @@ module bw_top #(
       .cb_rsp_error   (cb_rsp_error)
   );
 
-  // Zadoff-Chu reference multiply
+  // Zadoff-Chu reference multiply. Its reference runs from the sideband at
+  // the excision input, which leads the beams by the 19 clocks of excision
+  // and the 7 of beamforming.
   bw_zc #(
       .SLOTS    (SLOTS),
-      .LOG2N_MAX(LOG2N_MAX)
+      .LOG2N_MAX(LOG2N_MAX),
+      .LEAD     (26)
   ) u_zc (
       .clk            (clk),
       .rst            (rst),
       .cfg_log2n      (cfg_log2n),
       .table_cfg      (table_cfg),
+      .lead_valid     (fft_valid),
+      .lead_sop       (fft_sop),
+      .lead_tag       (fft_tag),
+      .lead_index     (fft_index),
       .s_valid        (bm_valid),
       .s_sop          (bm_sop),
       .s_tag          (bm_tag),
