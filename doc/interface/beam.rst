@@ -210,10 +210,9 @@ Load against an early ``sop``
 Latency
 ~~~~~~~
 
-``m_valid``, ``m_sop``, ``m_tag``, ``m_index`` and ``m_data`` in clock
-t + 6 + log2(LANES) describe the bin that was on ``s_*`` in clock t, which is
-10 clocks in the shipped build and 8 in the reduced one. The latency is the
-same for full and short frames. From the clock after ``rst`` is first high
+``m_valid``, ``m_sop``, ``m_tag``, ``m_index`` and ``m_data`` in clock t + 7
+describe the bin that was on ``s_*`` in clock t, in every build. The latency
+is the same for full and short frames. From the clock after ``rst`` is first high
 until reset ends, ``m_valid``, ``flag_valid`` and ``cb_rsp_valid`` are low and
 ``bank_busy`` is zero. A reset abandons any load and access in progress and
 leaves the codebook unchanged.

@@ -27,9 +27,10 @@ Period parameters
 ~~~~~~~~~~~~~~~~~
 
 The parameters are read from the period's entry (``table_cfg`` at the tag of
-the ``sop``) in the clock in which the ``sop`` enters the unit, and they travel
-with the period's bins, so periods that are in the unit at the same time each
-keep their own.
+the ``sop``) in the clock in which the ``sop`` is on ``lead_*`` (see below),
+and they travel with the period's bins, so periods that are in the unit at the
+same time each keep their own. The entry must hold the period's settings from
+that clock on, and a later change of the entry does not reach the period.
 
 .. list-table::
    :header-rows: 1
@@ -69,6 +70,22 @@ keep their own.
 
 Bins outside a frame use the parameters of the last ``sop``, and bins before
 the first ``sop`` after reset use Nzc = 0.
+
+Early sideband
+~~~~~~~~~~~~~~
+
+The reference takes longer to evaluate than the multiply, so it is computed
+ahead of the beams from an early copy of the stream's sideband on ``lead_*``.
+``lead_valid``, ``lead_sop``, ``lead_tag`` and ``lead_index`` in clock t must
+equal ``s_valid``, ``s_sop``, ``s_tag`` and ``s_index`` in clock t + LEAD,
+except where a reset between the two clocks removes the bin from ``s_*``. The
+reference of a bin is formed from its ``lead_*`` clock and meets the beam in
+the clock after the beam enters, so no beam is delayed. LEAD must be 26 or
+more, and a longer lead holds the finished reference for LEAD - 26 clocks.
+
+In bw_top the early sideband is taken at the excision input, which leads the
+beams by the latencies of bw_excise and bw_beam (19 + 7 = 26 clocks). Every
+group of four slots reads its own registered copy of the reference.
 
 Sequence index and phase
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -267,7 +284,7 @@ keeps its last result while a new division runs.
 Latency
 ~~~~~~~
 
-``m_valid``, ``m_sop``, ``m_tag``, ``m_index`` and ``m_data`` in clock t + 25
+``m_valid``, ``m_sop``, ``m_tag``, ``m_index`` and ``m_data`` in clock t + 4
 describe the bin that was on ``s_*`` in clock t, for full and short frames
 alike. From the clock after ``rst`` is first high until reset ends,
 ``m_valid`` and ``flag_valid`` are low. After reset the held parameters are
@@ -288,6 +305,10 @@ zero.
      - in
      - by tag
      - period settings
+   * - ``lead_valid``, ``lead_sop``, ``lead_tag``, ``lead_index``
+     - in
+     - 1, 1, 3, 12
+     - sideband of the stream, LEAD clocks ahead of ``s_*``
    * - ``s_valid``, ``s_sop``, ``s_tag``, ``s_index``, ``s_data``
      - in
      - 1, 1, 3, 12, 32 x SLOTS
@@ -300,3 +321,19 @@ zero.
      - out
      - 1, 3, 1
      - saturation post for the period table
+
+.. list-table:: Parameters
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Description
+   * - ``SLOTS``
+     - 16
+     - beams per bin
+   * - ``LOG2N_MAX``
+     - 12
+     - log2 of the largest N
+   * - ``LEAD``
+     - 26
+     - clocks by which ``lead_*`` leads ``s_*``, 26 or more
