@@ -26,12 +26,12 @@ module bw_beam_slot #(
 
   // Number of terms left after a given count of carry-save levels
   function integer terms_after;
-    input integer level;
+    input integer depth;
     integer count;
     integer step;
     begin
       count = TERMS;
-      for (step = 0; step < level; step = step + 1) begin
+      for (step = 0; step < depth; step = step + 1) begin
         count = 2 * (count / 3) + count % 3;
       end
       terms_after = count;
@@ -42,15 +42,15 @@ module bw_beam_slot #(
   function integer levels_to_two;
     input integer start;
     integer count;
-    integer level;
+    integer depth;
     begin
       count = start;
-      level = 0;
+      depth = 0;
       while (count > 2) begin
         count = 2 * (count / 3) + count % 3;
-        level = level + 1;
+        depth = depth + 1;
       end
-      levels_to_two = level;
+      levels_to_two = depth;
     end
   endfunction
 
@@ -68,12 +68,16 @@ module bw_beam_slot #(
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
       wire [SAMPLE_W-1:0] weight_i = weights[lane*32+:SAMPLE_W];
       wire [SAMPLE_W-1:0] weight_q = weights[lane*32+SAMPLE_W+:SAMPLE_W];
-      wire signed [SAMPLE_W-1:0] lane_i = $signed(lanes[lane*32+:SAMPLE_W]);
-      wire signed [SAMPLE_W-1:0] lane_q = $signed(lanes[lane*32+SAMPLE_W+:SAMPLE_W]);
-      wire signed [7:0] upper_i = $signed(weight_i[15:8]);
-      wire signed [7:0] upper_q = $signed(weight_q[15:8]);
-      wire signed [8:0] lower_i = $signed({1'b0, weight_i[7:0]});
-      wire signed [8:0] lower_q = $signed({1'b0, weight_q[7:0]});
+      wire [SAMPLE_W-1:0] sample_i = lanes[lane*32+:SAMPLE_W];
+      wire [SAMPLE_W-1:0] sample_q = lanes[lane*32+SAMPLE_W+:SAMPLE_W];
+
+      // Widen every operand to the width of its sum
+      wire signed [UPPER_W-1:0] lane_i = $signed({{(UPPER_W - SAMPLE_W) {sample_i[15]}}, sample_i});
+      wire signed [UPPER_W-1:0] lane_q = $signed({{(UPPER_W - SAMPLE_W) {sample_q[15]}}, sample_q});
+      wire signed [UPPER_W-1:0] upper_i = $signed({{(UPPER_W - 8) {weight_i[15]}}, weight_i[15:8]});
+      wire signed [UPPER_W-1:0] upper_q = $signed({{(UPPER_W - 8) {weight_q[15]}}, weight_q[15:8]});
+      wire signed [UPPER_W-1:0] lower_i = $signed({{(UPPER_W - 8) {1'b0}}, weight_i[7:0]});
+      wire signed [UPPER_W-1:0] lower_q = $signed({{(UPPER_W - 8) {1'b0}}, weight_q[7:0]});
 
       wire signed [UPPER_W-1:0] real_upper = lane_i * upper_i - lane_q * upper_q;
       wire signed [LOWER_W-1:0] real_lower = lane_i * lower_i - lane_q * lower_q;

@@ -216,18 +216,27 @@ module bw_zc #(
   genvar slot;
   generate
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_slot
-      wire signed [SAMPLE_W-1:0] real_i = $signed(beam_real[slot*32+:SAMPLE_W]);
-      wire signed [SAMPLE_W-1:0] real_q = $signed(beam_real[slot*32+SAMPLE_W+:SAMPLE_W]);
-      wire signed [SAMPLE_W-1:0] imag_i = $signed(beam_imag[slot*32+:SAMPLE_W]);
-      wire signed [SAMPLE_W-1:0] imag_q = $signed(beam_imag[slot*32+SAMPLE_W+:SAMPLE_W]);
-      wire        [SAMPLE_W-1:0] copy_i_slot = copy_i[(slot/GROUP)*SAMPLE_W+:SAMPLE_W];
-      wire        [SAMPLE_W-1:0] copy_q_slot = copy_q[(slot/GROUP)*SAMPLE_W+:SAMPLE_W];
+      wire [SAMPLE_W-1:0] real_i_bits = beam_real[slot*32+:SAMPLE_W];
+      wire [SAMPLE_W-1:0] real_q_bits = beam_real[slot*32+SAMPLE_W+:SAMPLE_W];
+      wire [SAMPLE_W-1:0] imag_i_bits = beam_imag[slot*32+:SAMPLE_W];
+      wire [SAMPLE_W-1:0] imag_q_bits = beam_imag[slot*32+SAMPLE_W+:SAMPLE_W];
+      wire [SAMPLE_W-1:0] copy_i_slot = copy_i[(slot/GROUP)*SAMPLE_W+:SAMPLE_W];
+      wire [SAMPLE_W-1:0] copy_q_slot = copy_q[(slot/GROUP)*SAMPLE_W+:SAMPLE_W];
 
-      // Split the reference into a signed upper and an unsigned lower byte
-      wire signed [         7:0] upper_i = $signed(copy_i_slot[15:8]);
-      wire signed [         7:0] upper_q = $signed(copy_q_slot[15:8]);
-      wire signed [         8:0] lower_i = $signed({1'b0, copy_i_slot[7:0]});
-      wire signed [         8:0] lower_q = $signed({1'b0, copy_q_slot[7:0]});
+      // Widen the beams and the signed upper and unsigned lower bytes of the
+      // reference to the width of the lower products
+      wire signed [LOWER_W-1:0] real_i = $signed({{(LOWER_W - SAMPLE_W) {real_i_bits[15]}}, real_i_bits});
+      wire signed [LOWER_W-1:0] real_q = $signed({{(LOWER_W - SAMPLE_W) {real_q_bits[15]}}, real_q_bits});
+      wire signed [LOWER_W-1:0] imag_i = $signed({{(LOWER_W - SAMPLE_W) {imag_i_bits[15]}}, imag_i_bits});
+      wire signed [LOWER_W-1:0] imag_q = $signed({{(LOWER_W - SAMPLE_W) {imag_q_bits[15]}}, imag_q_bits});
+      wire signed [LOWER_W-1:0] upper_i = $signed({{(LOWER_W - 8) {copy_i_slot[15]}}, copy_i_slot[15:8]});
+      wire signed [LOWER_W-1:0] upper_q = $signed({{(LOWER_W - 8) {copy_q_slot[15]}}, copy_q_slot[15:8]});
+      wire signed [LOWER_W-1:0] lower_i = $signed({{(LOWER_W - 8) {1'b0}}, copy_i_slot[7:0]});
+      wire signed [LOWER_W-1:0] lower_q = $signed({{(LOWER_W - 8) {1'b0}}, copy_q_slot[7:0]});
+      wire signed [LOWER_W-1:0] ii_upper = real_i * upper_i;
+      wire signed [LOWER_W-1:0] qq_upper = real_q * upper_q;
+      wire signed [LOWER_W-1:0] iq_upper = imag_i * upper_q;
+      wire signed [LOWER_W-1:0] qi_upper = imag_q * upper_i;
 
       reg signed  [UPPER_W-1:0] ii_upper_reg;
       reg signed  [UPPER_W-1:0] qq_upper_reg;
@@ -241,10 +250,10 @@ module bw_zc #(
       // Form the partial products of both bytes, because a full product and
       // its sum do not fit one clock at the slow corner
       always @(posedge clk) begin
-        ii_upper_reg <= real_i * upper_i;
-        qq_upper_reg <= real_q * upper_q;
-        iq_upper_reg <= imag_i * upper_q;
-        qi_upper_reg <= imag_q * upper_i;
+        ii_upper_reg <= $signed(ii_upper[UPPER_W-1:0]);
+        qq_upper_reg <= $signed(qq_upper[UPPER_W-1:0]);
+        iq_upper_reg <= $signed(iq_upper[UPPER_W-1:0]);
+        qi_upper_reg <= $signed(qi_upper[UPPER_W-1:0]);
         ii_lower_reg <= real_i * lower_i;
         qq_lower_reg <= real_q * lower_q;
         iq_lower_reg <= imag_i * lower_q;

@@ -44,6 +44,18 @@ module bw_zc_checker #(
     end
   end
 
+  // Keep the early sideband, one entry per clock
+  localparam SIDEBAND_W = 2 + LABEL_W;
+
+  logic [SIDEBAND_W-1:0] lead_history[LEAD];
+
+  always_ff @(posedge clk) begin
+    lead_history[0] <= {lead_valid, lead_sop, lead_tag, lead_index};
+    for (int stage = 1; stage < LEAD; stage++) begin
+      lead_history[stage] <= lead_history[stage-1];
+    end
+  end
+
   // Count the clocks since reset, up to the lead
   int settled;
 
@@ -94,12 +106,11 @@ module bw_zc_checker #(
   // The early sideband runs exactly LEAD clocks ahead of the beams
   lead_carries_valid :
   assert property (@(posedge clk) disable iff (rst)
-      s_valid |-> $past(lead_valid, LEAD) && s_sop == $past(lead_sop, LEAD) &&
-      s_tag == $past(lead_tag, LEAD) && s_index == $past(lead_index, LEAD));
+      s_valid |-> lead_history[LEAD-1] == {1'b1, s_sop, s_tag, s_index});
 
   lead_carries_gap :
   assert property (@(posedge clk) disable iff (rst)
-      settled >= LEAD && $past(lead_valid, LEAD) |-> s_valid);
+      settled >= LEAD && lead_history[LEAD-1][SIDEBAND_W-1] |-> s_valid);
 
   // Every group of slots gets the same reference
   copies_match :
