@@ -204,97 +204,152 @@ module bw_zc #(
   // Multiply every slot by the reference
   localparam PRODUCT_W = 2 * SAMPLE_W;
   localparam SUM_W = PRODUCT_W + 1;
-  localparam UPPER_W = SAMPLE_W + 8;
-  localparam LOWER_W = SAMPLE_W + 9;
-  localparam signed [SUM_W-1:0] ROUND_HALF = 33'sd16384;
+  localparam ROWS = 2 * SAMPLE_W + 1;
+  localparam LOW_W = 17;
+  localparam HIGH_W = SUM_W - LOW_W;
+  localparam [SUM_W-1:0] ROUND_HALF = 33'd16384;
   localparam signed [SUM_W-16:0] POSITIVE_LIMIT = 18'sd32767;
   localparam signed [SUM_W-16:0] NEGATIVE_LIMIT = -18'sd32768;
+
+  // Sum of the constants that stand in for the negative partial products of
+  // a signed product (see the rows below), modulo 2^SUM_W
+  function [SUM_W-1:0] row_constant;
+    input integer negate;
+    reg [63:0] total;
+    integer term_row;
+    integer column;
+    begin
+      total = 64'd0;
+      for (term_row = 0; term_row < SAMPLE_W; term_row = term_row + 1) begin
+        for (column = 0; column < SAMPLE_W; column = column + 1) begin
+          if (((term_row == SAMPLE_W - 1) != (column == SAMPLE_W - 1)) != (negate != 0)) begin
+            total = total - (64'd1 << (term_row + column));
+          end
+        end
+      end
+      row_constant = total[SUM_W-1:0];
+    end
+  endfunction
+
+  // The rounding half step rides in the constants
+  localparam [SUM_W-1:0] REAL_CONSTANT = row_constant(0) + row_constant(1) + ROUND_HALF;
+  localparam [SUM_W-1:0] IMAG_CONSTANT = row_constant(0) + row_constant(0) + ROUND_HALF;
+
+  // Partial products that weigh negative in a signed product, row by row
+  localparam [SAMPLE_W-1:0] PLAIN_ROW_MASK = {1'b1, {(SAMPLE_W - 1) {1'b0}}};
+  localparam [SAMPLE_W-1:0] SIGN_ROW_MASK = {1'b0, {(SAMPLE_W - 1) {1'b1}}};
 
   wire [DATA_W-1:0] product_data;
   wire [ SLOTS-1:0] product_clipping;
 
-  genvar slot;
+  genvar slot, row;
   generate
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_slot
-      wire [SAMPLE_W-1:0] real_i_bits = beam_real[slot*32+:SAMPLE_W];
-      wire [SAMPLE_W-1:0] real_q_bits = beam_real[slot*32+SAMPLE_W+:SAMPLE_W];
-      wire [SAMPLE_W-1:0] imag_i_bits = beam_imag[slot*32+:SAMPLE_W];
-      wire [SAMPLE_W-1:0] imag_q_bits = beam_imag[slot*32+SAMPLE_W+:SAMPLE_W];
-      wire [SAMPLE_W-1:0] copy_i_slot = copy_i[(slot/GROUP)*SAMPLE_W+:SAMPLE_W];
-      wire [SAMPLE_W-1:0] copy_q_slot = copy_q[(slot/GROUP)*SAMPLE_W+:SAMPLE_W];
+      wire [SAMPLE_W-1:0] real_i = beam_real[slot*32+:SAMPLE_W];
+      wire [SAMPLE_W-1:0] real_q = beam_real[slot*32+SAMPLE_W+:SAMPLE_W];
+      wire [SAMPLE_W-1:0] imag_i = beam_imag[slot*32+:SAMPLE_W];
+      wire [SAMPLE_W-1:0] imag_q = beam_imag[slot*32+SAMPLE_W+:SAMPLE_W];
+      wire [SAMPLE_W-1:0] reference_slot_i = copy_i[(slot/GROUP)*SAMPLE_W+:SAMPLE_W];
+      wire [SAMPLE_W-1:0] reference_slot_q = copy_q[(slot/GROUP)*SAMPLE_W+:SAMPLE_W];
+      wire [ROWS*SUM_W-1:0] real_rows;
+      wire [ROWS*SUM_W-1:0] imag_rows;
 
-      // Widen the beams and the signed upper and unsigned lower bytes of the
-      // reference to the width of the lower products
-      wire signed [LOWER_W-1:0] real_i = $signed({{(LOWER_W - SAMPLE_W) {real_i_bits[15]}}, real_i_bits});
-      wire signed [LOWER_W-1:0] real_q = $signed({{(LOWER_W - SAMPLE_W) {real_q_bits[15]}}, real_q_bits});
-      wire signed [LOWER_W-1:0] imag_i = $signed({{(LOWER_W - SAMPLE_W) {imag_i_bits[15]}}, imag_i_bits});
-      wire signed [LOWER_W-1:0] imag_q = $signed({{(LOWER_W - SAMPLE_W) {imag_q_bits[15]}}, imag_q_bits});
-      wire signed [LOWER_W-1:0] upper_i = $signed({{(LOWER_W - 8) {copy_i_slot[15]}}, copy_i_slot[15:8]});
-      wire signed [LOWER_W-1:0] upper_q = $signed({{(LOWER_W - 8) {copy_q_slot[15]}}, copy_q_slot[15:8]});
-      wire signed [LOWER_W-1:0] lower_i = $signed({{(LOWER_W - 8) {1'b0}}, copy_i_slot[7:0]});
-      wire signed [LOWER_W-1:0] lower_q = $signed({{(LOWER_W - 8) {1'b0}}, copy_q_slot[7:0]});
-      wire signed [LOWER_W-1:0] ii_upper = real_i * upper_i;
-      wire signed [LOWER_W-1:0] qq_upper = real_q * upper_q;
-      wire signed [LOWER_W-1:0] iq_upper = imag_i * upper_q;
-      wire signed [LOWER_W-1:0] qi_upper = imag_q * upper_i;
+      // Form the partial products. A negative partial product p of weight 2^k
+      // is added as its complement with -2^k in the constant, so that the rows
+      // reduce to two words without a carry chain.
+      for (row = 0; row < SAMPLE_W; row = row + 1) begin : g_row
+        localparam [SAMPLE_W-1:0] MASK = (row == SAMPLE_W - 1) ? SIGN_ROW_MASK : PLAIN_ROW_MASK;
 
-      reg signed  [UPPER_W-1:0] ii_upper_reg;
-      reg signed  [UPPER_W-1:0] qq_upper_reg;
-      reg signed  [UPPER_W-1:0] iq_upper_reg;
-      reg signed  [UPPER_W-1:0] qi_upper_reg;
-      reg signed  [LOWER_W-1:0] ii_lower_reg;
-      reg signed  [LOWER_W-1:0] qq_lower_reg;
-      reg signed  [LOWER_W-1:0] iq_lower_reg;
-      reg signed  [LOWER_W-1:0] qi_lower_reg;
+        // Real part adds b_I ref_I and subtracts b_Q ref_Q
+        wire [SAMPLE_W-1:0] ii_bits = (real_i & {SAMPLE_W{reference_slot_i[row]}}) ^ MASK;
+        wire [SAMPLE_W-1:0] qq_bits = (real_q & {SAMPLE_W{reference_slot_q[row]}}) ^ ~MASK;
 
-      // Form the partial products of both bytes, because a full product and
-      // its sum do not fit one clock at the slow corner
-      always @(posedge clk) begin
-        ii_upper_reg <= $signed(ii_upper[UPPER_W-1:0]);
-        qq_upper_reg <= $signed(qq_upper[UPPER_W-1:0]);
-        iq_upper_reg <= $signed(iq_upper[UPPER_W-1:0]);
-        qi_upper_reg <= $signed(qi_upper[UPPER_W-1:0]);
-        ii_lower_reg <= real_i * lower_i;
-        qq_lower_reg <= real_q * lower_q;
-        iq_lower_reg <= imag_i * lower_q;
-        qi_lower_reg <= imag_q * lower_i;
+        // Imaginary part adds b_I ref_Q and b_Q ref_I
+        wire [SAMPLE_W-1:0] iq_bits = (imag_i & {SAMPLE_W{reference_slot_q[row]}}) ^ MASK;
+        wire [SAMPLE_W-1:0] qi_bits = (imag_q & {SAMPLE_W{reference_slot_i[row]}}) ^ MASK;
+
+        assign real_rows[(2*row)*SUM_W+:SUM_W] = {{(SUM_W - SAMPLE_W) {1'b0}}, ii_bits} << row;
+        assign real_rows[(2*row+1)*SUM_W+:SUM_W] = {{(SUM_W - SAMPLE_W) {1'b0}}, qq_bits} << row;
+        assign imag_rows[(2*row)*SUM_W+:SUM_W] = {{(SUM_W - SAMPLE_W) {1'b0}}, iq_bits} << row;
+        assign imag_rows[(2*row+1)*SUM_W+:SUM_W] = {{(SUM_W - SAMPLE_W) {1'b0}}, qi_bits} << row;
       end
 
-      reg signed [SUM_W-1:0] real_reg;
-      reg signed [SUM_W-1:0] imag_reg;
+      assign real_rows[(ROWS-1)*SUM_W+:SUM_W] = REAL_CONSTANT;
+      assign imag_rows[(ROWS-1)*SUM_W+:SUM_W] = IMAG_CONSTANT;
 
-      // Combine into real and imaginary parts
+      wire [2*SUM_W-1:0] real_pair;
+      wire [2*SUM_W-1:0] imag_pair;
+
+      bw_zc_csa #(
+          .TERMS(ROWS),
+          .WIDTH(SUM_W)
+      ) u_real_csa (
+          .terms(real_rows),
+          .pair (real_pair)
+      );
+
+      bw_zc_csa #(
+          .TERMS(ROWS),
+          .WIDTH(SUM_W)
+      ) u_imag_csa (
+          .terms(imag_rows),
+          .pair (imag_pair)
+      );
+
+      reg [2*SUM_W-1:0] real_pair_reg;
+      reg [2*SUM_W-1:0] imag_pair_reg;
+
       always @(posedge clk) begin
-        real_reg <= (($signed({{(SUM_W-UPPER_W) {ii_upper_reg[UPPER_W-1]}}, ii_upper_reg}) -
-                      $signed({{(SUM_W-UPPER_W) {qq_upper_reg[UPPER_W-1]}}, qq_upper_reg})) <<< 8) +
-            $signed({{(SUM_W-LOWER_W) {ii_lower_reg[LOWER_W-1]}}, ii_lower_reg}) -
-            $signed({{(SUM_W-LOWER_W) {qq_lower_reg[LOWER_W-1]}}, qq_lower_reg});
-        imag_reg <= (($signed({{(SUM_W-UPPER_W) {iq_upper_reg[UPPER_W-1]}}, iq_upper_reg}) +
-                      $signed({{(SUM_W-UPPER_W) {qi_upper_reg[UPPER_W-1]}}, qi_upper_reg})) <<< 8) +
-            $signed({{(SUM_W-LOWER_W) {iq_lower_reg[LOWER_W-1]}}, iq_lower_reg}) +
-            $signed({{(SUM_W-LOWER_W) {qi_lower_reg[LOWER_W-1]}}, qi_lower_reg});
+        real_pair_reg <= real_pair;
+        imag_pair_reg <= imag_pair;
       end
 
-      // Round to 16 bits and saturate
-      wire signed [SUM_W-1:0] real_rounded = real_reg + ROUND_HALF;
-      wire signed [SUM_W-1:0] imag_rounded = imag_reg + ROUND_HALF;
-      wire signed [SUM_W-16:0] real_short = $signed(real_rounded[SUM_W-1:15]);
-      wire signed [SUM_W-16:0] imag_short = $signed(imag_rounded[SUM_W-1:15]);
-      wire real_high = real_short > POSITIVE_LIMIT;
-      wire real_low = real_short < NEGATIVE_LIMIT;
-      wire imag_high = imag_short > POSITIVE_LIMIT;
-      wire imag_low = imag_short < NEGATIVE_LIMIT;
+      // Add the low halves of the two words, then the high halves with the
+      // carry
+      wire [LOW_W:0] real_low = {1'b0, real_pair_reg[LOW_W-1:0]} +
+          {1'b0, real_pair_reg[SUM_W+LOW_W-1:SUM_W]};
+      wire [LOW_W:0] imag_low = {1'b0, imag_pair_reg[LOW_W-1:0]} +
+          {1'b0, imag_pair_reg[SUM_W+LOW_W-1:SUM_W]};
+
+      reg [   LOW_W:0] real_low_reg;
+      reg [   LOW_W:0] imag_low_reg;
+      reg [HIGH_W-1:0] real_high_a_reg;
+      reg [HIGH_W-1:0] real_high_b_reg;
+      reg [HIGH_W-1:0] imag_high_a_reg;
+      reg [HIGH_W-1:0] imag_high_b_reg;
+
+      always @(posedge clk) begin
+        real_low_reg    <= real_low;
+        imag_low_reg    <= imag_low;
+        real_high_a_reg <= real_pair_reg[SUM_W-1:LOW_W];
+        real_high_b_reg <= real_pair_reg[2*SUM_W-1:SUM_W+LOW_W];
+        imag_high_a_reg <= imag_pair_reg[SUM_W-1:LOW_W];
+        imag_high_b_reg <= imag_pair_reg[2*SUM_W-1:SUM_W+LOW_W];
+      end
+
+      wire [HIGH_W-1:0] real_high = real_high_a_reg + real_high_b_reg +
+          {{(HIGH_W - 1) {1'b0}}, real_low_reg[LOW_W]};
+      wire [HIGH_W-1:0] imag_high = imag_high_a_reg + imag_high_b_reg +
+          {{(HIGH_W - 1) {1'b0}}, imag_low_reg[LOW_W]};
+
+      // Take 16 bits of the rounded sum and saturate
+      wire signed [SUM_W-16:0] real_short = $signed({real_high, real_low_reg[LOW_W-1:15]});
+      wire signed [SUM_W-16:0] imag_short = $signed({imag_high, imag_low_reg[LOW_W-1:15]});
+      wire real_over = real_short > POSITIVE_LIMIT;
+      wire real_under = real_short < NEGATIVE_LIMIT;
+      wire imag_over = imag_short > POSITIVE_LIMIT;
+      wire imag_under = imag_short < NEGATIVE_LIMIT;
 
       reg [SAMPLE_W-1:0] out_i_reg;
       reg [SAMPLE_W-1:0] out_q_reg;
 
       always @(posedge clk) begin
-        out_i_reg <= real_high ? 16'h7fff : real_low ? 16'h8000 : real_short[SAMPLE_W-1:0];
-        out_q_reg <= imag_high ? 16'h7fff : imag_low ? 16'h8000 : imag_short[SAMPLE_W-1:0];
+        out_i_reg <= real_over ? 16'h7fff : real_under ? 16'h8000 : real_short[SAMPLE_W-1:0];
+        out_q_reg <= imag_over ? 16'h7fff : imag_under ? 16'h8000 : imag_short[SAMPLE_W-1:0];
       end
 
       assign product_data[slot*32+:32] = {out_q_reg, out_i_reg};
-      assign product_clipping[slot]    = real_high || real_low || imag_high || imag_low;
+      assign product_clipping[slot]    = real_over || real_under || imag_over || imag_under;
     end
   endgenerate
 
