@@ -199,7 +199,6 @@ module bw_beam #(
 
   // Switch to the staged weights on the period start
   wire [SLOTS*LANES*CPLX_W-1:0] weights;
-  wire [SLOTS*LANES*CPLX_W-1:0] weights_imag;
 
   bw_beam_weights #(
       .LANES(LANES),
@@ -214,8 +213,7 @@ module bw_beam #(
       .switch      (take),
       .switch_ready(sop_ready),
       .subband     (subband_copy),
-      .weights     (weights),
-      .weights_imag(weights_imag)
+      .weights     (weights)
   );
 
   // Form every beam
@@ -230,7 +228,6 @@ module bw_beam #(
       ) u_slot (
           .clk     (clk),
           .weights (weights[slot*LANES*CPLX_W+:LANES*CPLX_W]),
-          .weights_imag(weights_imag[slot*LANES*CPLX_W+:LANES*CPLX_W]),
           .lanes   (lanes_copy[(slot/GROUP)*LANES*CPLX_W+:LANES*CPLX_W]),
           .shift   (shift_copy[(slot/GROUP)*4+:4]),
           .beam    (beams[slot*CPLX_W+:CPLX_W]),

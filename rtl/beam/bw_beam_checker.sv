@@ -38,9 +38,7 @@ module bw_beam_checker #(
     input logic [             3:0] shift,
     input logic [      GROUPS*4-1:0] shift_copy,
     input logic [       SLOTS*3-1:0] subband_copy,
-    input logic [         SLOTS-1:0] ready_copy,
-    input logic [SLOTS*LANES*32-1:0] weights,
-    input logic [SLOTS*LANES*32-1:0] weights_imag
+    input logic [         SLOTS-1:0] ready_copy
 );
 
   localparam LATENCY = 7;
@@ -147,9 +145,6 @@ module bw_beam_checker #(
   ready_copies_match :
   assert property (@(posedge clk) disable iff (rst) ready_copy == '0 || ready_copy == '1);
 
-  weight_copies_match :
-  assert property (@(posedge clk) disable iff (rst) weights == weights_imag);
-
   staging_quiet_at_switch :
   cover property (@(posedge clk) disable iff (rst) take && stage_write);
 
@@ -197,7 +192,5 @@ bind bw_beam bw_beam_checker #(
     .shift       (shift_reg),
     .shift_copy  (shift_copy),
     .subband_copy(subband_copy),
-    .ready_copy  (u_weights.ready),
-    .weights     (weights),
-    .weights_imag(weights_imag)
+    .ready_copy  (u_weights.ready)
 );

@@ -7,7 +7,6 @@ module bw_beam_slot #(
 ) (
     input  wire                        clk,
     input  wire [LANES*`BW_CPLX_W-1:0] weights,
-    input  wire [LANES*`BW_CPLX_W-1:0] weights_imag,
     input  wire [LANES*`BW_CPLX_W-1:0] lanes,
     input  wire [                 3:0] shift,
     output wire [      `BW_CPLX_W-1:0] beam,
@@ -19,8 +18,9 @@ module bw_beam_slot #(
   localparam LEVELS = $clog2(LANES);
   localparam ACC_W = PAIR_W + LEVELS;
   localparam SHORT_W = ACC_W - 15;
-  localparam ROWS = 2 * SAMPLE_W + 1;
-  localparam TERMS = 2 * LANES + 1;
+  localparam ROWS = 2 * SAMPLE_W;
+  localparam PAIRS = (LANES + 1) / 2;
+  localparam TERMS = 2 * PAIRS + 1;
   localparam LOW_W = (ACC_W + 1) / 2;
   localparam HIGH_W = ACC_W - LOW_W;
 
@@ -51,66 +51,74 @@ module bw_beam_slot #(
   localparam [SAMPLE_W-1:0] PLAIN_ROW_MASK = {1'b1, {(SAMPLE_W - 1) {1'b0}}};
   localparam [SAMPLE_W-1:0] SIGN_ROW_MASK = {1'b0, {(SAMPLE_W - 1) {1'b1}}};
 
-  // Form the partial products of every lane and reduce each part to a sum and
-  // a carry word. A negative partial product p of weight 2^k is added as its
-  // complement with -2^k in the constant, so no word needs a carry chain.
-  reg [LANES*2*ACC_W-1:0] real_pair_reg;
-  reg [LANES*2*ACC_W-1:0] imag_pair_reg;
+  // Form the partial products of every lane and reduce those of each pair of
+  // lanes to a sum and a carry word. A negative partial product p of weight
+  // 2^k is added as its complement with -2^k in the constant, so no word needs
+  // a carry chain.
+  wire [LANES*ROWS*ACC_W-1:0] real_rows;
+  wire [LANES*ROWS*ACC_W-1:0] imag_rows;
 
   genvar lane, row;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
       wire [SAMPLE_W-1:0] weight_i = weights[lane*32+:SAMPLE_W];
       wire [SAMPLE_W-1:0] weight_q = weights[lane*32+SAMPLE_W+:SAMPLE_W];
-      wire [SAMPLE_W-1:0] imag_weight_i = weights_imag[lane*32+:SAMPLE_W];
-      wire [SAMPLE_W-1:0] imag_weight_q = weights_imag[lane*32+SAMPLE_W+:SAMPLE_W];
       wire [SAMPLE_W-1:0] lane_i = lanes[lane*32+:SAMPLE_W];
       wire [SAMPLE_W-1:0] lane_q = lanes[lane*32+SAMPLE_W+:SAMPLE_W];
-      wire [ROWS*ACC_W-1:0] real_rows;
-      wire [ROWS*ACC_W-1:0] imag_rows;
 
       for (row = 0; row < SAMPLE_W; row = row + 1) begin : g_row
         localparam [SAMPLE_W-1:0] MASK = (row == SAMPLE_W - 1) ? SIGN_ROW_MASK : PLAIN_ROW_MASK;
+        localparam BASE = lane * ROWS + 2 * row;
 
         // Real part adds w_I x_I and subtracts w_Q x_Q
         wire [SAMPLE_W-1:0] ii_bits = (lane_i & {SAMPLE_W{weight_i[row]}}) ^ MASK;
         wire [SAMPLE_W-1:0] qq_bits = (lane_q & {SAMPLE_W{weight_q[row]}}) ^ ~MASK;
 
         // Imaginary part adds w_I x_Q and w_Q x_I
-        wire [SAMPLE_W-1:0] qi_bits = (lane_q & {SAMPLE_W{imag_weight_i[row]}}) ^ MASK;
-        wire [SAMPLE_W-1:0] iq_bits = (lane_i & {SAMPLE_W{imag_weight_q[row]}}) ^ MASK;
+        wire [SAMPLE_W-1:0] qi_bits = (lane_q & {SAMPLE_W{weight_i[row]}}) ^ MASK;
+        wire [SAMPLE_W-1:0] iq_bits = (lane_i & {SAMPLE_W{weight_q[row]}}) ^ MASK;
 
-        assign real_rows[(2*row)*ACC_W+:ACC_W] = {{(ACC_W - SAMPLE_W) {1'b0}}, ii_bits} << row;
-        assign real_rows[(2*row+1)*ACC_W+:ACC_W] = {{(ACC_W - SAMPLE_W) {1'b0}}, qq_bits} << row;
-        assign imag_rows[(2*row)*ACC_W+:ACC_W] = {{(ACC_W - SAMPLE_W) {1'b0}}, qi_bits} << row;
-        assign imag_rows[(2*row+1)*ACC_W+:ACC_W] = {{(ACC_W - SAMPLE_W) {1'b0}}, iq_bits} << row;
+        assign real_rows[BASE*ACC_W+:ACC_W] = {{(ACC_W - SAMPLE_W) {1'b0}}, ii_bits} << row;
+        assign real_rows[(BASE+1)*ACC_W+:ACC_W] = {{(ACC_W - SAMPLE_W) {1'b0}}, qq_bits} << row;
+        assign imag_rows[BASE*ACC_W+:ACC_W] = {{(ACC_W - SAMPLE_W) {1'b0}}, qi_bits} << row;
+        assign imag_rows[(BASE+1)*ACC_W+:ACC_W] = {{(ACC_W - SAMPLE_W) {1'b0}}, iq_bits} << row;
       end
+    end
+  endgenerate
 
-      assign real_rows[(ROWS-1)*ACC_W+:ACC_W] = REAL_CONSTANT;
-      assign imag_rows[(ROWS-1)*ACC_W+:ACC_W] = IMAG_CONSTANT;
+  reg [PAIRS*2*ACC_W-1:0] real_pair_reg;
+  reg [PAIRS*2*ACC_W-1:0] imag_pair_reg;
+
+  genvar pair;
+  generate
+    for (pair = 0; pair < PAIRS; pair = pair + 1) begin : g_pair
+      localparam COUNT = (2 * pair + 1 < LANES) ? 2 : 1;
+      localparam PAIR_ROWS = COUNT * ROWS + 1;
+      localparam [ACC_W-1:0] PAIR_REAL = (COUNT == 2) ? REAL_CONSTANT + REAL_CONSTANT : REAL_CONSTANT;
+      localparam [ACC_W-1:0] PAIR_IMAG = (COUNT == 2) ? IMAG_CONSTANT + IMAG_CONSTANT : IMAG_CONSTANT;
 
       wire [2*ACC_W-1:0] real_pair;
       wire [2*ACC_W-1:0] imag_pair;
 
       bw_beam_csa #(
-          .TERMS(ROWS),
+          .TERMS(PAIR_ROWS),
           .WIDTH(ACC_W)
-      ) u_lane_real_csa (
-          .terms(real_rows),
+      ) u_pair_real_csa (
+          .terms({PAIR_REAL, real_rows[2*pair*ROWS*ACC_W+:COUNT*ROWS*ACC_W]}),
           .pair (real_pair)
       );
 
       bw_beam_csa #(
-          .TERMS(ROWS),
+          .TERMS(PAIR_ROWS),
           .WIDTH(ACC_W)
-      ) u_lane_imag_csa (
-          .terms(imag_rows),
+      ) u_pair_imag_csa (
+          .terms({PAIR_IMAG, imag_rows[2*pair*ROWS*ACC_W+:COUNT*ROWS*ACC_W]}),
           .pair (imag_pair)
       );
 
       always @(posedge clk) begin
-        real_pair_reg[lane*2*ACC_W+:2*ACC_W] <= real_pair;
-        imag_pair_reg[lane*2*ACC_W+:2*ACC_W] <= imag_pair;
+        real_pair_reg[pair*2*ACC_W+:2*ACC_W] <= real_pair;
+        imag_pair_reg[pair*2*ACC_W+:2*ACC_W] <= imag_pair;
       end
     end
   endgenerate
@@ -158,38 +166,38 @@ module bw_beam_slot #(
   end
 
   // Add the low halves of the two words, then the high halves with the carry
-  wire [LOW_W:0] real_low = {1'b0, real_total_reg[LOW_W-1:0]} +
+  wire [LOW_W:0] real_lower = {1'b0, real_total_reg[LOW_W-1:0]} +
       {1'b0, real_total_reg[ACC_W+LOW_W-1:ACC_W]};
-  wire [LOW_W:0] imag_low = {1'b0, imag_total_reg[LOW_W-1:0]} +
+  wire [LOW_W:0] imag_lower = {1'b0, imag_total_reg[LOW_W-1:0]} +
       {1'b0, imag_total_reg[ACC_W+LOW_W-1:ACC_W]};
 
-  reg  [ LOW_W:0] real_low_reg;
-  reg  [ LOW_W:0] imag_low_reg;
-  reg  [HIGH_W-1:0] real_high_a_reg;
-  reg  [HIGH_W-1:0] real_high_b_reg;
-  reg  [HIGH_W-1:0] imag_high_a_reg;
-  reg  [HIGH_W-1:0] imag_high_b_reg;
+  reg  [   LOW_W:0] real_lower_reg;
+  reg  [   LOW_W:0] imag_lower_reg;
+  reg  [HIGH_W-1:0] real_upper_a_reg;
+  reg  [HIGH_W-1:0] real_upper_b_reg;
+  reg  [HIGH_W-1:0] imag_upper_a_reg;
+  reg  [HIGH_W-1:0] imag_upper_b_reg;
 
   always @(posedge clk) begin
-    real_low_reg    <= real_low;
-    imag_low_reg    <= imag_low;
-    real_high_a_reg <= real_total_reg[ACC_W-1:LOW_W];
-    real_high_b_reg <= real_total_reg[2*ACC_W-1:ACC_W+LOW_W];
-    imag_high_a_reg <= imag_total_reg[ACC_W-1:LOW_W];
-    imag_high_b_reg <= imag_total_reg[2*ACC_W-1:ACC_W+LOW_W];
+    real_lower_reg   <= real_lower;
+    imag_lower_reg   <= imag_lower;
+    real_upper_a_reg <= real_total_reg[ACC_W-1:LOW_W];
+    real_upper_b_reg <= real_total_reg[2*ACC_W-1:ACC_W+LOW_W];
+    imag_upper_a_reg <= imag_total_reg[ACC_W-1:LOW_W];
+    imag_upper_b_reg <= imag_total_reg[2*ACC_W-1:ACC_W+LOW_W];
   end
 
-  wire [HIGH_W-1:0] real_high = real_high_a_reg + real_high_b_reg +
-      {{(HIGH_W - 1) {1'b0}}, real_low_reg[LOW_W]};
-  wire [HIGH_W-1:0] imag_high = imag_high_a_reg + imag_high_b_reg +
-      {{(HIGH_W - 1) {1'b0}}, imag_low_reg[LOW_W]};
+  wire [HIGH_W-1:0] real_upper = real_upper_a_reg + real_upper_b_reg +
+      {{(HIGH_W - 1) {1'b0}}, real_lower_reg[LOW_W]};
+  wire [HIGH_W-1:0] imag_upper = imag_upper_a_reg + imag_upper_b_reg +
+      {{(HIGH_W - 1) {1'b0}}, imag_lower_reg[LOW_W]};
 
   reg signed [ACC_W-1:0] rounded_real_reg;
   reg signed [ACC_W-1:0] rounded_imag_reg;
 
   always @(posedge clk) begin
-    rounded_real_reg <= $signed({real_high, real_low_reg[LOW_W-1:0]});
-    rounded_imag_reg <= $signed({imag_high, imag_low_reg[LOW_W-1:0]});
+    rounded_real_reg <= $signed({real_upper, real_lower_reg[LOW_W-1:0]});
+    rounded_imag_reg <= $signed({imag_upper, imag_lower_reg[LOW_W-1:0]});
   end
 
   // Shift, saturate and flag a clip
@@ -200,20 +208,20 @@ module bw_beam_slot #(
   wire signed [   ACC_W-1:0] shifted_imag = rounded_imag_reg >>> (5'd15 + {1'b0, round_shift_reg});
   wire signed [ SHORT_W-1:0] short_real = $signed(shifted_real[SHORT_W-1:0]);
   wire signed [ SHORT_W-1:0] short_imag = $signed(shifted_imag[SHORT_W-1:0]);
-  wire                       real_high_clip = short_real > POSITIVE_LIMIT;
-  wire                       real_low_clip = short_real < NEGATIVE_LIMIT;
-  wire                       imag_high_clip = short_imag > POSITIVE_LIMIT;
-  wire                       imag_low_clip = short_imag < NEGATIVE_LIMIT;
+  wire                       real_high = short_real > POSITIVE_LIMIT;
+  wire                       real_low = short_real < NEGATIVE_LIMIT;
+  wire                       imag_high = short_imag > POSITIVE_LIMIT;
+  wire                       imag_low = short_imag < NEGATIVE_LIMIT;
 
   reg         [SAMPLE_W-1:0] beam_real_reg;
   reg         [SAMPLE_W-1:0] beam_imag_reg;
 
   always @(posedge clk) begin
-    beam_real_reg <= real_high_clip ? 16'h7fff : real_low_clip ? 16'h8000 : short_real[SAMPLE_W-1:0];
-    beam_imag_reg <= imag_high_clip ? 16'h7fff : imag_low_clip ? 16'h8000 : short_imag[SAMPLE_W-1:0];
+    beam_real_reg <= real_high ? 16'h7fff : real_low ? 16'h8000 : short_real[SAMPLE_W-1:0];
+    beam_imag_reg <= imag_high ? 16'h7fff : imag_low ? 16'h8000 : short_imag[SAMPLE_W-1:0];
   end
 
   assign beam     = {beam_imag_reg, beam_real_reg};
-  assign clipping = real_high_clip || real_low_clip || imag_high_clip || imag_low_clip;
+  assign clipping = real_high || real_low || imag_high || imag_low;
 
 endmodule

@@ -15,8 +15,7 @@ module bw_beam_weights #(
     input  wire                               switch,
     input  wire                               switch_ready,
     input  wire [                  SLOTS*3-1:0] subband,
-    output wire [ SLOTS*LANES*`BW_CPLX_W-1:0] weights,
-    output wire [ SLOTS*LANES*`BW_CPLX_W-1:0] weights_imag
+    output wire [ SLOTS*LANES*`BW_CPLX_W-1:0] weights
 );
 
   localparam WORD_W = `BW_SUBBANDS * `BW_CPLX_W;
@@ -51,8 +50,7 @@ module bw_beam_weights #(
       for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
         reg  [  WORD_W-1:0] staging_reg;
         reg  [  WORD_W-1:0] active_reg;
-        (* keep *) reg [WEIGHT_W-1:0] select_reg;
-        (* keep *) reg [WEIGHT_W-1:0] select_imag_reg;
+        reg  [WEIGHT_W-1:0] select_reg;
         wire [WEIGHT_W-1:0] subband_weight[0:`BW_SUBBANDS-1];
         genvar band;
 
@@ -73,15 +71,12 @@ module bw_beam_weights #(
           end
         end
 
-        // Pick the bin's subband, once for the real and once for the
-        // imaginary products to halve the fan-out of each register
+        // Pick the bin's subband
         always @(posedge clk) begin
-          select_reg      <= ready[slot] ? subband_weight[subband[slot*3+:3]] : {WEIGHT_W{1'b0}};
-          select_imag_reg <= ready[slot] ? subband_weight[subband[slot*3+:3]] : {WEIGHT_W{1'b0}};
+          select_reg <= ready[slot] ? subband_weight[subband[slot*3+:3]] : {WEIGHT_W{1'b0}};
         end
 
-        assign weights[(slot*LANES+lane)*WEIGHT_W+:WEIGHT_W]      = select_reg;
-        assign weights_imag[(slot*LANES+lane)*WEIGHT_W+:WEIGHT_W] = select_imag_reg;
+        assign weights[(slot*LANES+lane)*WEIGHT_W+:WEIGHT_W] = select_reg;
       end
     end
   endgenerate

@@ -6,8 +6,10 @@ module bw_zc_mod #(
 ) (
     input  wire                  clk,
     input  wire [DIVIDEND_W-1:0] dividend,
+    input  wire [DIVIDEND_W-1:0] dividend_copy,
     input  wire [          11:0] modulus,
     input  wire [          25:0] recip,
+    input  wire [          25:0] recip_copy,
     output wire [          12:0] quotient,
     output wire [          11:0] remainder,
     output wire [          11:0] modulus_out,
@@ -57,16 +59,23 @@ module bw_zc_mod #(
       wire [         SUM_W-1:0] sum;
 
       wire [HIGH_W-1:0] dividend_high = dividend[DIVIDEND_W-1:SPLIT_W];
+      wire [HIGH_W-1:0] copy_high = dividend_copy[DIVIDEND_W-1:SPLIT_W];
       wire [SPLIT_W-1:0] dividend_split = dividend[SPLIT_W-1:0];
+      wire [SPLIT_W-1:0] copy_split = dividend_copy[SPLIT_W-1:0];
       wire [PART_W-1:0] recip_upper = recip[RECIP_W-1:PART_W];
       wire [PART_W-1:0] recip_lower = recip[PART_W-1:0];
+      wire [PART_W-1:0] copy_upper = recip_copy[RECIP_W-1:PART_W];
+      wire [PART_W-1:0] copy_lower = recip_copy[PART_W-1:0];
 
-      // Multiply both halves of the dividend by both halves of the reciprocal
+      // Multiply both halves of the dividend by both halves of the reciprocal.
+      // Each operand register drives two products at most, so the lower
+      // half of the reciprocal takes the copy of the dividend and the lower
+      // half of the dividend the copy of the reciprocal.
       always @(posedge clk) begin
         high_upper_reg   <= {{PART_W{1'b0}}, dividend_high} * {{HIGH_W{1'b0}}, recip_upper};
-        high_lower_reg   <= {{PART_W{1'b0}}, dividend_high} * {{HIGH_W{1'b0}}, recip_lower};
-        low_upper_reg    <= {{PART_W{1'b0}}, dividend_split} * {{SPLIT_W{1'b0}}, recip_upper};
-        low_lower_reg    <= {{PART_W{1'b0}}, dividend_split} * {{SPLIT_W{1'b0}}, recip_lower};
+        high_lower_reg   <= {{PART_W{1'b0}}, copy_high} * {{HIGH_W{1'b0}}, recip_lower};
+        low_upper_reg    <= {{PART_W{1'b0}}, dividend_split} * {{SPLIT_W{1'b0}}, copy_upper};
+        low_lower_reg    <= {{PART_W{1'b0}}, copy_split} * {{SPLIT_W{1'b0}}, copy_lower};
         low_part_reg     <= dividend_low;
         modulus_part_reg <= modulus;
         recip_part_reg   <= recip;
@@ -104,12 +113,13 @@ module bw_zc_mod #(
       wire [       PRODUCT_W-1:0] product;
 
       wire [PART_W-1:0] recip_upper = recip[RECIP_W-1:PART_W];
-      wire [PART_W-1:0] recip_lower = recip[PART_W-1:0];
+      wire [PART_W-1:0] recip_lower = recip_copy[PART_W-1:0];
 
-      // Multiply the dividend by both halves of the reciprocal
+      // Multiply the dividend by both halves of the reciprocal, the lower half
+      // by the copy of the dividend
       always @(posedge clk) begin
         upper_reg        <= {{PART_W{1'b0}}, dividend} * {{DIVIDEND_W{1'b0}}, recip_upper};
-        lower_reg        <= {{PART_W{1'b0}}, dividend} * {{DIVIDEND_W{1'b0}}, recip_lower};
+        lower_reg        <= {{PART_W{1'b0}}, dividend_copy} * {{DIVIDEND_W{1'b0}}, recip_lower};
         low_part_reg     <= dividend_low;
         modulus_part_reg <= modulus;
         recip_part_reg   <= recip;

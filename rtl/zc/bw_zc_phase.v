@@ -46,6 +46,7 @@ module bw_zc_phase #(
   assign offset   = (index[INDEX_W-1:0] - first_bin[INDEX_W-1:0]) & bin_mask;
 
   reg [SEQUENCE_W-1:0] sequence_reg;
+  (* keep *) reg [SEQUENCE_W-1:0] sequence_copy_reg;
   reg                  occupied_reg;
   reg [          11:0] root_reg;
   reg [          15:0] amplitude_reg;
@@ -53,12 +54,13 @@ module bw_zc_phase #(
   reg [          25:0] recip_reg;
 
   always @(posedge clk) begin
-    sequence_reg  <= {{(SEQUENCE_W - INDEX_W) {1'b0}}, offset} + {1'b0, cyclic_shift};
-    occupied_reg  <= ({{(13 - INDEX_W) {1'b0}}, offset} < length) && (nzc != 12'd0);
-    root_reg      <= root;
-    amplitude_reg <= amplitude;
-    nzc_reg       <= nzc;
-    recip_reg     <= recip;
+    sequence_reg      <= {{(SEQUENCE_W - INDEX_W) {1'b0}}, offset} + {1'b0, cyclic_shift};
+    sequence_copy_reg <= {{(SEQUENCE_W - INDEX_W) {1'b0}}, offset} + {1'b0, cyclic_shift};
+    occupied_reg      <= ({{(13 - INDEX_W) {1'b0}}, offset} < length) && (nzc != 12'd0);
+    root_reg          <= root;
+    amplitude_reg     <= amplitude;
+    nzc_reg           <= nzc;
+    recip_reg         <= recip;
   end
 
   // Each reduction's quotient, remainder, modulus and reciprocal
@@ -78,27 +80,33 @@ module bw_zc_phase #(
       .DIVIDEND_W(SEQUENCE_W),
       .SCALE     (0)
   ) u_index_mod (
-      .clk        (clk),
-      .dividend   (sequence_reg),
-      .modulus    (nzc_reg),
-      .recip      (recip_reg),
-      .quotient   (index_result[QUOTIENT_LSB+:13]),
-      .remainder  (index_result[REMAINDER_LSB+:12]),
-      .modulus_out(index_result[MODULUS_LSB+:12]),
-      .recip_out  (index_result[RECIP_LSB+:26])
+      .clk          (clk),
+      .dividend     (sequence_reg),
+      .dividend_copy(sequence_copy_reg),
+      .modulus      (nzc_reg),
+      .recip        (recip_reg),
+      .recip_copy   (recip_reg),
+      .quotient     (index_result[QUOTIENT_LSB+:13]),
+      .remainder    (index_result[REMAINDER_LSB+:12]),
+      .modulus_out  (index_result[MODULUS_LSB+:12]),
+      .recip_out    (index_result[RECIP_LSB+:26])
   );
 
   // Form the triangle number m (m + 1) / 2
   reg  [TRIANGLE_W-1:0] triangle_reg;
+  (* keep *) reg  [TRIANGLE_W-1:0] triangle_copy_reg;
   reg  [          11:0] triangle_modulus_reg;
   reg  [          25:0] triangle_recip_reg;
+  (* keep *) reg  [          25:0] triangle_recip_copy_reg;
   wire [  TRIANGLE_W:0] index_wide = {12'd0, index_mod};
   wire [  TRIANGLE_W:0] square_sum = index_wide * index_wide + index_wide;
 
   always @(posedge clk) begin
-    triangle_reg         <= square_sum[TRIANGLE_W:1];
-    triangle_modulus_reg <= index_modulus;
-    triangle_recip_reg   <= index_recip;
+    triangle_reg            <= square_sum[TRIANGLE_W:1];
+    triangle_copy_reg       <= square_sum[TRIANGLE_W:1];
+    triangle_modulus_reg    <= index_modulus;
+    triangle_recip_reg      <= index_recip;
+    triangle_recip_copy_reg <= index_recip;
   end
 
   wire [RESULT_W-1:0] triangle_result;
@@ -110,14 +118,16 @@ module bw_zc_phase #(
       .DIVIDEND_W(TRIANGLE_W),
       .SCALE     (0)
   ) u_triangle_mod (
-      .clk        (clk),
-      .dividend   (triangle_reg),
-      .modulus    (triangle_modulus_reg),
-      .recip      (triangle_recip_reg),
-      .quotient   (triangle_result[QUOTIENT_LSB+:13]),
-      .remainder  (triangle_result[REMAINDER_LSB+:12]),
-      .modulus_out(triangle_result[MODULUS_LSB+:12]),
-      .recip_out  (triangle_result[RECIP_LSB+:26])
+      .clk          (clk),
+      .dividend     (triangle_reg),
+      .dividend_copy(triangle_copy_reg),
+      .modulus      (triangle_modulus_reg),
+      .recip        (triangle_recip_reg),
+      .recip_copy   (triangle_recip_copy_reg),
+      .quotient     (triangle_result[QUOTIENT_LSB+:13]),
+      .remainder    (triangle_result[REMAINDER_LSB+:12]),
+      .modulus_out  (triangle_result[MODULUS_LSB+:12]),
+      .recip_out    (triangle_result[RECIP_LSB+:26])
   );
 
   // Multiply by the root
@@ -133,13 +143,17 @@ module bw_zc_phase #(
   );
 
   reg [PHASE_PRODUCT_W-1:0] phase_product_reg;
+  (* keep *) reg [PHASE_PRODUCT_W-1:0] phase_product_copy_reg;
   reg [               11:0] phase_modulus_reg;
   reg [               25:0] phase_recip_reg;
+  (* keep *) reg [               25:0] phase_recip_copy_reg;
 
   always @(posedge clk) begin
-    phase_product_reg <= {12'd0, root_delayed} * {12'd0, triangle_mod};
-    phase_modulus_reg <= triangle_modulus;
-    phase_recip_reg   <= triangle_recip;
+    phase_product_reg      <= {12'd0, root_delayed} * {12'd0, triangle_mod};
+    phase_product_copy_reg <= {12'd0, root_delayed} * {12'd0, triangle_mod};
+    phase_modulus_reg      <= triangle_modulus;
+    phase_recip_reg        <= triangle_recip;
+    phase_recip_copy_reg   <= triangle_recip;
   end
 
   wire [RESULT_W-1:0] phase_result;
@@ -151,14 +165,16 @@ module bw_zc_phase #(
       .DIVIDEND_W(PHASE_PRODUCT_W),
       .SCALE     (0)
   ) u_phase_mod (
-      .clk        (clk),
-      .dividend   (phase_product_reg),
-      .modulus    (phase_modulus_reg),
-      .recip      (phase_recip_reg),
-      .quotient   (phase_result[QUOTIENT_LSB+:13]),
-      .remainder  (phase_result[REMAINDER_LSB+:12]),
-      .modulus_out(phase_result[MODULUS_LSB+:12]),
-      .recip_out  (phase_result[RECIP_LSB+:26])
+      .clk          (clk),
+      .dividend     (phase_product_reg),
+      .dividend_copy(phase_product_copy_reg),
+      .modulus      (phase_modulus_reg),
+      .recip        (phase_recip_reg),
+      .recip_copy   (phase_recip_copy_reg),
+      .quotient     (phase_result[QUOTIENT_LSB+:13]),
+      .remainder    (phase_result[REMAINDER_LSB+:12]),
+      .modulus_out  (phase_result[MODULUS_LSB+:12]),
+      .recip_out    (phase_result[RECIP_LSB+:26])
   );
 
   // Scale the phase to 8192 steps of the circle
@@ -169,14 +185,16 @@ module bw_zc_phase #(
       .DIVIDEND_W(12),
       .SCALE     (ADDRESS_SCALE)
   ) u_address_mod (
-      .clk        (clk),
-      .dividend   (phase),
-      .modulus    (phase_modulus),
-      .recip      (phase_recip),
-      .quotient   (address_result[QUOTIENT_LSB+:13]),
-      .remainder  (address_result[REMAINDER_LSB+:12]),
-      .modulus_out(address_result[MODULUS_LSB+:12]),
-      .recip_out  (address_result[RECIP_LSB+:26])
+      .clk          (clk),
+      .dividend     (phase),
+      .dividend_copy(phase),
+      .modulus      (phase_modulus),
+      .recip        (phase_recip),
+      .recip_copy   (phase_recip),
+      .quotient     (address_result[QUOTIENT_LSB+:13]),
+      .remainder    (address_result[REMAINDER_LSB+:12]),
+      .modulus_out  (address_result[MODULUS_LSB+:12]),
+      .recip_out    (address_result[RECIP_LSB+:26])
   );
 
   // Round to 4096 steps and look up the quarter wave
