@@ -12,6 +12,7 @@ module bw_zc_mod #(
     input  wire [          25:0] recip_copy,
     output wire [          12:0] quotient,
     output wire [          11:0] remainder,
+    output wire [          11:0] remainder_copy,
     output wire [          11:0] modulus_out,
     output wire [          25:0] recip_out
 );
@@ -161,17 +162,22 @@ module bw_zc_mod #(
   reg  [       11:0] modulus_out_reg;
   reg  [RECIP_W-1:0] recip_out_reg;
 
+  // Keep a second copy of the remainder for a second reader
+  (* keep *) reg [11:0] remainder_copy_reg;
+
   // Correct an estimate that came out one low
   always @(posedge clk) begin
-    quotient_reg    <= estimate_back_reg + {{(LOW_W - 1) {1'b0}}, over};
-    remainder_reg   <= over ? second_remainder[11:0] : first_remainder[11:0];
-    modulus_out_reg <= modulus_back_reg;
-    recip_out_reg   <= recip_back_reg;
+    quotient_reg       <= estimate_back_reg + {{(LOW_W - 1) {1'b0}}, over};
+    remainder_reg      <= over ? second_remainder[11:0] : first_remainder[11:0];
+    remainder_copy_reg <= over ? second_remainder[11:0] : first_remainder[11:0];
+    modulus_out_reg    <= modulus_back_reg;
+    recip_out_reg      <= recip_back_reg;
   end
 
-  assign quotient    = quotient_reg;
-  assign remainder   = remainder_reg;
-  assign modulus_out = modulus_out_reg;
-  assign recip_out   = recip_out_reg;
+  assign quotient       = quotient_reg;
+  assign remainder      = remainder_reg;
+  assign remainder_copy = remainder_copy_reg;
+  assign modulus_out    = modulus_out_reg;
+  assign recip_out      = recip_out_reg;
 
 endmodule

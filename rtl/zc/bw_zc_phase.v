@@ -63,16 +63,19 @@ module bw_zc_phase #(
     recip_reg         <= recip;
   end
 
-  // Each reduction's quotient, remainder, modulus and reciprocal
+  // Each reduction's quotient, remainder, modulus, reciprocal and a second
+  // copy of the remainder
   localparam QUOTIENT_LSB = 0;
   localparam REMAINDER_LSB = 13;
   localparam MODULUS_LSB = 25;
   localparam RECIP_LSB = 37;
-  localparam RESULT_W = 63;
+  localparam COPY_LSB = 63;
+  localparam RESULT_W = 75;
 
   // Reduce the sequence index
   wire [RESULT_W-1:0] index_result;
   wire [        11:0] index_mod = index_result[REMAINDER_LSB+:12];
+  wire [        11:0] index_copy = index_result[COPY_LSB+:12];
   wire [        11:0] index_modulus = index_result[MODULUS_LSB+:12];
   wire [        25:0] index_recip = index_result[RECIP_LSB+:26];
 
@@ -80,16 +83,17 @@ module bw_zc_phase #(
       .DIVIDEND_W(SEQUENCE_W),
       .SCALE     (0)
   ) u_index_mod (
-      .clk          (clk),
-      .dividend     (sequence_reg),
-      .dividend_copy(sequence_copy_reg),
-      .modulus      (nzc_reg),
-      .recip        (recip_reg),
-      .recip_copy   (recip_reg),
-      .quotient     (index_result[QUOTIENT_LSB+:13]),
-      .remainder    (index_result[REMAINDER_LSB+:12]),
-      .modulus_out  (index_result[MODULUS_LSB+:12]),
-      .recip_out    (index_result[RECIP_LSB+:26])
+      .clk           (clk),
+      .dividend      (sequence_reg),
+      .dividend_copy (sequence_copy_reg),
+      .modulus       (nzc_reg),
+      .recip         (recip_reg),
+      .recip_copy    (recip_reg),
+      .quotient      (index_result[QUOTIENT_LSB+:13]),
+      .remainder     (index_result[REMAINDER_LSB+:12]),
+      .remainder_copy(index_result[COPY_LSB+:12]),
+      .modulus_out   (index_result[MODULUS_LSB+:12]),
+      .recip_out     (index_result[RECIP_LSB+:26])
   );
 
   // Form the triangle number m (m + 1) / 2
@@ -100,10 +104,12 @@ module bw_zc_phase #(
   (* keep *) reg  [          25:0] triangle_recip_copy_reg;
   wire [  TRIANGLE_W:0] index_wide = {12'd0, index_mod};
   wire [  TRIANGLE_W:0] square_sum = index_wide * index_wide + index_wide;
+  wire [  TRIANGLE_W:0] copy_wide = {12'd0, index_copy};
+  wire [  TRIANGLE_W:0] copy_sum = copy_wide * copy_wide + copy_wide;
 
   always @(posedge clk) begin
     triangle_reg            <= square_sum[TRIANGLE_W:1];
-    triangle_copy_reg       <= square_sum[TRIANGLE_W:1];
+    triangle_copy_reg       <= copy_sum[TRIANGLE_W:1];
     triangle_modulus_reg    <= index_modulus;
     triangle_recip_reg      <= index_recip;
     triangle_recip_copy_reg <= index_recip;
@@ -111,6 +117,7 @@ module bw_zc_phase #(
 
   wire [RESULT_W-1:0] triangle_result;
   wire [        11:0] triangle_mod = triangle_result[REMAINDER_LSB+:12];
+  wire [        11:0] triangle_copy = triangle_result[COPY_LSB+:12];
   wire [        11:0] triangle_modulus = triangle_result[MODULUS_LSB+:12];
   wire [        25:0] triangle_recip = triangle_result[RECIP_LSB+:26];
 
@@ -118,16 +125,17 @@ module bw_zc_phase #(
       .DIVIDEND_W(TRIANGLE_W),
       .SCALE     (0)
   ) u_triangle_mod (
-      .clk          (clk),
-      .dividend     (triangle_reg),
-      .dividend_copy(triangle_copy_reg),
-      .modulus      (triangle_modulus_reg),
-      .recip        (triangle_recip_reg),
-      .recip_copy   (triangle_recip_copy_reg),
-      .quotient     (triangle_result[QUOTIENT_LSB+:13]),
-      .remainder    (triangle_result[REMAINDER_LSB+:12]),
-      .modulus_out  (triangle_result[MODULUS_LSB+:12]),
-      .recip_out    (triangle_result[RECIP_LSB+:26])
+      .clk           (clk),
+      .dividend      (triangle_reg),
+      .dividend_copy (triangle_copy_reg),
+      .modulus       (triangle_modulus_reg),
+      .recip         (triangle_recip_reg),
+      .recip_copy    (triangle_recip_copy_reg),
+      .quotient      (triangle_result[QUOTIENT_LSB+:13]),
+      .remainder     (triangle_result[REMAINDER_LSB+:12]),
+      .remainder_copy(triangle_result[COPY_LSB+:12]),
+      .modulus_out   (triangle_result[MODULUS_LSB+:12]),
+      .recip_out     (triangle_result[RECIP_LSB+:26])
   );
 
   // Multiply by the root
@@ -150,7 +158,7 @@ module bw_zc_phase #(
 
   always @(posedge clk) begin
     phase_product_reg      <= {12'd0, root_delayed} * {12'd0, triangle_mod};
-    phase_product_copy_reg <= {12'd0, root_delayed} * {12'd0, triangle_mod};
+    phase_product_copy_reg <= {12'd0, root_delayed} * {12'd0, triangle_copy};
     phase_modulus_reg      <= triangle_modulus;
     phase_recip_reg        <= triangle_recip;
     phase_recip_copy_reg   <= triangle_recip;
@@ -158,6 +166,7 @@ module bw_zc_phase #(
 
   wire [RESULT_W-1:0] phase_result;
   wire [        11:0] phase = phase_result[REMAINDER_LSB+:12];
+  wire [        11:0] phase_copy = phase_result[COPY_LSB+:12];
   wire [        11:0] phase_modulus = phase_result[MODULUS_LSB+:12];
   wire [        25:0] phase_recip = phase_result[RECIP_LSB+:26];
 
@@ -165,16 +174,17 @@ module bw_zc_phase #(
       .DIVIDEND_W(PHASE_PRODUCT_W),
       .SCALE     (0)
   ) u_phase_mod (
-      .clk          (clk),
-      .dividend     (phase_product_reg),
-      .dividend_copy(phase_product_copy_reg),
-      .modulus      (phase_modulus_reg),
-      .recip        (phase_recip_reg),
-      .recip_copy   (phase_recip_copy_reg),
-      .quotient     (phase_result[QUOTIENT_LSB+:13]),
-      .remainder    (phase_result[REMAINDER_LSB+:12]),
-      .modulus_out  (phase_result[MODULUS_LSB+:12]),
-      .recip_out    (phase_result[RECIP_LSB+:26])
+      .clk           (clk),
+      .dividend      (phase_product_reg),
+      .dividend_copy (phase_product_copy_reg),
+      .modulus       (phase_modulus_reg),
+      .recip         (phase_recip_reg),
+      .recip_copy    (phase_recip_copy_reg),
+      .quotient      (phase_result[QUOTIENT_LSB+:13]),
+      .remainder     (phase_result[REMAINDER_LSB+:12]),
+      .remainder_copy(phase_result[COPY_LSB+:12]),
+      .modulus_out   (phase_result[MODULUS_LSB+:12]),
+      .recip_out     (phase_result[RECIP_LSB+:26])
   );
 
   // Scale the phase to 8192 steps of the circle
@@ -185,16 +195,17 @@ module bw_zc_phase #(
       .DIVIDEND_W(12),
       .SCALE     (ADDRESS_SCALE)
   ) u_address_mod (
-      .clk          (clk),
-      .dividend     (phase),
-      .dividend_copy(phase),
-      .modulus      (phase_modulus),
-      .recip        (phase_recip),
-      .recip_copy   (phase_recip),
-      .quotient     (address_result[QUOTIENT_LSB+:13]),
-      .remainder    (address_result[REMAINDER_LSB+:12]),
-      .modulus_out  (address_result[MODULUS_LSB+:12]),
-      .recip_out    (address_result[RECIP_LSB+:26])
+      .clk           (clk),
+      .dividend      (phase),
+      .dividend_copy (phase_copy),
+      .modulus       (phase_modulus),
+      .recip         (phase_recip),
+      .recip_copy    (phase_recip),
+      .quotient      (address_result[QUOTIENT_LSB+:13]),
+      .remainder     (address_result[REMAINDER_LSB+:12]),
+      .remainder_copy(address_result[COPY_LSB+:12]),
+      .modulus_out   (address_result[MODULUS_LSB+:12]),
+      .recip_out     (address_result[RECIP_LSB+:26])
   );
 
   // Round to 4096 steps and look up the quarter wave
