@@ -18,71 +18,102 @@ module bw_beam_slot #(
   localparam LEVELS = $clog2(LANES);
   localparam ACC_W = PAIR_W + LEVELS;
   localparam SHORT_W = ACC_W - 15;
-  localparam ROWS = 2 * SAMPLE_W;
+  localparam DIGITS = SAMPLE_W / 2;
+  localparam ROWS = 2 * (DIGITS + 1);
   localparam PAIRS = (LANES + 1) / 2;
   localparam TERMS = 2 * PAIRS + 1;
   localparam LOW_W = (ACC_W + 1) / 2;
   localparam HIGH_W = ACC_W - LOW_W;
 
-  // Sum of the constants that stand in for the negative partial products of
-  // a signed product (see the rows below), modulo 2^ACC_W
-  function [ACC_W-1:0] row_constant;
-    input integer negate;
+  // Each radix-4 row is a signed 17-bit word added with its top bit
+  // complemented, and -2^16 of every row goes into a constant
+  function [ACC_W-1:0] digit_constant;
+    input integer count;
     reg [63:0] total;
-    integer term_row;
-    integer column;
+    integer step;
     begin
       total = 64'd0;
-      for (term_row = 0; term_row < SAMPLE_W; term_row = term_row + 1) begin
-        for (column = 0; column < SAMPLE_W; column = column + 1) begin
-          if (((term_row == SAMPLE_W - 1) != (column == SAMPLE_W - 1)) != (negate != 0)) begin
-            total = total - (64'd1 << (term_row + column));
-          end
-        end
+      for (step = 0; step < count; step = step + 1) begin
+        total = total - (64'd1 << (SAMPLE_W + 2 * step));
       end
-      row_constant = total[ACC_W-1:0];
+      digit_constant = total[ACC_W-1:0];
     end
   endfunction
 
-  localparam [ACC_W-1:0] REAL_CONSTANT = row_constant(0) + row_constant(1);
-  localparam [ACC_W-1:0] IMAG_CONSTANT = row_constant(0) + row_constant(0);
+  localparam [ACC_W-1:0] PRODUCT_CONSTANT = digit_constant(DIGITS);
 
-  // Partial products that weigh negative in a signed product, row by row
-  localparam [SAMPLE_W-1:0] PLAIN_ROW_MASK = {1'b1, {(SAMPLE_W - 1) {1'b0}}};
-  localparam [SAMPLE_W-1:0] SIGN_ROW_MASK = {1'b0, {(SAMPLE_W - 1) {1'b1}}};
-
-  // Form the partial products of every lane and reduce those of each pair of
-  // lanes to a sum and a carry word. A negative partial product p of weight
-  // 2^k is added as its complement with -2^k in the constant, so no word needs
-  // a carry chain.
+  // Form two radix-4 products per part of every lane, as rows of partial
+  // products and a row of the negation bits, so that no row needs a carry
+  // chain. A subtracted product takes its digits negated.
   wire [LANES*ROWS*ACC_W-1:0] real_rows;
   wire [LANES*ROWS*ACC_W-1:0] imag_rows;
 
-  genvar lane, row;
+  genvar lane, digit;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
       wire [SAMPLE_W-1:0] weight_i = weights[lane*32+:SAMPLE_W];
       wire [SAMPLE_W-1:0] weight_q = weights[lane*32+SAMPLE_W+:SAMPLE_W];
       wire [SAMPLE_W-1:0] lane_i = lanes[lane*32+:SAMPLE_W];
       wire [SAMPLE_W-1:0] lane_q = lanes[lane*32+SAMPLE_W+:SAMPLE_W];
+      wire [  SAMPLE_W:0] single_i = {lane_i[SAMPLE_W-1], lane_i};
+      wire [  SAMPLE_W:0] single_q = {lane_q[SAMPLE_W-1], lane_q};
+      wire [  SAMPLE_W:0] double_i = {lane_i, 1'b0};
+      wire [  SAMPLE_W:0] double_q = {lane_q, 1'b0};
+      wire [  SAMPLE_W:0] weight_i_low = {weight_i, 1'b0};
+      wire [  SAMPLE_W:0] weight_q_low = {weight_q, 1'b0};
+      wire [ACC_W-1:0] ii_negate;
+      wire [ACC_W-1:0] qq_negate;
+      wire [ACC_W-1:0] qi_negate;
+      wire [ACC_W-1:0] iq_negate;
 
-      for (row = 0; row < SAMPLE_W; row = row + 1) begin : g_row
-        localparam [SAMPLE_W-1:0] MASK = (row == SAMPLE_W - 1) ? SIGN_ROW_MASK : PLAIN_ROW_MASK;
-        localparam BASE = lane * ROWS + 2 * row;
+      for (digit = 0; digit < DIGITS; digit = digit + 1) begin : g_digit
+        localparam BASE = lane * ROWS + 2 * digit;
+
+        // Encode a digit of each weight
+        wire [2:0] code_i = weight_i_low[2*digit+:3];
+        wire [2:0] code_q = weight_q_low[2*digit+:3];
+        wire one_i = code_i[1] ^ code_i[0];
+        wire two_i = (code_i == 3'b100) || (code_i == 3'b011);
+        wire neg_i = code_i[2];
+        wire one_q = code_q[1] ^ code_q[0];
+        wire two_q = (code_q == 3'b100) || (code_q == 3'b011);
+        wire neg_q = code_q[2];
 
         // Real part adds w_I x_I and subtracts w_Q x_Q
-        wire [SAMPLE_W-1:0] ii_bits = (lane_i & {SAMPLE_W{weight_i[row]}}) ^ MASK;
-        wire [SAMPLE_W-1:0] qq_bits = (lane_q & {SAMPLE_W{weight_q[row]}}) ^ ~MASK;
+        wire [SAMPLE_W:0] ii_bits = ((single_i & {(SAMPLE_W + 1) {one_i}}) |
+            (double_i & {(SAMPLE_W + 1) {two_i}})) ^ {(SAMPLE_W + 1) {neg_i}};
+        wire [SAMPLE_W:0] qq_bits = ((single_q & {(SAMPLE_W + 1) {one_q}}) |
+            (double_q & {(SAMPLE_W + 1) {two_q}})) ^ {(SAMPLE_W + 1) {!neg_q}};
 
         // Imaginary part adds w_I x_Q and w_Q x_I
-        wire [SAMPLE_W-1:0] qi_bits = (lane_q & {SAMPLE_W{weight_i[row]}}) ^ MASK;
-        wire [SAMPLE_W-1:0] iq_bits = (lane_i & {SAMPLE_W{weight_q[row]}}) ^ MASK;
+        wire [SAMPLE_W:0] qi_bits = ((single_q & {(SAMPLE_W + 1) {one_i}}) |
+            (double_q & {(SAMPLE_W + 1) {two_i}})) ^ {(SAMPLE_W + 1) {neg_i}};
+        wire [SAMPLE_W:0] iq_bits = ((single_i & {(SAMPLE_W + 1) {one_q}}) |
+            (double_i & {(SAMPLE_W + 1) {two_q}})) ^ {(SAMPLE_W + 1) {neg_q}};
 
-        assign real_rows[BASE*ACC_W+:ACC_W] = {{(ACC_W - SAMPLE_W) {1'b0}}, ii_bits} << row;
-        assign real_rows[(BASE+1)*ACC_W+:ACC_W] = {{(ACC_W - SAMPLE_W) {1'b0}}, qq_bits} << row;
-        assign imag_rows[BASE*ACC_W+:ACC_W] = {{(ACC_W - SAMPLE_W) {1'b0}}, qi_bits} << row;
-        assign imag_rows[(BASE+1)*ACC_W+:ACC_W] = {{(ACC_W - SAMPLE_W) {1'b0}}, iq_bits} << row;
+        assign real_rows[BASE*ACC_W+:ACC_W] = {{(ACC_W - SAMPLE_W - 1) {1'b0}}, !ii_bits[SAMPLE_W],
+                                               ii_bits[SAMPLE_W-1:0]} << (2 * digit);
+        assign real_rows[(BASE+1)*ACC_W+:ACC_W] = {{(ACC_W - SAMPLE_W - 1) {1'b0}}, !qq_bits[SAMPLE_W],
+                                                   qq_bits[SAMPLE_W-1:0]} << (2 * digit);
+        assign imag_rows[BASE*ACC_W+:ACC_W] = {{(ACC_W - SAMPLE_W - 1) {1'b0}}, !qi_bits[SAMPLE_W],
+                                               qi_bits[SAMPLE_W-1:0]} << (2 * digit);
+        assign imag_rows[(BASE+1)*ACC_W+:ACC_W] = {{(ACC_W - SAMPLE_W - 1) {1'b0}}, !iq_bits[SAMPLE_W],
+                                                   iq_bits[SAMPLE_W-1:0]} << (2 * digit);
+
+        // Add one where a digit negates
+        assign ii_negate[2*digit+:2] = {1'b0, neg_i};
+        assign qq_negate[2*digit+:2] = {1'b0, !neg_q};
+        assign qi_negate[2*digit+:2] = {1'b0, neg_i};
+        assign iq_negate[2*digit+:2] = {1'b0, neg_q};
       end
+
+      assign ii_negate[ACC_W-1:SAMPLE_W] = {(ACC_W - SAMPLE_W) {1'b0}};
+      assign qq_negate[ACC_W-1:SAMPLE_W] = {(ACC_W - SAMPLE_W) {1'b0}};
+      assign qi_negate[ACC_W-1:SAMPLE_W] = {(ACC_W - SAMPLE_W) {1'b0}};
+      assign iq_negate[ACC_W-1:SAMPLE_W] = {(ACC_W - SAMPLE_W) {1'b0}};
+
+      assign real_rows[(lane*ROWS+ROWS-2)*ACC_W+:2*ACC_W] = {qq_negate, ii_negate};
+      assign imag_rows[(lane*ROWS+ROWS-2)*ACC_W+:2*ACC_W] = {iq_negate, qi_negate};
     end
   endgenerate
 
@@ -94,8 +125,9 @@ module bw_beam_slot #(
     for (pair = 0; pair < PAIRS; pair = pair + 1) begin : g_pair
       localparam COUNT = (2 * pair + 1 < LANES) ? 2 : 1;
       localparam PAIR_ROWS = COUNT * ROWS + 1;
-      localparam [ACC_W-1:0] PAIR_REAL = (COUNT == 2) ? REAL_CONSTANT + REAL_CONSTANT : REAL_CONSTANT;
-      localparam [ACC_W-1:0] PAIR_IMAG = (COUNT == 2) ? IMAG_CONSTANT + IMAG_CONSTANT : IMAG_CONSTANT;
+      localparam [ACC_W-1:0] PAIR_CONSTANT = (COUNT == 2) ?
+          PRODUCT_CONSTANT + PRODUCT_CONSTANT + PRODUCT_CONSTANT + PRODUCT_CONSTANT :
+          PRODUCT_CONSTANT + PRODUCT_CONSTANT;
 
       wire [2*ACC_W-1:0] real_pair;
       wire [2*ACC_W-1:0] imag_pair;
@@ -104,7 +136,7 @@ module bw_beam_slot #(
           .TERMS(PAIR_ROWS),
           .WIDTH(ACC_W)
       ) u_pair_real_csa (
-          .terms({PAIR_REAL, real_rows[2*pair*ROWS*ACC_W+:COUNT*ROWS*ACC_W]}),
+          .terms({PAIR_CONSTANT, real_rows[2*pair*ROWS*ACC_W+:COUNT*ROWS*ACC_W]}),
           .pair (real_pair)
       );
 
@@ -112,7 +144,7 @@ module bw_beam_slot #(
           .TERMS(PAIR_ROWS),
           .WIDTH(ACC_W)
       ) u_pair_imag_csa (
-          .terms({PAIR_IMAG, imag_rows[2*pair*ROWS*ACC_W+:COUNT*ROWS*ACC_W]}),
+          .terms({PAIR_CONSTANT, imag_rows[2*pair*ROWS*ACC_W+:COUNT*ROWS*ACC_W]}),
           .pair (imag_pair)
       );
 
