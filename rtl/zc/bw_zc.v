@@ -4,12 +4,17 @@
 
 module bw_zc #(
     parameter SLOTS     = 16,
-    parameter LOG2N_MAX = 12
+    parameter LOG2N_MAX = 12,
+    parameter LEAD      = 26
 ) (
     input  wire                                 clk,
     input  wire                                 rst,
     input  wire [              `BW_LOG2N_W-1:0] cfg_log2n,
     input  wire [`BW_TABLE_DEPTH*`BW_CFG_W-1:0] table_cfg,
+    input  wire                                 lead_valid,
+    input  wire                                 lead_sop,
+    input  wire [                `BW_TAG_W-1:0] lead_tag,
+    input  wire [              `BW_INDEX_W-1:0] lead_index,
     input  wire                                 s_valid,
     input  wire                                 s_sop,
     input  wire [                `BW_TAG_W-1:0] s_tag,
@@ -31,12 +36,17 @@ module bw_zc #(
   localparam DATA_W = SLOTS * `BW_CPLX_W;
   localparam SAMPLE_W = `BW_SAMPLE_W;
 
-  // Pipeline depths in clocks from the input
-  localparam PHASE_DEPTH = 21;
-  localparam DATA_DEPTH = PHASE_DEPTH + 1;
-  localparam LATENCY = DATA_DEPTH + 3;
+  localparam GROUP = 4;
+  localparam GROUPS = (SLOTS + GROUP - 1) / GROUP;
 
-  // Period parameters held from the last sop
+  // Clocks from lead_* to the reference copies without a hold, and from s_*
+  // to m_*
+  localparam REFERENCE_DEPTH = 27;
+  localparam HOLD = LEAD + 1 - REFERENCE_DEPTH;
+  localparam LATENCY = 4;
+
+  // Period parameters held from the last early sop, read in the clock of
+  // the sop so that a later change of the entry never reaches the period
   reg [11:0] root_reg;
   reg [11:0] nzc_reg;
   reg [11:0] first_bin_reg;
@@ -55,7 +65,7 @@ module bw_zc #(
     end
   endgenerate
 
-  wire [CFG_W-1:0] sop_cfg = entry_cfg[s_tag];
+  wire [CFG_W-1:0] sop_cfg = entry_cfg[lead_tag];
   wire [     31:0] recip_field = sop_cfg[`BW_CFG_ZC_RECIP];
   wire             take = s_valid && s_sop;
 
@@ -69,7 +79,7 @@ module bw_zc #(
       cyclic_shift_reg <= 12'd0;
       recip_reg        <= 26'd0;
       amplitude_reg    <= 16'd0;
-    end else if (take) begin
+    end else if (lead_valid && lead_sop) begin
       root_reg         <= sop_cfg[`BW_CFG_ZC_ROOT];
       nzc_reg          <= sop_cfg[`BW_CFG_ZC_NZC];
       first_bin_reg    <= sop_cfg[`BW_CFG_ZC_K0];
@@ -81,7 +91,7 @@ module bw_zc #(
   end
 
   always @(posedge clk) begin
-    index_reg <= s_index;
+    index_reg <= lead_index;
   end
 
   // Evaluate the reference of every bin
@@ -105,19 +115,58 @@ module bw_zc #(
       .reference_q (reference_q)
   );
 
-  // Hold the beams until their reference is ready. This alignment delay is
-  // 22 clocks of every slot, 11,264 bits in the shipped build, and stays in
-  // flops because a RAM would have to read and write on every clock.
-  wire [DATA_W-1:0] beam_delayed;
+  // Hold the reference until its beam arrives
+  wire [2*SAMPLE_W-1:0] reference_held;
 
-  bw_zc_delay #(
-      .WIDTH(DATA_W),
-      .DEPTH(DATA_DEPTH)
-  ) u_beam_delay (
-      .clk(clk),
-      .in (s_data),
-      .out(beam_delayed)
-  );
+  generate
+    if (HOLD > 0) begin : g_hold
+      bw_zc_delay #(
+          .WIDTH(2 * SAMPLE_W),
+          .DEPTH(HOLD)
+      ) u_reference_hold (
+          .clk(clk),
+          .in ({reference_q, reference_i}),
+          .out(reference_held)
+      );
+    end else begin : g_direct
+      assign reference_held = {reference_q, reference_i};
+    end
+  endgenerate
+
+  // Copy the reference once per group of slots, and the beams once for the
+  // real and once for the imaginary products. The copies are kept apart in
+  // synthesis, which would else join equal registers.
+  wire [GROUPS*SAMPLE_W-1:0] copy_i;
+  wire [GROUPS*SAMPLE_W-1:0] copy_q;
+  wire [        DATA_W-1:0] beam_real;
+  wire [        DATA_W-1:0] beam_imag;
+
+  genvar group;
+  generate
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_copy
+      (* keep *) reg [SAMPLE_W-1:0] copy_i_reg;
+      (* keep *) reg [SAMPLE_W-1:0] copy_q_reg;
+
+      always @(posedge clk) begin
+        copy_i_reg <= reference_held[SAMPLE_W-1:0];
+        copy_q_reg <= reference_held[2*SAMPLE_W-1:SAMPLE_W];
+      end
+
+      assign copy_i[group*SAMPLE_W+:SAMPLE_W] = copy_i_reg;
+      assign copy_q[group*SAMPLE_W+:SAMPLE_W] = copy_q_reg;
+    end
+  endgenerate
+
+  (* keep *) reg [DATA_W-1:0] beam_real_reg;
+  (* keep *) reg [DATA_W-1:0] beam_imag_reg;
+
+  always @(posedge clk) begin
+    beam_real_reg <= s_data;
+    beam_imag_reg <= s_data;
+  end
+
+  assign beam_real = beam_real_reg;
+  assign beam_imag = beam_imag_reg;
 
   // Carry the sideband with the bins
   reg [LATENCY-1:0] valid_pipe_reg;
@@ -155,61 +204,152 @@ module bw_zc #(
   // Multiply every slot by the reference
   localparam PRODUCT_W = 2 * SAMPLE_W;
   localparam SUM_W = PRODUCT_W + 1;
-  localparam signed [SUM_W-1:0] ROUND_HALF = 33'sd16384;
+  localparam ROWS = 2 * SAMPLE_W + 1;
+  localparam LOW_W = 17;
+  localparam HIGH_W = SUM_W - LOW_W;
+  localparam [SUM_W-1:0] ROUND_HALF = 33'd16384;
   localparam signed [SUM_W-16:0] POSITIVE_LIMIT = 18'sd32767;
   localparam signed [SUM_W-16:0] NEGATIVE_LIMIT = -18'sd32768;
+
+  // Sum of the constants that stand in for the negative partial products of
+  // a signed product (see the rows below), modulo 2^SUM_W
+  function [SUM_W-1:0] row_constant;
+    input integer negate;
+    reg [63:0] total;
+    integer term_row;
+    integer column;
+    begin
+      total = 64'd0;
+      for (term_row = 0; term_row < SAMPLE_W; term_row = term_row + 1) begin
+        for (column = 0; column < SAMPLE_W; column = column + 1) begin
+          if (((term_row == SAMPLE_W - 1) != (column == SAMPLE_W - 1)) != (negate != 0)) begin
+            total = total - (64'd1 << (term_row + column));
+          end
+        end
+      end
+      row_constant = total[SUM_W-1:0];
+    end
+  endfunction
+
+  // The rounding half step rides in the constants
+  localparam [SUM_W-1:0] REAL_CONSTANT = row_constant(0) + row_constant(1) + ROUND_HALF;
+  localparam [SUM_W-1:0] IMAG_CONSTANT = row_constant(0) + row_constant(0) + ROUND_HALF;
+
+  // Partial products that weigh negative in a signed product, row by row
+  localparam [SAMPLE_W-1:0] PLAIN_ROW_MASK = {1'b1, {(SAMPLE_W - 1) {1'b0}}};
+  localparam [SAMPLE_W-1:0] SIGN_ROW_MASK = {1'b0, {(SAMPLE_W - 1) {1'b1}}};
 
   wire [DATA_W-1:0] product_data;
   wire [ SLOTS-1:0] product_clipping;
 
-  genvar slot;
+  genvar slot, row;
   generate
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_slot
-      wire signed [ SAMPLE_W-1:0] beam_i = $signed(beam_delayed[slot*32+:SAMPLE_W]);
-      wire signed [ SAMPLE_W-1:0] beam_q = $signed(beam_delayed[slot*32+SAMPLE_W+:SAMPLE_W]);
+      wire [SAMPLE_W-1:0] real_i = beam_real[slot*32+:SAMPLE_W];
+      wire [SAMPLE_W-1:0] real_q = beam_real[slot*32+SAMPLE_W+:SAMPLE_W];
+      wire [SAMPLE_W-1:0] imag_i = beam_imag[slot*32+:SAMPLE_W];
+      wire [SAMPLE_W-1:0] imag_q = beam_imag[slot*32+SAMPLE_W+:SAMPLE_W];
+      wire [SAMPLE_W-1:0] reference_slot_i = copy_i[(slot/GROUP)*SAMPLE_W+:SAMPLE_W];
+      wire [SAMPLE_W-1:0] reference_slot_q = copy_q[(slot/GROUP)*SAMPLE_W+:SAMPLE_W];
+      wire [ROWS*SUM_W-1:0] real_rows;
+      wire [ROWS*SUM_W-1:0] imag_rows;
 
-      reg signed  [PRODUCT_W-1:0] ii_reg;
-      reg signed  [PRODUCT_W-1:0] qq_reg;
-      reg signed  [PRODUCT_W-1:0] iq_reg;
-      reg signed  [PRODUCT_W-1:0] qi_reg;
+      // Form the partial products. A negative partial product p of weight 2^k
+      // is added as its complement with -2^k in the constant, so that the rows
+      // reduce to two words without a carry chain.
+      for (row = 0; row < SAMPLE_W; row = row + 1) begin : g_row
+        localparam [SAMPLE_W-1:0] MASK = (row == SAMPLE_W - 1) ? SIGN_ROW_MASK : PLAIN_ROW_MASK;
 
-      // Form the four partial products
-      always @(posedge clk) begin
-        ii_reg <= beam_i * $signed(reference_i);
-        qq_reg <= beam_q * $signed(reference_q);
-        iq_reg <= beam_i * $signed(reference_q);
-        qi_reg <= beam_q * $signed(reference_i);
+        // Real part adds b_I ref_I and subtracts b_Q ref_Q
+        wire [SAMPLE_W-1:0] ii_bits = (real_i & {SAMPLE_W{reference_slot_i[row]}}) ^ MASK;
+        wire [SAMPLE_W-1:0] qq_bits = (real_q & {SAMPLE_W{reference_slot_q[row]}}) ^ ~MASK;
+
+        // Imaginary part adds b_I ref_Q and b_Q ref_I
+        wire [SAMPLE_W-1:0] iq_bits = (imag_i & {SAMPLE_W{reference_slot_q[row]}}) ^ MASK;
+        wire [SAMPLE_W-1:0] qi_bits = (imag_q & {SAMPLE_W{reference_slot_i[row]}}) ^ MASK;
+
+        assign real_rows[(2*row)*SUM_W+:SUM_W] = {{(SUM_W - SAMPLE_W) {1'b0}}, ii_bits} << row;
+        assign real_rows[(2*row+1)*SUM_W+:SUM_W] = {{(SUM_W - SAMPLE_W) {1'b0}}, qq_bits} << row;
+        assign imag_rows[(2*row)*SUM_W+:SUM_W] = {{(SUM_W - SAMPLE_W) {1'b0}}, iq_bits} << row;
+        assign imag_rows[(2*row+1)*SUM_W+:SUM_W] = {{(SUM_W - SAMPLE_W) {1'b0}}, qi_bits} << row;
       end
 
-      reg signed [SUM_W-1:0] real_reg;
-      reg signed [SUM_W-1:0] imag_reg;
+      assign real_rows[(ROWS-1)*SUM_W+:SUM_W] = REAL_CONSTANT;
+      assign imag_rows[(ROWS-1)*SUM_W+:SUM_W] = IMAG_CONSTANT;
 
-      // Combine into real and imaginary parts
+      wire [2*SUM_W-1:0] real_pair;
+      wire [2*SUM_W-1:0] imag_pair;
+
+      bw_zc_csa #(
+          .TERMS(ROWS),
+          .WIDTH(SUM_W)
+      ) u_real_csa (
+          .terms(real_rows),
+          .pair (real_pair)
+      );
+
+      bw_zc_csa #(
+          .TERMS(ROWS),
+          .WIDTH(SUM_W)
+      ) u_imag_csa (
+          .terms(imag_rows),
+          .pair (imag_pair)
+      );
+
+      reg [2*SUM_W-1:0] real_pair_reg;
+      reg [2*SUM_W-1:0] imag_pair_reg;
+
       always @(posedge clk) begin
-        real_reg <= $signed({ii_reg[PRODUCT_W-1], ii_reg}) - $signed({qq_reg[PRODUCT_W-1], qq_reg});
-        imag_reg <= $signed({iq_reg[PRODUCT_W-1], iq_reg}) + $signed({qi_reg[PRODUCT_W-1], qi_reg});
+        real_pair_reg <= real_pair;
+        imag_pair_reg <= imag_pair;
       end
 
-      // Round to 16 bits and saturate
-      wire signed [SUM_W-1:0] real_rounded = real_reg + ROUND_HALF;
-      wire signed [SUM_W-1:0] imag_rounded = imag_reg + ROUND_HALF;
-      wire signed [SUM_W-16:0] real_short = $signed(real_rounded[SUM_W-1:15]);
-      wire signed [SUM_W-16:0] imag_short = $signed(imag_rounded[SUM_W-1:15]);
-      wire real_high = real_short > POSITIVE_LIMIT;
-      wire real_low = real_short < NEGATIVE_LIMIT;
-      wire imag_high = imag_short > POSITIVE_LIMIT;
-      wire imag_low = imag_short < NEGATIVE_LIMIT;
+      // Add the low halves of the two words, then the high halves with the
+      // carry
+      wire [LOW_W:0] real_low = {1'b0, real_pair_reg[LOW_W-1:0]} +
+          {1'b0, real_pair_reg[SUM_W+LOW_W-1:SUM_W]};
+      wire [LOW_W:0] imag_low = {1'b0, imag_pair_reg[LOW_W-1:0]} +
+          {1'b0, imag_pair_reg[SUM_W+LOW_W-1:SUM_W]};
+
+      reg [   LOW_W:0] real_low_reg;
+      reg [   LOW_W:0] imag_low_reg;
+      reg [HIGH_W-1:0] real_high_a_reg;
+      reg [HIGH_W-1:0] real_high_b_reg;
+      reg [HIGH_W-1:0] imag_high_a_reg;
+      reg [HIGH_W-1:0] imag_high_b_reg;
+
+      always @(posedge clk) begin
+        real_low_reg    <= real_low;
+        imag_low_reg    <= imag_low;
+        real_high_a_reg <= real_pair_reg[SUM_W-1:LOW_W];
+        real_high_b_reg <= real_pair_reg[2*SUM_W-1:SUM_W+LOW_W];
+        imag_high_a_reg <= imag_pair_reg[SUM_W-1:LOW_W];
+        imag_high_b_reg <= imag_pair_reg[2*SUM_W-1:SUM_W+LOW_W];
+      end
+
+      wire [HIGH_W-1:0] real_high = real_high_a_reg + real_high_b_reg +
+          {{(HIGH_W - 1) {1'b0}}, real_low_reg[LOW_W]};
+      wire [HIGH_W-1:0] imag_high = imag_high_a_reg + imag_high_b_reg +
+          {{(HIGH_W - 1) {1'b0}}, imag_low_reg[LOW_W]};
+
+      // Take 16 bits of the rounded sum and saturate
+      wire signed [SUM_W-16:0] real_short = $signed({real_high, real_low_reg[LOW_W-1:15]});
+      wire signed [SUM_W-16:0] imag_short = $signed({imag_high, imag_low_reg[LOW_W-1:15]});
+      wire real_over = real_short > POSITIVE_LIMIT;
+      wire real_under = real_short < NEGATIVE_LIMIT;
+      wire imag_over = imag_short > POSITIVE_LIMIT;
+      wire imag_under = imag_short < NEGATIVE_LIMIT;
 
       reg [SAMPLE_W-1:0] out_i_reg;
       reg [SAMPLE_W-1:0] out_q_reg;
 
       always @(posedge clk) begin
-        out_i_reg <= real_high ? 16'h7fff : real_low ? 16'h8000 : real_short[SAMPLE_W-1:0];
-        out_q_reg <= imag_high ? 16'h7fff : imag_low ? 16'h8000 : imag_short[SAMPLE_W-1:0];
+        out_i_reg <= real_over ? 16'h7fff : real_under ? 16'h8000 : real_short[SAMPLE_W-1:0];
+        out_q_reg <= imag_over ? 16'h7fff : imag_under ? 16'h8000 : imag_short[SAMPLE_W-1:0];
       end
 
       assign product_data[slot*32+:32] = {out_q_reg, out_i_reg};
-      assign product_clipping[slot]    = real_high || real_low || imag_high || imag_low;
+      assign product_clipping[slot]    = real_over || real_under || imag_over || imag_under;
     end
   endgenerate
 

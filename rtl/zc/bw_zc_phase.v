@@ -25,11 +25,11 @@ module bw_zc_phase #(
   localparam PHASE_PRODUCT_W = 24;
   localparam ADDRESS_SCALE = 13;
 
-  // Stage latencies, a split multiply adds one clock
-  localparam INDEX_LATENCY = (SEQUENCE_W > 13) ? 4 : 3;
-  localparam TRIANGLE_LATENCY = (TRIANGLE_W > 13) ? 4 : 3;
-  localparam PHASE_LATENCY = (PHASE_PRODUCT_W > 13) ? 4 : 3;
-  localparam ADDRESS_LATENCY = 3;
+  // Stage latencies, a split dividend adds one clock
+  localparam INDEX_LATENCY = (SEQUENCE_W > 13) ? 5 : 4;
+  localparam TRIANGLE_LATENCY = (TRIANGLE_W > 13) ? 5 : 4;
+  localparam PHASE_LATENCY = (PHASE_PRODUCT_W > 13) ? 5 : 4;
+  localparam ADDRESS_LATENCY = 4;
   localparam ROOT_DELAY = INDEX_LATENCY + 1 + TRIANGLE_LATENCY;
   localparam AMPLITUDE_DELAY = ROOT_DELAY + 1 + PHASE_LATENCY + ADDRESS_LATENCY + 2;
   localparam OCCUPIED_DELAY = AMPLITUDE_DELAY + 1;
@@ -46,6 +46,7 @@ module bw_zc_phase #(
   assign offset   = (index[INDEX_W-1:0] - first_bin[INDEX_W-1:0]) & bin_mask;
 
   reg [SEQUENCE_W-1:0] sequence_reg;
+  (* keep *) reg [SEQUENCE_W-1:0] sequence_copy_reg;
   reg                  occupied_reg;
   reg [          11:0] root_reg;
   reg [          15:0] amplitude_reg;
@@ -53,24 +54,28 @@ module bw_zc_phase #(
   reg [          25:0] recip_reg;
 
   always @(posedge clk) begin
-    sequence_reg  <= {{(SEQUENCE_W - INDEX_W) {1'b0}}, offset} + {1'b0, cyclic_shift};
-    occupied_reg  <= ({{(13 - INDEX_W) {1'b0}}, offset} < length) && (nzc != 12'd0);
-    root_reg      <= root;
-    amplitude_reg <= amplitude;
-    nzc_reg       <= nzc;
-    recip_reg     <= recip;
+    sequence_reg      <= {{(SEQUENCE_W - INDEX_W) {1'b0}}, offset} + {1'b0, cyclic_shift};
+    sequence_copy_reg <= {{(SEQUENCE_W - INDEX_W) {1'b0}}, offset} + {1'b0, cyclic_shift};
+    occupied_reg      <= ({{(13 - INDEX_W) {1'b0}}, offset} < length) && (nzc != 12'd0);
+    root_reg          <= root;
+    amplitude_reg     <= amplitude;
+    nzc_reg           <= nzc;
+    recip_reg         <= recip;
   end
 
-  // Each reduction's quotient, remainder, modulus and reciprocal
+  // Each reduction's quotient, remainder, modulus, reciprocal and a second
+  // copy of the remainder
   localparam QUOTIENT_LSB = 0;
   localparam REMAINDER_LSB = 13;
   localparam MODULUS_LSB = 25;
   localparam RECIP_LSB = 37;
-  localparam RESULT_W = 63;
+  localparam COPY_LSB = 63;
+  localparam RESULT_W = 75;
 
   // Reduce the sequence index
   wire [RESULT_W-1:0] index_result;
   wire [        11:0] index_mod = index_result[REMAINDER_LSB+:12];
+  wire [        11:0] index_copy = index_result[COPY_LSB+:12];
   wire [        11:0] index_modulus = index_result[MODULUS_LSB+:12];
   wire [        25:0] index_recip = index_result[RECIP_LSB+:26];
 
@@ -78,31 +83,41 @@ module bw_zc_phase #(
       .DIVIDEND_W(SEQUENCE_W),
       .SCALE     (0)
   ) u_index_mod (
-      .clk        (clk),
-      .dividend   (sequence_reg),
-      .modulus    (nzc_reg),
-      .recip      (recip_reg),
-      .quotient   (index_result[QUOTIENT_LSB+:13]),
-      .remainder  (index_result[REMAINDER_LSB+:12]),
-      .modulus_out(index_result[MODULUS_LSB+:12]),
-      .recip_out  (index_result[RECIP_LSB+:26])
+      .clk           (clk),
+      .dividend      (sequence_reg),
+      .dividend_copy (sequence_copy_reg),
+      .modulus       (nzc_reg),
+      .recip         (recip_reg),
+      .recip_copy    (recip_reg),
+      .quotient      (index_result[QUOTIENT_LSB+:13]),
+      .remainder     (index_result[REMAINDER_LSB+:12]),
+      .remainder_copy(index_result[COPY_LSB+:12]),
+      .modulus_out   (index_result[MODULUS_LSB+:12]),
+      .recip_out     (index_result[RECIP_LSB+:26])
   );
 
   // Form the triangle number m (m + 1) / 2
   reg  [TRIANGLE_W-1:0] triangle_reg;
+  (* keep *) reg  [TRIANGLE_W-1:0] triangle_copy_reg;
   reg  [          11:0] triangle_modulus_reg;
   reg  [          25:0] triangle_recip_reg;
+  (* keep *) reg  [          25:0] triangle_recip_copy_reg;
   wire [  TRIANGLE_W:0] index_wide = {12'd0, index_mod};
   wire [  TRIANGLE_W:0] square_sum = index_wide * index_wide + index_wide;
+  wire [  TRIANGLE_W:0] copy_wide = {12'd0, index_copy};
+  wire [  TRIANGLE_W:0] copy_sum = copy_wide * copy_wide + copy_wide;
 
   always @(posedge clk) begin
-    triangle_reg         <= square_sum[TRIANGLE_W:1];
-    triangle_modulus_reg <= index_modulus;
-    triangle_recip_reg   <= index_recip;
+    triangle_reg            <= square_sum[TRIANGLE_W:1];
+    triangle_copy_reg       <= copy_sum[TRIANGLE_W:1];
+    triangle_modulus_reg    <= index_modulus;
+    triangle_recip_reg      <= index_recip;
+    triangle_recip_copy_reg <= index_recip;
   end
 
   wire [RESULT_W-1:0] triangle_result;
   wire [        11:0] triangle_mod = triangle_result[REMAINDER_LSB+:12];
+  wire [        11:0] triangle_copy = triangle_result[COPY_LSB+:12];
   wire [        11:0] triangle_modulus = triangle_result[MODULUS_LSB+:12];
   wire [        25:0] triangle_recip = triangle_result[RECIP_LSB+:26];
 
@@ -110,14 +125,17 @@ module bw_zc_phase #(
       .DIVIDEND_W(TRIANGLE_W),
       .SCALE     (0)
   ) u_triangle_mod (
-      .clk        (clk),
-      .dividend   (triangle_reg),
-      .modulus    (triangle_modulus_reg),
-      .recip      (triangle_recip_reg),
-      .quotient   (triangle_result[QUOTIENT_LSB+:13]),
-      .remainder  (triangle_result[REMAINDER_LSB+:12]),
-      .modulus_out(triangle_result[MODULUS_LSB+:12]),
-      .recip_out  (triangle_result[RECIP_LSB+:26])
+      .clk           (clk),
+      .dividend      (triangle_reg),
+      .dividend_copy (triangle_copy_reg),
+      .modulus       (triangle_modulus_reg),
+      .recip         (triangle_recip_reg),
+      .recip_copy    (triangle_recip_copy_reg),
+      .quotient      (triangle_result[QUOTIENT_LSB+:13]),
+      .remainder     (triangle_result[REMAINDER_LSB+:12]),
+      .remainder_copy(triangle_result[COPY_LSB+:12]),
+      .modulus_out   (triangle_result[MODULUS_LSB+:12]),
+      .recip_out     (triangle_result[RECIP_LSB+:26])
   );
 
   // Multiply by the root
@@ -133,17 +151,22 @@ module bw_zc_phase #(
   );
 
   reg [PHASE_PRODUCT_W-1:0] phase_product_reg;
+  (* keep *) reg [PHASE_PRODUCT_W-1:0] phase_product_copy_reg;
   reg [               11:0] phase_modulus_reg;
   reg [               25:0] phase_recip_reg;
+  (* keep *) reg [               25:0] phase_recip_copy_reg;
 
   always @(posedge clk) begin
-    phase_product_reg <= {12'd0, root_delayed} * {12'd0, triangle_mod};
-    phase_modulus_reg <= triangle_modulus;
-    phase_recip_reg   <= triangle_recip;
+    phase_product_reg      <= {12'd0, root_delayed} * {12'd0, triangle_mod};
+    phase_product_copy_reg <= {12'd0, root_delayed} * {12'd0, triangle_copy};
+    phase_modulus_reg      <= triangle_modulus;
+    phase_recip_reg        <= triangle_recip;
+    phase_recip_copy_reg   <= triangle_recip;
   end
 
   wire [RESULT_W-1:0] phase_result;
   wire [        11:0] phase = phase_result[REMAINDER_LSB+:12];
+  wire [        11:0] phase_copy = phase_result[COPY_LSB+:12];
   wire [        11:0] phase_modulus = phase_result[MODULUS_LSB+:12];
   wire [        25:0] phase_recip = phase_result[RECIP_LSB+:26];
 
@@ -151,14 +174,17 @@ module bw_zc_phase #(
       .DIVIDEND_W(PHASE_PRODUCT_W),
       .SCALE     (0)
   ) u_phase_mod (
-      .clk        (clk),
-      .dividend   (phase_product_reg),
-      .modulus    (phase_modulus_reg),
-      .recip      (phase_recip_reg),
-      .quotient   (phase_result[QUOTIENT_LSB+:13]),
-      .remainder  (phase_result[REMAINDER_LSB+:12]),
-      .modulus_out(phase_result[MODULUS_LSB+:12]),
-      .recip_out  (phase_result[RECIP_LSB+:26])
+      .clk           (clk),
+      .dividend      (phase_product_reg),
+      .dividend_copy (phase_product_copy_reg),
+      .modulus       (phase_modulus_reg),
+      .recip         (phase_recip_reg),
+      .recip_copy    (phase_recip_copy_reg),
+      .quotient      (phase_result[QUOTIENT_LSB+:13]),
+      .remainder     (phase_result[REMAINDER_LSB+:12]),
+      .remainder_copy(phase_result[COPY_LSB+:12]),
+      .modulus_out   (phase_result[MODULUS_LSB+:12]),
+      .recip_out     (phase_result[RECIP_LSB+:26])
   );
 
   // Scale the phase to 8192 steps of the circle
@@ -169,14 +195,17 @@ module bw_zc_phase #(
       .DIVIDEND_W(12),
       .SCALE     (ADDRESS_SCALE)
   ) u_address_mod (
-      .clk        (clk),
-      .dividend   (phase),
-      .modulus    (phase_modulus),
-      .recip      (phase_recip),
-      .quotient   (address_result[QUOTIENT_LSB+:13]),
-      .remainder  (address_result[REMAINDER_LSB+:12]),
-      .modulus_out(address_result[MODULUS_LSB+:12]),
-      .recip_out  (address_result[RECIP_LSB+:26])
+      .clk           (clk),
+      .dividend      (phase),
+      .dividend_copy (phase_copy),
+      .modulus       (phase_modulus),
+      .recip         (phase_recip),
+      .recip_copy    (phase_recip),
+      .quotient      (address_result[QUOTIENT_LSB+:13]),
+      .remainder     (address_result[REMAINDER_LSB+:12]),
+      .remainder_copy(address_result[COPY_LSB+:12]),
+      .modulus_out   (address_result[MODULUS_LSB+:12]),
+      .recip_out     (address_result[RECIP_LSB+:26])
   );
 
   // Round to 4096 steps and look up the quarter wave
@@ -252,23 +281,27 @@ module bw_zc_phase #(
       .out(occupied_delayed)
   );
 
-  reg signed [32:0] scaled_i_reg;
-  reg signed [32:0] scaled_q_reg;
+  // Multiply by the upper and lower bytes of the table value apart, because a
+  // full 16 by 16 product does not fit one clock at the slow corner
+  reg signed [24:0] upper_i_reg;
+  reg signed [24:0] upper_q_reg;
+  reg        [23:0] lower_i_reg;
+  reg        [23:0] lower_q_reg;
 
   always @(posedge clk) begin
-    scaled_i_reg <= $signed(
-        {17'd0, amplitude_delayed}
-    ) * $signed(
-        {{17{cosine_reg[15]}}, cosine_reg}
-    );
-    scaled_q_reg <= $signed({17'd0, amplitude_delayed}) * $signed({{17{sine_reg[15]}}, sine_reg});
+    upper_i_reg <= $signed({9'd0, amplitude_delayed}) * $signed({{17{cosine_reg[15]}}, cosine_reg[15:8]});
+    upper_q_reg <= $signed({9'd0, amplitude_delayed}) * $signed({{17{sine_reg[15]}}, sine_reg[15:8]});
+    lower_i_reg <= {8'd0, amplitude_delayed} * {16'd0, cosine_reg[7:0]};
+    lower_q_reg <= {8'd0, amplitude_delayed} * {16'd0, sine_reg[7:0]};
   end
 
-  // Round, and zero the guard bins
+  // Join the bytes, round, and zero the guard bins
   localparam signed [32:0] SCALE_HALF = 33'sd32768;
 
-  wire signed [32:0] rounded_i = scaled_i_reg + SCALE_HALF;
-  wire signed [32:0] rounded_q = scaled_q_reg + SCALE_HALF;
+  wire signed [32:0] rounded_i = ($signed({{8{upper_i_reg[24]}}, upper_i_reg}) <<< 8) +
+      $signed({9'd0, lower_i_reg}) + SCALE_HALF;
+  wire signed [32:0] rounded_q = ($signed({{8{upper_q_reg[24]}}, upper_q_reg}) <<< 8) +
+      $signed({9'd0, lower_q_reg}) + SCALE_HALF;
 
   reg [15:0] reference_i_reg;
   reg [15:0] reference_q_reg;
