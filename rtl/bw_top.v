@@ -73,6 +73,11 @@ module bw_top #(
   localparam SCHED_W = `BW_SCHED_STEPS * SLOTS * `BW_SWEEP_ENTRY_W;
   localparam CH      = `BW_DMA_CHANNELS;
 
+  // Stream latencies of excision and beamforming, which set the lead of the
+  // Zadoff-Chu reference
+  localparam EXCISE_LATENCY = 23;
+  localparam BEAM_LATENCY   = 7;
+
   // Reset
   wire rst;
 
@@ -557,12 +562,12 @@ module bw_top #(
   );
 
   // Zadoff-Chu reference multiply. Its reference runs from the sideband at
-  // the excision input, which leads the beams by the 19 clocks of excision
-  // and the 7 of beamforming.
+  // the excision input, which leads the beams by the latencies of excision
+  // and beamforming. The unit's checker asserts the lead.
   bw_zc #(
       .SLOTS    (SLOTS),
       .LOG2N_MAX(LOG2N_MAX),
-      .LEAD     (26)
+      .LEAD     (EXCISE_LATENCY + BEAM_LATENCY)
   ) u_zc (
       .clk            (clk),
       .rst            (rst),

@@ -84,7 +84,7 @@ the clock after the beam enters, so no beam is delayed. LEAD must be 26 or
 more, and a longer lead holds the finished reference for LEAD - 26 clocks.
 
 In bw_top the early sideband is taken at the excision input, which leads the
-beams by the latencies of bw_excise and bw_beam (19 + 7 = 26 clocks). Every
+beams by the latencies of bw_excise and bw_beam (23 + 7 = 30 clocks). Every
 group of four slots reads its own registered copy of the reference.
 
 Sequence index and phase
