@@ -10,7 +10,7 @@ namespace latency {
 constexpr long kFramer = 1;
 constexpr long kIngress = 8;
 constexpr long kExcise = 23;
-constexpr long kZc = 25;
+constexpr long kZc = 4;
 
 // Forward and inverse transforms, L(N) = N + 2n + 3 floor((n - 1) / 2) + 1
 inline long fft(int log2n) {
@@ -23,12 +23,8 @@ inline long ifft(int log2n) {
   return (1l << log2n) + 2 * n + 3 * ((n - 1) / 2) + 1;
 }
 
-// Beamformer, 6 + log2(LANES)
-inline long beam(int lanes) {
-  long log_lanes = 0;
-  while ((1l << log_lanes) < lanes) ++log_lanes;
-  return 6 + log_lanes;
-}
+// Beamformer, 7 clocks in every build
+inline long beam(int) { return 7; }
 
 // Clock in which sample position p of a period opened in clock t enters each unit
 inline long fft_input(long open) { return open + kFramer + kIngress; }
