@@ -151,3 +151,34 @@ and the test or run that covers it. A test named here is a target of
      - A slip that replaces a wrap with a pending on-time trigger counts
        that trigger as one invalid period at once.
      - ``test-framer`` (two early triggers before one wrap)
+   * - R19
+     - The excision latency grows from 19 to 23 clocks while the Zadoff-Chu
+       reference keeps a lead of 26 clocks from the excision input. Every
+       bin then meets the reference of the bin four arrival positions later,
+       and the last four bins of a period take the next period's settings.
+     - high
+     - bw_top sets the lead to the sum of the excision and beamforming
+       latencies, and the bw_zc checker asserts that the early sideband
+       equals the beam sideband exactly that many clocks later.
+     - ``test-zc`` (leads of 26 and 29), every top-level test (lead
+       assertion), ``test-top-corner-swap_root``
+   * - R20
+     - A commit that changes the saturation limit lands during period P+1,
+       while P's breach test has not run yet. P is judged with the new limit,
+       so a clipping lane is masked one period early.
+     - medium
+     - bw_ingress holds a copy of its settings per period, and the end of
+       period work uses the copy of the period's last clock.
+     - ``test-ingress`` (settings written mid-period, at the end and just
+       after), ``test-top-corner-ingress_commit``
+   * - R21
+     - A slip cuts a window that a snapshot was taken for, and the snapshot
+       is written zero-padded with nothing that marks it.
+     - low
+     - The snapshot header carries a short bit, and a snapshot's bursts wait
+       until its window ends. In the block a cut window always belongs to a
+       period that the slip made invalid before its first window bin, so no
+       snapshot of it is taken. Holding the bursts delays the first path
+       record after a window by at most one burst queue of snapshot beats,
+       which the record latency budget absorbs.
+     - ``test-dma`` (cut window), ``test-top-corner-snapshot_slip``
