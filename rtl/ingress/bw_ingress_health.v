@@ -80,15 +80,20 @@ module bw_ingress_health #(
     end
   endgenerate
 
-  reg signed [  SUM_W-1:0] s1_sum_i_reg;
-  reg signed [  SUM_W-1:0] s1_sum_q_reg;
+  // Keep one copy of each sum for every product that reads it, because a
+  // single copy drives too many loads of the multipliers
+  reg signed [  SUM_W-1:0] s1_sum_i_reg [0:2];
+  reg signed [  SUM_W-1:0] s1_sum_q_reg [0:2];
   reg        [  POW_W-1:0] s1_power_reg;
   reg        [COUNT_W-1:0] s1_sat_reg;
   reg        [COUNT_W-1:0] s1_drop_reg;
+  integer                  copy;
 
   always @(posedge clk) begin
-    s1_sum_i_reg <= $signed(lane_sum_i[feed_lane]);
-    s1_sum_q_reg <= $signed(lane_sum_q[feed_lane]);
+    for (copy = 0; copy < 3; copy = copy + 1) begin
+      s1_sum_i_reg[copy] <= $signed(lane_sum_i[feed_lane]);
+      s1_sum_q_reg[copy] <= $signed(lane_sum_q[feed_lane]);
+    end
     s1_power_reg <= lane_power_sum[feed_lane];
     s1_sat_reg   <= lane_sat[feed_lane];
     s1_drop_reg  <= lane_drop[feed_lane];
@@ -105,22 +110,30 @@ module bw_ingress_health #(
   reg [COUNT_W-1:0] s2_sat_reg;
   reg [COUNT_W-1:0] s2_drop_reg;
 
-  wire signed [PART_W-1:0] high_i = $signed(
-      {{(PART_W - HIGH_W) {s1_sum_i_reg[SUM_W-1]}}, s1_sum_i_reg[SUM_W-1:12]}
+  wire signed [PART_W-1:0] high_i_square = $signed(
+      {{(PART_W - HIGH_W) {s1_sum_i_reg[0][SUM_W-1]}}, s1_sum_i_reg[0][SUM_W-1:12]}
   );
-  wire signed [PART_W-1:0] high_q = $signed(
-      {{(PART_W - HIGH_W) {s1_sum_q_reg[SUM_W-1]}}, s1_sum_q_reg[SUM_W-1:12]}
+  wire signed [PART_W-1:0] high_i_cross = $signed(
+      {{(PART_W - HIGH_W) {s1_sum_i_reg[1][SUM_W-1]}}, s1_sum_i_reg[1][SUM_W-1:12]}
   );
-  wire signed [PART_W-1:0] low_i = $signed({1'b0, s1_sum_i_reg[11:0]});
-  wire signed [PART_W-1:0] low_q = $signed({1'b0, s1_sum_q_reg[11:0]});
+  wire signed [PART_W-1:0] high_q_square = $signed(
+      {{(PART_W - HIGH_W) {s1_sum_q_reg[0][SUM_W-1]}}, s1_sum_q_reg[0][SUM_W-1:12]}
+  );
+  wire signed [PART_W-1:0] high_q_cross = $signed(
+      {{(PART_W - HIGH_W) {s1_sum_q_reg[1][SUM_W-1]}}, s1_sum_q_reg[1][SUM_W-1:12]}
+  );
+  wire signed [PART_W-1:0] low_i_cross = $signed({1'b0, s1_sum_i_reg[1][11:0]});
+  wire signed [PART_W-1:0] low_q_cross = $signed({1'b0, s1_sum_q_reg[1][11:0]});
+  wire signed [PART_W-1:0] low_i_square = $signed({1'b0, s1_sum_i_reg[2][11:0]});
+  wire signed [PART_W-1:0] low_q_square = $signed({1'b0, s1_sum_q_reg[2][11:0]});
 
   always @(posedge clk) begin
-    s2_hh_i_reg  <= high_i * high_i;
-    s2_hl_i_reg  <= high_i * low_i;
-    s2_ll_i_reg  <= low_i * low_i;
-    s2_hh_q_reg  <= high_q * high_q;
-    s2_hl_q_reg  <= high_q * low_q;
-    s2_ll_q_reg  <= low_q * low_q;
+    s2_hh_i_reg  <= high_i_square * high_i_square;
+    s2_hl_i_reg  <= high_i_cross * low_i_cross;
+    s2_ll_i_reg  <= low_i_square * low_i_square;
+    s2_hh_q_reg  <= high_q_square * high_q_square;
+    s2_hl_q_reg  <= high_q_cross * low_q_cross;
+    s2_ll_q_reg  <= low_q_square * low_q_square;
     s2_power_reg <= s1_power_reg;
     s2_sat_reg   <= s1_sat_reg;
     s2_drop_reg  <= s1_drop_reg;

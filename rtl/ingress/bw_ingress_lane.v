@@ -45,6 +45,8 @@ module bw_ingress_lane #(
   localparam ADC_W = `BW_ADC_W;
   localparam SAMPLE_W = `BW_SAMPLE_W;
   localparam DC_W = 32;
+  localparam DC_LOW_W = 16;
+  localparam DC_HIGH_W = DC_W - DC_LOW_W;
   localparam SUM_W = ADC_W + LOG2N_MAX;
   localparam POW_W = 2 * ADC_W + LOG2N_MAX;
   localparam COUNT_W = LOG2N_MAX + 1;
@@ -53,6 +55,13 @@ module bw_ingress_lane #(
   localparam Z_W = CORR_W + LOG2N_MAX - 1;
   localparam AMP_W = 17;
   localparam CANCEL_W = 19;
+  localparam BYTE_W = 8;
+  localparam LOW_PART_W = SAMPLE_W + BYTE_W + 1;
+  localparam HIGH_PART_W = SAMPLE_W + BYTE_W;
+  localparam CORR_SUM_W = 2 * SAMPLE_W + 1;
+  localparam CANCEL_LOW_W = AMP_W + BYTE_W + 1;
+  localparam CANCEL_HIGH_W = AMP_W + BYTE_W;
+  localparam CANCEL_SUM_W = AMP_W + 17;
   localparam NORM_W = 16;
   localparam Y_DELAY = 5;
   localparam DROP_DELAY = 6;
@@ -89,7 +98,8 @@ module bw_ingress_lane #(
   reg signed [DC_W-1:0] term_q_reg;
   reg signed [SAMPLE_W-1:0] x_i_reg;
   reg signed [SAMPLE_W-1:0] x_q_reg;
-  reg [15:1] decay_select_reg;
+  reg [15:1] decay_select_i_reg;
+  reg [15:1] decay_select_q_reg;
   reg dc_clear_reg;
   reg dc_track_reg;
 
@@ -103,7 +113,8 @@ module bw_ingress_lane #(
     term_q_reg <= x_q_wide <<< dc_up_shift;
     x_i_reg <= x_i;
     x_q_reg <= x_q;
-    decay_select_reg <= decay_decoded;
+    decay_select_i_reg <= decay_decoded;
+    decay_select_q_reg <= decay_decoded;
   end
 
   always @(posedge clk) begin
@@ -127,15 +138,61 @@ module bw_ingress_lane #(
     decay_i = {DC_W{1'b0}};
     decay_q = {DC_W{1'b0}};
     for (shift = 1; shift < 16; shift = shift + 1) begin
-      if (decay_select_reg[shift]) begin
+      if (decay_select_i_reg[shift]) begin
         decay_i = decay_i | (dc_i_reg >>> shift);
+      end
+      if (decay_select_q_reg[shift]) begin
         decay_q = decay_q | (dc_q_reg >>> shift);
       end
     end
   end
 
-  wire signed [DC_W-1:0] dc_i_next = dc_i_reg - decay_i + term_i_reg;
-  wire signed [DC_W-1:0] dc_q_next = dc_q_reg - decay_q + term_q_reg;
+  // Add the low halves and all three carries of the high halves at once,
+  // because a 32-bit carry chain does not fit the clock in this loop
+  wire signed [DC_LOW_W+1:0] dc_i_low = $signed(
+      {2'b00, dc_i_reg[DC_LOW_W-1:0]}
+  ) - $signed(
+      {2'b00, decay_i[DC_LOW_W-1:0]}
+  ) + $signed(
+      {2'b00, term_i_reg[DC_LOW_W-1:0]}
+  );
+  wire signed [DC_LOW_W+1:0] dc_q_low = $signed(
+      {2'b00, dc_q_reg[DC_LOW_W-1:0]}
+  ) - $signed(
+      {2'b00, decay_q[DC_LOW_W-1:0]}
+  ) + $signed(
+      {2'b00, term_q_reg[DC_LOW_W-1:0]}
+  );
+  wire [DC_HIGH_W-1:0] dc_i_high_down = dc_i_reg[DC_W-1:DC_LOW_W] - decay_i[DC_W-1:DC_LOW_W] +
+      term_i_reg[DC_W-1:DC_LOW_W] - 1'b1;
+  wire [DC_HIGH_W-1:0] dc_i_high_same = dc_i_reg[DC_W-1:DC_LOW_W] - decay_i[DC_W-1:DC_LOW_W] +
+      term_i_reg[DC_W-1:DC_LOW_W];
+  wire [DC_HIGH_W-1:0] dc_i_high_up = dc_i_reg[DC_W-1:DC_LOW_W] - decay_i[DC_W-1:DC_LOW_W] +
+      term_i_reg[DC_W-1:DC_LOW_W] + 1'b1;
+  wire [DC_HIGH_W-1:0] dc_q_high_down = dc_q_reg[DC_W-1:DC_LOW_W] - decay_q[DC_W-1:DC_LOW_W] +
+      term_q_reg[DC_W-1:DC_LOW_W] - 1'b1;
+  wire [DC_HIGH_W-1:0] dc_q_high_same = dc_q_reg[DC_W-1:DC_LOW_W] - decay_q[DC_W-1:DC_LOW_W] +
+      term_q_reg[DC_W-1:DC_LOW_W];
+  wire [DC_HIGH_W-1:0] dc_q_high_up = dc_q_reg[DC_W-1:DC_LOW_W] - decay_q[DC_W-1:DC_LOW_W] +
+      term_q_reg[DC_W-1:DC_LOW_W] + 1'b1;
+  reg [DC_HIGH_W-1:0] dc_i_high;
+  reg [DC_HIGH_W-1:0] dc_q_high;
+
+  always @(*) begin
+    case (dc_i_low[DC_LOW_W+1:DC_LOW_W])
+      2'b11:   dc_i_high = dc_i_high_down;
+      2'b01:   dc_i_high = dc_i_high_up;
+      default: dc_i_high = dc_i_high_same;
+    endcase
+    case (dc_q_low[DC_LOW_W+1:DC_LOW_W])
+      2'b11:   dc_q_high = dc_q_high_down;
+      2'b01:   dc_q_high = dc_q_high_up;
+      default: dc_q_high = dc_q_high_same;
+    endcase
+  end
+
+  wire signed [DC_W-1:0] dc_i_next = $signed({dc_i_high, dc_i_low[DC_LOW_W-1:0]});
+  wire signed [DC_W-1:0] dc_q_next = $signed({dc_q_high, dc_q_low[DC_LOW_W-1:0]});
 
   always @(posedge clk) begin
     if (rst || dc_clear_reg) begin
@@ -323,38 +380,61 @@ module bw_ingress_lane #(
   assign hold_sat   = hold_sat_reg;
   assign hold_drop  = hold_drop_reg;
 
-  // Correlate with the NCO
-  reg signed [31:0] prod_ic_reg;
-  reg signed [31:0] prod_qs_reg;
-  reg signed [31:0] prod_qc_reg;
-  reg signed [31:0] prod_is_reg;
-  reg               half_d2_reg;
-  reg               half_d3_reg;
+  // Correlate with the NCO, in partial products of its two bytes
+  reg signed [LOW_PART_W-1:0] prod_ic_low_reg;
+  reg signed [LOW_PART_W-1:0] prod_qs_low_reg;
+  reg signed [LOW_PART_W-1:0] prod_qc_low_reg;
+  reg signed [LOW_PART_W-1:0] prod_is_low_reg;
+  reg signed [HIGH_PART_W-1:0] prod_ic_high_reg;
+  reg signed [HIGH_PART_W-1:0] prod_qs_high_reg;
+  reg signed [HIGH_PART_W-1:0] prod_qc_high_reg;
+  reg signed [HIGH_PART_W-1:0] prod_is_high_reg;
+  reg half_d2_reg;
+  reg half_d3_reg;
+
+  wire signed [BYTE_W:0] nco_cos_low = $signed({1'b0, nco_cos[BYTE_W-1:0]});
+  wire signed [BYTE_W:0] nco_sin_low = $signed({1'b0, nco_sin[BYTE_W-1:0]});
+  wire signed [BYTE_W-1:0] nco_cos_high = $signed(nco_cos[2*BYTE_W-1:BYTE_W]);
+  wire signed [BYTE_W-1:0] nco_sin_high = $signed(nco_sin[2*BYTE_W-1:BYTE_W]);
 
   always @(posedge clk) begin
-    prod_ic_reg <= y_i_reg * nco_cos;
-    prod_qs_reg <= y_q_reg * nco_sin;
-    prod_qc_reg <= y_q_reg * nco_cos;
-    prod_is_reg <= y_i_reg * nco_sin;
-    half_d2_reg <= half_d1_reg;
-    half_d3_reg <= half_d2_reg;
+    prod_ic_low_reg  <= y_i_reg * nco_cos_low;
+    prod_qs_low_reg  <= y_q_reg * nco_sin_low;
+    prod_qc_low_reg  <= y_q_reg * nco_cos_low;
+    prod_is_low_reg  <= y_i_reg * nco_sin_low;
+    prod_ic_high_reg <= y_i_reg * nco_cos_high;
+    prod_qs_high_reg <= y_q_reg * nco_sin_high;
+    prod_qc_high_reg <= y_q_reg * nco_cos_high;
+    prod_is_high_reg <= y_i_reg * nco_sin_high;
+    half_d2_reg      <= half_d1_reg;
+    half_d3_reg      <= half_d2_reg;
   end
 
-  // Round the correlation terms
-  reg signed  [CORR_W-1:0] corr_i_reg;
-  reg signed  [CORR_W-1:0] corr_q_reg;
-  reg                      half_d4_reg;
-  reg                      enable_d3_reg;
-  reg                      first_d3_reg;
-  reg                      enable_d4_reg;
-  reg                      first_d4_reg;
+  // Add the partial products and round the correlation terms
+  reg signed [CORR_W-1:0] corr_i_reg;
+  reg signed [CORR_W-1:0] corr_q_reg;
+  reg half_d4_reg;
+  reg enable_d3_reg;
+  reg first_d3_reg;
+  reg enable_d4_reg;
+  reg first_d4_reg;
 
-  wire signed [      32:0] corr_i_full = prod_ic_reg + prod_qs_reg + 33'sd16384;
-  wire signed [      32:0] corr_q_full = prod_qc_reg - prod_is_reg + 33'sd16384;
+  wire signed [CORR_SUM_W-1:0] prod_ic_low_wide = $signed({{(CORR_SUM_W - LOW_PART_W) {prod_ic_low_reg[LOW_PART_W-1]}}, prod_ic_low_reg});
+  wire signed [CORR_SUM_W-1:0] prod_ic_high_wide = $signed({{(CORR_SUM_W - HIGH_PART_W) {prod_ic_high_reg[HIGH_PART_W-1]}}, prod_ic_high_reg});
+  wire signed [CORR_SUM_W-1:0] prod_qs_low_wide = $signed({{(CORR_SUM_W - LOW_PART_W) {prod_qs_low_reg[LOW_PART_W-1]}}, prod_qs_low_reg});
+  wire signed [CORR_SUM_W-1:0] prod_qs_high_wide = $signed({{(CORR_SUM_W - HIGH_PART_W) {prod_qs_high_reg[HIGH_PART_W-1]}}, prod_qs_high_reg});
+  wire signed [CORR_SUM_W-1:0] prod_qc_low_wide = $signed({{(CORR_SUM_W - LOW_PART_W) {prod_qc_low_reg[LOW_PART_W-1]}}, prod_qc_low_reg});
+  wire signed [CORR_SUM_W-1:0] prod_qc_high_wide = $signed({{(CORR_SUM_W - HIGH_PART_W) {prod_qc_high_reg[HIGH_PART_W-1]}}, prod_qc_high_reg});
+  wire signed [CORR_SUM_W-1:0] prod_is_low_wide = $signed({{(CORR_SUM_W - LOW_PART_W) {prod_is_low_reg[LOW_PART_W-1]}}, prod_is_low_reg});
+  wire signed [CORR_SUM_W-1:0] prod_is_high_wide = $signed({{(CORR_SUM_W - HIGH_PART_W) {prod_is_high_reg[HIGH_PART_W-1]}}, prod_is_high_reg});
+  wire signed [CORR_SUM_W-1:0] corr_i_full = (prod_ic_high_wide <<< BYTE_W) + prod_ic_low_wide +
+      (prod_qs_high_wide <<< BYTE_W) + prod_qs_low_wide + 33'sd16384;
+  wire signed [CORR_SUM_W-1:0] corr_q_full = (prod_qc_high_wide <<< BYTE_W) + prod_qc_low_wide -
+      (prod_is_high_wide <<< BYTE_W) - prod_is_low_wide + 33'sd16384;
 
   always @(posedge clk) begin
-    corr_i_reg  <= $signed(corr_i_full[32:15]);
-    corr_q_reg  <= $signed(corr_q_full[32:15]);
+    corr_i_reg  <= $signed(corr_i_full[CORR_SUM_W-1:15]);
+    corr_q_reg  <= $signed(corr_q_full[CORR_SUM_W-1:15]);
     half_d4_reg <= half_d3_reg;
   end
 
@@ -552,31 +632,52 @@ module bw_ingress_lane #(
   assign amp_i = $unsigned(amp_i_reg);
   assign amp_q = $unsigned(amp_q_reg);
 
-  // Cancel term
-  reg signed  [AMP_W+15:0] cancel_ic_reg;
-  reg signed  [AMP_W+15:0] cancel_qs_reg;
-  reg signed  [AMP_W+15:0] cancel_is_reg;
-  reg signed  [AMP_W+15:0] cancel_qc_reg;
+  // Cancel term, in partial products of the NCO bytes
+  reg signed [CANCEL_LOW_W-1:0] cancel_ic_low_reg;
+  reg signed [CANCEL_LOW_W-1:0] cancel_qs_low_reg;
+  reg signed [CANCEL_LOW_W-1:0] cancel_is_low_reg;
+  reg signed [CANCEL_LOW_W-1:0] cancel_qc_low_reg;
+  reg signed [CANCEL_HIGH_W-1:0] cancel_ic_high_reg;
+  reg signed [CANCEL_HIGH_W-1:0] cancel_qs_high_reg;
+  reg signed [CANCEL_HIGH_W-1:0] cancel_is_high_reg;
+  reg signed [CANCEL_HIGH_W-1:0] cancel_qc_high_reg;
 
-  wire signed [ AMP_W-1:0] cancel_cos_wide = $signed({cancel_cos[15], cancel_cos});
-  wire signed [ AMP_W-1:0] cancel_sin_wide = $signed({cancel_sin[15], cancel_sin});
+  wire signed [BYTE_W:0] cancel_cos_low = $signed({1'b0, cancel_cos[BYTE_W-1:0]});
+  wire signed [BYTE_W:0] cancel_sin_low = $signed({1'b0, cancel_sin[BYTE_W-1:0]});
+  wire signed [BYTE_W-1:0] cancel_cos_high = $signed(cancel_cos[2*BYTE_W-1:BYTE_W]);
+  wire signed [BYTE_W-1:0] cancel_sin_high = $signed(cancel_sin[2*BYTE_W-1:BYTE_W]);
 
   always @(posedge clk) begin
-    cancel_ic_reg <= active_i_cos_reg * cancel_cos_wide;
-    cancel_qs_reg <= active_q_sin_reg * cancel_sin_wide;
-    cancel_is_reg <= active_i_sin_reg * cancel_sin_wide;
-    cancel_qc_reg <= active_q_cos_reg * cancel_cos_wide;
+    cancel_ic_low_reg  <= active_i_cos_reg * cancel_cos_low;
+    cancel_qs_low_reg  <= active_q_sin_reg * cancel_sin_low;
+    cancel_is_low_reg  <= active_i_sin_reg * cancel_sin_low;
+    cancel_qc_low_reg  <= active_q_cos_reg * cancel_cos_low;
+    cancel_ic_high_reg <= active_i_cos_reg * cancel_cos_high;
+    cancel_qs_high_reg <= active_q_sin_reg * cancel_sin_high;
+    cancel_is_high_reg <= active_i_sin_reg * cancel_sin_high;
+    cancel_qc_high_reg <= active_q_cos_reg * cancel_cos_high;
   end
 
-  reg signed  [CANCEL_W-1:0] cancel_i_reg;
-  reg signed  [CANCEL_W-1:0] cancel_q_reg;
+  // Add the partial products and round
+  reg signed [CANCEL_W-1:0] cancel_i_reg;
+  reg signed [CANCEL_W-1:0] cancel_q_reg;
 
-  wire signed [  AMP_W+16:0] cancel_i_full = cancel_ic_reg - cancel_qs_reg + 16384;
-  wire signed [  AMP_W+16:0] cancel_q_full = cancel_is_reg + cancel_qc_reg + 16384;
+  wire signed [CANCEL_SUM_W-1:0] cancel_ic_low_wide = $signed({{(CANCEL_SUM_W - CANCEL_LOW_W) {cancel_ic_low_reg[CANCEL_LOW_W-1]}}, cancel_ic_low_reg});
+  wire signed [CANCEL_SUM_W-1:0] cancel_ic_high_wide = $signed({{(CANCEL_SUM_W - CANCEL_HIGH_W) {cancel_ic_high_reg[CANCEL_HIGH_W-1]}}, cancel_ic_high_reg});
+  wire signed [CANCEL_SUM_W-1:0] cancel_qs_low_wide = $signed({{(CANCEL_SUM_W - CANCEL_LOW_W) {cancel_qs_low_reg[CANCEL_LOW_W-1]}}, cancel_qs_low_reg});
+  wire signed [CANCEL_SUM_W-1:0] cancel_qs_high_wide = $signed({{(CANCEL_SUM_W - CANCEL_HIGH_W) {cancel_qs_high_reg[CANCEL_HIGH_W-1]}}, cancel_qs_high_reg});
+  wire signed [CANCEL_SUM_W-1:0] cancel_is_low_wide = $signed({{(CANCEL_SUM_W - CANCEL_LOW_W) {cancel_is_low_reg[CANCEL_LOW_W-1]}}, cancel_is_low_reg});
+  wire signed [CANCEL_SUM_W-1:0] cancel_is_high_wide = $signed({{(CANCEL_SUM_W - CANCEL_HIGH_W) {cancel_is_high_reg[CANCEL_HIGH_W-1]}}, cancel_is_high_reg});
+  wire signed [CANCEL_SUM_W-1:0] cancel_qc_low_wide = $signed({{(CANCEL_SUM_W - CANCEL_LOW_W) {cancel_qc_low_reg[CANCEL_LOW_W-1]}}, cancel_qc_low_reg});
+  wire signed [CANCEL_SUM_W-1:0] cancel_qc_high_wide = $signed({{(CANCEL_SUM_W - CANCEL_HIGH_W) {cancel_qc_high_reg[CANCEL_HIGH_W-1]}}, cancel_qc_high_reg});
+  wire signed [CANCEL_SUM_W-1:0] cancel_i_full = (cancel_ic_high_wide <<< BYTE_W) +
+      cancel_ic_low_wide - (cancel_qs_high_wide <<< BYTE_W) - cancel_qs_low_wide + 34'sd16384;
+  wire signed [CANCEL_SUM_W-1:0] cancel_q_full = (cancel_is_high_wide <<< BYTE_W) +
+      cancel_is_low_wide + (cancel_qc_high_wide <<< BYTE_W) + cancel_qc_low_wide + 34'sd16384;
 
   always @(posedge clk) begin
-    cancel_i_reg <= $signed(cancel_i_full[AMP_W+16:15]);
-    cancel_q_reg <= $signed(cancel_q_full[AMP_W+16:15]);
+    cancel_i_reg <= $signed(cancel_i_full[CANCEL_SUM_W-1:15]);
+    cancel_q_reg <= $signed(cancel_q_full[CANCEL_SUM_W-1:15]);
   end
 
   // Delay the samples to the subtraction
