@@ -46,13 +46,26 @@ module bw_ingress_cordic #(
   reg signed  [ WORK_W-1:0] y_reg;
   reg signed  [ANGLE_W-1:0] z_reg;
   reg         [ STEP_W-1:0] step_reg;
+  reg         [ STEP_W-1:0] step_x_reg;
+  reg         [ STEP_W-1:0] step_y_reg;
   reg                       busy_reg;
 
   wire signed [ WORK_W-1:0] x_start = $signed({{2{x_in[IN_W-1]}}, x_in});
   wire signed [ WORK_W-1:0] y_start = $signed({{2{y_in[IN_W-1]}}, y_in});
-  wire signed [ WORK_W-1:0] x_shifted = x_reg >>> step_reg;
-  wire signed [ WORK_W-1:0] y_shifted = y_reg >>> step_reg;
+  wire signed [ WORK_W-1:0] x_shifted = x_reg >>> step_x_reg;
+  wire signed [ WORK_W-1:0] y_shifted = y_reg >>> step_y_reg;
   wire signed [ANGLE_W-1:0] step_angle = $signed(arctan(step_reg));
+
+  // Copy the step for each shifter
+  always @(posedge clk) begin
+    if (rst || start) begin
+      step_x_reg <= {STEP_W{1'b0}};
+      step_y_reg <= {STEP_W{1'b0}};
+    end else if (busy_reg) begin
+      step_x_reg <= step_x_reg + 1'b1;
+      step_y_reg <= step_y_reg + 1'b1;
+    end
+  end
 
   always @(posedge clk) begin
     if (rst) begin

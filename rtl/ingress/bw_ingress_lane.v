@@ -45,8 +45,8 @@ module bw_ingress_lane #(
   localparam ADC_W = `BW_ADC_W;
   localparam SAMPLE_W = `BW_SAMPLE_W;
   localparam DC_W = 32;
-  localparam DC_LOW_W = 16;
-  localparam DC_HIGH_W = DC_W - DC_LOW_W;
+  localparam DC_PARTS = 4;
+  localparam DC_PART_W = DC_W / DC_PARTS;
   localparam SUM_W = ADC_W + LOG2N_MAX;
   localparam POW_W = 2 * ADC_W + LOG2N_MAX;
   localparam COUNT_W = LOG2N_MAX + 1;
@@ -98,8 +98,8 @@ module bw_ingress_lane #(
   reg signed [DC_W-1:0] term_q_reg;
   reg signed [SAMPLE_W-1:0] x_i_reg;
   reg signed [SAMPLE_W-1:0] x_q_reg;
-  reg [15:1] decay_select_i_reg;
-  reg [15:1] decay_select_q_reg;
+  reg [15:1] decay_select_i_reg[0:DC_PARTS-1];
+  reg [15:1] decay_select_q_reg[0:DC_PARTS-1];
   reg dc_clear_reg;
   reg dc_track_reg;
 
@@ -108,13 +108,17 @@ module bw_ingress_lane #(
   wire signed [DC_W-1:0] x_q_wide = $signed({{(DC_W - SAMPLE_W) {x_q[SAMPLE_W-1]}}, x_q});
   wire [15:1] decay_decoded = 15'd1 << (dc_shift - 4'd1);
 
+  integer part;
+
   always @(posedge clk) begin
     term_i_reg <= x_i_wide <<< dc_up_shift;
     term_q_reg <= x_q_wide <<< dc_up_shift;
     x_i_reg <= x_i;
     x_q_reg <= x_q;
-    decay_select_i_reg <= decay_decoded;
-    decay_select_q_reg <= decay_decoded;
+    for (part = 0; part < DC_PARTS; part = part + 1) begin
+      decay_select_i_reg[part] <= decay_decoded;
+      decay_select_q_reg[part] <= decay_decoded;
+    end
   end
 
   always @(posedge clk) begin
@@ -127,72 +131,38 @@ module bw_ingress_lane #(
     end
   end
 
-  // DC tracking, one clock after the sample
+  // DC tracking, one clock after the sample, with one copy of the decoded
+  // shift for each byte of the decay
   reg signed [DC_W-1:0] dc_i_reg;
   reg signed [DC_W-1:0] dc_q_reg;
   reg signed [DC_W-1:0] decay_i;
   reg signed [DC_W-1:0] decay_q;
+  reg signed [DC_W-1:0] shifted_i;
+  reg signed [DC_W-1:0] shifted_q;
   integer shift;
+  integer byte_index;
 
   always @(*) begin
     decay_i = {DC_W{1'b0}};
     decay_q = {DC_W{1'b0}};
     for (shift = 1; shift < 16; shift = shift + 1) begin
-      if (decay_select_i_reg[shift]) begin
-        decay_i = decay_i | (dc_i_reg >>> shift);
-      end
-      if (decay_select_q_reg[shift]) begin
-        decay_q = decay_q | (dc_q_reg >>> shift);
+      shifted_i = dc_i_reg >>> shift;
+      shifted_q = dc_q_reg >>> shift;
+      for (byte_index = 0; byte_index < DC_PARTS; byte_index = byte_index + 1) begin
+        if (decay_select_i_reg[byte_index][shift]) begin
+          decay_i[byte_index*DC_PART_W+:DC_PART_W] = decay_i[byte_index*DC_PART_W+:DC_PART_W] |
+              shifted_i[byte_index*DC_PART_W+:DC_PART_W];
+        end
+        if (decay_select_q_reg[byte_index][shift]) begin
+          decay_q[byte_index*DC_PART_W+:DC_PART_W] = decay_q[byte_index*DC_PART_W+:DC_PART_W] |
+              shifted_q[byte_index*DC_PART_W+:DC_PART_W];
+        end
       end
     end
   end
 
-  // Add the low halves and all three carries of the high halves at once,
-  // because a 32-bit carry chain does not fit the clock in this loop
-  wire signed [DC_LOW_W+1:0] dc_i_low = $signed(
-      {2'b00, dc_i_reg[DC_LOW_W-1:0]}
-  ) - $signed(
-      {2'b00, decay_i[DC_LOW_W-1:0]}
-  ) + $signed(
-      {2'b00, term_i_reg[DC_LOW_W-1:0]}
-  );
-  wire signed [DC_LOW_W+1:0] dc_q_low = $signed(
-      {2'b00, dc_q_reg[DC_LOW_W-1:0]}
-  ) - $signed(
-      {2'b00, decay_q[DC_LOW_W-1:0]}
-  ) + $signed(
-      {2'b00, term_q_reg[DC_LOW_W-1:0]}
-  );
-  wire [DC_HIGH_W-1:0] dc_i_high_down = dc_i_reg[DC_W-1:DC_LOW_W] - decay_i[DC_W-1:DC_LOW_W] +
-      term_i_reg[DC_W-1:DC_LOW_W] - 1'b1;
-  wire [DC_HIGH_W-1:0] dc_i_high_same = dc_i_reg[DC_W-1:DC_LOW_W] - decay_i[DC_W-1:DC_LOW_W] +
-      term_i_reg[DC_W-1:DC_LOW_W];
-  wire [DC_HIGH_W-1:0] dc_i_high_up = dc_i_reg[DC_W-1:DC_LOW_W] - decay_i[DC_W-1:DC_LOW_W] +
-      term_i_reg[DC_W-1:DC_LOW_W] + 1'b1;
-  wire [DC_HIGH_W-1:0] dc_q_high_down = dc_q_reg[DC_W-1:DC_LOW_W] - decay_q[DC_W-1:DC_LOW_W] +
-      term_q_reg[DC_W-1:DC_LOW_W] - 1'b1;
-  wire [DC_HIGH_W-1:0] dc_q_high_same = dc_q_reg[DC_W-1:DC_LOW_W] - decay_q[DC_W-1:DC_LOW_W] +
-      term_q_reg[DC_W-1:DC_LOW_W];
-  wire [DC_HIGH_W-1:0] dc_q_high_up = dc_q_reg[DC_W-1:DC_LOW_W] - decay_q[DC_W-1:DC_LOW_W] +
-      term_q_reg[DC_W-1:DC_LOW_W] + 1'b1;
-  reg [DC_HIGH_W-1:0] dc_i_high;
-  reg [DC_HIGH_W-1:0] dc_q_high;
-
-  always @(*) begin
-    case (dc_i_low[DC_LOW_W+1:DC_LOW_W])
-      2'b11:   dc_i_high = dc_i_high_down;
-      2'b01:   dc_i_high = dc_i_high_up;
-      default: dc_i_high = dc_i_high_same;
-    endcase
-    case (dc_q_low[DC_LOW_W+1:DC_LOW_W])
-      2'b11:   dc_q_high = dc_q_high_down;
-      2'b01:   dc_q_high = dc_q_high_up;
-      default: dc_q_high = dc_q_high_same;
-    endcase
-  end
-
-  wire signed [DC_W-1:0] dc_i_next = $signed({dc_i_high, dc_i_low[DC_LOW_W-1:0]});
-  wire signed [DC_W-1:0] dc_q_next = $signed({dc_q_high, dc_q_low[DC_LOW_W-1:0]});
+  wire signed [DC_W-1:0] dc_i_next = dc_i_reg - decay_i + term_i_reg;
+  wire signed [DC_W-1:0] dc_q_next = dc_q_reg - decay_q + term_q_reg;
 
   always @(posedge clk) begin
     if (rst || dc_clear_reg) begin
@@ -302,6 +272,8 @@ module bw_ingress_lane #(
   reg                       drop_d2_reg;
   reg                       enable_d2_reg;
   reg                       first_d2_reg;
+  reg                       enable_d2_power_reg;
+  reg                       first_d2_power_reg;
 
   wire signed [2*ADC_W-1:0] square_i = stat_i_reg * stat_i_reg;
   wire signed [2*ADC_W-1:0] square_q = stat_q_reg * stat_q_reg;
@@ -316,11 +288,15 @@ module bw_ingress_lane #(
 
   always @(posedge clk) begin
     if (rst) begin
-      enable_d2_reg <= 1'b0;
-      first_d2_reg  <= 1'b0;
+      enable_d2_reg       <= 1'b0;
+      first_d2_reg        <= 1'b0;
+      enable_d2_power_reg <= 1'b0;
+      first_d2_power_reg  <= 1'b0;
     end else begin
-      enable_d2_reg <= enable_d1_reg;
-      first_d2_reg  <= first_d1_reg;
+      enable_d2_reg       <= enable_d1_reg;
+      first_d2_reg        <= first_d1_reg;
+      enable_d2_power_reg <= enable_d1_reg;
+      first_d2_power_reg  <= first_d1_reg;
     end
   end
 
@@ -343,14 +319,20 @@ module bw_ingress_lane #(
 
   always @(posedge clk) begin
     if (first_d2_reg) begin
-      sum_i_reg      <= term_i;
-      sum_q_reg      <= term_q;
+      sum_i_reg <= term_i;
+      sum_q_reg <= term_q;
+    end else if (enable_d2_reg) begin
+      sum_i_reg <= sum_i_reg + term_i;
+      sum_q_reg <= sum_q_reg + term_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (first_d2_power_reg) begin
       power_reg      <= term_power;
       sat_count_reg  <= term_sat;
       drop_count_reg <= term_drop;
-    end else if (enable_d2_reg) begin
-      sum_i_reg      <= sum_i_reg + term_i;
-      sum_q_reg      <= sum_q_reg + term_q;
+    end else if (enable_d2_power_reg) begin
       power_reg      <= power_reg + term_power;
       sat_count_reg  <= sat_count_reg + term_sat;
       drop_count_reg <= drop_count_reg + term_drop;
@@ -413,11 +395,8 @@ module bw_ingress_lane #(
   // Add the partial products and round the correlation terms
   reg signed [CORR_W-1:0] corr_i_reg;
   reg signed [CORR_W-1:0] corr_q_reg;
-  reg half_d4_reg;
   reg enable_d3_reg;
   reg first_d3_reg;
-  reg enable_d4_reg;
-  reg first_d4_reg;
 
   wire signed [CORR_SUM_W-1:0] prod_ic_low_wide = $signed({{(CORR_SUM_W - LOW_PART_W) {prod_ic_low_reg[LOW_PART_W-1]}}, prod_ic_low_reg});
   wire signed [CORR_SUM_W-1:0] prod_ic_high_wide = $signed({{(CORR_SUM_W - HIGH_PART_W) {prod_ic_high_reg[HIGH_PART_W-1]}}, prod_ic_high_reg});
@@ -435,20 +414,41 @@ module bw_ingress_lane #(
   always @(posedge clk) begin
     corr_i_reg  <= $signed(corr_i_full[CORR_SUM_W-1:15]);
     corr_q_reg  <= $signed(corr_q_full[CORR_SUM_W-1:15]);
-    half_d4_reg <= half_d3_reg;
   end
 
   always @(posedge clk) begin
     if (rst) begin
       enable_d3_reg <= 1'b0;
       first_d3_reg  <= 1'b0;
-      enable_d4_reg <= 1'b0;
-      first_d4_reg  <= 1'b0;
     end else begin
       enable_d3_reg <= enable_d2_reg;
       first_d3_reg  <= first_d2_reg;
-      enable_d4_reg <= enable_d3_reg;
-      first_d4_reg  <= first_d3_reg;
+    end
+  end
+
+  // Decode the half-sum controls, one copy for each component
+  reg [1:0] z1_load_reg;
+  reg [1:0] z1_clear_reg;
+  reg [1:0] z1_add_reg;
+  reg [1:0] z2_load_reg;
+  reg [1:0] z2_clear_reg;
+  reg [1:0] z2_add_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      z1_load_reg  <= 2'b00;
+      z1_clear_reg <= 2'b00;
+      z1_add_reg   <= 2'b00;
+      z2_load_reg  <= 2'b00;
+      z2_clear_reg <= 2'b00;
+      z2_add_reg   <= 2'b00;
+    end else begin
+      z1_load_reg  <= {2{first_d3_reg && !half_d3_reg}};
+      z1_clear_reg <= {2{first_d3_reg && half_d3_reg}};
+      z1_add_reg   <= {2{!first_d3_reg && enable_d3_reg && !half_d3_reg}};
+      z2_load_reg  <= {2{first_d3_reg && half_d3_reg}};
+      z2_clear_reg <= {2{first_d3_reg && !half_d3_reg}};
+      z2_add_reg   <= {2{!first_d3_reg && enable_d3_reg && half_d3_reg}};
     end
   end
 
@@ -466,45 +466,65 @@ module bw_ingress_lane #(
   );
 
   always @(posedge clk) begin
-    if (first_d4_reg) begin
-      z1_i_reg <= half_d4_reg ? $signed({Z_W{1'b0}}) : corr_i_wide;
-      z1_q_reg <= half_d4_reg ? $signed({Z_W{1'b0}}) : corr_q_wide;
-      z2_i_reg <= half_d4_reg ? corr_i_wide : $signed({Z_W{1'b0}});
-      z2_q_reg <= half_d4_reg ? corr_q_wide : $signed({Z_W{1'b0}});
-    end else if (enable_d4_reg && !half_d4_reg) begin
+    if (z1_clear_reg[0]) begin
+      z1_i_reg <= {Z_W{1'b0}};
+    end else if (z1_load_reg[0]) begin
+      z1_i_reg <= corr_i_wide;
+    end else if (z1_add_reg[0]) begin
       z1_i_reg <= z1_i_reg + corr_i_wide;
+    end
+    if (z1_clear_reg[1]) begin
+      z1_q_reg <= {Z_W{1'b0}};
+    end else if (z1_load_reg[1]) begin
+      z1_q_reg <= corr_q_wide;
+    end else if (z1_add_reg[1]) begin
       z1_q_reg <= z1_q_reg + corr_q_wide;
-    end else if (enable_d4_reg) begin
+    end
+    if (z2_clear_reg[0]) begin
+      z2_i_reg <= {Z_W{1'b0}};
+    end else if (z2_load_reg[0]) begin
+      z2_i_reg <= corr_i_wide;
+    end else if (z2_add_reg[0]) begin
       z2_i_reg <= z2_i_reg + corr_i_wide;
+    end
+    if (z2_clear_reg[1]) begin
+      z2_q_reg <= {Z_W{1'b0}};
+    end else if (z2_load_reg[1]) begin
+      z2_q_reg <= corr_q_wide;
+    end else if (z2_add_reg[1]) begin
       z2_q_reg <= z2_q_reg + corr_q_wide;
     end
   end
 
   // New amplitude estimate
-  wire signed [Z_W:0] z_sum_i = z1_i_reg + z2_i_reg;
-  wire signed [Z_W:0] z_sum_q = z1_q_reg + z2_q_reg;
-  wire signed [Z_W:0] est_i_1k = (z_sum_i + 512) >>> 10;
-  wire signed [Z_W:0] est_q_1k = (z_sum_q + 512) >>> 10;
-  wire signed [Z_W:0] est_i_2k = (z_sum_i + 1024) >>> 11;
-  wire signed [Z_W:0] est_q_2k = (z_sum_q + 1024) >>> 11;
-  wire signed [Z_W:0] est_i_4k = (z_sum_i + 2048) >>> 12;
-  wire signed [Z_W:0] est_q_4k = (z_sum_q + 2048) >>> 12;
-  reg signed  [Z_W:0] est_i_full;
-  reg signed  [Z_W:0] est_q_full;
+  reg signed [Z_W:0] est_round;
+
+  always @(*) begin
+    case (cfg_log2n)
+      `BW_LOG2N_1K: est_round = 512;
+      `BW_LOG2N_2K: est_round = 1024;
+      default: est_round = 2048;
+    endcase
+  end
+
+  wire signed [Z_W:0] z_sum_i = z1_i_reg + z2_i_reg + est_round;
+  wire signed [Z_W:0] z_sum_q = z1_q_reg + z2_q_reg + est_round;
+  reg signed [Z_W:0] est_i_full;
+  reg signed [Z_W:0] est_q_full;
 
   always @(*) begin
     case (cfg_log2n)
       `BW_LOG2N_1K: begin
-        est_i_full = est_i_1k;
-        est_q_full = est_q_1k;
+        est_i_full = z_sum_i >>> 10;
+        est_q_full = z_sum_q >>> 10;
       end
       `BW_LOG2N_2K: begin
-        est_i_full = est_i_2k;
-        est_q_full = est_q_2k;
+        est_i_full = z_sum_i >>> 11;
+        est_q_full = z_sum_q >>> 11;
       end
       default: begin
-        est_i_full = est_i_4k;
-        est_q_full = est_q_4k;
+        est_i_full = z_sum_i >>> 12;
+        est_q_full = z_sum_q >>> 12;
       end
     endcase
   end
@@ -593,12 +613,10 @@ module bw_ingress_lane #(
   reg signed [AMP_W-1:0] amp_i_reg;
   reg signed [AMP_W-1:0] amp_q_reg;
 
-  // Keep one copy of the active amplitude for each product, because the
-  // multipliers of the cancel term load a single register too heavily
-  (* keep *) reg signed [AMP_W-1:0] active_i_cos_reg;
-  (* keep *) reg signed [AMP_W-1:0] active_i_sin_reg;
-  (* keep *) reg signed [AMP_W-1:0] active_q_cos_reg;
-  (* keep *) reg signed [AMP_W-1:0] active_q_sin_reg;
+  // Keep one copy of the active amplitude for each partial product, because
+  // the multipliers of the cancel term load a single register too heavily
+  reg signed [AMP_W-1:0] active_i_reg[0:3];
+  reg signed [AMP_W-1:0] active_q_reg[0:3];
 
   wire amp_write = estimate_write && !flag_drop_hold_reg && !flag_sat_hold_reg;
 
@@ -616,16 +634,14 @@ module bw_ingress_lane #(
   wire signed [AMP_W-1:0] load_q = amp_write ? est_q : amp_q_reg;
 
   always @(posedge clk) begin
-    if (rst) begin
-      active_i_cos_reg <= {AMP_W{1'b0}};
-      active_i_sin_reg <= {AMP_W{1'b0}};
-      active_q_cos_reg <= {AMP_W{1'b0}};
-      active_q_sin_reg <= {AMP_W{1'b0}};
-    end else if (amp_load) begin
-      active_i_cos_reg <= load_i;
-      active_i_sin_reg <= load_i;
-      active_q_cos_reg <= load_q;
-      active_q_sin_reg <= load_q;
+    for (part = 0; part < 4; part = part + 1) begin
+      if (rst) begin
+        active_i_reg[part] <= {AMP_W{1'b0}};
+        active_q_reg[part] <= {AMP_W{1'b0}};
+      end else if (amp_load) begin
+        active_i_reg[part] <= load_i;
+        active_q_reg[part] <= load_q;
+      end
     end
   end
 
@@ -648,14 +664,14 @@ module bw_ingress_lane #(
   wire signed [BYTE_W-1:0] cancel_sin_high = $signed(cancel_sin[2*BYTE_W-1:BYTE_W]);
 
   always @(posedge clk) begin
-    cancel_ic_low_reg  <= active_i_cos_reg * cancel_cos_low;
-    cancel_qs_low_reg  <= active_q_sin_reg * cancel_sin_low;
-    cancel_is_low_reg  <= active_i_sin_reg * cancel_sin_low;
-    cancel_qc_low_reg  <= active_q_cos_reg * cancel_cos_low;
-    cancel_ic_high_reg <= active_i_cos_reg * cancel_cos_high;
-    cancel_qs_high_reg <= active_q_sin_reg * cancel_sin_high;
-    cancel_is_high_reg <= active_i_sin_reg * cancel_sin_high;
-    cancel_qc_high_reg <= active_q_cos_reg * cancel_cos_high;
+    cancel_ic_low_reg  <= active_i_reg[0] * cancel_cos_low;
+    cancel_ic_high_reg <= active_i_reg[1] * cancel_cos_high;
+    cancel_is_low_reg  <= active_i_reg[2] * cancel_sin_low;
+    cancel_is_high_reg <= active_i_reg[3] * cancel_sin_high;
+    cancel_qc_low_reg  <= active_q_reg[0] * cancel_cos_low;
+    cancel_qc_high_reg <= active_q_reg[1] * cancel_cos_high;
+    cancel_qs_low_reg  <= active_q_reg[2] * cancel_sin_low;
+    cancel_qs_high_reg <= active_q_reg[3] * cancel_sin_high;
   end
 
   // Add the partial products and round

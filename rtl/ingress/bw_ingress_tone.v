@@ -252,11 +252,16 @@ module bw_ingress_tone #(
     end
   endgenerate
 
+  // Keep a second copy of the half sums for the cross products
   reg signed [15:0] a_z1_i_reg;
   reg signed [15:0] a_z1_q_reg;
   reg signed [15:0] a_z2_i_reg;
   reg signed [15:0] a_z2_q_reg;
   reg [3:0] a_shift_reg;
+  reg signed [15:0] a_z1_i_cross_reg;
+  reg signed [15:0] a_z1_q_cross_reg;
+  reg signed [15:0] a_z2_i_cross_reg;
+  reg signed [15:0] a_z2_q_cross_reg;
   reg signed [AMP_W-1:0] a_amp_i_reg;
   reg signed [AMP_W-1:0] a_amp_q_reg;
   reg a_valid_reg;
@@ -266,6 +271,10 @@ module bw_ingress_tone #(
     a_z1_q_reg  <= $signed(unpack_z1_q[lane_select]);
     a_z2_i_reg  <= $signed(unpack_z2_i[lane_select]);
     a_z2_q_reg  <= $signed(unpack_z2_q[lane_select]);
+    a_z1_i_cross_reg <= $signed(unpack_z1_i[lane_select]);
+    a_z1_q_cross_reg <= $signed(unpack_z1_q[lane_select]);
+    a_z2_i_cross_reg <= $signed(unpack_z2_i[lane_select]);
+    a_z2_q_cross_reg <= $signed(unpack_z2_q[lane_select]);
     a_shift_reg <= unpack_shift[lane_select];
     a_amp_i_reg <= $signed(unpack_amp_i[lane_select]);
     a_amp_q_reg <= $signed(unpack_amp_q[lane_select]);
@@ -292,8 +301,8 @@ module bw_ingress_tone #(
   always @(posedge clk) begin
     b_rr_reg      <= a_z2_i_reg * a_z1_i_reg;
     b_qq_reg      <= a_z2_q_reg * a_z1_q_reg;
-    b_qi_reg      <= a_z2_q_reg * a_z1_i_reg;
-    b_iq_reg      <= a_z2_i_reg * a_z1_q_reg;
+    b_qi_reg      <= a_z2_q_cross_reg * a_z1_i_cross_reg;
+    b_iq_reg      <= a_z2_i_cross_reg * a_z1_q_cross_reg;
     b_power_i_reg <= a_amp_i_reg * a_amp_i_reg;
     b_power_q_reg <= a_amp_q_reg * a_amp_q_reg;
     b_shift_reg   <= a_shift_reg;
