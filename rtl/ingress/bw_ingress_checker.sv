@@ -2,7 +2,8 @@
 
 module bw_ingress_checker #(
     parameter LANES  = 16,
-    parameter GROUPS = 4
+    parameter GROUPS = 4,
+    parameter SUM_W  = 24
 ) (
     input logic                clk,
     input logic                rst,
@@ -33,7 +34,27 @@ module bw_ingress_checker #(
     input logic signed [  15:0] nco_cos,
     input logic signed [  15:0] nco_sin,
     input logic [GROUPS*16-1:0] group_nco_cos,
-    input logic [GROUPS*16-1:0] group_nco_sin
+    input logic [GROUPS*16-1:0] group_nco_sin,
+    input logic [        4*17-1:0] lane_active_i,
+    input logic [        4*17-1:0] lane_active_q,
+    input logic signed [    15:0] lane_cancel_cos,
+    input logic signed [    15:0] lane_cancel_sin,
+    input logic signed [    18:0] lane_cancel_i,
+    input logic signed [    18:0] lane_cancel_q,
+    input logic signed [    15:0] lane_y_i,
+    input logic signed [    15:0] lane_y_q,
+    input logic signed [    15:0] lane_nco_cos,
+    input logic signed [    15:0] lane_nco_sin,
+    input logic signed [    17:0] lane_corr_i,
+    input logic signed [    17:0] lane_corr_q,
+    input logic [        4*15-1:0] lane_decay_select_i,
+    input logic [        4*15-1:0] lane_decay_select_q,
+    input logic [         3*2-1:0] lane_z_controls,
+    input logic [           3:0] cordic_step,
+    input logic [           3:0] cordic_step_x,
+    input logic [           3:0] cordic_step_y,
+    input logic [   3*SUM_W-1:0] health_sum_i,
+    input logic [   3*SUM_W-1:0] health_sum_q
 );
 
   localparam [3:0] LATENCY = 4'd8;
@@ -110,6 +131,73 @@ module bw_ingress_checker #(
       nco_sin
   )}});
 
+  // Terms that the partial products of lane 0 must add up to
+  function automatic logic signed [18:0] cancel_term(
+      input logic signed [16:0] first_amp, input logic signed [15:0] first_nco,
+      input logic signed [16:0] second_amp, input logic signed [15:0] second_nco,
+      input logic second_negative);
+    logic signed [33:0] full;
+    full = first_amp * first_nco + (second_negative ? -(second_amp * second_nco) :
+        second_amp * second_nco) + 34'sd16384;
+    return full[33:15];
+  endfunction
+
+  function automatic logic signed [17:0] corr_term(
+      input logic signed [15:0] first_y, input logic signed [15:0] first_nco,
+      input logic signed [15:0] second_y, input logic signed [15:0] second_nco,
+      input logic second_negative);
+    logic signed [32:0] full;
+    full = first_y * first_nco + (second_negative ? -(second_y * second_nco) :
+        second_y * second_nco) + 33'sd16384;
+    return full[32:15];
+  endfunction
+
+  logic signed [16:0] active_i;
+  logic signed [16:0] active_q;
+
+  assign active_i = lane_active_i[16:0];
+  assign active_q = lane_active_q[16:0];
+
+  // The partial products give the full cancel and correlation terms two clocks on
+  cancel_partials_add_up :
+  assert property (@(posedge clk) disable iff (rst) settled > 2 |->
+      lane_cancel_i == cancel_term($past(active_i, 2), $past(lane_cancel_cos, 2),
+          $past(active_q, 2), $past(lane_cancel_sin, 2), 1'b1) &&
+      lane_cancel_q == cancel_term($past(active_i, 2), $past(lane_cancel_sin, 2),
+          $past(active_q, 2), $past(lane_cancel_cos, 2), 1'b0));
+
+  corr_partials_add_up :
+  assert property (@(posedge clk) disable iff (rst) settled > 2 |->
+      lane_corr_i == corr_term($past(lane_y_i, 2), $past(lane_nco_cos, 2),
+          $past(lane_y_q, 2), $past(lane_nco_sin, 2), 1'b0) &&
+      lane_corr_q == corr_term($past(lane_y_q, 2), $past(lane_nco_cos, 2),
+          $past(lane_y_i, 2), $past(lane_nco_sin, 2), 1'b1));
+
+  // Register copies made for fan-out stay equal
+  active_copies_agree :
+  assert property (@(posedge clk) disable iff (rst)
+      lane_active_i == {4{active_i}} && lane_active_q == {4{active_q}});
+
+  decay_copies_agree :
+  assert property (@(posedge clk) disable iff (rst) settled > 1 |->
+      lane_decay_select_i == {4{lane_decay_select_i[14:0]}} &&
+      lane_decay_select_q == {4{lane_decay_select_q[14:0]}});
+
+  z_controls_agree :
+  assert property (@(posedge clk) disable iff (rst)
+      lane_z_controls[1] == lane_z_controls[0] && lane_z_controls[3] == lane_z_controls[2] &&
+      lane_z_controls[5] == lane_z_controls[4]);
+
+  cordic_steps_agree :
+  assert property (@(posedge clk) disable iff (rst)
+      cordic_step_x == cordic_step && cordic_step_y == cordic_step);
+
+  // The held sums are unknown in a four-state run until the first period ends
+  health_copies_agree :
+  assert property (@(posedge clk) disable iff (rst) settled > 1 && !$isunknown(health_sum_i[SUM_W-1:0]) &&
+      !$isunknown(health_sum_q[SUM_W-1:0]) |->
+      health_sum_i == {3{health_sum_i[SUM_W-1:0]}} && health_sum_q == {3{health_sum_q[SUM_W-1:0]}});
+
   // Coverage
   lane_masked :
   cover property (@(posedge clk) disable iff (rst) event_lane_masked);
@@ -124,7 +212,8 @@ endmodule
 
 bind bw_ingress bw_ingress_checker #(
     .LANES (LANES),
-    .GROUPS(GROUPS)
+    .GROUPS(GROUPS),
+    .SUM_W (SUM_W)
 ) u_ingress_checker (
     .clk              (clk),
     .rst              (rst),
@@ -155,5 +244,30 @@ bind bw_ingress bw_ingress_checker #(
     .nco_cos          (nco_cos),
     .nco_sin          (nco_sin),
     .group_nco_cos    (group_nco_cos),
-    .group_nco_sin    (group_nco_sin)
+    .group_nco_sin    (group_nco_sin),
+    .lane_active_i    ({g_lane[0].u_lane.active_i_reg[3], g_lane[0].u_lane.active_i_reg[2],
+                        g_lane[0].u_lane.active_i_reg[1], g_lane[0].u_lane.active_i_reg[0]}),
+    .lane_active_q    ({g_lane[0].u_lane.active_q_reg[3], g_lane[0].u_lane.active_q_reg[2],
+                        g_lane[0].u_lane.active_q_reg[1], g_lane[0].u_lane.active_q_reg[0]}),
+    .lane_cancel_cos  (g_lane[0].u_lane.cancel_cos),
+    .lane_cancel_sin  (g_lane[0].u_lane.cancel_sin),
+    .lane_cancel_i    (g_lane[0].u_lane.cancel_i_reg),
+    .lane_cancel_q    (g_lane[0].u_lane.cancel_q_reg),
+    .lane_y_i         (g_lane[0].u_lane.y_i_reg),
+    .lane_y_q         (g_lane[0].u_lane.y_q_reg),
+    .lane_nco_cos     (g_lane[0].u_lane.nco_cos),
+    .lane_nco_sin     (g_lane[0].u_lane.nco_sin),
+    .lane_corr_i      (g_lane[0].u_lane.corr_i_reg),
+    .lane_corr_q      (g_lane[0].u_lane.corr_q_reg),
+    .lane_decay_select_i({g_lane[0].u_lane.decay_select_i_reg[3], g_lane[0].u_lane.decay_select_i_reg[2],
+                          g_lane[0].u_lane.decay_select_i_reg[1], g_lane[0].u_lane.decay_select_i_reg[0]}),
+    .lane_decay_select_q({g_lane[0].u_lane.decay_select_q_reg[3], g_lane[0].u_lane.decay_select_q_reg[2],
+                          g_lane[0].u_lane.decay_select_q_reg[1], g_lane[0].u_lane.decay_select_q_reg[0]}),
+    .lane_z_controls  ({g_lane[0].u_lane.z2_add_reg, g_lane[0].u_lane.z1_add_reg,
+                        g_lane[0].u_lane.z1_load_reg}),
+    .cordic_step      (u_tone.u_cordic.step_reg),
+    .cordic_step_x    (u_tone.u_cordic.step_x_reg),
+    .cordic_step_y    (u_tone.u_cordic.step_y_reg),
+    .health_sum_i     ({u_health.s1_sum_i_reg[2], u_health.s1_sum_i_reg[1], u_health.s1_sum_i_reg[0]}),
+    .health_sum_q     ({u_health.s1_sum_q_reg[2], u_health.s1_sum_q_reg[1], u_health.s1_sum_q_reg[0]})
 );
