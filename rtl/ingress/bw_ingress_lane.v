@@ -497,34 +497,30 @@ module bw_ingress_lane #(
   end
 
   // New amplitude estimate
-  reg signed [Z_W:0] est_round;
-
-  always @(*) begin
-    case (cfg_log2n)
-      `BW_LOG2N_1K: est_round = 512;
-      `BW_LOG2N_2K: est_round = 1024;
-      default: est_round = 2048;
-    endcase
-  end
-
-  wire signed [Z_W:0] z_sum_i = z1_i_reg + z2_i_reg + est_round;
-  wire signed [Z_W:0] z_sum_q = z1_q_reg + z2_q_reg + est_round;
-  reg signed [Z_W:0] est_i_full;
-  reg signed [Z_W:0] est_q_full;
+  wire signed [Z_W:0] z_sum_i = z1_i_reg + z2_i_reg;
+  wire signed [Z_W:0] z_sum_q = z1_q_reg + z2_q_reg;
+  wire signed [Z_W:0] est_i_1k = (z_sum_i + 512) >>> 10;
+  wire signed [Z_W:0] est_q_1k = (z_sum_q + 512) >>> 10;
+  wire signed [Z_W:0] est_i_2k = (z_sum_i + 1024) >>> 11;
+  wire signed [Z_W:0] est_q_2k = (z_sum_q + 1024) >>> 11;
+  wire signed [Z_W:0] est_i_4k = (z_sum_i + 2048) >>> 12;
+  wire signed [Z_W:0] est_q_4k = (z_sum_q + 2048) >>> 12;
+  reg signed  [Z_W:0] est_i_full;
+  reg signed  [Z_W:0] est_q_full;
 
   always @(*) begin
     case (cfg_log2n)
       `BW_LOG2N_1K: begin
-        est_i_full = z_sum_i >>> 10;
-        est_q_full = z_sum_q >>> 10;
+        est_i_full = est_i_1k;
+        est_q_full = est_q_1k;
       end
       `BW_LOG2N_2K: begin
-        est_i_full = z_sum_i >>> 11;
-        est_q_full = z_sum_q >>> 11;
+        est_i_full = est_i_2k;
+        est_q_full = est_q_2k;
       end
       default: begin
-        est_i_full = z_sum_i >>> 12;
-        est_q_full = z_sum_q >>> 12;
+        est_i_full = est_i_4k;
+        est_q_full = est_q_4k;
       end
     endcase
   end
