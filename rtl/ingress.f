@@ -1,5 +1,6 @@
 +incdir+rtl/include
 rtl/ingress/bw_ingress_sat.v
+rtl/ingress/bw_ingress_sum.v
 rtl/ingress/bw_ingress_sine_rom.v
 rtl/ingress/bw_ingress_cordic.v
 rtl/ingress/bw_ingress_lane.v

@@ -59,7 +59,7 @@ module bw_ingress #(
   localparam AMP_LOAD_STAGE = 4;
   localparam MASK_POST_DELAY = 40;
   localparam SIDE_W = 2 + TAG_W + IDX_W;
-  localparam GROUP_LANES = 4;
+  localparam GROUP_LANES = 1;
   localparam GROUPS = (LANES + GROUP_LANES - 1) / GROUP_LANES;
 
   // Period boundaries
@@ -228,7 +228,7 @@ module bw_ingress #(
   wire [LANES*AMP_W-1:0] amp_i;
   wire [LANES*AMP_W-1:0] amp_q;
 
-  // Copies of the DC shift and the NCO for each group of lanes
+  // Copies of the DC shift and the NCO for each lane
   wire [GROUPS*4-1:0] group_dc_shift;
   wire [GROUPS*16-1:0] group_nco_cos;
   wire [GROUPS*16-1:0] group_nco_sin;

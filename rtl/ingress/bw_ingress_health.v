@@ -160,7 +160,15 @@ module bw_ingress_health #(
   reg [COUNT_W-1:0] s4_sat_reg;
   reg [COUNT_W-1:0] s4_drop_reg;
 
-  wire [SQ_W:0] square_sum = {1'b0, s3_square_i_reg} + {1'b0, s3_square_q_reg};
+  wire [SQ_W:0] square_sum;
+
+  bw_ingress_sum #(
+      .WIDTH(SQ_W + 1),
+      .TERMS(2)
+  ) u_square_sum (
+      .terms({1'b0, s3_square_i_reg, 1'b0, s3_square_q_reg}),
+      .sum  (square_sum)
+  );
 
   always @(posedge clk) begin
     s4_mean_square_reg <= square_sum >> cfg_log2n;

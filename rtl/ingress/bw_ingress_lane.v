@@ -62,6 +62,13 @@ module bw_ingress_lane #(
   localparam CANCEL_LOW_W = AMP_W + BYTE_W + 1;
   localparam CANCEL_HIGH_W = AMP_W + BYTE_W;
   localparam CANCEL_SUM_W = AMP_W + 17;
+
+  localparam [CORR_SUM_W-1:0] CORR_ROUND = 1 << 14;
+  localparam [CANCEL_SUM_W-1:0] CANCEL_ROUND = 1 << 14;
+
+  // Rounding constant with the two ones that complete the complements
+  localparam [CORR_SUM_W-1:0] CORR_ROUND_DIFF = (1 << 14) + 2;
+  localparam [CANCEL_SUM_W-1:0] CANCEL_ROUND_DIFF = (1 << 14) + 2;
   localparam NORM_W = 16;
   localparam Y_DELAY = 5;
   localparam DROP_DELAY = 6;
@@ -161,8 +168,28 @@ module bw_ingress_lane #(
     end
   end
 
-  wire signed [DC_W-1:0] dc_i_next = dc_i_reg - decay_i + term_i_reg;
-  wire signed [DC_W-1:0] dc_q_next = dc_q_reg - decay_q + term_q_reg;
+  // Subtract the decay as its complement plus one
+  wire [DC_W-1:0] dc_i_sum;
+  wire [DC_W-1:0] dc_q_sum;
+
+  bw_ingress_sum #(
+      .WIDTH(DC_W),
+      .TERMS(4)
+  ) u_dc_i_sum (
+      .terms({dc_i_reg, ~decay_i, term_i_reg, {{(DC_W - 1) {1'b0}}, 1'b1}}),
+      .sum  (dc_i_sum)
+  );
+
+  bw_ingress_sum #(
+      .WIDTH(DC_W),
+      .TERMS(4)
+  ) u_dc_q_sum (
+      .terms({dc_q_reg, ~decay_q, term_q_reg, {{(DC_W - 1) {1'b0}}, 1'b1}}),
+      .sum  (dc_q_sum)
+  );
+
+  wire signed [DC_W-1:0] dc_i_next = $signed(dc_i_sum);
+  wire signed [DC_W-1:0] dc_q_next = $signed(dc_q_sum);
 
   always @(posedge clk) begin
     if (rst || dc_clear_reg) begin
@@ -406,10 +433,37 @@ module bw_ingress_lane #(
   wire signed [CORR_SUM_W-1:0] prod_qc_high_wide = $signed({{(CORR_SUM_W - HIGH_PART_W) {prod_qc_high_reg[HIGH_PART_W-1]}}, prod_qc_high_reg});
   wire signed [CORR_SUM_W-1:0] prod_is_low_wide = $signed({{(CORR_SUM_W - LOW_PART_W) {prod_is_low_reg[LOW_PART_W-1]}}, prod_is_low_reg});
   wire signed [CORR_SUM_W-1:0] prod_is_high_wide = $signed({{(CORR_SUM_W - HIGH_PART_W) {prod_is_high_reg[HIGH_PART_W-1]}}, prod_is_high_reg});
-  wire signed [CORR_SUM_W-1:0] corr_i_full = (prod_ic_high_wide <<< BYTE_W) + prod_ic_low_wide +
-      (prod_qs_high_wide <<< BYTE_W) + prod_qs_low_wide + 33'sd16384;
-  wire signed [CORR_SUM_W-1:0] corr_q_full = (prod_qc_high_wide <<< BYTE_W) + prod_qc_low_wide -
-      (prod_is_high_wide <<< BYTE_W) - prod_is_low_wide + 33'sd16384;
+  // Subtract each partial product as its complement plus one
+  wire [CORR_SUM_W-1:0] corr_i_full;
+  wire [CORR_SUM_W-1:0] corr_q_full;
+
+  bw_ingress_sum #(
+      .WIDTH(CORR_SUM_W),
+      .TERMS(5)
+  ) u_corr_i_sum (
+      .terms({
+        prod_ic_high_wide <<< BYTE_W,
+        prod_ic_low_wide,
+        prod_qs_high_wide <<< BYTE_W,
+        prod_qs_low_wide,
+        CORR_ROUND
+      }),
+      .sum(corr_i_full)
+  );
+
+  bw_ingress_sum #(
+      .WIDTH(CORR_SUM_W),
+      .TERMS(5)
+  ) u_corr_q_sum (
+      .terms({
+        prod_qc_high_wide <<< BYTE_W,
+        prod_qc_low_wide,
+        ~(prod_is_high_wide <<< BYTE_W),
+        ~prod_is_low_wide,
+        CORR_ROUND_DIFF
+      }),
+      .sum(corr_q_full)
+  );
 
   always @(posedge clk) begin
     corr_i_reg  <= $signed(corr_i_full[CORR_SUM_W-1:15]);
@@ -682,10 +736,36 @@ module bw_ingress_lane #(
   wire signed [CANCEL_SUM_W-1:0] cancel_is_high_wide = $signed({{(CANCEL_SUM_W - CANCEL_HIGH_W) {cancel_is_high_reg[CANCEL_HIGH_W-1]}}, cancel_is_high_reg});
   wire signed [CANCEL_SUM_W-1:0] cancel_qc_low_wide = $signed({{(CANCEL_SUM_W - CANCEL_LOW_W) {cancel_qc_low_reg[CANCEL_LOW_W-1]}}, cancel_qc_low_reg});
   wire signed [CANCEL_SUM_W-1:0] cancel_qc_high_wide = $signed({{(CANCEL_SUM_W - CANCEL_HIGH_W) {cancel_qc_high_reg[CANCEL_HIGH_W-1]}}, cancel_qc_high_reg});
-  wire signed [CANCEL_SUM_W-1:0] cancel_i_full = (cancel_ic_high_wide <<< BYTE_W) +
-      cancel_ic_low_wide - (cancel_qs_high_wide <<< BYTE_W) - cancel_qs_low_wide + 34'sd16384;
-  wire signed [CANCEL_SUM_W-1:0] cancel_q_full = (cancel_is_high_wide <<< BYTE_W) +
-      cancel_is_low_wide + (cancel_qc_high_wide <<< BYTE_W) + cancel_qc_low_wide + 34'sd16384;
+  wire [CANCEL_SUM_W-1:0] cancel_i_full;
+  wire [CANCEL_SUM_W-1:0] cancel_q_full;
+
+  bw_ingress_sum #(
+      .WIDTH(CANCEL_SUM_W),
+      .TERMS(5)
+  ) u_cancel_i_sum (
+      .terms({
+        cancel_ic_high_wide <<< BYTE_W,
+        cancel_ic_low_wide,
+        ~(cancel_qs_high_wide <<< BYTE_W),
+        ~cancel_qs_low_wide,
+        CANCEL_ROUND_DIFF
+      }),
+      .sum(cancel_i_full)
+  );
+
+  bw_ingress_sum #(
+      .WIDTH(CANCEL_SUM_W),
+      .TERMS(5)
+  ) u_cancel_q_sum (
+      .terms({
+        cancel_is_high_wide <<< BYTE_W,
+        cancel_is_low_wide,
+        cancel_qc_high_wide <<< BYTE_W,
+        cancel_qc_low_wide,
+        CANCEL_ROUND
+      }),
+      .sum(cancel_q_full)
+  );
 
   always @(posedge clk) begin
     cancel_i_reg <= $signed(cancel_i_full[CANCEL_SUM_W-1:15]);
