@@ -45,6 +45,9 @@ module bw_ingress_tone #(
   localparam COUNT_W = 7;
   localparam AGE_W = 14;
   localparam CANCEL_DELAY = 3;
+  localparam Z_LOW_W = 25;
+  localparam Z_HIGH_W = 24;
+  localparam AMP_PART_W = AMP_W + 9;
   localparam LANE_W = (LANES > 1) ? $clog2(LANES) : 1;
   localparam [6:0] LAST_FEED = LANES[6:0];
 
@@ -288,37 +291,106 @@ module bw_ingress_tone #(
     end
   end
 
-  // Multiply the drift and power terms
-  reg signed [       31:0] b_rr_reg;
-  reg signed [       31:0] b_qq_reg;
-  reg signed [       31:0] b_qi_reg;
-  reg signed [       31:0] b_iq_reg;
-  reg signed [2*AMP_W-1:0] b_power_i_reg;
-  reg signed [2*AMP_W-1:0] b_power_q_reg;
-  reg        [        3:0] b_shift_reg;
-  reg                      b_valid_reg;
+  // Multiply the drift and power terms in partial products of the low and
+  // high bytes of one operand
+  reg signed [Z_LOW_W-1:0] b_rr_low_reg;
+  reg signed [Z_LOW_W-1:0] b_qq_low_reg;
+  reg signed [Z_LOW_W-1:0] b_qi_low_reg;
+  reg signed [Z_LOW_W-1:0] b_iq_low_reg;
+  reg signed [Z_HIGH_W-1:0] b_rr_high_reg;
+  reg signed [Z_HIGH_W-1:0] b_qq_high_reg;
+  reg signed [Z_HIGH_W-1:0] b_qi_high_reg;
+  reg signed [Z_HIGH_W-1:0] b_iq_high_reg;
+  reg signed [AMP_PART_W-1:0] b_power_i_low_reg;
+  reg signed [AMP_PART_W-1:0] b_power_q_low_reg;
+  reg signed [AMP_PART_W-1:0] b_power_i_high_reg;
+  reg signed [AMP_PART_W-1:0] b_power_q_high_reg;
+  reg [3:0] b_shift_reg;
+  reg b_valid_reg;
+
+  wire signed [8:0] z1_i_low = $signed({1'b0, a_z1_i_reg[7:0]});
+  wire signed [8:0] z1_q_low = $signed({1'b0, a_z1_q_reg[7:0]});
+  wire signed [8:0] z1_i_cross_low = $signed({1'b0, a_z1_i_cross_reg[7:0]});
+  wire signed [8:0] z1_q_cross_low = $signed({1'b0, a_z1_q_cross_reg[7:0]});
+  wire signed [7:0] z1_i_high = $signed(a_z1_i_reg[15:8]);
+  wire signed [7:0] z1_q_high = $signed(a_z1_q_reg[15:8]);
+  wire signed [7:0] z1_i_cross_high = $signed(a_z1_i_cross_reg[15:8]);
+  wire signed [7:0] z1_q_cross_high = $signed(a_z1_q_cross_reg[15:8]);
+  wire signed [8:0] amp_i_low = $signed({1'b0, a_amp_i_reg[7:0]});
+  wire signed [8:0] amp_q_low = $signed({1'b0, a_amp_q_reg[7:0]});
+  wire signed [8:0] amp_i_high = $signed(a_amp_i_reg[AMP_W-1:8]);
+  wire signed [8:0] amp_q_high = $signed(a_amp_q_reg[AMP_W-1:8]);
 
   always @(posedge clk) begin
-    b_rr_reg      <= a_z2_i_reg * a_z1_i_reg;
-    b_qq_reg      <= a_z2_q_reg * a_z1_q_reg;
-    b_qi_reg      <= a_z2_q_cross_reg * a_z1_i_cross_reg;
-    b_iq_reg      <= a_z2_i_cross_reg * a_z1_q_cross_reg;
-    b_power_i_reg <= a_amp_i_reg * a_amp_i_reg;
-    b_power_q_reg <= a_amp_q_reg * a_amp_q_reg;
-    b_shift_reg   <= a_shift_reg;
+    b_rr_low_reg       <= a_z2_i_reg * z1_i_low;
+    b_rr_high_reg      <= a_z2_i_reg * z1_i_high;
+    b_qq_low_reg       <= a_z2_q_reg * z1_q_low;
+    b_qq_high_reg      <= a_z2_q_reg * z1_q_high;
+    b_qi_low_reg       <= a_z2_q_cross_reg * z1_i_cross_low;
+    b_qi_high_reg      <= a_z2_q_cross_reg * z1_i_cross_high;
+    b_iq_low_reg       <= a_z2_i_cross_reg * z1_q_cross_low;
+    b_iq_high_reg      <= a_z2_i_cross_reg * z1_q_cross_high;
+    b_power_i_low_reg  <= a_amp_i_reg * amp_i_low;
+    b_power_i_high_reg <= a_amp_i_reg * amp_i_high;
+    b_power_q_low_reg  <= a_amp_q_reg * amp_q_low;
+    b_power_q_high_reg <= a_amp_q_reg * amp_q_high;
+    b_shift_reg        <= a_shift_reg;
   end
 
-  // Add the products
+  // Add the partial products
   reg signed [32:0] c_real_reg;
   reg signed [32:0] c_imag_reg;
   reg [2*AMP_W:0] c_power_reg;
   reg [4:0] c_shift_reg;
   reg c_valid_reg;
 
+  wire [33-1:0] b_rr_low_wide = {{(33 - Z_LOW_W) {b_rr_low_reg[Z_LOW_W-1]}}, b_rr_low_reg};
+  wire [33-1:0] b_rr_high_wide = {{(33 - Z_HIGH_W) {b_rr_high_reg[Z_HIGH_W-1]}}, b_rr_high_reg};
+  wire [33-1:0] b_qq_low_wide = {{(33 - Z_LOW_W) {b_qq_low_reg[Z_LOW_W-1]}}, b_qq_low_reg};
+  wire [33-1:0] b_qq_high_wide = {{(33 - Z_HIGH_W) {b_qq_high_reg[Z_HIGH_W-1]}}, b_qq_high_reg};
+  wire [33-1:0] b_qi_low_wide = {{(33 - Z_LOW_W) {b_qi_low_reg[Z_LOW_W-1]}}, b_qi_low_reg};
+  wire [33-1:0] b_qi_high_wide = {{(33 - Z_HIGH_W) {b_qi_high_reg[Z_HIGH_W-1]}}, b_qi_high_reg};
+  wire [33-1:0] b_iq_low_wide = {{(33 - Z_LOW_W) {b_iq_low_reg[Z_LOW_W-1]}}, b_iq_low_reg};
+  wire [33-1:0] b_iq_high_wide = {{(33 - Z_HIGH_W) {b_iq_high_reg[Z_HIGH_W-1]}}, b_iq_high_reg};
+  wire [2 * AMP_W + 1-1:0] b_power_i_low_wide = {{(2 * AMP_W + 1 - AMP_PART_W) {b_power_i_low_reg[AMP_PART_W-1]}}, b_power_i_low_reg};
+  wire [2 * AMP_W + 1-1:0] b_power_i_high_wide = {{(2 * AMP_W + 1 - AMP_PART_W) {b_power_i_high_reg[AMP_PART_W-1]}}, b_power_i_high_reg};
+  wire [2 * AMP_W + 1-1:0] b_power_q_low_wide = {{(2 * AMP_W + 1 - AMP_PART_W) {b_power_q_low_reg[AMP_PART_W-1]}}, b_power_q_low_reg};
+  wire [2 * AMP_W + 1-1:0] b_power_q_high_wide = {{(2 * AMP_W + 1 - AMP_PART_W) {b_power_q_high_reg[AMP_PART_W-1]}}, b_power_q_high_reg};
+  wire [32:0] c_real_sum;
+  wire [32:0] c_imag_sum;
+  wire [2*AMP_W:0] c_power_sum;
+
+  bw_ingress_sum #(
+      .WIDTH(33),
+      .TERMS(4)
+  ) u_real_sum (
+      .terms({b_rr_high_wide << 8, b_rr_low_wide, b_qq_high_wide << 8, b_qq_low_wide}),
+      .sum  (c_real_sum)
+  );
+
+  // Subtract the second product as its complement plus one
+  bw_ingress_sum #(
+      .WIDTH(33),
+      .TERMS(5)
+  ) u_imag_sum (
+      .terms({b_qi_high_wide << 8, b_qi_low_wide, ~(b_iq_high_wide << 8), ~b_iq_low_wide, 33'd2}),
+      .sum  (c_imag_sum)
+  );
+
+  bw_ingress_sum #(
+      .WIDTH(2 * AMP_W + 1),
+      .TERMS(4)
+  ) u_power_sum (
+      .terms({
+        b_power_i_high_wide << 8, b_power_i_low_wide, b_power_q_high_wide << 8, b_power_q_low_wide
+      }),
+      .sum(c_power_sum)
+  );
+
   always @(posedge clk) begin
-    c_real_reg  <= b_rr_reg + b_qq_reg;
-    c_imag_reg  <= b_qi_reg - b_iq_reg;
-    c_power_reg <= {1'b0, b_power_i_reg} + {1'b0, b_power_q_reg};
+    c_real_reg  <= $signed(c_real_sum);
+    c_imag_reg  <= $signed(c_imag_sum);
+    c_power_reg <= c_power_sum;
     c_shift_reg <= {b_shift_reg, 1'b0};
   end
 
