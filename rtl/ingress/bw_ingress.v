@@ -228,12 +228,17 @@ module bw_ingress #(
   wire [LANES*AMP_W-1:0] amp_i;
   wire [LANES*AMP_W-1:0] amp_q;
 
-  // Copies of the DC shift and the NCO for each lane
+  // Copies of the DC shift and the NCO for each lane, with a second NCO
+  // copy for the cross products
   wire [GROUPS*4-1:0] group_dc_shift;
   wire [GROUPS*16-1:0] group_nco_cos;
   wire [GROUPS*16-1:0] group_nco_sin;
   wire [GROUPS*16-1:0] group_cancel_cos;
   wire [GROUPS*16-1:0] group_cancel_sin;
+  wire [GROUPS*16-1:0] group_nco_cos_cross;
+  wire [GROUPS*16-1:0] group_nco_sin_cross;
+  wire [GROUPS*16-1:0] group_cancel_cos_cross;
+  wire [GROUPS*16-1:0] group_cancel_sin_cross;
 
   genvar group;
   generate
@@ -243,6 +248,10 @@ module bw_ingress #(
       reg [15:0] nco_sin_reg;
       reg [15:0] cancel_cos_reg;
       reg [15:0] cancel_sin_reg;
+      reg [15:0] nco_cos_cross_reg;
+      reg [15:0] nco_sin_cross_reg;
+      reg [15:0] cancel_cos_cross_reg;
+      reg [15:0] cancel_sin_cross_reg;
 
       always @(posedge clk) begin
         if (rst) begin
@@ -254,6 +263,10 @@ module bw_ingress #(
         nco_sin_reg    <= $unsigned(nco_sin);
         cancel_cos_reg <= $unsigned(cancel_cos);
         cancel_sin_reg <= $unsigned(cancel_sin);
+        nco_cos_cross_reg <= $unsigned(nco_cos);
+        nco_sin_cross_reg <= $unsigned(nco_sin);
+        cancel_cos_cross_reg <= $unsigned(cancel_cos);
+        cancel_sin_cross_reg <= $unsigned(cancel_sin);
       end
 
       assign group_dc_shift[group*4+:4]     = settings_take ? cfg_dc_shift : dc_shift_reg;
@@ -261,6 +274,10 @@ module bw_ingress #(
       assign group_nco_sin[group*16+:16]    = nco_sin_reg;
       assign group_cancel_cos[group*16+:16] = cancel_cos_reg;
       assign group_cancel_sin[group*16+:16] = cancel_sin_reg;
+      assign group_nco_cos_cross[group*16+:16] = nco_cos_cross_reg;
+      assign group_nco_sin_cross[group*16+:16] = nco_sin_cross_reg;
+      assign group_cancel_cos_cross[group*16+:16] = cancel_cos_cross_reg;
+      assign group_cancel_sin_cross[group*16+:16] = cancel_sin_cross_reg;
     end
   endgenerate
 
@@ -284,6 +301,10 @@ module bw_ingress #(
           .nco_sin        ($signed(group_nco_sin[(lane/GROUP_LANES)*16+:16])),
           .cancel_cos     ($signed(group_cancel_cos[(lane/GROUP_LANES)*16+:16])),
           .cancel_sin     ($signed(group_cancel_sin[(lane/GROUP_LANES)*16+:16])),
+          .nco_cos_cross  ($signed(group_nco_cos_cross[(lane/GROUP_LANES)*16+:16])),
+          .nco_sin_cross  ($signed(group_nco_sin_cross[(lane/GROUP_LANES)*16+:16])),
+          .cancel_cos_cross($signed(group_cancel_cos_cross[(lane/GROUP_LANES)*16+:16])),
+          .cancel_sin_cross($signed(group_cancel_sin_cross[(lane/GROUP_LANES)*16+:16])),
           .amp_load       (amp_load),
           .out_valid      (out_valid),
           .snapshot       (snapshot),

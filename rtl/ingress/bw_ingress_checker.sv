@@ -35,6 +35,8 @@ module bw_ingress_checker #(
     input logic signed [  15:0] nco_sin,
     input logic [GROUPS*16-1:0] group_nco_cos,
     input logic [GROUPS*16-1:0] group_nco_sin,
+    input logic [GROUPS*64-1:0] group_cross,
+    input logic [GROUPS*64-1:0] group_direct,
     input logic [        4*17-1:0] lane_active_i,
     input logic [        4*17-1:0] lane_active_q,
     input logic signed [    15:0] lane_cancel_cos,
@@ -130,6 +132,9 @@ module bw_ingress_checker #(
   )}} && group_nco_sin == {GROUPS{$past(
       nco_sin
   )}});
+
+  cross_copies_agree :
+  assert property (@(posedge clk) disable iff (rst) settled > 1 |-> group_cross == group_direct);
 
   // Terms that the partial products of lane 0 must add up to
   function automatic logic signed [18:0] cancel_term(
@@ -245,6 +250,9 @@ bind bw_ingress bw_ingress_checker #(
     .nco_sin          (nco_sin),
     .group_nco_cos    (group_nco_cos),
     .group_nco_sin    (group_nco_sin),
+    .group_cross      ({group_nco_cos_cross, group_nco_sin_cross, group_cancel_cos_cross,
+                        group_cancel_sin_cross}),
+    .group_direct     ({group_nco_cos, group_nco_sin, group_cancel_cos, group_cancel_sin}),
     .lane_active_i    ({g_lane[0].u_lane.active_i_reg[3], g_lane[0].u_lane.active_i_reg[2],
                         g_lane[0].u_lane.active_i_reg[1], g_lane[0].u_lane.active_i_reg[0]}),
     .lane_active_q    ({g_lane[0].u_lane.active_q_reg[3], g_lane[0].u_lane.active_q_reg[2],

@@ -19,6 +19,10 @@ module bw_ingress_lane #(
     input  wire signed [           15:0] nco_sin,
     input  wire signed [           15:0] cancel_cos,
     input  wire signed [           15:0] cancel_sin,
+    input  wire signed [           15:0] nco_cos_cross,
+    input  wire signed [           15:0] nco_sin_cross,
+    input  wire signed [           15:0] cancel_cos_cross,
+    input  wire signed [           15:0] cancel_sin_cross,
     input  wire                          amp_load,
     input  wire                          out_valid,
     input  wire                          snapshot,
@@ -405,16 +409,20 @@ module bw_ingress_lane #(
   wire signed [BYTE_W:0] nco_sin_low = $signed({1'b0, nco_sin[BYTE_W-1:0]});
   wire signed [BYTE_W-1:0] nco_cos_high = $signed(nco_cos[2*BYTE_W-1:BYTE_W]);
   wire signed [BYTE_W-1:0] nco_sin_high = $signed(nco_sin[2*BYTE_W-1:BYTE_W]);
+  wire signed [BYTE_W:0] nco_cos_cross_low = $signed({1'b0, nco_cos_cross[BYTE_W-1:0]});
+  wire signed [BYTE_W:0] nco_sin_cross_low = $signed({1'b0, nco_sin_cross[BYTE_W-1:0]});
+  wire signed [BYTE_W-1:0] nco_cos_cross_high = $signed(nco_cos_cross[2*BYTE_W-1:BYTE_W]);
+  wire signed [BYTE_W-1:0] nco_sin_cross_high = $signed(nco_sin_cross[2*BYTE_W-1:BYTE_W]);
 
   always @(posedge clk) begin
     prod_ic_low_reg  <= y_i_reg * nco_cos_low;
     prod_qs_low_reg  <= y_q_reg * nco_sin_low;
-    prod_qc_low_reg  <= y_q_reg * nco_cos_low;
-    prod_is_low_reg  <= y_i_reg * nco_sin_low;
+    prod_qc_low_reg  <= y_q_reg * nco_cos_cross_low;
+    prod_is_low_reg  <= y_i_reg * nco_sin_cross_low;
     prod_ic_high_reg <= y_i_reg * nco_cos_high;
     prod_qs_high_reg <= y_q_reg * nco_sin_high;
-    prod_qc_high_reg <= y_q_reg * nco_cos_high;
-    prod_is_high_reg <= y_i_reg * nco_sin_high;
+    prod_qc_high_reg <= y_q_reg * nco_cos_cross_high;
+    prod_is_high_reg <= y_i_reg * nco_sin_cross_high;
     half_d2_reg      <= half_d1_reg;
     half_d3_reg      <= half_d2_reg;
   end
@@ -712,14 +720,18 @@ module bw_ingress_lane #(
   wire signed [BYTE_W:0] cancel_sin_low = $signed({1'b0, cancel_sin[BYTE_W-1:0]});
   wire signed [BYTE_W-1:0] cancel_cos_high = $signed(cancel_cos[2*BYTE_W-1:BYTE_W]);
   wire signed [BYTE_W-1:0] cancel_sin_high = $signed(cancel_sin[2*BYTE_W-1:BYTE_W]);
+  wire signed [BYTE_W:0] cancel_cos_cross_low = $signed({1'b0, cancel_cos_cross[BYTE_W-1:0]});
+  wire signed [BYTE_W:0] cancel_sin_cross_low = $signed({1'b0, cancel_sin_cross[BYTE_W-1:0]});
+  wire signed [BYTE_W-1:0] cancel_cos_cross_high = $signed(cancel_cos_cross[2*BYTE_W-1:BYTE_W]);
+  wire signed [BYTE_W-1:0] cancel_sin_cross_high = $signed(cancel_sin_cross[2*BYTE_W-1:BYTE_W]);
 
   always @(posedge clk) begin
     cancel_ic_low_reg  <= active_i_reg[0] * cancel_cos_low;
     cancel_ic_high_reg <= active_i_reg[1] * cancel_cos_high;
-    cancel_is_low_reg  <= active_i_reg[2] * cancel_sin_low;
-    cancel_is_high_reg <= active_i_reg[3] * cancel_sin_high;
-    cancel_qc_low_reg  <= active_q_reg[0] * cancel_cos_low;
-    cancel_qc_high_reg <= active_q_reg[1] * cancel_cos_high;
+    cancel_is_low_reg  <= active_i_reg[2] * cancel_sin_cross_low;
+    cancel_is_high_reg <= active_i_reg[3] * cancel_sin_cross_high;
+    cancel_qc_low_reg  <= active_q_reg[0] * cancel_cos_cross_low;
+    cancel_qc_high_reg <= active_q_reg[1] * cancel_cos_cross_high;
     cancel_qs_low_reg  <= active_q_reg[2] * cancel_sin_low;
     cancel_qs_high_reg <= active_q_reg[3] * cancel_sin_high;
   end
