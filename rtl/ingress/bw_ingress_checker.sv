@@ -141,27 +141,33 @@ module bw_ingress_checker #(
       input logic signed [16:0] first_amp, input logic signed [15:0] first_nco,
       input logic signed [16:0] second_amp, input logic signed [15:0] second_nco,
       input logic second_negative);
+    logic signed [33:0] first;
+    logic signed [33:0] second;
     logic signed [33:0] full;
-    full = first_amp * first_nco + (second_negative ? -(second_amp * second_nco) :
-        second_amp * second_nco) + 34'sd16384;
-    return full[33:15];
+    first  = 34'(first_amp) * 34'(first_nco);
+    second = 34'(second_amp) * 34'(second_nco);
+    full   = (second_negative ? first - second : first + second) + 34'sd16384;
+    return $signed(full[33:15]);
   endfunction
 
   function automatic logic signed [17:0] corr_term(
       input logic signed [15:0] first_y, input logic signed [15:0] first_nco,
       input logic signed [15:0] second_y, input logic signed [15:0] second_nco,
       input logic second_negative);
+    logic signed [32:0] first;
+    logic signed [32:0] second;
     logic signed [32:0] full;
-    full = first_y * first_nco + (second_negative ? -(second_y * second_nco) :
-        second_y * second_nco) + 33'sd16384;
-    return full[32:15];
+    first  = 33'(first_y) * 33'(first_nco);
+    second = 33'(second_y) * 33'(second_nco);
+    full   = (second_negative ? first - second : first + second) + 33'sd16384;
+    return $signed(full[32:15]);
   endfunction
 
   logic signed [16:0] active_i;
   logic signed [16:0] active_q;
 
-  assign active_i = lane_active_i[16:0];
-  assign active_q = lane_active_q[16:0];
+  assign active_i = $signed(lane_active_i[16:0]);
+  assign active_q = $signed(lane_active_q[16:0]);
 
   // The partial products give the full cancel and correlation terms two clocks on
   cancel_partials_add_up :

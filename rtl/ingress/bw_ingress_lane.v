@@ -405,14 +405,22 @@ module bw_ingress_lane #(
   reg half_d2_reg;
   reg half_d3_reg;
 
-  wire signed [BYTE_W:0] nco_cos_low = $signed({1'b0, nco_cos[BYTE_W-1:0]});
-  wire signed [BYTE_W:0] nco_sin_low = $signed({1'b0, nco_sin[BYTE_W-1:0]});
-  wire signed [BYTE_W-1:0] nco_cos_high = $signed(nco_cos[2*BYTE_W-1:BYTE_W]);
-  wire signed [BYTE_W-1:0] nco_sin_high = $signed(nco_sin[2*BYTE_W-1:BYTE_W]);
-  wire signed [BYTE_W:0] nco_cos_cross_low = $signed({1'b0, nco_cos_cross[BYTE_W-1:0]});
-  wire signed [BYTE_W:0] nco_sin_cross_low = $signed({1'b0, nco_sin_cross[BYTE_W-1:0]});
-  wire signed [BYTE_W-1:0] nco_cos_cross_high = $signed(nco_cos_cross[2*BYTE_W-1:BYTE_W]);
-  wire signed [BYTE_W-1:0] nco_sin_cross_high = $signed(nco_sin_cross[2*BYTE_W-1:BYTE_W]);
+  wire signed [SAMPLE_W-1:0] nco_cos_low = $signed({{(SAMPLE_W - BYTE_W) {1'b0}}, nco_cos[BYTE_W-1:0]});
+  wire signed [SAMPLE_W-1:0] nco_sin_low = $signed({{(SAMPLE_W - BYTE_W) {1'b0}}, nco_sin[BYTE_W-1:0]});
+  wire signed [SAMPLE_W-1:0] nco_cos_high = $signed(
+      {{(SAMPLE_W - BYTE_W) {nco_cos[2*BYTE_W-1]}}, nco_cos[2*BYTE_W-1:BYTE_W]}
+  );
+  wire signed [SAMPLE_W-1:0] nco_sin_high = $signed(
+      {{(SAMPLE_W - BYTE_W) {nco_sin[2*BYTE_W-1]}}, nco_sin[2*BYTE_W-1:BYTE_W]}
+  );
+  wire signed [SAMPLE_W-1:0] nco_cos_cross_low = $signed({{(SAMPLE_W - BYTE_W) {1'b0}}, nco_cos_cross[BYTE_W-1:0]});
+  wire signed [SAMPLE_W-1:0] nco_sin_cross_low = $signed({{(SAMPLE_W - BYTE_W) {1'b0}}, nco_sin_cross[BYTE_W-1:0]});
+  wire signed [SAMPLE_W-1:0] nco_cos_cross_high = $signed(
+      {{(SAMPLE_W - BYTE_W) {nco_cos_cross[2*BYTE_W-1]}}, nco_cos_cross[2*BYTE_W-1:BYTE_W]}
+  );
+  wire signed [SAMPLE_W-1:0] nco_sin_cross_high = $signed(
+      {{(SAMPLE_W - BYTE_W) {nco_sin_cross[2*BYTE_W-1]}}, nco_sin_cross[2*BYTE_W-1:BYTE_W]}
+  );
 
   always @(posedge clk) begin
     prod_ic_low_reg  <= y_i_reg * nco_cos_low;
@@ -716,14 +724,22 @@ module bw_ingress_lane #(
   reg signed [CANCEL_HIGH_W-1:0] cancel_is_high_reg;
   reg signed [CANCEL_HIGH_W-1:0] cancel_qc_high_reg;
 
-  wire signed [BYTE_W:0] cancel_cos_low = $signed({1'b0, cancel_cos[BYTE_W-1:0]});
-  wire signed [BYTE_W:0] cancel_sin_low = $signed({1'b0, cancel_sin[BYTE_W-1:0]});
-  wire signed [BYTE_W-1:0] cancel_cos_high = $signed(cancel_cos[2*BYTE_W-1:BYTE_W]);
-  wire signed [BYTE_W-1:0] cancel_sin_high = $signed(cancel_sin[2*BYTE_W-1:BYTE_W]);
-  wire signed [BYTE_W:0] cancel_cos_cross_low = $signed({1'b0, cancel_cos_cross[BYTE_W-1:0]});
-  wire signed [BYTE_W:0] cancel_sin_cross_low = $signed({1'b0, cancel_sin_cross[BYTE_W-1:0]});
-  wire signed [BYTE_W-1:0] cancel_cos_cross_high = $signed(cancel_cos_cross[2*BYTE_W-1:BYTE_W]);
-  wire signed [BYTE_W-1:0] cancel_sin_cross_high = $signed(cancel_sin_cross[2*BYTE_W-1:BYTE_W]);
+  wire signed [AMP_W-1:0] cancel_cos_low = $signed({{(AMP_W - BYTE_W) {1'b0}}, cancel_cos[BYTE_W-1:0]});
+  wire signed [AMP_W-1:0] cancel_sin_low = $signed({{(AMP_W - BYTE_W) {1'b0}}, cancel_sin[BYTE_W-1:0]});
+  wire signed [AMP_W-1:0] cancel_cos_high = $signed(
+      {{(AMP_W - BYTE_W) {cancel_cos[2*BYTE_W-1]}}, cancel_cos[2*BYTE_W-1:BYTE_W]}
+  );
+  wire signed [AMP_W-1:0] cancel_sin_high = $signed(
+      {{(AMP_W - BYTE_W) {cancel_sin[2*BYTE_W-1]}}, cancel_sin[2*BYTE_W-1:BYTE_W]}
+  );
+  wire signed [AMP_W-1:0] cancel_cos_cross_low = $signed({{(AMP_W - BYTE_W) {1'b0}}, cancel_cos_cross[BYTE_W-1:0]});
+  wire signed [AMP_W-1:0] cancel_sin_cross_low = $signed({{(AMP_W - BYTE_W) {1'b0}}, cancel_sin_cross[BYTE_W-1:0]});
+  wire signed [AMP_W-1:0] cancel_cos_cross_high = $signed(
+      {{(AMP_W - BYTE_W) {cancel_cos_cross[2*BYTE_W-1]}}, cancel_cos_cross[2*BYTE_W-1:BYTE_W]}
+  );
+  wire signed [AMP_W-1:0] cancel_sin_cross_high = $signed(
+      {{(AMP_W - BYTE_W) {cancel_sin_cross[2*BYTE_W-1]}}, cancel_sin_cross[2*BYTE_W-1:BYTE_W]}
+  );
 
   always @(posedge clk) begin
     cancel_ic_low_reg  <= active_i_reg[0] * cancel_cos_low;

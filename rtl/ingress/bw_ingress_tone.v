@@ -308,18 +308,18 @@ module bw_ingress_tone #(
   reg [3:0] b_shift_reg;
   reg b_valid_reg;
 
-  wire signed [8:0] z1_i_low = $signed({1'b0, a_z1_i_reg[7:0]});
-  wire signed [8:0] z1_q_low = $signed({1'b0, a_z1_q_reg[7:0]});
-  wire signed [8:0] z1_i_cross_low = $signed({1'b0, a_z1_i_cross_reg[7:0]});
-  wire signed [8:0] z1_q_cross_low = $signed({1'b0, a_z1_q_cross_reg[7:0]});
-  wire signed [7:0] z1_i_high = $signed(a_z1_i_reg[15:8]);
-  wire signed [7:0] z1_q_high = $signed(a_z1_q_reg[15:8]);
-  wire signed [7:0] z1_i_cross_high = $signed(a_z1_i_cross_reg[15:8]);
-  wire signed [7:0] z1_q_cross_high = $signed(a_z1_q_cross_reg[15:8]);
-  wire signed [8:0] amp_i_low = $signed({1'b0, a_amp_i_reg[7:0]});
-  wire signed [8:0] amp_q_low = $signed({1'b0, a_amp_q_reg[7:0]});
-  wire signed [8:0] amp_i_high = $signed(a_amp_i_reg[AMP_W-1:8]);
-  wire signed [8:0] amp_q_high = $signed(a_amp_q_reg[AMP_W-1:8]);
+  wire signed [15:0] z1_i_low = $signed({8'd0, a_z1_i_reg[7:0]});
+  wire signed [15:0] z1_q_low = $signed({8'd0, a_z1_q_reg[7:0]});
+  wire signed [15:0] z1_i_cross_low = $signed({8'd0, a_z1_i_cross_reg[7:0]});
+  wire signed [15:0] z1_q_cross_low = $signed({8'd0, a_z1_q_cross_reg[7:0]});
+  wire signed [15:0] z1_i_high = $signed({{8{a_z1_i_reg[15]}}, a_z1_i_reg[15:8]});
+  wire signed [15:0] z1_q_high = $signed({{8{a_z1_q_reg[15]}}, a_z1_q_reg[15:8]});
+  wire signed [15:0] z1_i_cross_high = $signed({{8{a_z1_i_cross_reg[15]}}, a_z1_i_cross_reg[15:8]});
+  wire signed [15:0] z1_q_cross_high = $signed({{8{a_z1_q_cross_reg[15]}}, a_z1_q_cross_reg[15:8]});
+  wire signed [AMP_W-1:0] amp_i_low = $signed({{(AMP_W - 8) {1'b0}}, a_amp_i_reg[7:0]});
+  wire signed [AMP_W-1:0] amp_q_low = $signed({{(AMP_W - 8) {1'b0}}, a_amp_q_reg[7:0]});
+  wire signed [AMP_W-1:0] amp_i_high = $signed({{8{a_amp_i_reg[AMP_W-1]}}, a_amp_i_reg[AMP_W-1:8]});
+  wire signed [AMP_W-1:0] amp_q_high = $signed({{8{a_amp_q_reg[AMP_W-1]}}, a_amp_q_reg[AMP_W-1:8]});
 
   always @(posedge clk) begin
     b_rr_low_reg       <= a_z2_i_reg * z1_i_low;

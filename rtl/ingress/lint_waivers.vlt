@@ -19,3 +19,6 @@ lint_off -rule UNUSEDSIGNAL -file "*/bw_ingress_health.v" -match "*'variance_ful
 // low 24 bits of the normalized drift, which fits them by construction.
 lint_off -rule UNUSEDSIGNAL -file "*/bw_ingress_tone.v" -match "*'lane_number'*"
 lint_off -rule UNUSEDSIGNAL -file "*/bw_ingress_tone.v" -match "*'drift_*_scaled'*"
+
+// The checker's expected cancel and correlation terms drop the rounded-off bits.
+lint_off -rule UNUSEDSIGNAL -file "*/bw_ingress_checker.sv" -match "*'full'*"
