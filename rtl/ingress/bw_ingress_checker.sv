@@ -52,6 +52,7 @@ module bw_ingress_checker #(
     input logic [        4*15-1:0] lane_decay_select_i,
     input logic [        4*15-1:0] lane_decay_select_q,
     input logic [         3*2-1:0] lane_z_controls,
+    input logic [           5:0] lane_period_controls,
     input logic [           3:0] cordic_step,
     input logic [           3:0] cordic_step_x,
     input logic [           3:0] cordic_step_y,
@@ -199,6 +200,11 @@ module bw_ingress_checker #(
       lane_z_controls[1] == lane_z_controls[0] && lane_z_controls[3] == lane_z_controls[2] &&
       lane_z_controls[5] == lane_z_controls[4]);
 
+  period_controls_agree :
+  assert property (@(posedge clk) disable iff (rst)
+      lane_period_controls[5:4] == lane_period_controls[1:0] &&
+      lane_period_controls[3:2] == lane_period_controls[1:0]);
+
   cordic_steps_agree :
   assert property (@(posedge clk) disable iff (rst)
       cordic_step_x == cordic_step && cordic_step_y == cordic_step);
@@ -279,6 +285,9 @@ bind bw_ingress bw_ingress_checker #(
                           g_lane[0].u_lane.decay_select_q_reg[1], g_lane[0].u_lane.decay_select_q_reg[0]}),
     .lane_z_controls  ({g_lane[0].u_lane.z2_add_reg, g_lane[0].u_lane.z1_add_reg,
                         g_lane[0].u_lane.z1_load_reg}),
+    .lane_period_controls({g_lane[0].u_lane.first_d2_count_reg, g_lane[0].u_lane.enable_d2_count_reg,
+                           g_lane[0].u_lane.first_d2_power_reg, g_lane[0].u_lane.enable_d2_power_reg,
+                           g_lane[0].u_lane.first_d2_reg, g_lane[0].u_lane.enable_d2_reg}),
     .cordic_step      (u_tone.u_cordic.step_reg),
     .cordic_step_x    (u_tone.u_cordic.step_x_reg),
     .cordic_step_y    (u_tone.u_cordic.step_y_reg),

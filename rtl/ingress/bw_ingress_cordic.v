@@ -56,6 +56,36 @@ module bw_ingress_cordic #(
   wire signed [ WORK_W-1:0] y_shifted = y_reg >>> step_y_reg;
   wire signed [ANGLE_W-1:0] step_angle = $signed(arctan(step_reg));
 
+  // Add or subtract the shifted values through a prefix adder, as the
+  // complement plus one when y is negative
+  wire y_negative = y_reg < 0;
+  wire [WORK_W-1:0] x_step;
+  wire [WORK_W-1:0] y_step;
+
+  bw_ingress_sum #(
+      .WIDTH(WORK_W),
+      .TERMS(3)
+  ) u_x_step (
+      .terms({
+        x_reg,
+        y_negative ? ~y_shifted : y_shifted,
+        {{(WORK_W - 1) {1'b0}}, y_negative}
+      }),
+      .sum(x_step)
+  );
+
+  bw_ingress_sum #(
+      .WIDTH(WORK_W),
+      .TERMS(3)
+  ) u_y_step (
+      .terms({
+        y_reg,
+        y_negative ? x_shifted : ~x_shifted,
+        {{(WORK_W - 1) {1'b0}}, !y_negative}
+      }),
+      .sum(y_step)
+  );
+
   // Copy the step for each shifter
   always @(posedge clk) begin
     if (rst || start) begin
@@ -97,14 +127,12 @@ module bw_ingress_cordic #(
         z_reg <= {ANGLE_W{1'b0}};
       end
     end else if (busy_reg) begin
-      if (y_reg >= 0) begin
-        x_reg <= x_reg + y_shifted;
-        y_reg <= y_reg - x_shifted;
-        z_reg <= z_reg + step_angle;
-      end else begin
-        x_reg <= x_reg - y_shifted;
-        y_reg <= y_reg + x_shifted;
+      x_reg <= $signed(x_step);
+      y_reg <= $signed(y_step);
+      if (y_negative) begin
         z_reg <= z_reg - step_angle;
+      end else begin
+        z_reg <= z_reg + step_angle;
       end
     end
   end

@@ -305,6 +305,8 @@ module bw_ingress_lane #(
   reg                       first_d2_reg;
   reg                       enable_d2_power_reg;
   reg                       first_d2_power_reg;
+  reg                       enable_d2_count_reg;
+  reg                       first_d2_count_reg;
 
   wire signed [2*ADC_W-1:0] square_i = stat_i_reg * stat_i_reg;
   wire signed [2*ADC_W-1:0] square_q = stat_q_reg * stat_q_reg;
@@ -323,11 +325,15 @@ module bw_ingress_lane #(
       first_d2_reg        <= 1'b0;
       enable_d2_power_reg <= 1'b0;
       first_d2_power_reg  <= 1'b0;
+      enable_d2_count_reg <= 1'b0;
+      first_d2_count_reg  <= 1'b0;
     end else begin
       enable_d2_reg       <= enable_d1_reg;
       first_d2_reg        <= first_d1_reg;
       enable_d2_power_reg <= enable_d1_reg;
       first_d2_power_reg  <= first_d1_reg;
+      enable_d2_count_reg <= enable_d1_reg;
+      first_d2_count_reg  <= first_d1_reg;
     end
   end
 
@@ -358,13 +364,29 @@ module bw_ingress_lane #(
     end
   end
 
+  wire [POW_W-1:0] power_next;
+
+  bw_ingress_sum #(
+      .WIDTH(POW_W),
+      .TERMS(2)
+  ) u_power_sum (
+      .terms({power_reg, term_power}),
+      .sum  (power_next)
+  );
+
   always @(posedge clk) begin
     if (first_d2_power_reg) begin
-      power_reg      <= term_power;
+      power_reg <= term_power;
+    end else if (enable_d2_power_reg) begin
+      power_reg <= power_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (first_d2_count_reg) begin
       sat_count_reg  <= term_sat;
       drop_count_reg <= term_drop;
-    end else if (enable_d2_power_reg) begin
-      power_reg      <= power_reg + term_power;
+    end else if (enable_d2_count_reg) begin
       sat_count_reg  <= sat_count_reg + term_sat;
       drop_count_reg <= drop_count_reg + term_drop;
     end
