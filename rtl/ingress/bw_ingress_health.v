@@ -82,15 +82,15 @@ module bw_ingress_health #(
 
   // Keep one copy of each sum for every product that reads it, because a
   // single copy drives too many loads of the multipliers
-  reg signed [  SUM_W-1:0] s1_sum_i_reg [0:2];
-  reg signed [  SUM_W-1:0] s1_sum_q_reg [0:2];
+  reg signed [  SUM_W-1:0] s1_sum_i_reg [0:3];
+  reg signed [  SUM_W-1:0] s1_sum_q_reg [0:3];
   reg        [  POW_W-1:0] s1_power_reg;
   reg        [COUNT_W-1:0] s1_sat_reg;
   reg        [COUNT_W-1:0] s1_drop_reg;
   integer                  copy;
 
   always @(posedge clk) begin
-    for (copy = 0; copy < 3; copy = copy + 1) begin
+    for (copy = 0; copy < 4; copy = copy + 1) begin
       s1_sum_i_reg[copy] <= $signed(lane_sum_i[feed_lane]);
       s1_sum_q_reg[copy] <= $signed(lane_sum_q[feed_lane]);
     end
@@ -122,8 +122,8 @@ module bw_ingress_health #(
   wire signed [PART_W-1:0] high_q_cross = $signed(
       {{(PART_W - HIGH_W) {s1_sum_q_reg[1][SUM_W-1]}}, s1_sum_q_reg[1][SUM_W-1:12]}
   );
-  wire signed [PART_W-1:0] low_i_cross = $signed({1'b0, s1_sum_i_reg[1][11:0]});
-  wire signed [PART_W-1:0] low_q_cross = $signed({1'b0, s1_sum_q_reg[1][11:0]});
+  wire signed [PART_W-1:0] low_i_cross = $signed({1'b0, s1_sum_i_reg[3][11:0]});
+  wire signed [PART_W-1:0] low_q_cross = $signed({1'b0, s1_sum_q_reg[3][11:0]});
   wire signed [PART_W-1:0] low_i_square = $signed({1'b0, s1_sum_i_reg[2][11:0]});
   wire signed [PART_W-1:0] low_q_square = $signed({1'b0, s1_sum_q_reg[2][11:0]});
 
