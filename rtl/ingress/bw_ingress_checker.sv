@@ -56,8 +56,8 @@ module bw_ingress_checker #(
     input logic [           3:0] cordic_step,
     input logic [           3:0] cordic_step_x,
     input logic [           3:0] cordic_step_y,
-    input logic [   4*SUM_W-1:0] health_sum_i,
-    input logic [   4*SUM_W-1:0] health_sum_q
+    input logic [   5*SUM_W-1:0] health_sum_i,
+    input logic [   5*SUM_W-1:0] health_sum_q
 );
 
   localparam [3:0] LATENCY = 4'd8;
@@ -213,7 +213,7 @@ module bw_ingress_checker #(
   health_copies_agree :
   assert property (@(posedge clk) disable iff (rst) settled > 1 && !$isunknown(health_sum_i[SUM_W-1:0]) &&
       !$isunknown(health_sum_q[SUM_W-1:0]) |->
-      health_sum_i == {4{health_sum_i[SUM_W-1:0]}} && health_sum_q == {4{health_sum_q[SUM_W-1:0]}});
+      health_sum_i == {5{health_sum_i[SUM_W-1:0]}} && health_sum_q == {5{health_sum_q[SUM_W-1:0]}});
 
   // Coverage
   lane_masked :
@@ -291,8 +291,8 @@ bind bw_ingress bw_ingress_checker #(
     .cordic_step      (u_tone.u_cordic.step_reg),
     .cordic_step_x    (u_tone.u_cordic.step_x_reg),
     .cordic_step_y    (u_tone.u_cordic.step_y_reg),
-    .health_sum_i     ({u_health.s1_sum_i_reg[3], u_health.s1_sum_i_reg[2], u_health.s1_sum_i_reg[1],
+    .health_sum_i     ({u_health.s1_sum_i_reg[4], u_health.s1_sum_i_reg[3], u_health.s1_sum_i_reg[2], u_health.s1_sum_i_reg[1],
                         u_health.s1_sum_i_reg[0]}),
-    .health_sum_q     ({u_health.s1_sum_q_reg[3], u_health.s1_sum_q_reg[2], u_health.s1_sum_q_reg[1],
+    .health_sum_q     ({u_health.s1_sum_q_reg[4], u_health.s1_sum_q_reg[3], u_health.s1_sum_q_reg[2], u_health.s1_sum_q_reg[1],
                         u_health.s1_sum_q_reg[0]})
 );

@@ -82,15 +82,15 @@ module bw_ingress_health #(
 
   // Keep one copy of each sum for every product that reads it, because a
   // single copy drives too many loads of the multipliers
-  reg signed [  SUM_W-1:0] s1_sum_i_reg [0:3];
-  reg signed [  SUM_W-1:0] s1_sum_q_reg [0:3];
+  reg signed [  SUM_W-1:0] s1_sum_i_reg [0:4];
+  reg signed [  SUM_W-1:0] s1_sum_q_reg [0:4];
   reg        [  POW_W-1:0] s1_power_reg;
   reg        [COUNT_W-1:0] s1_sat_reg;
   reg        [COUNT_W-1:0] s1_drop_reg;
   integer                  copy;
 
   always @(posedge clk) begin
-    for (copy = 0; copy < 4; copy = copy + 1) begin
+    for (copy = 0; copy < 5; copy = copy + 1) begin
       s1_sum_i_reg[copy] <= $signed(lane_sum_i[feed_lane]);
       s1_sum_q_reg[copy] <= $signed(lane_sum_q[feed_lane]);
     end
@@ -99,12 +99,15 @@ module bw_ingress_health #(
     s1_drop_reg  <= lane_drop[feed_lane];
   end
 
-  // Square the sums from 13-bit parts
+  // Square the sums from 13-bit parts, with the cross product split at bit 6
+  // of the low part
   reg signed [SQ_W-1:0] s2_hh_i_reg;
   reg signed [SQ_W-1:0] s2_hl_i_reg;
+  reg signed [SQ_W-1:0] s2_hl_late_i_reg;
   reg signed [SQ_W-1:0] s2_ll_i_reg;
   reg signed [SQ_W-1:0] s2_hh_q_reg;
   reg signed [SQ_W-1:0] s2_hl_q_reg;
+  reg signed [SQ_W-1:0] s2_hl_late_q_reg;
   reg signed [SQ_W-1:0] s2_ll_q_reg;
   reg [POW_W-1:0] s2_power_reg;
   reg [COUNT_W-1:0] s2_sat_reg;
@@ -122,17 +125,27 @@ module bw_ingress_health #(
   wire signed [PART_W-1:0] high_q_cross = $signed(
       {{(PART_W - HIGH_W) {s1_sum_q_reg[1][SUM_W-1]}}, s1_sum_q_reg[1][SUM_W-1:12]}
   );
-  wire signed [PART_W-1:0] low_i_cross = $signed({1'b0, s1_sum_i_reg[3][11:0]});
-  wire signed [PART_W-1:0] low_q_cross = $signed({1'b0, s1_sum_q_reg[3][11:0]});
+  wire signed [PART_W-1:0] high_i_late = $signed(
+      {{(PART_W - HIGH_W) {s1_sum_i_reg[4][SUM_W-1]}}, s1_sum_i_reg[4][SUM_W-1:12]}
+  );
+  wire signed [PART_W-1:0] high_q_late = $signed(
+      {{(PART_W - HIGH_W) {s1_sum_q_reg[4][SUM_W-1]}}, s1_sum_q_reg[4][SUM_W-1:12]}
+  );
+  wire signed [PART_W-1:0] low_i_early = $signed({7'd0, s1_sum_i_reg[3][11:6]});
+  wire signed [PART_W-1:0] low_q_early = $signed({7'd0, s1_sum_q_reg[3][11:6]});
+  wire signed [PART_W-1:0] low_i_late = $signed({7'd0, s1_sum_i_reg[3][5:0]});
+  wire signed [PART_W-1:0] low_q_late = $signed({7'd0, s1_sum_q_reg[3][5:0]});
   wire signed [PART_W-1:0] low_i_square = $signed({1'b0, s1_sum_i_reg[2][11:0]});
   wire signed [PART_W-1:0] low_q_square = $signed({1'b0, s1_sum_q_reg[2][11:0]});
 
   always @(posedge clk) begin
     s2_hh_i_reg  <= high_i_square * high_i_square;
-    s2_hl_i_reg  <= high_i_cross * low_i_cross;
+    s2_hl_i_reg  <= high_i_cross * low_i_early;
+    s2_hl_late_i_reg <= high_i_late * low_i_late;
     s2_ll_i_reg  <= low_i_square * low_i_square;
     s2_hh_q_reg  <= high_q_square * high_q_square;
-    s2_hl_q_reg  <= high_q_cross * low_q_cross;
+    s2_hl_q_reg  <= high_q_cross * low_q_early;
+    s2_hl_late_q_reg <= high_q_late * low_q_late;
     s2_ll_q_reg  <= low_q_square * low_q_square;
     s2_power_reg <= s1_power_reg;
     s2_sat_reg   <= s1_sat_reg;
@@ -145,9 +158,28 @@ module bw_ingress_health #(
   reg [COUNT_W-1:0] s3_sat_reg;
   reg [COUNT_W-1:0] s3_drop_reg;
 
+  wire [SQ_W-1:0] square_i;
+  wire [SQ_W-1:0] square_q;
+
+  bw_ingress_sum #(
+      .WIDTH(SQ_W),
+      .TERMS(4)
+  ) u_square_i (
+      .terms({s2_hh_i_reg <<< 24, s2_hl_i_reg <<< 19, s2_hl_late_i_reg <<< 13, s2_ll_i_reg}),
+      .sum  (square_i)
+  );
+
+  bw_ingress_sum #(
+      .WIDTH(SQ_W),
+      .TERMS(4)
+  ) u_square_q (
+      .terms({s2_hh_q_reg <<< 24, s2_hl_q_reg <<< 19, s2_hl_late_q_reg <<< 13, s2_ll_q_reg}),
+      .sum  (square_q)
+  );
+
   always @(posedge clk) begin
-    s3_square_i_reg <= $unsigned((s2_hh_i_reg <<< 24) + (s2_hl_i_reg <<< 13) + s2_ll_i_reg);
-    s3_square_q_reg <= $unsigned((s2_hh_q_reg <<< 24) + (s2_hl_q_reg <<< 13) + s2_ll_q_reg);
+    s3_square_i_reg <= square_i;
+    s3_square_q_reg <= square_q;
     s3_power_reg    <= s2_power_reg;
     s3_sat_reg      <= s2_sat_reg;
     s3_drop_reg     <= s2_drop_reg;

@@ -426,6 +426,16 @@ module bw_ingress_tone #(
   reg signed [      SUM_W-1:0] drift_imag_reg;
   reg        [POWER_SUM_W-1:0] power_sum_reg;
 
+  wire [POWER_SUM_W-1:0] power_sum_next;
+
+  bw_ingress_sum #(
+      .WIDTH(POWER_SUM_W),
+      .TERMS(2)
+  ) u_power_total (
+      .terms({power_sum_reg, {(POWER_SUM_W - 2 * AMP_W - 1) {1'b0}}, d_power_reg}),
+      .sum  (power_sum_next)
+  );
+
   always @(posedge clk) begin
     if (period_estimate) begin
       drift_real_reg <= {SUM_W{1'b0}};
@@ -434,7 +444,7 @@ module bw_ingress_tone #(
     end else if (d_valid_reg) begin
       drift_real_reg <= drift_real_reg + d_real_reg;
       drift_imag_reg <= drift_imag_reg + d_imag_reg;
-      power_sum_reg  <= power_sum_reg + {{(POWER_SUM_W - 2 * AMP_W - 1) {1'b0}}, d_power_reg};
+      power_sum_reg  <= power_sum_next;
     end
   end
 
