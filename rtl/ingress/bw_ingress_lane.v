@@ -19,6 +19,10 @@ module bw_ingress_lane #(
     input  wire signed [           15:0] nco_sin,
     input  wire signed [           15:0] cancel_cos,
     input  wire signed [           15:0] cancel_sin,
+    input  wire signed [           15:0] nco_cos_cross,
+    input  wire signed [           15:0] nco_sin_cross,
+    input  wire signed [           15:0] cancel_cos_cross,
+    input  wire signed [           15:0] cancel_sin_cross,
     input  wire                          amp_load,
     input  wire                          out_valid,
     input  wire                          snapshot,
@@ -45,6 +49,8 @@ module bw_ingress_lane #(
   localparam ADC_W = `BW_ADC_W;
   localparam SAMPLE_W = `BW_SAMPLE_W;
   localparam DC_W = 32;
+  localparam DC_PARTS = 4;
+  localparam DC_PART_W = DC_W / DC_PARTS;
   localparam SUM_W = ADC_W + LOG2N_MAX;
   localparam POW_W = 2 * ADC_W + LOG2N_MAX;
   localparam COUNT_W = LOG2N_MAX + 1;
@@ -53,6 +59,20 @@ module bw_ingress_lane #(
   localparam Z_W = CORR_W + LOG2N_MAX - 1;
   localparam AMP_W = 17;
   localparam CANCEL_W = 19;
+  localparam BYTE_W = 8;
+  localparam LOW_PART_W = SAMPLE_W + BYTE_W + 1;
+  localparam HIGH_PART_W = SAMPLE_W + BYTE_W;
+  localparam CORR_SUM_W = 2 * SAMPLE_W + 1;
+  localparam CANCEL_LOW_W = AMP_W + BYTE_W + 1;
+  localparam CANCEL_HIGH_W = AMP_W + BYTE_W;
+  localparam CANCEL_SUM_W = AMP_W + 17;
+
+  localparam [CORR_SUM_W-1:0] CORR_ROUND = 1 << 14;
+  localparam [CANCEL_SUM_W-1:0] CANCEL_ROUND = 1 << 14;
+
+  // Rounding constant with the two ones that complete the complements
+  localparam [CORR_SUM_W-1:0] CORR_ROUND_DIFF = (1 << 14) + 2;
+  localparam [CANCEL_SUM_W-1:0] CANCEL_ROUND_DIFF = (1 << 14) + 2;
   localparam NORM_W = 16;
   localparam Y_DELAY = 5;
   localparam DROP_DELAY = 6;
@@ -89,7 +109,8 @@ module bw_ingress_lane #(
   reg signed [DC_W-1:0] term_q_reg;
   reg signed [SAMPLE_W-1:0] x_i_reg;
   reg signed [SAMPLE_W-1:0] x_q_reg;
-  reg [15:1] decay_select_reg;
+  reg [15:1] decay_select_i_reg[0:DC_PARTS-1];
+  reg [15:1] decay_select_q_reg[0:DC_PARTS-1];
   reg dc_clear_reg;
   reg dc_track_reg;
 
@@ -98,12 +119,17 @@ module bw_ingress_lane #(
   wire signed [DC_W-1:0] x_q_wide = $signed({{(DC_W - SAMPLE_W) {x_q[SAMPLE_W-1]}}, x_q});
   wire [15:1] decay_decoded = 15'd1 << (dc_shift - 4'd1);
 
+  integer part;
+
   always @(posedge clk) begin
     term_i_reg <= x_i_wide <<< dc_up_shift;
     term_q_reg <= x_q_wide <<< dc_up_shift;
     x_i_reg <= x_i;
     x_q_reg <= x_q;
-    decay_select_reg <= decay_decoded;
+    for (part = 0; part < DC_PARTS; part = part + 1) begin
+      decay_select_i_reg[part] <= decay_decoded;
+      decay_select_q_reg[part] <= decay_decoded;
+    end
   end
 
   always @(posedge clk) begin
@@ -116,26 +142,58 @@ module bw_ingress_lane #(
     end
   end
 
-  // DC tracking, one clock after the sample
+  // DC tracking, one clock after the sample, with one copy of the decoded
+  // shift for each byte of the decay
   reg signed [DC_W-1:0] dc_i_reg;
   reg signed [DC_W-1:0] dc_q_reg;
   reg signed [DC_W-1:0] decay_i;
   reg signed [DC_W-1:0] decay_q;
+  reg signed [DC_W-1:0] shifted_i;
+  reg signed [DC_W-1:0] shifted_q;
   integer shift;
+  integer byte_index;
 
   always @(*) begin
     decay_i = {DC_W{1'b0}};
     decay_q = {DC_W{1'b0}};
     for (shift = 1; shift < 16; shift = shift + 1) begin
-      if (decay_select_reg[shift]) begin
-        decay_i = decay_i | (dc_i_reg >>> shift);
-        decay_q = decay_q | (dc_q_reg >>> shift);
+      shifted_i = dc_i_reg >>> shift;
+      shifted_q = dc_q_reg >>> shift;
+      for (byte_index = 0; byte_index < DC_PARTS; byte_index = byte_index + 1) begin
+        if (decay_select_i_reg[byte_index][shift]) begin
+          decay_i[byte_index*DC_PART_W+:DC_PART_W] = decay_i[byte_index*DC_PART_W+:DC_PART_W] |
+              shifted_i[byte_index*DC_PART_W+:DC_PART_W];
+        end
+        if (decay_select_q_reg[byte_index][shift]) begin
+          decay_q[byte_index*DC_PART_W+:DC_PART_W] = decay_q[byte_index*DC_PART_W+:DC_PART_W] |
+              shifted_q[byte_index*DC_PART_W+:DC_PART_W];
+        end
       end
     end
   end
 
-  wire signed [DC_W-1:0] dc_i_next = dc_i_reg - decay_i + term_i_reg;
-  wire signed [DC_W-1:0] dc_q_next = dc_q_reg - decay_q + term_q_reg;
+  // Subtract the decay as its complement plus one
+  wire [DC_W-1:0] dc_i_sum;
+  wire [DC_W-1:0] dc_q_sum;
+
+  bw_ingress_sum #(
+      .WIDTH(DC_W),
+      .TERMS(4)
+  ) u_dc_i_sum (
+      .terms({dc_i_reg, ~decay_i, term_i_reg, {{(DC_W - 1) {1'b0}}, 1'b1}}),
+      .sum  (dc_i_sum)
+  );
+
+  bw_ingress_sum #(
+      .WIDTH(DC_W),
+      .TERMS(4)
+  ) u_dc_q_sum (
+      .terms({dc_q_reg, ~decay_q, term_q_reg, {{(DC_W - 1) {1'b0}}, 1'b1}}),
+      .sum  (dc_q_sum)
+  );
+
+  wire signed [DC_W-1:0] dc_i_next = $signed(dc_i_sum);
+  wire signed [DC_W-1:0] dc_q_next = $signed(dc_q_sum);
 
   always @(posedge clk) begin
     if (rst || dc_clear_reg) begin
@@ -245,6 +303,10 @@ module bw_ingress_lane #(
   reg                       drop_d2_reg;
   reg                       enable_d2_reg;
   reg                       first_d2_reg;
+  reg                       enable_d2_power_reg;
+  reg                       first_d2_power_reg;
+  reg                       enable_d2_count_reg;
+  reg                       first_d2_count_reg;
 
   wire signed [2*ADC_W-1:0] square_i = stat_i_reg * stat_i_reg;
   wire signed [2*ADC_W-1:0] square_q = stat_q_reg * stat_q_reg;
@@ -259,11 +321,19 @@ module bw_ingress_lane #(
 
   always @(posedge clk) begin
     if (rst) begin
-      enable_d2_reg <= 1'b0;
-      first_d2_reg  <= 1'b0;
+      enable_d2_reg       <= 1'b0;
+      first_d2_reg        <= 1'b0;
+      enable_d2_power_reg <= 1'b0;
+      first_d2_power_reg  <= 1'b0;
+      enable_d2_count_reg <= 1'b0;
+      first_d2_count_reg  <= 1'b0;
     end else begin
-      enable_d2_reg <= enable_d1_reg;
-      first_d2_reg  <= first_d1_reg;
+      enable_d2_reg       <= enable_d1_reg;
+      first_d2_reg        <= first_d1_reg;
+      enable_d2_power_reg <= enable_d1_reg;
+      first_d2_power_reg  <= first_d1_reg;
+      enable_d2_count_reg <= enable_d1_reg;
+      first_d2_count_reg  <= first_d1_reg;
     end
   end
 
@@ -286,15 +356,37 @@ module bw_ingress_lane #(
 
   always @(posedge clk) begin
     if (first_d2_reg) begin
-      sum_i_reg      <= term_i;
-      sum_q_reg      <= term_q;
-      power_reg      <= term_power;
+      sum_i_reg <= term_i;
+      sum_q_reg <= term_q;
+    end else if (enable_d2_reg) begin
+      sum_i_reg <= sum_i_reg + term_i;
+      sum_q_reg <= sum_q_reg + term_q;
+    end
+  end
+
+  wire [POW_W-1:0] power_next;
+
+  bw_ingress_sum #(
+      .WIDTH(POW_W),
+      .TERMS(2)
+  ) u_power_sum (
+      .terms({power_reg, term_power}),
+      .sum  (power_next)
+  );
+
+  always @(posedge clk) begin
+    if (first_d2_power_reg) begin
+      power_reg <= term_power;
+    end else if (enable_d2_power_reg) begin
+      power_reg <= power_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (first_d2_count_reg) begin
       sat_count_reg  <= term_sat;
       drop_count_reg <= term_drop;
-    end else if (enable_d2_reg) begin
-      sum_i_reg      <= sum_i_reg + term_i;
-      sum_q_reg      <= sum_q_reg + term_q;
-      power_reg      <= power_reg + term_power;
+    end else if (enable_d2_count_reg) begin
       sat_count_reg  <= sat_count_reg + term_sat;
       drop_count_reg <= drop_count_reg + term_drop;
     end
@@ -323,52 +415,132 @@ module bw_ingress_lane #(
   assign hold_sat   = hold_sat_reg;
   assign hold_drop  = hold_drop_reg;
 
-  // Correlate with the NCO
-  reg signed [31:0] prod_ic_reg;
-  reg signed [31:0] prod_qs_reg;
-  reg signed [31:0] prod_qc_reg;
-  reg signed [31:0] prod_is_reg;
-  reg               half_d2_reg;
-  reg               half_d3_reg;
+  // Correlate with the NCO, in partial products of its two bytes
+  reg signed [LOW_PART_W-1:0] prod_ic_low_reg;
+  reg signed [LOW_PART_W-1:0] prod_qs_low_reg;
+  reg signed [LOW_PART_W-1:0] prod_qc_low_reg;
+  reg signed [LOW_PART_W-1:0] prod_is_low_reg;
+  reg signed [HIGH_PART_W-1:0] prod_ic_high_reg;
+  reg signed [HIGH_PART_W-1:0] prod_qs_high_reg;
+  reg signed [HIGH_PART_W-1:0] prod_qc_high_reg;
+  reg signed [HIGH_PART_W-1:0] prod_is_high_reg;
+  reg half_d2_reg;
+  reg half_d3_reg;
+
+  wire signed [SAMPLE_W-1:0] nco_cos_low = $signed({{(SAMPLE_W - BYTE_W) {1'b0}}, nco_cos[BYTE_W-1:0]});
+  wire signed [SAMPLE_W-1:0] nco_sin_low = $signed({{(SAMPLE_W - BYTE_W) {1'b0}}, nco_sin[BYTE_W-1:0]});
+  wire signed [SAMPLE_W-1:0] nco_cos_high = $signed(
+      {{(SAMPLE_W - BYTE_W) {nco_cos[2*BYTE_W-1]}}, nco_cos[2*BYTE_W-1:BYTE_W]}
+  );
+  wire signed [SAMPLE_W-1:0] nco_sin_high = $signed(
+      {{(SAMPLE_W - BYTE_W) {nco_sin[2*BYTE_W-1]}}, nco_sin[2*BYTE_W-1:BYTE_W]}
+  );
+  wire signed [SAMPLE_W-1:0] nco_cos_cross_low = $signed({{(SAMPLE_W - BYTE_W) {1'b0}}, nco_cos_cross[BYTE_W-1:0]});
+  wire signed [SAMPLE_W-1:0] nco_sin_cross_low = $signed({{(SAMPLE_W - BYTE_W) {1'b0}}, nco_sin_cross[BYTE_W-1:0]});
+  wire signed [SAMPLE_W-1:0] nco_cos_cross_high = $signed(
+      {{(SAMPLE_W - BYTE_W) {nco_cos_cross[2*BYTE_W-1]}}, nco_cos_cross[2*BYTE_W-1:BYTE_W]}
+  );
+  wire signed [SAMPLE_W-1:0] nco_sin_cross_high = $signed(
+      {{(SAMPLE_W - BYTE_W) {nco_sin_cross[2*BYTE_W-1]}}, nco_sin_cross[2*BYTE_W-1:BYTE_W]}
+  );
 
   always @(posedge clk) begin
-    prod_ic_reg <= y_i_reg * nco_cos;
-    prod_qs_reg <= y_q_reg * nco_sin;
-    prod_qc_reg <= y_q_reg * nco_cos;
-    prod_is_reg <= y_i_reg * nco_sin;
-    half_d2_reg <= half_d1_reg;
-    half_d3_reg <= half_d2_reg;
+    prod_ic_low_reg  <= y_i_reg * nco_cos_low;
+    prod_qs_low_reg  <= y_q_reg * nco_sin_low;
+    prod_qc_low_reg  <= y_q_reg * nco_cos_cross_low;
+    prod_is_low_reg  <= y_i_reg * nco_sin_cross_low;
+    prod_ic_high_reg <= y_i_reg * nco_cos_high;
+    prod_qs_high_reg <= y_q_reg * nco_sin_high;
+    prod_qc_high_reg <= y_q_reg * nco_cos_cross_high;
+    prod_is_high_reg <= y_i_reg * nco_sin_cross_high;
+    half_d2_reg      <= half_d1_reg;
+    half_d3_reg      <= half_d2_reg;
   end
 
-  // Round the correlation terms
-  reg signed  [CORR_W-1:0] corr_i_reg;
-  reg signed  [CORR_W-1:0] corr_q_reg;
-  reg                      half_d4_reg;
-  reg                      enable_d3_reg;
-  reg                      first_d3_reg;
-  reg                      enable_d4_reg;
-  reg                      first_d4_reg;
+  // Add the partial products and round the correlation terms
+  reg signed [CORR_W-1:0] corr_i_reg;
+  reg signed [CORR_W-1:0] corr_q_reg;
+  reg enable_d3_reg;
+  reg first_d3_reg;
 
-  wire signed [      32:0] corr_i_full = prod_ic_reg + prod_qs_reg + 33'sd16384;
-  wire signed [      32:0] corr_q_full = prod_qc_reg - prod_is_reg + 33'sd16384;
+  wire signed [CORR_SUM_W-1:0] prod_ic_low_wide = $signed({{(CORR_SUM_W - LOW_PART_W) {prod_ic_low_reg[LOW_PART_W-1]}}, prod_ic_low_reg});
+  wire signed [CORR_SUM_W-1:0] prod_ic_high_wide = $signed({{(CORR_SUM_W - HIGH_PART_W) {prod_ic_high_reg[HIGH_PART_W-1]}}, prod_ic_high_reg});
+  wire signed [CORR_SUM_W-1:0] prod_qs_low_wide = $signed({{(CORR_SUM_W - LOW_PART_W) {prod_qs_low_reg[LOW_PART_W-1]}}, prod_qs_low_reg});
+  wire signed [CORR_SUM_W-1:0] prod_qs_high_wide = $signed({{(CORR_SUM_W - HIGH_PART_W) {prod_qs_high_reg[HIGH_PART_W-1]}}, prod_qs_high_reg});
+  wire signed [CORR_SUM_W-1:0] prod_qc_low_wide = $signed({{(CORR_SUM_W - LOW_PART_W) {prod_qc_low_reg[LOW_PART_W-1]}}, prod_qc_low_reg});
+  wire signed [CORR_SUM_W-1:0] prod_qc_high_wide = $signed({{(CORR_SUM_W - HIGH_PART_W) {prod_qc_high_reg[HIGH_PART_W-1]}}, prod_qc_high_reg});
+  wire signed [CORR_SUM_W-1:0] prod_is_low_wide = $signed({{(CORR_SUM_W - LOW_PART_W) {prod_is_low_reg[LOW_PART_W-1]}}, prod_is_low_reg});
+  wire signed [CORR_SUM_W-1:0] prod_is_high_wide = $signed({{(CORR_SUM_W - HIGH_PART_W) {prod_is_high_reg[HIGH_PART_W-1]}}, prod_is_high_reg});
+  // Subtract each partial product as its complement plus one
+  wire [CORR_SUM_W-1:0] corr_i_full;
+  wire [CORR_SUM_W-1:0] corr_q_full;
+
+  bw_ingress_sum #(
+      .WIDTH(CORR_SUM_W),
+      .TERMS(5)
+  ) u_corr_i_sum (
+      .terms({
+        prod_ic_high_wide <<< BYTE_W,
+        prod_ic_low_wide,
+        prod_qs_high_wide <<< BYTE_W,
+        prod_qs_low_wide,
+        CORR_ROUND
+      }),
+      .sum(corr_i_full)
+  );
+
+  bw_ingress_sum #(
+      .WIDTH(CORR_SUM_W),
+      .TERMS(5)
+  ) u_corr_q_sum (
+      .terms({
+        prod_qc_high_wide <<< BYTE_W,
+        prod_qc_low_wide,
+        ~(prod_is_high_wide <<< BYTE_W),
+        ~prod_is_low_wide,
+        CORR_ROUND_DIFF
+      }),
+      .sum(corr_q_full)
+  );
 
   always @(posedge clk) begin
-    corr_i_reg  <= $signed(corr_i_full[32:15]);
-    corr_q_reg  <= $signed(corr_q_full[32:15]);
-    half_d4_reg <= half_d3_reg;
+    corr_i_reg  <= $signed(corr_i_full[CORR_SUM_W-1:15]);
+    corr_q_reg  <= $signed(corr_q_full[CORR_SUM_W-1:15]);
   end
 
   always @(posedge clk) begin
     if (rst) begin
       enable_d3_reg <= 1'b0;
       first_d3_reg  <= 1'b0;
-      enable_d4_reg <= 1'b0;
-      first_d4_reg  <= 1'b0;
     end else begin
       enable_d3_reg <= enable_d2_reg;
       first_d3_reg  <= first_d2_reg;
-      enable_d4_reg <= enable_d3_reg;
-      first_d4_reg  <= first_d3_reg;
+    end
+  end
+
+  // Decode the half-sum controls, one copy for each component
+  reg [1:0] z1_load_reg;
+  reg [1:0] z1_clear_reg;
+  reg [1:0] z1_add_reg;
+  reg [1:0] z2_load_reg;
+  reg [1:0] z2_clear_reg;
+  reg [1:0] z2_add_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      z1_load_reg  <= 2'b00;
+      z1_clear_reg <= 2'b00;
+      z1_add_reg   <= 2'b00;
+      z2_load_reg  <= 2'b00;
+      z2_clear_reg <= 2'b00;
+      z2_add_reg   <= 2'b00;
+    end else begin
+      z1_load_reg  <= {2{first_d3_reg && !half_d3_reg}};
+      z1_clear_reg <= {2{first_d3_reg && half_d3_reg}};
+      z1_add_reg   <= {2{!first_d3_reg && enable_d3_reg && !half_d3_reg}};
+      z2_load_reg  <= {2{first_d3_reg && half_d3_reg}};
+      z2_clear_reg <= {2{first_d3_reg && !half_d3_reg}};
+      z2_add_reg   <= {2{!first_d3_reg && enable_d3_reg && half_d3_reg}};
     end
   end
 
@@ -386,16 +558,32 @@ module bw_ingress_lane #(
   );
 
   always @(posedge clk) begin
-    if (first_d4_reg) begin
-      z1_i_reg <= half_d4_reg ? $signed({Z_W{1'b0}}) : corr_i_wide;
-      z1_q_reg <= half_d4_reg ? $signed({Z_W{1'b0}}) : corr_q_wide;
-      z2_i_reg <= half_d4_reg ? corr_i_wide : $signed({Z_W{1'b0}});
-      z2_q_reg <= half_d4_reg ? corr_q_wide : $signed({Z_W{1'b0}});
-    end else if (enable_d4_reg && !half_d4_reg) begin
+    if (z1_clear_reg[0]) begin
+      z1_i_reg <= {Z_W{1'b0}};
+    end else if (z1_load_reg[0]) begin
+      z1_i_reg <= corr_i_wide;
+    end else if (z1_add_reg[0]) begin
       z1_i_reg <= z1_i_reg + corr_i_wide;
+    end
+    if (z1_clear_reg[1]) begin
+      z1_q_reg <= {Z_W{1'b0}};
+    end else if (z1_load_reg[1]) begin
+      z1_q_reg <= corr_q_wide;
+    end else if (z1_add_reg[1]) begin
       z1_q_reg <= z1_q_reg + corr_q_wide;
-    end else if (enable_d4_reg) begin
+    end
+    if (z2_clear_reg[0]) begin
+      z2_i_reg <= {Z_W{1'b0}};
+    end else if (z2_load_reg[0]) begin
+      z2_i_reg <= corr_i_wide;
+    end else if (z2_add_reg[0]) begin
       z2_i_reg <= z2_i_reg + corr_i_wide;
+    end
+    if (z2_clear_reg[1]) begin
+      z2_q_reg <= {Z_W{1'b0}};
+    end else if (z2_load_reg[1]) begin
+      z2_q_reg <= corr_q_wide;
+    end else if (z2_add_reg[1]) begin
       z2_q_reg <= z2_q_reg + corr_q_wide;
     end
   end
@@ -513,12 +701,10 @@ module bw_ingress_lane #(
   reg signed [AMP_W-1:0] amp_i_reg;
   reg signed [AMP_W-1:0] amp_q_reg;
 
-  // Keep one copy of the active amplitude for each product, because the
-  // multipliers of the cancel term load a single register too heavily
-  (* keep *) reg signed [AMP_W-1:0] active_i_cos_reg;
-  (* keep *) reg signed [AMP_W-1:0] active_i_sin_reg;
-  (* keep *) reg signed [AMP_W-1:0] active_q_cos_reg;
-  (* keep *) reg signed [AMP_W-1:0] active_q_sin_reg;
+  // Keep one copy of the active amplitude for each partial product, because
+  // the multipliers of the cancel term load a single register too heavily
+  reg signed [AMP_W-1:0] active_i_reg[0:3];
+  reg signed [AMP_W-1:0] active_q_reg[0:3];
 
   wire amp_write = estimate_write && !flag_drop_hold_reg && !flag_sat_hold_reg;
 
@@ -536,47 +722,104 @@ module bw_ingress_lane #(
   wire signed [AMP_W-1:0] load_q = amp_write ? est_q : amp_q_reg;
 
   always @(posedge clk) begin
-    if (rst) begin
-      active_i_cos_reg <= {AMP_W{1'b0}};
-      active_i_sin_reg <= {AMP_W{1'b0}};
-      active_q_cos_reg <= {AMP_W{1'b0}};
-      active_q_sin_reg <= {AMP_W{1'b0}};
-    end else if (amp_load) begin
-      active_i_cos_reg <= load_i;
-      active_i_sin_reg <= load_i;
-      active_q_cos_reg <= load_q;
-      active_q_sin_reg <= load_q;
+    for (part = 0; part < 4; part = part + 1) begin
+      if (rst) begin
+        active_i_reg[part] <= {AMP_W{1'b0}};
+        active_q_reg[part] <= {AMP_W{1'b0}};
+      end else if (amp_load) begin
+        active_i_reg[part] <= load_i;
+        active_q_reg[part] <= load_q;
+      end
     end
   end
 
   assign amp_i = $unsigned(amp_i_reg);
   assign amp_q = $unsigned(amp_q_reg);
 
-  // Cancel term
-  reg signed  [AMP_W+15:0] cancel_ic_reg;
-  reg signed  [AMP_W+15:0] cancel_qs_reg;
-  reg signed  [AMP_W+15:0] cancel_is_reg;
-  reg signed  [AMP_W+15:0] cancel_qc_reg;
+  // Cancel term, in partial products of the NCO bytes
+  reg signed [CANCEL_LOW_W-1:0] cancel_ic_low_reg;
+  reg signed [CANCEL_LOW_W-1:0] cancel_qs_low_reg;
+  reg signed [CANCEL_LOW_W-1:0] cancel_is_low_reg;
+  reg signed [CANCEL_LOW_W-1:0] cancel_qc_low_reg;
+  reg signed [CANCEL_HIGH_W-1:0] cancel_ic_high_reg;
+  reg signed [CANCEL_HIGH_W-1:0] cancel_qs_high_reg;
+  reg signed [CANCEL_HIGH_W-1:0] cancel_is_high_reg;
+  reg signed [CANCEL_HIGH_W-1:0] cancel_qc_high_reg;
 
-  wire signed [ AMP_W-1:0] cancel_cos_wide = $signed({cancel_cos[15], cancel_cos});
-  wire signed [ AMP_W-1:0] cancel_sin_wide = $signed({cancel_sin[15], cancel_sin});
+  wire signed [AMP_W-1:0] cancel_cos_low = $signed({{(AMP_W - BYTE_W) {1'b0}}, cancel_cos[BYTE_W-1:0]});
+  wire signed [AMP_W-1:0] cancel_sin_low = $signed({{(AMP_W - BYTE_W) {1'b0}}, cancel_sin[BYTE_W-1:0]});
+  wire signed [AMP_W-1:0] cancel_cos_high = $signed(
+      {{(AMP_W - BYTE_W) {cancel_cos[2*BYTE_W-1]}}, cancel_cos[2*BYTE_W-1:BYTE_W]}
+  );
+  wire signed [AMP_W-1:0] cancel_sin_high = $signed(
+      {{(AMP_W - BYTE_W) {cancel_sin[2*BYTE_W-1]}}, cancel_sin[2*BYTE_W-1:BYTE_W]}
+  );
+  wire signed [AMP_W-1:0] cancel_cos_cross_low = $signed({{(AMP_W - BYTE_W) {1'b0}}, cancel_cos_cross[BYTE_W-1:0]});
+  wire signed [AMP_W-1:0] cancel_sin_cross_low = $signed({{(AMP_W - BYTE_W) {1'b0}}, cancel_sin_cross[BYTE_W-1:0]});
+  wire signed [AMP_W-1:0] cancel_cos_cross_high = $signed(
+      {{(AMP_W - BYTE_W) {cancel_cos_cross[2*BYTE_W-1]}}, cancel_cos_cross[2*BYTE_W-1:BYTE_W]}
+  );
+  wire signed [AMP_W-1:0] cancel_sin_cross_high = $signed(
+      {{(AMP_W - BYTE_W) {cancel_sin_cross[2*BYTE_W-1]}}, cancel_sin_cross[2*BYTE_W-1:BYTE_W]}
+  );
 
   always @(posedge clk) begin
-    cancel_ic_reg <= active_i_cos_reg * cancel_cos_wide;
-    cancel_qs_reg <= active_q_sin_reg * cancel_sin_wide;
-    cancel_is_reg <= active_i_sin_reg * cancel_sin_wide;
-    cancel_qc_reg <= active_q_cos_reg * cancel_cos_wide;
+    cancel_ic_low_reg  <= active_i_reg[0] * cancel_cos_low;
+    cancel_ic_high_reg <= active_i_reg[1] * cancel_cos_high;
+    cancel_is_low_reg  <= active_i_reg[2] * cancel_sin_cross_low;
+    cancel_is_high_reg <= active_i_reg[3] * cancel_sin_cross_high;
+    cancel_qc_low_reg  <= active_q_reg[0] * cancel_cos_cross_low;
+    cancel_qc_high_reg <= active_q_reg[1] * cancel_cos_cross_high;
+    cancel_qs_low_reg  <= active_q_reg[2] * cancel_sin_low;
+    cancel_qs_high_reg <= active_q_reg[3] * cancel_sin_high;
   end
 
-  reg signed  [CANCEL_W-1:0] cancel_i_reg;
-  reg signed  [CANCEL_W-1:0] cancel_q_reg;
+  // Add the partial products and round
+  reg signed [CANCEL_W-1:0] cancel_i_reg;
+  reg signed [CANCEL_W-1:0] cancel_q_reg;
 
-  wire signed [  AMP_W+16:0] cancel_i_full = cancel_ic_reg - cancel_qs_reg + 16384;
-  wire signed [  AMP_W+16:0] cancel_q_full = cancel_is_reg + cancel_qc_reg + 16384;
+  wire signed [CANCEL_SUM_W-1:0] cancel_ic_low_wide = $signed({{(CANCEL_SUM_W - CANCEL_LOW_W) {cancel_ic_low_reg[CANCEL_LOW_W-1]}}, cancel_ic_low_reg});
+  wire signed [CANCEL_SUM_W-1:0] cancel_ic_high_wide = $signed({{(CANCEL_SUM_W - CANCEL_HIGH_W) {cancel_ic_high_reg[CANCEL_HIGH_W-1]}}, cancel_ic_high_reg});
+  wire signed [CANCEL_SUM_W-1:0] cancel_qs_low_wide = $signed({{(CANCEL_SUM_W - CANCEL_LOW_W) {cancel_qs_low_reg[CANCEL_LOW_W-1]}}, cancel_qs_low_reg});
+  wire signed [CANCEL_SUM_W-1:0] cancel_qs_high_wide = $signed({{(CANCEL_SUM_W - CANCEL_HIGH_W) {cancel_qs_high_reg[CANCEL_HIGH_W-1]}}, cancel_qs_high_reg});
+  wire signed [CANCEL_SUM_W-1:0] cancel_is_low_wide = $signed({{(CANCEL_SUM_W - CANCEL_LOW_W) {cancel_is_low_reg[CANCEL_LOW_W-1]}}, cancel_is_low_reg});
+  wire signed [CANCEL_SUM_W-1:0] cancel_is_high_wide = $signed({{(CANCEL_SUM_W - CANCEL_HIGH_W) {cancel_is_high_reg[CANCEL_HIGH_W-1]}}, cancel_is_high_reg});
+  wire signed [CANCEL_SUM_W-1:0] cancel_qc_low_wide = $signed({{(CANCEL_SUM_W - CANCEL_LOW_W) {cancel_qc_low_reg[CANCEL_LOW_W-1]}}, cancel_qc_low_reg});
+  wire signed [CANCEL_SUM_W-1:0] cancel_qc_high_wide = $signed({{(CANCEL_SUM_W - CANCEL_HIGH_W) {cancel_qc_high_reg[CANCEL_HIGH_W-1]}}, cancel_qc_high_reg});
+  wire [CANCEL_SUM_W-1:0] cancel_i_full;
+  wire [CANCEL_SUM_W-1:0] cancel_q_full;
+
+  bw_ingress_sum #(
+      .WIDTH(CANCEL_SUM_W),
+      .TERMS(5)
+  ) u_cancel_i_sum (
+      .terms({
+        cancel_ic_high_wide <<< BYTE_W,
+        cancel_ic_low_wide,
+        ~(cancel_qs_high_wide <<< BYTE_W),
+        ~cancel_qs_low_wide,
+        CANCEL_ROUND_DIFF
+      }),
+      .sum(cancel_i_full)
+  );
+
+  bw_ingress_sum #(
+      .WIDTH(CANCEL_SUM_W),
+      .TERMS(5)
+  ) u_cancel_q_sum (
+      .terms({
+        cancel_is_high_wide <<< BYTE_W,
+        cancel_is_low_wide,
+        cancel_qc_high_wide <<< BYTE_W,
+        cancel_qc_low_wide,
+        CANCEL_ROUND
+      }),
+      .sum(cancel_q_full)
+  );
 
   always @(posedge clk) begin
-    cancel_i_reg <= $signed(cancel_i_full[AMP_W+16:15]);
-    cancel_q_reg <= $signed(cancel_q_full[AMP_W+16:15]);
+    cancel_i_reg <= $signed(cancel_i_full[CANCEL_SUM_W-1:15]);
+    cancel_q_reg <= $signed(cancel_q_full[CANCEL_SUM_W-1:15]);
   end
 
   // Delay the samples to the subtraction
