@@ -121,6 +121,8 @@ module tb_bw_pdap;
   bit              drain_open;
   int              paused_count;
   int              valid_count_seen;
+  bit              done_complete;
+  int              carried_done_tag;
 
   task automatic fail(string what);
     errors++;
@@ -232,9 +234,16 @@ module tb_bw_pdap;
     s_tag = 3'(tag);
     s_index = 10'(index);
     for (int s = 0; s < SLOTS; s++) s_data[s*32+:32] = valid ? window[s][index] : 32'd0;
+    // A carried done event goes with this clock's first bin
+    if (carried_done_tag >= 0) begin
+      done = 1;
+      done_tag = carried_done_tag;
+      carried_done_tag = -1;
+    end
     s_done_valid = done;
     s_done_tag = 3'(done_tag);
-    s_done_complete = 1'b1;
+    s_done_complete = done ? done_complete : 1'b1;
+    if (done) done_complete = 1'b1;
     cmd_epoch_end = command;
     m_drain_ready = ($urandom_range(1, 100) <= ready_percent);
     apply_table();
@@ -308,14 +317,21 @@ module tb_bw_pdap;
     end
   endfunction
 
-  // Stream one window, with its done event and a gap after it
-  task automatic run_window(int tag, int gap = 0, int command_at = -1);
-    for (int j = 0; j < BINS; j++) begin
+  // Stream one window of the given length in bins, with its done event and a
+  // gap after it. With carry_done the done event waits for the next clock,
+  // which can be the first bin of the next window.
+  task automatic run_window(int tag, int gap = 0, int command_at = -1, int length = BINS, bit carry_done = 0);
+    for (int j = 0; j < length; j++) begin
       tick(1, j == 0, tag, j, 0, 0, j == command_at);
     end
     window_end_cycle = cycle - 1;
-    tick(0, 0, 0, 0, 1, tag, command_at == BINS);
-    for (int c = 1; c < gap; c++) tick();
+    done_complete = (length == BINS);
+    if (carry_done) begin
+      carried_done_tag = tag;
+    end else begin
+      tick(0, 0, 0, 0, 1, tag, command_at == length);
+      for (int c = 1; c < gap; c++) tick();
+    end
   endtask
 
   task automatic wait_drain();
@@ -370,6 +386,8 @@ module tb_bw_pdap;
     window_end_cycle = 0;
     paused_count = 0;
     valid_count_seen = 0;
+    done_complete = 1;
+    carried_done_tag = -1;
     ready_percent = 100;
     for (int d = 0; d < DEPTH; d++) void'(new_period());
     cfg_epoch_len = 16'd0;
@@ -476,6 +494,41 @@ module tb_bw_pdap;
       run_window(tag, 3);
       tick(0, 0, 0, 0, 0, 0, 1);
       wait_drain();
+
+      // Windows of one direction with no clock between them, as at N = 1,024
+      // with the window at 0, so that each word is read while the previous
+      // window's sums are still being written
+      $display("scenario: windows back to back without a gap");
+      for (int p = 0; p < 4; p++) begin
+        fill_window(0, 32'h00ff_ffff);
+        tag = new_period();
+        for (int s = 0; s < SLOTS; s++) slot_hi[tag][s] = 3;
+        run_window(tag, 0, -1, BINS, 1);
+      end
+      tick();
+      idle(4);
+      tick(0, 0, 0, 0, 0, 0, 1);
+      wait_drain();
+      check_saturations();
+
+      // Windows cut short, which only invalid periods have, each followed at
+      // once by a whole window of the same direction
+      $display("scenario: windows cut short");
+      for (int p = 0; p < 6; p++) begin
+        int cut_at = (p < 3) ? 1 + 4 * p : 8 * p + 3;
+        fill_window(0, 32'h0000_ffff);
+        tag = new_period(1);
+        for (int s = 0; s < SLOTS; s++) slot_hi[tag][s] = 1;
+        run_window(tag, 0, -1, cut_at, 1);
+        tag = new_period();
+        for (int s = 0; s < SLOTS; s++) slot_hi[tag][s] = 1;
+        run_window(tag, 0, -1, BINS, 1);
+      end
+      tick();
+      idle(4);
+      tick(0, 0, 0, 0, 0, 0, 1);
+      wait_drain();
+      check_saturations();
 
       // Reset in the middle of a drain, then an access in the first clock after it
       $display("scenario: reset in mid-drain");
