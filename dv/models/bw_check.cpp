@@ -527,8 +527,8 @@ int bw_scn_event(int line, int *period, int *offset, int *argument, int *value) 
   *argument = words.size() > 3 ? int(parse_integer(words[3])) : 0;
   *value = words.size() > 4 ? int(parse_integer(words[4])) : 0;
   static const char *const actions[] = {"write", "commit", "epoch_end", "reset", "ring_restart", "codebook", "enable",
-                                        "consume", "read"};
-  for (int action = 0; action < 9; ++action)
+                                        "consume", "read", "burst", "refused_write"};
+  for (int action = 0; action < 11; ++action)
     if (words.at(2) == actions[action]) return action;
   fatal("unknown scenario action " + words.at(2));
 }

@@ -268,6 +268,8 @@ module bw_tb #(
           host.read(16'(argument), data);
           $display("[tb] register 0x%03h reads 0x%08h at cycle %0d", argument, data, cycle);
         end
+        9: host.check_burst(16'(argument), value);
+        10: host.write(16'(argument), value, RESP_SLVERR);
         default: $fatal(1, "FAIL: unknown scenario action %0d", action);
       endcase
     end

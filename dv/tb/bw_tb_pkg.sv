@@ -125,6 +125,92 @@ package bw_tb_pkg;
       bw_note_access(vif.cycle, 0, int'(address), int'(data), int'(response));
     endtask
 
+    // Read several registers with a new address offered in every clock and rready held high
+    task read_burst(input bit [15:0] addresses[$], output bit [31:0] data[$], output bit [1:0] responses[$]);
+      int issued;
+      int answered;
+      int unsigned waited;
+      data.delete();
+      responses.delete();
+      @(vif.cb);
+      vif.cb.arvalid <= 1'b1;
+      vif.cb.araddr <= addresses[0];
+      vif.cb.rready <= 1'b1;
+      issued = 0;
+      answered = 0;
+      waited = 0;
+      while (answered < addresses.size()) begin
+        @(vif.cb);
+        if (vif.cb.rvalid) begin
+          data.push_back(vif.cb.rdata);
+          responses.push_back(vif.cb.rresp);
+          bw_note_access(vif.cycle, 0, int'(addresses[answered]), int'(vif.cb.rdata), int'(vif.cb.rresp));
+          answered++;
+        end
+        if (issued < addresses.size() && vif.cb.arready) begin
+          issued++;
+          if (issued < addresses.size()) vif.cb.araddr <= addresses[issued];
+          else vif.cb.arvalid <= 1'b0;
+        end
+        if (++waited > timeout) $fatal(1, "FAIL: burst of %0d control reads not finished", addresses.size());
+      end
+      vif.cb.rready <= 1'b0;
+    endtask
+
+    // Write several registers back to back with bready held high. The address
+    // and data channels run on their own, and with data_first the data channel
+    // starts one clock ahead of the address channel.
+    task write_burst(input bit [15:0] addresses[$], input bit [31:0] values[$], input bit data_first,
+                     output bit [1:0] responses[$]);
+      int address_sent;
+      int data_sent;
+      int answered;
+      bit address_on;
+      int unsigned waited;
+      responses.delete();
+      @(vif.cb);
+      vif.cb.wvalid <= 1'b1;
+      vif.cb.wdata <= values[0];
+      vif.cb.wstrb <= 4'hf;
+      vif.cb.bready <= 1'b1;
+      address_on = !data_first;
+      if (address_on) begin
+        vif.cb.awvalid <= 1'b1;
+        vif.cb.awaddr <= addresses[0];
+      end
+      address_sent = 0;
+      data_sent = 0;
+      answered = 0;
+      waited = 0;
+      while (answered < addresses.size()) begin
+        @(vif.cb);
+        if (vif.cb.bvalid) begin
+          responses.push_back(vif.cb.bresp);
+
+          // Each write took effect in the clock before its response
+          bw_note_access(vif.cycle - 1, 1, int'(addresses[answered]), int'(values[answered]), int'(vif.cb.bresp));
+          answered++;
+        end
+        if (data_sent < addresses.size() && vif.cb.wready) begin
+          data_sent++;
+          if (data_sent < addresses.size()) vif.cb.wdata <= values[data_sent];
+          else vif.cb.wvalid <= 1'b0;
+        end
+        if (address_on && address_sent < addresses.size() && vif.cb.awready) begin
+          address_sent++;
+          if (address_sent < addresses.size()) vif.cb.awaddr <= addresses[address_sent];
+          else vif.cb.awvalid <= 1'b0;
+        end
+        if (!address_on) begin
+          address_on = 1'b1;
+          vif.cb.awvalid <= 1'b1;
+          vif.cb.awaddr <= addresses[0];
+        end
+        if (++waited > timeout) $fatal(1, "FAIL: burst of %0d control writes not finished", addresses.size());
+      end
+      vif.cb.bready <= 1'b0;
+    endtask
+
     static function bit [31:0] strobe_mask(bit [3:0] strobe);
       return {{8{strobe[3]}}, {8{strobe[2]}}, {8{strobe[1]}}, {8{strobe[0]}}};
     endfunction
@@ -279,6 +365,68 @@ package bw_tb_pkg;
 
     static function bit [15:0] ring_register(int channel, bit [15:0] offset);
       return RING + 16'(channel) * RING_STRIDE + offset;
+    endfunction
+
+    // Check a run of plain registers through back-to-back accesses. Every
+    // register is read in one burst, and then written three times in bursts
+    // that lead with the data: all ones to find its writable bits, every
+    // writable bit flipped, and its old value. Single reads check each step.
+    task check_burst(bit [15:0] first, int count);
+      bit [15:0] addresses[$];
+      bit [31:0] original[$];
+      bit [31:0] ones[$];
+      bit [31:0] mask[$];
+      bit [31:0] flipped[$];
+      bit [31:0] data;
+      bit [1:0] responses[$];
+      bit any_writable = 1'b0;
+      for (int i = 0; i < count; i++) begin
+        addresses.push_back(first + 16'(4 * i));
+        ones.push_back('1);
+      end
+      $display("[host] %0d back-to-back accesses from 0x%03h", count, first);
+
+      // Read back to back, then compare with single reads
+      bus.read_burst(addresses, original, responses);
+      foreach (addresses[i]) begin
+        if (responses[i] !== RESP_OKAY) fail($sformatf("burst read of 0x%04h answered %0d", addresses[i], responses[i]));
+        read(addresses[i], data);
+        if (data !== original[i])
+          fail($sformatf("burst read of 0x%04h gave 0x%08h, a single read 0x%08h", addresses[i], original[i], data));
+      end
+
+      // Find the writable bits
+      bus.write_burst(addresses, ones, 1'b1, responses);
+      check_burst_responses(addresses, responses);
+      foreach (addresses[i]) begin
+        read(addresses[i], data);
+        mask.push_back(data);
+        flipped.push_back(original[i] ^ data);
+        if (data != 0) any_writable = 1'b1;
+      end
+      if (!any_writable) fail($sformatf("no writable bit from 0x%04h on", first));
+
+      // Flip every writable bit, then restore
+      bus.write_burst(addresses, flipped, 1'b1, responses);
+      check_burst_responses(addresses, responses);
+      foreach (addresses[i]) begin
+        read(addresses[i], data);
+        if (data !== flipped[i])
+          fail($sformatf("burst write of 0x%08h to 0x%04h reads 0x%08h", flipped[i], addresses[i], data));
+      end
+      bus.write_burst(addresses, original, 1'b1, responses);
+      check_burst_responses(addresses, responses);
+      foreach (addresses[i]) begin
+        read(addresses[i], data);
+        if (data !== original[i])
+          fail($sformatf("burst write of 0x%08h to 0x%04h reads 0x%08h", original[i], addresses[i], data));
+      end
+    endtask
+
+    function void check_burst_responses(bit [15:0] addresses[$], bit [1:0] responses[$]);
+      foreach (addresses[i])
+        if (responses[i] !== RESP_OKAY)
+          fail($sformatf("burst write to 0x%04h answered %0d", addresses[i], responses[i]));
     endfunction
 
     // Wait until the ZC reciprocal and any pending commit are done
