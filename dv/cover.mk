@@ -1,0 +1,22 @@
+# Coverage scenarios
+#
+# Top-level tests that reach the cover points no other test reaches in the
+# block's own instances. They compare with the model like every other test,
+# run under make test, and run again under make coverage.
+
+COVER_NAMES := control fifo
+COVER_TOP_TESTS := $(addprefix test-top-cov-,$(COVER_NAMES))
+
+# Back-to-back control accesses, a refused codebook write and a window cut short
+test-top-cov-control:
+	$(call run_test,top_cov_control,sh -c "$(call top_sim,cov_control,reduced,cov_control,21)")
+
+# Path FIFO filled by a host memory blackout, then emptied while records arrive
+test-top-cov-fifo:
+	$(call run_test,top_cov_fifo,sh -c "$(call top_sim,cov_fifo,reduced,cov_fifo,22)")
+
+$(eval $(call top_cov,cov_control,reduced,cov_control,21))
+$(eval $(call top_cov,cov_fifo,reduced,cov_fifo,22))
+
+UNIT_TESTS += $(COVER_TOP_TESTS)
+.PHONY: $(COVER_TOP_TESTS)
