@@ -113,8 +113,9 @@ clean:
 # Coverage
 #
 # Verilator builds every testbench again with line, branch and user coverage
-# and runs it from a random initial state. Each dv/unit/<unit>/unit.mk, and
-# dv/top.mk, lists its tests for this next to the simulator's targets:
+# and runs it from a random initial state. Each dv/unit/<unit>/unit.mk,
+# dv/top.mk and dv/cover.mk list their tests for this next to the simulator's
+# targets:
 #
 #   COV_TESTS += <name>
 #   COV_SOURCES_<name> := <-f lists, -I folders, sources, C and C++ models,
@@ -125,18 +126,25 @@ clean:
 # The sources are the words that SIM_RUN takes for that test, less its seed,
 # random-start options and plusargs. Verilator gets -G name=value as
 # -Gname=value and -I folder as -Ifolder. The test runs from the project
-# root, and tests with the same sources share one build.
+# root. Tests with the same sources share one build, which is a target of its
+# own, so builds run in parallel and each run starts once its build is done.
+# The top-level tests come first, because their builds and runs take longest.
 #
 # A test that does not build or fails under Verilator fails the target, and
-# so does a design file that no test reaches, a line or branch total under
-# the goal, or a cover point that is never hit. dv/coverage/exclusions holds
+# so does a test without a result, a design file that no test reaches, a line
+# or branch total under the goal, a cover point of a checker that no build
+# contains, and a cover point that is never hit. dv/coverage/exclusions holds
 # the exclusions, each with its reason.
+-include dv/cover.mk
+
 COV_DIR := $(BUILD)/coverage
 COV_GOAL ?= 90
 COV_TIMEOUT ?= 1200
 COV_BUILD_JOBS ?= 4
 COV_TESTS ?=
-COV_RUNS := $(addprefix coverage-run-,$(COV_TESTS))
+COV_ORDERED := $(filter top_%,$(COV_TESTS)) $(filter-out top_%,$(COV_TESTS))
+COV_RUNS := $(addprefix coverage-run-,$(COV_ORDERED))
+COV_CHECKERS := $(wildcard rtl/*/*_checker.sv) dv/tb/bw_tb_port_checker.sv
 COV_VERILATOR = verilator --binary --timing --assert \
 	--coverage-line --coverage-user --timescale 1ns/1ps \
 	--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
@@ -146,7 +154,8 @@ COV_VERILATOR = verilator --binary --timing --assert \
 coverage:
 	@rm -rf $(COV_DIR)
 	@mkdir -p $(COV_DIR)
-	@status=0; \
+	@echo "coverage: $(words $(COV_TESTS)) runs on $(JOBS) jobs"
+	@start=$$(date +%s); status=0; \
 	if [ -z "$(strip $(COV_TESTS))" ]; then \
 	  echo "coverage: no test lists COV_TESTS"; \
 	  exit 1; \
@@ -154,39 +163,56 @@ coverage:
 	$(MAKE) --no-print-directory -k -j$(JOBS) $(COV_RUNS) || status=$$?; \
 	scripts/coverage/merge.sh $(COV_DIR) || status=1; \
 	python3 scripts/coverage/report.py --dir $(COV_DIR) --design $(TOP_LIST) \
-	  --exclusions dv/coverage/exclusions --goal $(COV_GOAL) || status=1; \
+	  --exclusions dv/coverage/exclusions --goal $(COV_GOAL) \
+	  --tests "$(COV_TESTS)" --checkers "$(COV_CHECKERS)" || status=1; \
+	echo "coverage: took $$(( $$(date +%s) - start )) s"; \
 	exit $$status
 
 # Sources of one test for Verilator, with its C and C++ models by full path
 cov_sources = $(foreach word,$(subst -I ,-I,$(subst -G ,-G,$(strip $(COV_SOURCES_$(1))))),$(if $(filter %.c %.cc %.cpp,$(word)),$(CURDIR)/$(word),$(word)))
 
-# Build one test under Verilator and run it. Tests with the same sources
-# share one build, which the first of them makes under a lock.
-$(COV_RUNS): coverage-run-%:
+# One build for every set of sources, named by a hash of them. The hashes are
+# only worked out when a coverage target runs.
+ifneq ($(filter coverage coverage-%,$(MAKECMDGOALS)),)
+$(foreach test,$(COV_TESTS),$(eval COV_KEY_$(test) := $(shell echo '$(call cov_sources,$(test))' | md5sum | cut -c1-12)))
+COV_KEYS := $(sort $(foreach test,$(COV_TESTS),$(COV_KEY_$(test))))
+$(foreach test,$(COV_ORDERED),$(if $(COV_FIRST_$(COV_KEY_$(test))),,$(eval COV_FIRST_$(COV_KEY_$(test)) := $(test))))
+endif
+
+# Build once, and leave a .failed mark instead of failing, so that every test
+# of the build reports it
+$(COV_DIR)/build-%.done:
+	@mkdir -p $(COV_DIR)
+	@test=$(COV_FIRST_$*); \
+	echo "coverage: building $* for $$test and the tests that share its sources"; \
+	start=$$(date +%s); \
+	timeout $(COV_TIMEOUT) $(COV_VERILATOR) $(call cov_sources,$(COV_FIRST_$*)) \
+	  --Mdir $(COV_DIR)/build-$* -o sim > $(COV_DIR)/build-$*.log 2>&1 || touch $(COV_DIR)/build-$*.failed; \
+	echo "coverage: build $* took $$(( $$(date +%s) - start )) s"; \
+	touch $@
+
+# Run one test on its build
+.SECONDEXPANSION:
+$(COV_RUNS): coverage-run-%: $$(COV_DIR)/build-$$(COV_KEY_$$*).done
 	@mkdir -p $(COV_DIR)/$*
-	@key=$$(echo $(call cov_sources,$*) | md5sum | cut -c1-12); \
-	obj=$(COV_DIR)/build-$$key; \
-	( flock 9; \
-	  if [ ! -x $$obj/sim ] && [ ! -f $$obj.failed ]; then \
-	    echo "coverage: $* building in $$obj"; \
-	    timeout $(COV_TIMEOUT) $(COV_VERILATOR) $(call cov_sources,$*) \
-	      --Mdir $$obj -o sim > $$obj.log 2>&1 || touch $$obj.failed; \
-	  fi ) 9> $$obj.lock; \
+	@obj=$(COV_DIR)/build-$(COV_KEY_$*); \
 	if [ ! -x $$obj/sim ]; then \
 	  echo "does not build under Verilator, log in $$obj.log" > $(COV_DIR)/$*.result; \
 	  echo "coverage: $* does not build under Verilator, log in $$obj.log"; \
 	else \
 	  echo "coverage: $* running"; \
+	  start=$$(date +%s); \
 	  timeout $(COV_TIMEOUT) $$obj/sim +verilator+seed+$(or $(COV_SEED_$*),1) \
 	    +verilator+rand+reset+2 +verilator+coverage+file+$(COV_DIR)/$*/coverage.dat \
 	    $(COV_PLUSARGS_$*) > $(COV_DIR)/$*/run.log 2>&1; \
 	  status=$$?; \
+	  took=$$(( $$(date +%s) - start )); \
 	  if [ $$status -eq 0 ] && [ -s $(COV_DIR)/$*/coverage.dat ]; then \
 	    echo pass > $(COV_DIR)/$*.result; \
-	    echo "coverage: $* passed"; \
+	    echo "coverage: $* passed in $$took s"; \
 	  else \
 	    echo "fails under Verilator (status $$status), log in $(COV_DIR)/$*/run.log" > $(COV_DIR)/$*.result; \
-	    echo "coverage: $* FAILED under Verilator (status $$status), log in $(COV_DIR)/$*/run.log"; \
+	    echo "coverage: $* FAILED under Verilator (status $$status) in $$took s, log in $(COV_DIR)/$*/run.log"; \
 	  fi; \
 	fi
 

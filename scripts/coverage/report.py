@@ -79,6 +79,19 @@ def read_user_points(path):
     return points
 
 
+def read_cover_labels(paths):
+    """Labels of the cover properties that the checkers declare."""
+    labels = []
+    for path in paths:
+        text = re.sub(r"//.*", "", open(path).read())
+        for match in re.finditer(r"(\w+)\s*:\s*cover\s+property", text):
+            labels.append((match.group(1), path))
+        unlabeled = len(re.findall(r"cover\s+property", text)) - sum(1 for _, source in labels if source == path)
+        if unlabeled:
+            raise SystemExit(f"coverage: {path}: {unlabeled} cover properties without a label")
+    return labels
+
+
 def read_exclusions(path):
     """Exclusions as (pattern, first, last, reason), and cover point names."""
     entries = []
@@ -126,6 +139,8 @@ def main():
     parser.add_argument("--design", required=True)
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--goal", type=float, required=True)
+    parser.add_argument("--tests", required=True, help="every test that must have a result")
+    parser.add_argument("--checkers", required=True, help="checker files whose cover points must be built")
     options = parser.parse_args()
 
     failures = []
@@ -139,6 +154,9 @@ def main():
     results = sorted(glob.glob(os.path.join(options.dir, "*.result")))
     if not results:
         failures.append("no coverage run recorded a result")
+    for name in options.tests.split():
+        if not os.path.exists(os.path.join(options.dir, f"{name}.result")):
+            failures.append(f"test {name} recorded no result")
     for result in results:
         name = os.path.basename(result)[: -len(".result")]
         verdict = open(result).read().strip()
@@ -206,6 +224,10 @@ def main():
                 waived = True
         if not waived:
             missed.append(f"{name} ({source}:{line})")
+    built = {name.rsplit(".", 1)[-1].split(" ")[0] for name, _, _ in points}
+    for label, source in read_cover_labels(options.checkers.split()):
+        if label not in built:
+            failures.append(f"cover point {label} of {source} is in no coverage build")
     hit_points = sum(1 for hits in points.values() if hits)
     say(f"cover points: {hit_points} of {len(points)} hit")
     for name in missed:
