@@ -1,8 +1,8 @@
 # Coverage scenarios
 #
-# Top-level tests that reach the cover points no other test reaches in the
+# Top-level tests that reach cover points which no other test reaches in the
 # block's own instances. They compare with the model like every other test,
-# run under make test, and run again under make coverage.
+# belong to test-top and so to make test, and run again under make coverage.
 
 COVER_NAMES := control fifo
 COVER_TOP_TESTS := $(addprefix test-top-cov-,$(COVER_NAMES))
@@ -18,5 +18,5 @@ test-top-cov-fifo:
 $(eval $(call top_cov,cov_control,reduced,cov_control,21))
 $(eval $(call top_cov,cov_fifo,reduced,cov_fifo,22))
 
-UNIT_TESTS += $(COVER_TOP_TESTS)
 .PHONY: $(COVER_TOP_TESTS)
+test-top: $(COVER_TOP_TESTS)
