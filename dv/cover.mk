@@ -4,7 +4,7 @@
 # block's own instances. They compare with the model like every other test,
 # belong to test-top and so to make test, and run again under make coverage.
 
-COVER_NAMES := control fifo
+COVER_NAMES := control fifo saturation
 COVER_TOP_TESTS := $(addprefix test-top-cov-,$(COVER_NAMES))
 
 # Back-to-back control accesses, a refused codebook write and a window cut short
@@ -15,8 +15,13 @@ test-top-cov-control:
 test-top-cov-fifo:
 	$(call run_test,top_cov_fifo,sh -c "$(call top_sim,cov_fifo,reduced,cov_fifo,22)")
 
+# Saturated window rounding in the inverse transform, frame starts during a weight load
+test-top-cov-saturation:
+	$(call run_test,top_cov_saturation,sh -c "$(call top_sim,cov_saturation,reduced,cov_saturation,23)")
+
 $(eval $(call top_cov,cov_control,reduced,cov_control,21))
 $(eval $(call top_cov,cov_fifo,reduced,cov_fifo,22))
+$(eval $(call top_cov,cov_saturation,reduced,cov_saturation,23))
 
 .PHONY: $(COVER_TOP_TESTS)
 test-top: $(COVER_TOP_TESTS)
