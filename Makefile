@@ -129,6 +129,10 @@ clean:
 # root. Tests with the same sources share one build, which is a target of its
 # own, so builds run in parallel and each run starts once its build is done.
 # The top-level tests come first, because their builds and runs take longest.
+# The C++ is compiled without optimization, because the compiler's time
+# dominates: the reduced top-level build took 70 s instead of 1,005 s, and its
+# runs 4 to 8 s instead of 1 to 2 s. COV_DROPPED (dv/cover.mk) names runs that
+# reached no line, branch or cover point that the others miss.
 #
 # A test that does not build or fails under Verilator fails the target, and
 # so does a test without a result, a design file that no test reaches, a line
@@ -142,13 +146,16 @@ COV_GOAL ?= 90
 COV_TIMEOUT ?= 1200
 COV_BUILD_JOBS ?= 4
 COV_TESTS ?=
+COV_DROPPED ?=
+COV_TESTS := $(filter-out $(COV_DROPPED),$(COV_TESTS))
 COV_ORDERED := $(filter top_%,$(COV_TESTS)) $(filter-out top_%,$(COV_TESTS))
 COV_RUNS := $(addprefix coverage-run-,$(COV_ORDERED))
 COV_CHECKERS := $(wildcard rtl/*/*_checker.sv) dv/tb/bw_tb_port_checker.sv
 COV_VERILATOR = verilator --binary --timing --assert \
 	--coverage-line --coverage-user --timescale 1ns/1ps \
 	--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-	--build-jobs $(COV_BUILD_JOBS) -CFLAGS -I$(CURDIR)/dv/models
+	--build-jobs $(COV_BUILD_JOBS) -CFLAGS -I$(CURDIR)/dv/models \
+	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 .PHONY: coverage $(COV_RUNS)
 coverage:

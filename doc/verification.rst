@@ -55,7 +55,13 @@ beat and both values, and the scenario keys ``show_periods``, ``show_bursts``
 and ``show_tone`` print the model's classes, the bursts and the tone loop. A
 random test leaves its drawn scenario in ``scenario.scn`` beside its data, so
 you can rerun it with these keys added. ``make coverage`` runs the tests that
-``dv/top.mk`` lists in ``COV_TESTS`` under Verilator.
+``dv/top.mk``, ``dv/cover.mk`` and the unit makefiles list in ``COV_TESTS``
+under Verilator. Each set of sources is built once and shared by its runs,
+and the builds and runs go in parallel with ``JOBS``. The target fails when a
+run fails or leaves no data, when line or branch coverage of ``rtl/`` is under
+90%, when a cover point of a checker is in no build or is never hit, and when
+an exclusion in ``dv/coverage/exclusions`` matches nothing. Every exclusion
+gives its reason.
 
 Results
 -------

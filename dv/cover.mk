@@ -25,3 +25,8 @@ $(eval $(call top_cov,cov_saturation,reduced,cov_saturation,23))
 
 .PHONY: $(COVER_TOP_TESTS)
 test-top: $(COVER_TOP_TESTS)
+
+# Runs left out of make coverage. Each reached no line, branch or cover point
+# that the remaining runs miss, and each had a build of its own, so leaving it
+# out saves that build. The smaller build of the same unit stays in.
+COV_DROPPED += top_exact_full_1k ingress_full
