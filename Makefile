@@ -131,8 +131,9 @@ clean:
 # The top-level tests come first, because their builds and runs take longest.
 # The C++ is compiled without optimization, because the compiler's time
 # dominates: the reduced top-level build took 70 s instead of 1,005 s, and its
-# runs 4 to 8 s instead of 1 to 2 s. COV_DROPPED (dv/cover.mk) names runs that
-# reached no line, branch or cover point that the others miss.
+# runs 4 to 8 s instead of 1 to 2 s. COV_OPTIMIZE_<name> := 1 keeps the
+# compiler's optimization for the build of a test whose runs are long. COV_DROPPED (dv/cover.mk) names
+# runs that reached no line, branch or cover point that the others miss.
 #
 # A test that does not build or fails under Verilator fails the target, and
 # so does a test without a result, a design file that no test reaches, a line
@@ -154,8 +155,7 @@ COV_CHECKERS := $(wildcard rtl/*/*_checker.sv) dv/tb/bw_tb_port_checker.sv
 COV_VERILATOR = verilator --binary --timing --assert \
 	--coverage-line --coverage-user --timescale 1ns/1ps \
 	--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-	--build-jobs $(COV_BUILD_JOBS) -CFLAGS -I$(CURDIR)/dv/models \
-	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+	--build-jobs $(COV_BUILD_JOBS) -CFLAGS -I$(CURDIR)/dv/models
 
 .PHONY: coverage $(COV_RUNS)
 coverage:
@@ -194,6 +194,7 @@ $(COV_DIR)/build-%.done:
 	echo "coverage: building $* for $$test and the tests that share its sources"; \
 	start=$$(date +%s); \
 	timeout $(COV_TIMEOUT) $(COV_VERILATOR) $(call cov_sources,$(COV_FIRST_$*)) \
+	  $(if $(COV_OPTIMIZE_$(COV_FIRST_$*)),,-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0") \
 	  --Mdir $(COV_DIR)/build-$* -o sim > $(COV_DIR)/build-$*.log 2>&1 || touch $(COV_DIR)/build-$*.failed; \
 	echo "coverage: build $* took $$(( $$(date +%s) - start )) s"; \
 	touch $@

@@ -30,3 +30,9 @@ test-top: $(COVER_TOP_TESTS)
 # that the remaining runs miss, and each had a build of its own, so leaving it
 # out saves that build. The smaller build of the same unit stays in.
 COV_DROPPED += top_exact_full_1k ingress_full
+
+# Transform tests whose runs take minutes, built with optimization. Without
+# it their builds took 114 and 109 s instead of 227 and 193 s, but the runs
+# of fft_sizes and ifft_sizes grew from 85 and 95 s to 433 and 377 s.
+COV_OPTIMIZE_fft_sizes := 1
+COV_OPTIMIZE_ifft_sizes := 1
