@@ -138,7 +138,12 @@ suite, reduced-build seeds 1 to 40 and full-build seeds 1 to 8 of the random
 test were run once, and all of them passed. Under Verilator, the 22
 reduced-build runs of ``COV_TESTS`` reach 97.8% of the lines and 97.5% of the
 branches of the design files that they touch, and the full-build run passes.
-The whole ``make coverage`` target, with the unit tests, was not run here.
+The whole ``make coverage`` target, with the unit tests, reached 99.4% of
+the lines and 99.4% of the branches of ``rtl/`` and 89 of the 99 cover points
+in their instances, with six misses excluded for their reasons. It still
+fails on four cover points of the block's own instances: the full snapshot
+FIFOs of bw_dma, both as reached and at full rate on both sides, a full
+period table, and a lane unmask in the clock before a mask.
 
 Known issues
 ------------
