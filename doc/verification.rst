@@ -62,7 +62,13 @@ beat and both values, and the scenario keys ``show_periods``, ``show_bursts``
 and ``show_tone`` print the model's classes, the bursts and the tone loop. A
 random test leaves its drawn scenario in ``scenario.scn`` beside its data, so
 you can rerun it with these keys added. ``make coverage`` runs the tests that
-``dv/top.mk`` lists in ``COV_TESTS`` under Verilator.
+``dv/top.mk``, ``dv/cover.mk`` and the unit makefiles list in ``COV_TESTS``
+under Verilator. Each set of sources is built once and shared by its runs,
+and the builds and runs go in parallel with ``JOBS``. The target fails when a
+run fails or leaves no data, when line or branch coverage of ``rtl/`` is under
+90%, when a cover point of a checker is in no build or is never hit, and when
+an exclusion in ``dv/coverage/exclusions`` matches nothing. Every exclusion
+gives its reason.
 
 Results
 -------
@@ -142,6 +148,12 @@ branches of the design files that they touch, and the full-build run passes.
 The whole ``make coverage`` target, with the unit tests, was not run here.
 The corner tests ``table_full``, ``snapshot_slip``, ``reset_scale`` and
 ``ingress_commit`` were added after that run and were run one at a time.
+The whole ``make coverage`` target, with the unit tests, reached 99.4% of
+the lines and 99.4% of the branches of ``rtl/`` and 89 of the 99 cover points
+in their instances, with six misses excluded for their reasons. It still
+fails on four cover points of the block's own instances: the full snapshot
+FIFOs of bw_dma, both as reached and at full rate on both sides, a full
+period table, and a lane unmask in the clock before a mask.
 
 Known issues
 ------------

@@ -1,0 +1,38 @@
+# Coverage scenarios
+#
+# Top-level tests that reach cover points which no other test reaches in the
+# block's own instances. They compare with the model like every other test,
+# belong to test-top and so to make test, and run again under make coverage.
+
+COVER_NAMES := control fifo saturation
+COVER_TOP_TESTS := $(addprefix test-top-cov-,$(COVER_NAMES))
+
+# Back-to-back control accesses, a refused codebook write and a window cut short
+test-top-cov-control:
+	$(call run_test,top_cov_control,sh -c "$(call top_sim,cov_control,reduced,cov_control,21)")
+
+# Path FIFO filled by a host memory blackout, then emptied while records arrive
+test-top-cov-fifo:
+	$(call run_test,top_cov_fifo,sh -c "$(call top_sim,cov_fifo,reduced,cov_fifo,22)")
+
+# Saturated window rounding in the inverse transform, frame starts during a weight load
+test-top-cov-saturation:
+	$(call run_test,top_cov_saturation,sh -c "$(call top_sim,cov_saturation,reduced,cov_saturation,23)")
+
+$(eval $(call top_cov,cov_control,reduced,cov_control,21))
+$(eval $(call top_cov,cov_fifo,reduced,cov_fifo,22))
+$(eval $(call top_cov,cov_saturation,reduced,cov_saturation,23))
+
+.PHONY: $(COVER_TOP_TESTS)
+test-top: $(COVER_TOP_TESTS)
+
+# Runs left out of make coverage. Each reached no line, branch or cover point
+# that the remaining runs miss, and each had a build of its own, so leaving it
+# out saves that build. The smaller build of the same unit stays in.
+COV_DROPPED += top_exact_full_1k ingress_full
+
+# Transform tests whose runs take minutes, built with optimization. Without
+# it their builds took 114 and 109 s instead of 227 and 193 s, but the runs
+# of fft_sizes and ifft_sizes grew from 85 and 95 s to 433 and 377 s.
+COV_OPTIMIZE_fft_sizes := 1
+COV_OPTIMIZE_ifft_sizes := 1
