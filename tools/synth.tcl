@@ -79,11 +79,12 @@ set_reset_gates -where_needed
 
 read_sdc [dict get $options -sdc]
 
-# Build with a late derate of 10% on data paths, and report without it.
-# Synthesis trades all spare time for area, and its ideal-clock timing of the
-# same netlist, with wires by fan-out alone, runs up to a tenth of the period
-# later than its layout estimate. The derate keeps that margin in the netlist.
-set_timing_derate -late -data 1.10
+# Build with a late derate of 15% on the cell delays of data paths, then
+# take it off for the reports of the netlist. Synthesis trades all spare time
+# for area, and its ideal-clock timing of the same netlist, with wires by
+# fan-out alone, runs later than its layout estimate. The estimate itself is
+# kept from synthesis, so it still carries the derate.
+set_timing_derate -late -data 1.15
 synthesize
 unset_timing_derate
 
