@@ -113,7 +113,7 @@ if {$layout_slack eq {}} {
 
 set summary [open $out/summary.txt w]
 puts $summary "design $top [dict get $options -parameters]"
-puts $summary "worst slack [format %.1f $layout_slack] ps (layout estimate)"
+puts $summary "worst slack [format %.1f $layout_slack] ps (layout estimate, with the 15% synthesis derate)"
 puts $summary "worst slack [format %.1f [worst_slack]] ps (ideal clocks)"
 puts $summary "total negative slack [format %.1f [total_negative_slack]] ps (ideal clocks)"
 close $summary
