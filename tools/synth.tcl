@@ -1,7 +1,7 @@
 # Synthesis of one top
 
 # Take the words of the command line
-set options [dict create -parameters {} -dont_use {} -reset {} -threads 1]
+set options [dict create -parameters {} -dont_use {} -reset {} -threads 1 -stages {}]
 foreach {name value} $argv {
   dict set options $name $value
 }
@@ -75,7 +75,12 @@ set_reset_gates -where_needed
 
 read_sdc [dict get $options -sdc]
 
-synthesize
+# Keep the inner stages where the equivalence check asks for them
+if {[dict get $options -stages] ne {}} {
+  synthesize -stages [dict get $options -stages]
+} else {
+  synthesize
+}
 
 # Write netlist and reports
 set top [dict get $options -top]

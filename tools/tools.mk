@@ -19,11 +19,29 @@ ELAB_LINT = gatesyn lint --top $(1) --rules chip --no-latches \
 
 # Synthesis of one top into a folder of netlist and reports (summary.txt,
 # results.txt, estimate.txt, timing.txt, area.txt).
-# $(call SYNTH,top,file list,constraints,liberty files,don't-use cells,folder,parameters,reset input)
+# A ninth argument names a folder for the inner stages that guide the
+# equivalence check.
+# $(call SYNTH,top,file list,constraints,liberty files,don't-use cells,folder,parameters,reset input[,stages])
 SYNTH = gatesyn --no-guess tools/synth.tcl -top $(1) -list $(2) -sdc $(3) \
 	-libs "$(4)" -dont_use "$(5)" -out $(6) -parameters "$(7)" -reset "$(8)" \
-	-threads $(JOBS)
+	-stages "$(9)" -threads $(JOBS)
 
 # Simulator: read and elaborate one testbench without running it. Takes the
 # same words as SIM_RUN and exits nonzero when the design does not build.
 SIM_CHECK = poppy sim --timescale 1ns/1ps --lint-only
+
+# Layout: the stock OpenROAD flow with the layout tool in its place. Takes
+# the flow's variables and targets.
+PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	OPENROAD_EXE=$(shell command -v laypnr)
+
+# Equivalence of a netlist with the RTL, macros compared at their pins.
+# Only exit 0 is a proof.
+# $(call EQUIV,top,file list,parameters,netlist,stages folder,liberty files,folder)
+EQUIV = tools/equiv.sh $(1) $(2) "$(3)" $(4) "$(5)" "$(6)" $(7)
+
+# Simulator: a gate-level netlist with the ASAP7 cell models of the platform,
+# read where they lie, without timing
+GATE_CELL_MODELS = $(wildcard $(PLATFORM_DIR)/verilog/stdcell/*RVT*.v) \
+	$(PLATFORM_DIR)/verilog/stdcell/empty.v
+GATE_SIM_OPTIONS = -nospecify
