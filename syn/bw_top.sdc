@@ -12,21 +12,19 @@ set input_min 40
 set output_max [expr {0.2 * $clock_period}]
 set output_min -20
 
-# The block's reset input is rst_n, and a unit laid out alone has rst
-set reset_ports [get_ports -quiet {rst_n rst}]
-set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
-if {[llength $reset_ports] > 0} {
-  set data_inputs [delete_from_list $data_inputs $reset_ports]
-}
-set_input_delay -max $input_max -clock clk $data_inputs
-set_input_delay -min $input_min -clock clk $data_inputs
+# Give every input but the clock, resets included, both delays
+set inputs [delete_from_list [all_inputs] [get_ports clk]]
+set_input_delay -max $input_max -clock clk $inputs
+set_input_delay -min $input_min -clock clk $inputs
 set_output_delay -max $output_max -clock clk [all_outputs]
 set_output_delay -min $output_min -clock clk [all_outputs]
 
-# rst_n is asynchronous to clk and only reaches the asynchronous controls of
-# the two-flop synchronizer, which retimes its release. A unit's rst comes
-# from that synchronizer and is buffered in layout, so synthesis leaves it
-# untimed like the block's own reset net.
+# Leave the reset inputs untimed. The block's rst_n is asynchronous to clk
+# and reaches only the asynchronous controls of the two-flop synchronizer,
+# which retimes its release. A unit laid out alone has rst, which in the
+# block comes from that synchronizer, and the block's layout times that net
+# from register to register.
+set reset_ports [get_ports -quiet {rst_n rst}]
 if {[llength $reset_ports] > 0} {
   set_false_path -from $reset_ports
 }

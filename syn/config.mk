@@ -1,17 +1,23 @@
-# Layout of bw_top in ASAP7
+# Layout of Broadway-CS in ASAP7
 
-export DESIGN_NAME = bw_top
-export DESIGN_NICKNAME = bw_top
+# One run lays out one top (the block or a unit alone) from its synthesized
+# netlist. The Makefile's pnr targets give the top, the run's name and the
+# netlist.
 export PLATFORM = asap7
+export DESIGN_NAME ?= bw_top
+export DESIGN_NICKNAME = broadway
+export FLOW_VARIANT ?= $(DESIGN_NAME)
 
 # Project root, from this file
 BW_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
-# Sources from the file lists
-bw_list = $(foreach word,$(shell sed 's|//.*||' $(BW_ROOT)/$(1)),\
+# Sources from the file lists, for a run that synthesizes in the flow. The
+# flow expands every variable when it lists them, so bw_list checks that it
+# was given a file.
+bw_list = $(if $(1),$(foreach word,$(shell sed 's|//.*||' $(BW_ROOT)/$(1)),\
 	$(if $(filter +incdir+%,$(word)),,\
 	$(if $(filter -f,$(word)),,\
-	$(if $(filter rtl/%.f,$(word)),$(call bw_list,$(word)),$(BW_ROOT)/$(word)))))
+	$(if $(filter rtl/%.f,$(word)),$(call bw_list,$(word)),$(BW_ROOT)/$(word))))))
 
 export VERILOG_FILES = $(call bw_list,rtl/bw_top.f)
 export VERILOG_INCLUDE_DIRS = $(BW_ROOT)/rtl/include
@@ -24,12 +30,12 @@ export ADDITIONAL_LIBS = $(foreach macro,$(BW_MACROS),$(PLATFORM_DIR)/lib/NLDM/$
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
-# Slow and fast corners
+# Slow and fast corners, the slow one for optimization
 export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Floorplan
+# Floorplan and placement
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55
