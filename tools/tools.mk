@@ -31,9 +31,12 @@ SYNTH = gatesyn --no-guess tools/synth.tcl -top $(1) -list $(2) -sdc $(3) \
 SIM_CHECK = poppy sim --timescale 1ns/1ps --lint-only
 
 # Layout: the stock OpenROAD flow with the layout tool in its place. Takes
-# the flow's variables and targets.
+# the flow's variables and targets. The final report ends with the hook
+# pnr_signoff.tcl, which writes 6_signoff.rpt with the wiring faults and the
+# slacks per corner.
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-	OPENROAD_EXE=$(shell command -v laypnr)
+	OPENROAD_EXE=$(shell command -v laypnr) \
+	POST_FINAL_REPORT_TCL=$(CURDIR)/tools/pnr_signoff.tcl
 
 # Equivalence of a netlist with the RTL, macros compared at their pins.
 # Only exit 0 is a proof.
