@@ -107,6 +107,99 @@ synth:
 	$(call SYNTH,$(SYNTH_TOP),$(TOP_LIST),$(SDC),$(SYNTH_LIBS),$(SYNTH_DONT_USE),$(SYNTH_DIR),$(SYNTH_PARAMS),$(SYNTH_RESET))
 	@cat $(SYNTH_DIR)/summary.txt
 
+# Layout
+#
+# Each run synthesizes one top, lays it out with the stock flow from
+# syn/config.mk and syn/bw_top.sdc, proves the routed netlist equal to the
+# RTL, and prints the figures of the flow's reports. A run's files are in
+# $(PNR_DIR)/<run>/, and pnr-report-<run> prints them again.
+PNR_DIR := $(BUILD)/pnr
+PNR_CORES ?= 3
+PNR_RUNS := framer reduced
+PNR_TOP_framer := bw_framer
+PNR_PARAMS_framer := $(PARAMS_reduced)
+PNR_RESET_framer := rst
+PNR_UTILIZATION_framer := 15
+PNR_TOP_reduced := $(TOP)
+PNR_PARAMS_reduced := $(PARAMS_reduced)
+PNR_RESET_reduced := rst_n
+PNR_UTILIZATION_reduced := 40
+
+$(addprefix pnr-,$(PNR_RUNS)): JOBS = $(PNR_CORES)
+
+pnr_results = $(CURDIR)/$(PNR_DIR)/$(1)/results/asap7/broadway/$(1)
+
+.PHONY: pnr $(addprefix pnr-,$(PNR_RUNS)) $(addprefix pnr-report-,$(PNR_RUNS))
+pnr:
+	@status=0; \
+	for run in $(PNR_RUNS); do \
+	  $(MAKE) --no-print-directory pnr-$$run || status=1; \
+	done; \
+	python3 scripts/pnr_report.py $(addprefix $(PNR_DIR)/,$(PNR_RUNS)) || status=1; \
+	exit $$status
+
+$(addprefix pnr-,$(PNR_RUNS)): pnr-%:
+	@test -d $(LIB_DIR) || { echo "pnr: no ASAP7 libraries in $(LIB_DIR)"; exit 1; }
+	@rm -rf $(PNR_DIR)/$*
+	@mkdir -p $(PNR_DIR)/$* $(call pnr_results,$*)
+	@date +%s > $(PNR_DIR)/$*/start.txt
+	@echo "pnr: $* synthesis of $(PNR_TOP_$*), $(PNR_PARAMS_$*)"
+	@$(call SYNTH,$(PNR_TOP_$*),$(TOP_LIST),$(SDC),$(SYNTH_LIBS),$(SYNTH_DONT_USE),$(PNR_DIR)/$*/synth,$(PNR_PARAMS_$*),$(PNR_RESET_$*),$(PNR_DIR)/$*/stages) \
+	  > $(PNR_DIR)/$*/synth.log 2>&1 || { echo "pnr: $* synthesis FAILED, log in $(PNR_DIR)/$*/synth.log"; exit 1; }
+	@cp $(PNR_DIR)/$*/synth/$(PNR_TOP_$*).v $(call pnr_results,$*)/1_2_yosys.v
+	@cp $(SDC) $(call pnr_results,$*)/1_2_yosys.sdc
+	@echo "pnr: $* layout, log in $(PNR_DIR)/$*/flow.log"
+	@$(PNR_FLOW) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(PNR_DIR)/$* \
+	  DESIGN_NAME=$(PNR_TOP_$*) FLOW_VARIANT=$* NUM_CORES=$(PNR_CORES) CORE_UTILIZATION=$(PNR_UTILIZATION_$*) \
+	  SYNTH_NETLIST_FILES=$(call pnr_results,$*)/1_2_yosys.v \
+	  -o $(call pnr_results,$*)/1_2_yosys.v -o $(call pnr_results,$*)/1_2_yosys.sdc finish \
+	  > $(PNR_DIR)/$*/flow.log 2>&1; \
+	echo "layout exit $$?" > $(PNR_DIR)/$*/status.txt
+	@echo "pnr: $* equivalence of the routed netlist, log in $(PNR_DIR)/$*/equiv.log"
+	@$(call EQUIV,$(PNR_TOP_$*),$(TOP_LIST),$(PNR_PARAMS_$*),$(call pnr_results,$*)/6_final.v,$(PNR_DIR)/$*/stages,$(SYNTH_LIBS),$(PNR_DIR)/$*/equiv) \
+	  > $(PNR_DIR)/$*/equiv.log 2>&1; \
+	echo "equivalence exit $$?" >> $(PNR_DIR)/$*/status.txt
+	@date +%s > $(PNR_DIR)/$*/end.txt
+	@python3 scripts/pnr_report.py $(PNR_DIR)/$*
+
+$(addprefix pnr-report-,$(PNR_RUNS)): pnr-report-%:
+	@python3 scripts/pnr_report.py $(PNR_DIR)/$*
+
+# Gate-level tests of the reduced build's synthesized netlist, from unknown
+# state with the ASAP7 cell models. pnr-gate-smoke runs the top-level smoke
+# test on it, and pnr-gate-reset checks that every control output is known
+# once reset ends. The netlist is synthesized again unless pnr-reduced left
+# one. The testbench sets the build's parameters, which a netlist lacks, so
+# a copy of the netlist declares them with their synthesized values.
+GATE_DIR := $(BUILD)/gate
+GATE_NETLIST := $(PNR_DIR)/reduced/synth/$(TOP).v
+GATE_SOURCES = $(GATE_DIR)/$(TOP).v $(GATE_CELL_MODELS) $(MACRO_MODELS) $(GATE_SIM_OPTIONS)
+
+.PHONY: pnr-gate pnr-gate-smoke pnr-gate-reset
+pnr-gate: pnr-gate-smoke pnr-gate-reset
+
+$(GATE_NETLIST):
+	@echo "gate: synthesis of the reduced build"
+	$(call SYNTH,$(TOP),$(TOP_LIST),$(SDC),$(SYNTH_LIBS),$(SYNTH_DONT_USE),$(PNR_DIR)/reduced/synth,$(PARAMS_reduced),rst_n)
+
+$(GATE_DIR)/$(TOP).v: $(GATE_NETLIST)
+	@mkdir -p $(GATE_DIR)
+	sed '1,/^module $(TOP)(/s/^module $(TOP)(/module $(TOP) #(parameter LANES = 4, parameter SLOTS = 4, parameter LOG2N_MAX = 10) (/' \
+	  $< > $@
+	@grep -q '^module $(TOP) #(parameter' $@ || { echo "gate: no module $(TOP) in $<"; rm -f $@; exit 1; }
+
+pnr-gate-smoke: $(GATE_DIR)/$(TOP).v
+	@mkdir -p $(TEST_DIR)
+	$(call run_test,gate_smoke,sh -c "mkdir -p $(call top_out,gate_smoke) && $(SIM_RUN) $(GATE_SOURCES) \
+		$(TOP_DV_TB) $(TOP_DV_MODELS) -Idv/models --top bw_tb $(TOP_PARAMS_reduced) --seed 1 \
+		$(call top_plusargs,gate_smoke,smoke)")
+	@test "$$(cat $(TEST_DIR)/gate_smoke.result)" = pass
+
+pnr-gate-reset: $(GATE_DIR)/$(TOP).v
+	@mkdir -p $(TEST_DIR)
+	$(call run_test,gate_reset,$(SIM_RUN) $(GATE_SOURCES) dv/gate/bw_gate_reset_tb.sv --top bw_gate_reset_tb --seed 1)
+	@test "$$(cat $(TEST_DIR)/gate_reset.result)" = pass
+
 clean:
 	rm -rf $(BUILD)
 
