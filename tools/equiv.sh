@@ -1,7 +1,7 @@
 #!/bin/sh
 # Equivalence of a netlist with the RTL
 #
-# tools/equiv.sh TOP FILE_LIST "PARAMETERS" NETLIST STAGES "LIBERTY FILES" FOLDER
+# tools/equiv.sh TOP FILE_LIST "PARAMETERS" NETLIST STAGES "LIBERTY FILES" FOLDER THREADS
 # Exits with eqcheck's own status, so only 0 is a proof.
 set -e
 top=$1
@@ -11,6 +11,7 @@ netlist=$4
 stages=$5
 libraries=$6
 folder=$7
+threads=${8:-1}
 
 # Place the inputs one folder below the working folder
 rm -rf "$folder"
@@ -31,7 +32,7 @@ parameter_options=""
 for parameter in $parameters; do
   parameter_options="$parameter_options -G $parameter"
 done
-gatesyn ref --top "$top" $library_options $parameter_options \
+gatesyn ref --top "$top" --threads "$threads" $library_options $parameter_options \
   --findings "$folder/in/findings.txt" -o "$folder/in/ref.v" -f "$list"
 
 # Write the job
@@ -58,6 +59,7 @@ gatesyn ref --top "$top" $library_options $parameter_options \
   echo "report_json: 'report.json'"
   echo "log_file: 'eqcheck.log'"
   echo "budget_wall_s: 3600"
+  echo "threads: $threads"
 } > "$folder/job.yaml"
 
 # Prove

@@ -41,7 +41,7 @@ PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 # Equivalence of a netlist with the RTL, macros compared at their pins.
 # Only exit 0 is a proof.
 # $(call EQUIV,top,file list,parameters,netlist,stages folder,liberty files,folder)
-EQUIV = tools/equiv.sh $(1) $(2) "$(3)" $(4) "$(5)" "$(6)" $(7)
+EQUIV = tools/equiv.sh $(1) $(2) "$(3)" $(4) "$(5)" "$(6)" $(7) $(JOBS)
 
 # Simulator: a gate-level netlist with the ASAP7 cell models of the platform,
 # read where they lie, without timing
