@@ -1,7 +1,7 @@
 # Synthesis of one top
 
 # Take the words of the command line
-set options [dict create -parameters {} -dont_use {} -reset {} -threads 1]
+set options [dict create -parameters {} -dont_use {} -reset {} -threads 1 -stages {}]
 foreach {name value} $argv {
   dict set options $name $value
 }
@@ -83,9 +83,14 @@ read_sdc [dict get $options -sdc]
 # take it off for the reports of the netlist. Synthesis trades all spare time
 # for area, and its ideal-clock timing of the same netlist, with wires by
 # fan-out alone, runs later than its layout estimate. The estimate itself is
-# kept from synthesis, so it still carries the derate.
+# kept from synthesis, so it still carries the derate. Keep the inner stages
+# where the equivalence check asks for them.
 set_timing_derate -late -data 1.15
-synthesize
+if {[dict get $options -stages] ne {}} {
+  synthesize -stages [dict get $options -stages]
+} else {
+  synthesize
+}
 unset_timing_derate
 
 # Write netlist and reports
