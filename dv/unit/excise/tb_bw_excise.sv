@@ -86,6 +86,7 @@ module tb_bw_excise;
   int          last_hint;
   bit          last_hint_valid;
   bit          zeroed_seen     [    N];
+  int          index_at        [int];
 
   function automatic int bit_reverse(int value);
     int result = 0;
@@ -170,9 +171,9 @@ module tb_bw_excise;
   endtask
 
   // One clock: check, then drive and model the inputs
-  task automatic tick(bit valid, bit sop, int position);
+  task automatic tick(bit valid, bit sop, int position, int index = -1);
     inputs_t in;
-    int bin = bit_reverse(position);
+    int bin = (index >= 0) ? index : bit_reverse(position);
     @(negedge clk);
     rst = reset_request;
     if (!rst) compare_outputs();
@@ -216,7 +217,7 @@ module tb_bw_excise;
   task automatic run_frame(int length = N, bit flip_mask = 0);
     for (int p = 0; p < length; p++) begin
       if (flip_mask && p == length / 2) mask_bits[frame_tag][0] = !mask_bits[frame_tag][0];
-      tick(1'b1, p == 0, p);
+      tick(1'b1, p == 0, p, index_at.exists(p) ? index_at[p] : -1);
     end
     frame_tag = (frame_tag + 1) % DEPTH;
   endtask
@@ -421,6 +422,22 @@ module tb_bw_excise;
     run_gap(2);
     reset_request = 1'b0;
     run_frame();
+    run_frame();
+    drain();
+
+    // Prior bin repeated after the reserve is spent
+    $display("scenario: repeated prior bin");
+    fill_noise(1500);
+    for (int p = 1; p <= 3; p++) put_tone(bit_reverse(100 * p), 20000);
+    run_frame();
+    put_tone(bit_reverse(500), 20000);
+    index_at[400] = bit_reverse(100);
+    clear_seen();
+    run_frame();
+    drain();
+    index_at.delete();
+    expect_true(zeroed_seen[bit_reverse(500)] && last_over == 0,
+                "new candidate after a repeated prior bin is zeroed");
     run_frame();
     drain();
 
