@@ -52,6 +52,9 @@ module bw_ingress_checker #(
     input logic [        4*15-1:0] lane_decay_select_i,
     input logic [        4*15-1:0] lane_decay_select_q,
     input logic [         3*2-1:0] lane_z_controls,
+    input logic                    lane_dc_clear,
+    input logic [            31:0] lane_dc_i,
+    input logic [            31:0] lane_dc_q,
     input logic [           5:0] lane_period_controls,
     input logic [           3:0] cordic_step,
     input logic [           3:0] cordic_step_x,
@@ -185,6 +188,10 @@ module bw_ingress_checker #(
       lane_corr_q == corr_term($past(lane_y_q, 2), $past(lane_nco_cos, 2),
           $past(lane_y_i, 2), $past(lane_nco_sin, 2), 1'b1));
 
+  // A DC shift of zero clears the DC registers and holds them at zero
+  dc_cleared :
+  assert property (@(posedge clk) disable iff (rst) lane_dc_clear |=> lane_dc_i == '0 && lane_dc_q == '0);
+
   // Register copies made for fan-out stay equal
   active_copies_agree :
   assert property (@(posedge clk) disable iff (rst)
@@ -283,6 +290,9 @@ bind bw_ingress bw_ingress_checker #(
                           g_lane[0].u_lane.decay_select_i_reg[1], g_lane[0].u_lane.decay_select_i_reg[0]}),
     .lane_decay_select_q({g_lane[0].u_lane.decay_select_q_reg[3], g_lane[0].u_lane.decay_select_q_reg[2],
                           g_lane[0].u_lane.decay_select_q_reg[1], g_lane[0].u_lane.decay_select_q_reg[0]}),
+    .lane_dc_clear    (g_lane[0].u_lane.dc_clear_reg),
+    .lane_dc_i        (g_lane[0].u_lane.dc_i_reg),
+    .lane_dc_q        (g_lane[0].u_lane.dc_q_reg),
     .lane_z_controls  ({g_lane[0].u_lane.z2_add_reg, g_lane[0].u_lane.z1_add_reg,
                         g_lane[0].u_lane.z1_load_reg}),
     .lane_period_controls({g_lane[0].u_lane.first_d2_count_reg, g_lane[0].u_lane.enable_d2_count_reg,
