@@ -140,7 +140,9 @@ the prior list. Every bin is then decided in arrival order:
      - passed
 
 Z + V never exceeds 16, so a prior bin that is a candidate again is always
-zeroed. A prior bin that is no longer a candidate frees its reserve only when
+zeroed. The unit also holds if a bin number repeats within a frame, which the
+block never sends: V never falls below 0, and a prior bin is zeroed only while
+Z is below 16. A prior bin that is no longer a candidate frees its reserve only when
 it passes, so a new candidate that arrives earlier can be counted over the
 budget although the frame ends with fewer than 16 zeroed bins.
 

@@ -148,8 +148,8 @@ package bw_excise_model_pkg;
         end
         foreach (prior[p]) if (prior[p] == bin.in.index) prior_bin = 1;
         if (prior_bin) begin
-          zero = candidate;
-          reserve--;
+          zero = candidate && zeroed < BUDGET;
+          if (reserve > 0) reserve--;
         end else if (candidate) begin
           zero = zeroed + reserve < BUDGET;
           if (!zero) over++;
