@@ -46,6 +46,8 @@ void Dram::configure(const Scenario &scenario) {
   max_outstanding_ = size_t(scenario.integer("dram_outstanding", 16));
   for (const auto &words : scenario.all("dram_blackout"))
     blackouts_.push_back({long(parse_integer(words.at(0))), long(parse_integer(words.at(1)))});
+  for (const auto &words : scenario.all("dram_aw_hold"))
+    address_holds_.push_back({long(parse_integer(words.at(0))), long(parse_integer(words.at(1)))});
   for (const auto &words : scenario.all("dram_error")) {
     ErrorRule rule{parse_response(words.at(0)), uint64_t(parse_integer(words.at(1))),
                    uint64_t(parse_integer(words.at(2))), words.size() > 3 ? long(parse_integer(words[3])) : -1, -1};
@@ -189,8 +191,12 @@ DramOutputs Dram::step(const DramInputs &in, long cycle) {
   bool blackout = false;
   for (const auto &window : blackouts_)
     if (cycle >= window.first && cycle < window.first + window.second) blackout = true;
+  // Hold the address channel alone, so that write data ahead of its address still flows
+  bool address_held = false;
+  for (const auto &window : address_holds_)
+    if (cycle >= window.first && cycle < window.first + window.second) address_held = true;
   DramOutputs next;
-  next.awready = !blackout && outstanding_ < max_outstanding_ && !rng_.chance(aw_stall_);
+  next.awready = !blackout && !address_held && outstanding_ < max_outstanding_ && !rng_.chance(aw_stall_);
   next.wready = !blackout && beats_pending_.size() < kMaxEarlyBeats && !rng_.chance(w_stall_);
   if (presented_.bvalid && !response_taken) {
     next.bvalid = true;

@@ -123,6 +123,7 @@ class Dram {
   long latency_max_ = 4;
   size_t max_outstanding_ = 16;
   std::vector<std::pair<long, long>> blackouts_;
+  std::vector<std::pair<long, long>> address_holds_;
   std::vector<ErrorRule> error_rules_;
   long burst_count_ = 0;
 
