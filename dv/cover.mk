@@ -4,7 +4,7 @@
 # block's own instances. They compare with the model like every other test,
 # belong to test-top and so to make test, and run again under make coverage.
 
-COVER_NAMES := control fifo saturation
+COVER_NAMES := control fifo saturation snapshot unmask
 COVER_TOP_TESTS := $(addprefix test-top-cov-,$(COVER_NAMES))
 
 # Back-to-back control accesses, a refused codebook write and a window cut short
@@ -19,9 +19,19 @@ test-top-cov-fifo:
 test-top-cov-saturation:
 	$(call run_test,top_cov_saturation,sh -c "$(call top_sim,cov_saturation,reduced,cov_saturation,23)")
 
+# Snapshot FIFO filled behind a held address channel, then emptied while snapshots arrive
+test-top-cov-snapshot:
+	$(call run_test,top_cov_snapshot,sh -c "$(call top_sim,cov_snapshot,reduced,cov_snapshot,24)")
+
+# Host unmasks of a lane in the clocks around its mask
+test-top-cov-unmask:
+	$(call run_test,top_cov_unmask,sh -c "$(call top_sim,cov_unmask,reduced,cov_unmask,25)")
+
 $(eval $(call top_cov,cov_control,reduced,cov_control,21))
 $(eval $(call top_cov,cov_fifo,reduced,cov_fifo,22))
 $(eval $(call top_cov,cov_saturation,reduced,cov_saturation,23))
+$(eval $(call top_cov,cov_snapshot,reduced,cov_snapshot,24))
+$(eval $(call top_cov,cov_unmask,reduced,cov_unmask,25))
 
 .PHONY: $(COVER_TOP_TESTS)
 test-top: $(COVER_TOP_TESTS)
