@@ -145,15 +145,19 @@ suite, reduced-build seeds 1 to 40 and full-build seeds 1 to 8 of the random
 test were run once, and all of them passed. Under Verilator, the 22
 reduced-build runs of ``COV_TESTS`` reach 97.8% of the lines and 97.5% of the
 branches of the design files that they touch, and the full-build run passes.
-The whole ``make coverage`` target, with the unit tests, was not run here.
 The corner tests ``table_full``, ``snapshot_slip``, ``reset_scale`` and
 ``ingress_commit`` were added after that run and were run one at a time.
-The whole ``make coverage`` target, with the unit tests, reached 99.4% of
-the lines and 99.4% of the branches of ``rtl/`` and 89 of the 99 cover points
-in their instances, with six misses excluded for their reasons. It still
-fails on four cover points of the block's own instances: the full snapshot
-FIFOs of bw_dma, both as reached and at full rate on both sides, a full
-period table, and a lane unmask in the clock before a mask.
+The last run of the whole ``make coverage`` target, with the unit tests and
+66 runs on 4 jobs, took 882 s. It reached 97.7% of the lines and 98.0% of the
+branches of ``rtl/`` and 92 of the 99 cover points in their instances, with
+six misses excluded for their reasons. It failed on two checks. Since bw_csr was split into parts,
+``bw_csr.v`` has no line or branch point under Verilator, so no test reaches
+it. The full-rate cover point of bw_dma's snapshot FIFOs is never hit in the
+block's own instances, because a snapshot FIFO takes one beat every 8 clocks
+from the window stream and takes beats at full rate only while a cut window
+is padded, which never happens to a period that takes snapshots. The new
+carry-save adders of bw_beam and bw_zc report 0 of their 18 lines in every
+instance, the unit tests' included, and are not yet explained.
 
 Known issues
 ------------
