@@ -111,12 +111,12 @@ it stands. A target that is not met leaves its test failing.
    * - Path record latency to the OKAY response, after the period's last
        sample, N = 4,096
      - at most three periods
-     - 1.33 periods (5,446 clocks), 1.35 under a 64-direction drain
+     - 1.35 periods (5,510 clocks), 1.34 under a 64-direction drain
      - ``test-top-throughput-4k``, ``test-top-drain-4k``
    * - Path record latency to the OKAY response, after the period's last
        sample, N = 1,024
      - at most three periods
-     - 2.19 periods (2,238 clocks) in the reduced build, 2.41 in the full
+     - 2.27 periods (2,327 clocks) in the reduced build, 2.39 in the full
        build with drains
      - ``test-top-smoke``, ``test-top-exact-full-1k``
    * - Periods paused by an epoch drain of 64 directions, N = 4,096
@@ -140,24 +140,21 @@ it stands. A target that is not met leaves its test failing.
      - equal in every run
      - ``test-top``
 
-All 33 top-level tests passed in the last run of ``make test-top``. Beyond the
-suite, reduced-build seeds 1 to 40 and full-build seeds 1 to 8 of the random
-test were run once, and all of them passed. Under Verilator, the 22
-reduced-build runs of ``COV_TESTS`` reach 97.8% of the lines and 97.5% of the
-branches of the design files that they touch, and the full-build run passes.
-The corner tests ``table_full``, ``snapshot_slip``, ``reset_scale`` and
-``ingress_commit`` were added after that run and were run one at a time.
-The last run of the whole ``make coverage`` target, with the unit tests and
-66 runs on 4 jobs, took 882 s. It reached 97.7% of the lines and 98.0% of the
-branches of ``rtl/`` and 92 of the 99 cover points in their instances, with
-six misses excluded for their reasons. It failed on two checks. Since bw_csr was split into parts,
-``bw_csr.v`` has no line or branch point under Verilator, so no test reaches
-it. The full-rate cover point of bw_dma's snapshot FIFOs is never hit in the
-block's own instances, because a snapshot FIFO takes one beat every 8 clocks
-from the window stream and takes beats at full rate only while a cut window
-is padded, which never happens to a period that takes snapshots. The new
-carry-save adders of bw_beam and bw_zc report 0 of their 18 lines in every
-instance, the unit tests' included, and are not yet explained.
+The figures above come from one run of ``make test`` on this version of the
+RTL, in which all 95 tests passed, 42 of them top-level tests. Earlier, on
+the RTL before its timing restructuring, reduced-build seeds 1 to 40 and
+full-build seeds 1 to 8 of the random test were run once beyond the suite,
+and all of them passed. Those extra seeds were not run again.
+
+The last run of the whole ``make coverage`` target, inside one run of
+``.ci/run`` on 8 cores, took 410 s. It reached 97.7% of the lines and 98.0%
+of the branches of ``rtl/``, and 92 of the 99 cover points in their instances.
+The other seven are excluded in ``dv/coverage/exclusions`` with their reasons,
+among them the full-rate point of the snapshot FIFOs and the back-to-back
+emission of bw_detect, which the block's own inputs cannot reach. The
+carry-save adders of bw_beam and bw_zc report none of their 18 lines as
+reached in any instance, the unit tests' included, although every bit-exact
+test runs through them. This is not yet explained.
 
 Known issues
 ------------
