@@ -170,6 +170,7 @@ module bw_pdap #(
 
   // Banks
   wire [              SLOTS-1:0] bank_busy;
+  wire [              SLOTS-1:0] bank_adding;
   wire [         SLOTS*DIRS-1:0] bank_empty;
   wire [              SLOTS-1:0] bank_saturated;
   wire [       SLOTS*WORD_W-1:0] bank_rdata;
@@ -206,6 +207,7 @@ module bw_pdap #(
           .drain_addr      (drain_addr),
           .drain_rdata     (bank_rdata[slot*WORD_W+:WORD_W]),
           .busy            (bank_busy[slot]),
+          .adding          (bank_adding[slot]),
           .empty           (bank_empty[slot*DIRS+:DIRS]),
           .meta_periods    (bank_periods[slot*DIRS*PERIOD_W+:DIRS*PERIOD_W]),
           .meta_last_period(bank_last_period[slot*DIRS*PERIOD_W+:DIRS*PERIOD_W]),
@@ -215,8 +217,10 @@ module bw_pdap #(
     end
   endgenerate
 
-  // Nothing may be drained while a window still writes
-  wire adding = (|bank_busy) || (sop1_reg && (|add1_reg));
+  // Nothing may be drained while a window still writes. The epoch end waits
+  // for the add pipelines only, because the last word leaves its write buffer
+  // in the next clock and the first bank read comes three clocks later.
+  wire adding = (|bank_adding) || (sop1_reg && (|add1_reg));
 
   // Count added periods towards the epoch length
   wire [15:0] valid_count_next = (valid_count_reg == 16'hffff) ? valid_count_reg :

@@ -37,6 +37,7 @@ module bw_pdap_bank #(
 
     // Status
     output wire                     busy,
+    output wire                     adding,
     output wire [         DIRS-1:0] empty,
     output wire [DIRS*PERIOD_W-1:0] meta_periods,
     output wire [DIRS*PERIOD_W-1:0] meta_last_period,
@@ -50,6 +51,8 @@ module bw_pdap_bank #(
   localparam integer INDEX_LAST_VALUE = WINDOW_BINS - 1;
   localparam [INDEX_W-1:0] INDEX_LAST = INDEX_LAST_VALUE[INDEX_W-1:0];
   localparam [POWER_W-1:0] POWER_MAX = {POWER_W{1'b1}};
+  localparam LOW_W = POWER_W / 2;
+  localparam HIGH_W = POWER_W - LOW_W;
 
   // Window setup
   reg                       window_add_reg;
@@ -76,6 +79,13 @@ module bw_pdap_bank #(
   reg  [        LANE_W-1:0] lane3_reg;
   reg  [        ADDR_W-1:0] addr3_reg;
   reg  [       POWER_W-1:0] power3_reg;
+  reg                       add4_reg;
+  reg  [        LANE_W-1:0] lane4_reg;
+  reg  [        ADDR_W-1:0] addr4_reg;
+  reg  [         LOW_W-1:0] sum_low4_reg;
+  reg                       carry4_reg;
+  reg  [        HIGH_W-1:0] old_high4_reg;
+  reg  [        HIGH_W-1:0] power_high4_reg;
 
   reg  [        WORD_W-1:0] old_reg;
   reg  [WORD_W-POWER_W-1:0] acc_reg;
@@ -180,25 +190,48 @@ module bw_pdap_bank #(
     end
   end
 
-  // Stage 3: saturating add, each sum enters at the top lane and moves down,
-  // so no lane select sits in front of the adder
-  wire [  POWER_W:0] sum = {1'b0, old_reg[POWER_W-1:0]} + {1'b0, power3_reg};
+  // Stage 3: low half of the add. The add is split over two stages because
+  // one ripple through the whole width misses the clock after layout.
+  wire [LOW_W:0] sum_low = {1'b0, old_reg[LOW_W-1:0]} + {1'b0, power3_reg[LOW_W-1:0]};
+
+  always @(posedge clk) begin
+    if (rst) begin
+      add4_reg <= 1'b0;
+    end else begin
+      add4_reg <= add3_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    lane4_reg       <= lane3_reg;
+    addr4_reg       <= addr3_reg;
+    sum_low4_reg    <= sum_low[LOW_W-1:0];
+    carry4_reg      <= sum_low[LOW_W];
+    old_high4_reg   <= old_reg[POWER_W-1:LOW_W];
+    power_high4_reg <= power3_reg[POWER_W-1:LOW_W];
+  end
+
+  // Stage 4: high half and saturation, each sum enters at the top lane and
+  // moves down, so no lane select sits in front of the adder
+  wire [ HIGH_W:0] sum_high = {1'b0, old_high4_reg} + {1'b0, power_high4_reg} +
+                              {{HIGH_W{1'b0}}, carry4_reg};
+  wire [  POWER_W:0] sum = {sum_high, sum_low4_reg};
   wire [POWER_W-1:0] sum_limited = sum[POWER_W] ? POWER_MAX : sum[POWER_W-1:0];
   wire [ WORD_W-1:0] word_next = {sum_limited, acc_reg};
 
   always @(posedge clk) begin
-    if (add3_reg) begin
+    if (add4_reg) begin
       acc_reg <= word_next[WORD_W-1:POWER_W];
     end
   end
 
   // Hold the finished word until the port is free
-  wire word_done = add3_reg && (lane3_reg == LANE_LAST);
+  wire word_done = add4_reg && (lane4_reg == LANE_LAST);
 
   always @(posedge clk) begin
     if (word_done) begin
       write_data_reg <= word_next;
-      write_addr_reg <= addr3_reg;
+      write_addr_reg <= addr4_reg;
     end
   end
 
@@ -208,7 +241,7 @@ module bw_pdap_bank #(
       saturated_reg     <= 1'b0;
     end else begin
       write_pending_reg <= word_done || (write_pending_reg && !write_now);
-      saturated_reg     <= add3_reg && sum[POWER_W];
+      saturated_reg     <= add4_reg && sum[POWER_W];
     end
   end
 
@@ -229,7 +262,8 @@ module bw_pdap_bank #(
   );
 
   assign drain_rdata = ram_rdata;
-  assign busy        = window_add_reg || add2_reg || add3_reg || write_pending_reg;
+  assign adding      = window_add_reg || add2_reg || add3_reg || add4_reg;
+  assign busy        = adding || write_pending_reg;
   assign empty       = empty_reg;
   assign saturated   = saturated_reg;
 

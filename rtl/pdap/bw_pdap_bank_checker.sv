@@ -22,6 +22,8 @@ module bw_pdap_bank_checker #(
     input logic               s_add,
     input logic [  DIR_W-1:0] s_dir,
     input logic               clear_all,
+    input logic               drain_en,
+    input logic               write_pending,
     input logic               ram_en,
     input logic               ram_we,
     input logic [ ADDR_W-1:0] ram_addr,
@@ -137,6 +139,10 @@ module bw_pdap_bank_checker #(
   assert property (@(posedge clk)
       rst || !written || (expected_valid[ram_addr] && ram_wdata == expected_written));
 
+  // A drain read never displaces a waiting write
+  drain_after_write :
+  assert property (@(posedge clk) rst || !drain_en || !write_pending);
+
   // A finished word is written before its next sum finishes
   write_not_lost :
   assert property (@(posedge clk)
@@ -150,17 +156,19 @@ bind bw_pdap_bank bw_pdap_bank_checker #(
     .WORD_BINS  (WORD_BINS),
     .POWER_W    (POWER_W)
 ) u_bank_checker (
-    .clk      (clk),
-    .rst      (rst),
-    .s_valid  (s_valid),
-    .s_sop    (s_sop),
-    .s_index  (s_index),
-    .s_power  (s_power),
-    .s_add    (s_add),
-    .s_dir    (s_dir),
-    .clear_all(clear_all),
-    .ram_en   (ram_en),
-    .ram_we   (write_now),
-    .ram_addr (ram_addr),
-    .ram_wdata(write_data_reg)
+    .clk          (clk),
+    .rst          (rst),
+    .s_valid      (s_valid),
+    .s_sop        (s_sop),
+    .s_index      (s_index),
+    .s_power      (s_power),
+    .s_add        (s_add),
+    .s_dir        (s_dir),
+    .clear_all    (clear_all),
+    .drain_en     (drain_en),
+    .write_pending(write_pending_reg),
+    .ram_en       (ram_en),
+    .ram_we       (write_now),
+    .ram_addr     (ram_addr),
+    .ram_wdata    (write_data_reg)
 );

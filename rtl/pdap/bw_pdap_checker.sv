@@ -11,6 +11,7 @@ module bw_pdap_checker (
     input logic         queue_push,
     input logic         queue_ready,
     input logic         adding,
+    input logic         bank_busy,
     input logic         bank_drain,
     input logic         clear_all,
     input logic         draining,
@@ -43,7 +44,7 @@ module bw_pdap_checker (
 
   // The banks are never read for the drain or cleared while a window writes
   drain_after_writes :
-  assert property (@(posedge clk) disable iff (rst) bank_drain |-> !adding);
+  assert property (@(posedge clk) disable iff (rst) bank_drain |-> !adding && !bank_busy);
 
   clear_after_writes :
   assert property (@(posedge clk) disable iff (rst) clear_all |-> !adding);
@@ -86,6 +87,7 @@ bind bw_pdap bw_pdap_checker u_pdap_checker (
     .queue_push   (issued1_reg),
     .queue_ready  (fifo_ready),
     .adding       (adding),
+    .bank_busy    (|bank_busy),
     .bank_drain   (|drain_en),
     .clear_all    (clear_all_reg),
     .draining     (draining),

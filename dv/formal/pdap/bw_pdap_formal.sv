@@ -85,6 +85,7 @@ module bw_pdap_formal #(
       .drain_addr      (drain_addr),
       .drain_rdata     (),
       .busy            (busy),
+      .adding          (),
       .empty           (),
       .meta_periods    (),
       .meta_last_period(),

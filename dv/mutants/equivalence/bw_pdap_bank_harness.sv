@@ -111,6 +111,7 @@ module bw_pdap_bank_harness #(
       .drain_addr      (drain_addr),
       .drain_rdata     (drain_rdata),
       .busy            (busy),
+      .adding          (),
       .empty           (empty),
       .meta_periods    (meta_periods),
       .meta_last_period(meta_last_period),

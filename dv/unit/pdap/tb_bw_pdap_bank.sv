@@ -54,6 +54,7 @@ module tb_bw_pdap_bank;
       .drain_addr      (drain_addr),
       .drain_rdata     (),
       .busy            (busy),
+      .adding          (),
       .empty           (),
       .meta_periods    (),
       .meta_last_period(),
