@@ -218,8 +218,8 @@ module bw_pdap #(
   endgenerate
 
   // Nothing may be drained while a window still writes. The epoch end waits
-  // for the add pipelines only, because the last word leaves its write buffer
-  // in the next clock and the first bank read comes three clocks later.
+  // for the add pipelines only, because the last word is written in the clock
+  // in which they empty and the first bank read comes at least four clocks later.
   wire adding = (|bank_adding) || (sop1_reg && (|add1_reg));
 
   // Count added periods towards the epoch length
