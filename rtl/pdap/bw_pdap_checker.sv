@@ -47,7 +47,7 @@ module bw_pdap_checker (
   assert property (@(posedge clk) disable iff (rst) bank_drain |-> !adding && !bank_busy);
 
   clear_after_writes :
-  assert property (@(posedge clk) disable iff (rst) clear_all |-> !adding);
+  assert property (@(posedge clk) disable iff (rst) clear_all |-> !adding && !bank_busy);
 
   // Beats come only while draining
   beats_while_draining :
