@@ -93,7 +93,7 @@ def read_cover_labels(paths):
 
 
 def read_exclusions(path):
-    """Exclusions as (pattern, first, last, reason), and cover point names."""
+    """Exclusions as (pattern, first, last, reason, uses, function), and cover point names."""
     entries = []
     covers = []
     if not os.path.exists(path):
@@ -109,22 +109,60 @@ def read_exclusions(path):
         if target.startswith("cover:"):
             covers.append([target[6:], reason, 0])
             continue
-        match = re.fullmatch(r"([^:]+)(?::(\d+)(?:-(\d+))?)?", target)
+        match = re.fullmatch(r"([^:]+)(?::(?:(\d+)(?:-(\d+))?|([A-Za-z_]\w*)))?", target)
         if not match:
             raise SystemExit(f"coverage: {path}:{number}: not understood: {target}")
         first = int(match.group(2)) if match.group(2) else None
         last = int(match.group(3)) if match.group(3) else first
-        entries.append([match.group(1), first, last, reason, 0])
+        entries.append([match.group(1), first, last, reason, 0, match.group(4)])
     return entries, covers
 
 
-def excluded(entries, source, line=None):
+def function_lines(source, name):
+    """First and last line of a function in a source, or None."""
+    if not os.path.exists(source):
+        return None
+    first = None
+    for number, text in enumerate(open(source), 1):
+        code = re.sub(r"//.*", "", text)
+        if first is None:
+            if re.search(rf"\bfunction\b.*\b{name}\s*[;(]", code):
+                first = number
+        elif re.search(r"\bendfunction\b", code):
+            return first, number
+    return None
+
+
+def resolve_functions(entries, sources, failures):
+    """Give each function exclusion the line range of its function in every matching source."""
+    resolved = []
+    for entry in entries:
+        pattern, function = entry[0], entry[5]
+        if function is None:
+            resolved.append(entry)
+            continue
+        matches = [source for source in sources if fnmatch.fnmatch(source, pattern)]
+        if not matches:
+            failures.append(f"exclusion {pattern}:{function} matches no measured file")
+        for source in matches:
+            lines = function_lines(source, function)
+            if lines is None:
+                failures.append(f"exclusion {pattern}:{function} finds no function {function} in {source}")
+                continue
+            resolved.append([source, lines[0], lines[1], entry[3], 0, function])
+    return resolved
+
+
+def excluded(entries, source, line=None, hits=0, failures=None):
     for entry in entries:
         pattern, first, last = entry[:3]
         if not fnmatch.fnmatch(source, pattern):
             continue
         if first is None or (line is not None and first <= line <= last):
             entry[4] += 1
+            # Fail an excluded function that a run reached
+            if entry[5] is not None and hits and failures is not None:
+                failures.append(f"exclusion {source}:{entry[5]} covers line {line}, which a run reached")
             return True
     return False
 
@@ -179,6 +217,7 @@ def main():
 
     # Measure the RTL's own files
     sources = sorted(set(design) | {source for source in lines if source.startswith("rtl/")})
+    entries = resolve_functions(entries, sources, failures)
     say(f"{'file':48} {'lines':>16} {'branches':>16}")
     line_hit = line_total = branch_hit = branch_total = 0
     for source in sources:
@@ -189,16 +228,24 @@ def main():
             failures.append(f"no test reaches {source}")
             say(f"{source:48} {'not reached':>16} {'not reached':>16}")
             continue
-        file_lines = {line: hits for line, hits in lines[source].items() if not excluded(entries, source, line)}
-        file_branches = {point: hits for point, hits in branches[source].items() if not excluded(entries, source, point[0])}
+        file_lines = {
+            line: hits for line, hits in lines[source].items() if not excluded(entries, source, line, hits, failures)
+        }
+        file_branches = {
+            point: hits
+            for point, hits in branches[source].items()
+            if not excluded(entries, source, point[0], hits, failures)
+        }
         hit = sum(1 for hits in file_lines.values() if hits)
         taken = sum(1 for hits in file_branches.values() if hits)
         line_hit += hit
         line_total += len(file_lines)
         branch_hit += taken
         branch_total += len(file_branches)
-        line_text = f"{hit}/{len(file_lines)} {percent(hit, len(file_lines)):5.1f}%"
-        branch_text = f"{taken}/{len(file_branches)} {percent(taken, len(file_branches)):5.1f}%"
+        line_text = f"{hit}/{len(file_lines)} {percent(hit, len(file_lines)):5.1f}%" if file_lines else "none left"
+        branch_text = (
+            f"{taken}/{len(file_branches)} {percent(taken, len(file_branches)):5.1f}%" if file_branches else "none left"
+        )
         say(f"{source:48} {line_text:>16} {branch_text:>16}")
 
     line_percent = percent(line_hit, line_total)
@@ -239,17 +286,17 @@ def main():
     for root in ("rtl", "dv"):
         for folder, _, names in os.walk(root):
             present.update(os.path.normpath(os.path.join(folder, name)) for name in names)
-    for pattern, first, last, reason, uses in entries:
+    for pattern, first, last, reason, uses, function in entries:
         if first is None:
             uses = any(fnmatch.fnmatch(source, pattern) for source in present)
         if not uses:
-            where = pattern if first is None else f"{pattern}:{first}-{last}"
+            where = pattern if first is None else f"{pattern}:{function or f'{first}-{last}'}"
             failures.append(f"exclusion {where} matches nothing")
     for name, reason, uses in covers:
         if not uses:
             failures.append(f"exclusion cover:{name} matches no missed cover point")
 
-    for failure in failures:
+    for failure in dict.fromkeys(failures):
         say(f"coverage: FAILED, {failure}")
     if not failures:
         say(f"coverage: passed, lines {line_percent:.1f}%, branches {branch_percent:.1f}%, goal {options.goal:g}%")
