@@ -68,7 +68,10 @@ and the builds and runs go in parallel with ``JOBS``. The target fails when a
 run fails or leaves no data, when line or branch coverage of ``rtl/`` is under
 90%, when a cover point of a checker is in no build or is never hit, and when
 an exclusion in ``dv/coverage/exclusions`` matches nothing. Every exclusion
-gives its reason.
+gives its reason. An exclusion can name a function (``file:name``), which
+suits a constant function that only sets parameters. Verilator places line
+points in such a function although no run calls it, and the target fails if
+a run ever reaches one of them.
 
 Results
 -------
@@ -146,15 +149,25 @@ the RTL before its timing restructuring, reduced-build seeds 1 to 40 and
 full-build seeds 1 to 8 of the random test were run once beyond the suite,
 and all of them passed. Those extra seeds were not run again.
 
-The last run of the whole ``make coverage`` target, inside one run of
-``.ci/run`` on 8 cores, took 410 s. It reached 97.7% of the lines and 98.0%
-of the branches of ``rtl/``, and 92 of the 99 cover points in their instances.
-The other seven are excluded in ``dv/coverage/exclusions`` with their reasons,
-among them the full-rate point of the snapshot FIFOs and the back-to-back
-emission of bw_detect, which the block's own inputs cannot reach. The
-carry-save adders of bw_beam and bw_zc report none of their 18 lines as
-reached in any instance, the unit tests' included, although every bit-exact
-test runs through them. This is not yet explained.
+The last run of the whole ``make coverage`` target took 1,661 s with three
+jobs on a machine shared with other builds, whose load average was 14 to 26
+when it was checked. An earlier run inside ``.ci/run`` on 8 cores took 410 s. The run
+reached every one of the 3,076 measured lines of ``rtl/``, 3,623 of its 3,625
+branches (99.9%), and 92 of the 99 cover points in their instances. The other
+seven are excluded in ``dv/coverage/exclusions`` with their reasons, among
+them the full-rate point of the snapshot FIFOs and the back-to-back emission
+of bw_detect, which the block's own inputs cannot reach.
+
+The carry-save adders of bw_beam and bw_zc hold no measured line. Their logic
+is made of continuous assignments, in which Verilator places no line or
+branch point, and the 18 lines that it counted in each were the bodies of the
+two constant functions that size the adder tree. Verilator instruments a
+constant function although it is evaluated only at elaboration, so those
+lines could never be reached. They are excluded by function name, together
+with the four other constant functions that only set parameters (in
+bw_beam_slot, bw_zc, bw_ram_sp and bw_csr_regs), which accounted for the
+other 35 lines missed before. The adders themselves are checked by the
+bit-exact tests, which run through them in the reduced and the full build.
 
 Known issues
 ------------
