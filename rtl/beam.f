@@ -2,6 +2,5 @@
 rtl/beam/bw_beam_codebook.v
 rtl/beam/bw_beam_loader.v
 rtl/beam/bw_beam_weights.v
-rtl/beam/bw_beam_csa.v
 rtl/beam/bw_beam_slot.v
 rtl/beam/bw_beam.v

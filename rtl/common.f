@@ -1,6 +1,7 @@
 +incdir+rtl/include
 rtl/common/bw_reset_sync.v
 rtl/common/bw_square.v
+rtl/common/bw_csa.v
 rtl/common/bw_ram_macro.v
 rtl/common/bw_ram_sp.v
 rtl/common/bw_fifo_flop.v

@@ -132,7 +132,7 @@ module bw_beam_slot #(
       wire [2*ACC_W-1:0] real_pair;
       wire [2*ACC_W-1:0] imag_pair;
 
-      bw_beam_csa #(
+      bw_csa #(
           .TERMS(PAIR_ROWS),
           .WIDTH(ACC_W)
       ) u_pair_real_csa (
@@ -140,7 +140,7 @@ module bw_beam_slot #(
           .pair (real_pair)
       );
 
-      bw_beam_csa #(
+      bw_csa #(
           .TERMS(PAIR_ROWS),
           .WIDTH(ACC_W)
       ) u_pair_imag_csa (
@@ -173,7 +173,7 @@ module bw_beam_slot #(
   wire [2*ACC_W-1:0] real_total;
   wire [2*ACC_W-1:0] imag_total;
 
-  bw_beam_csa #(
+  bw_csa #(
       .TERMS(TERMS),
       .WIDTH(ACC_W)
   ) u_real_csa (
@@ -181,7 +181,7 @@ module bw_beam_slot #(
       .pair (real_total)
   );
 
-  bw_beam_csa #(
+  bw_csa #(
       .TERMS(TERMS),
       .WIDTH(ACC_W)
   ) u_imag_csa (

@@ -280,7 +280,7 @@ module bw_zc #(
       wire [2*SUM_W-1:0] real_pair;
       wire [2*SUM_W-1:0] imag_pair;
 
-      bw_zc_csa #(
+      bw_csa #(
           .TERMS(ROWS),
           .WIDTH(SUM_W)
       ) u_real_csa (
@@ -288,7 +288,7 @@ module bw_zc #(
           .pair (real_pair)
       );
 
-      bw_zc_csa #(
+      bw_csa #(
           .TERMS(ROWS),
           .WIDTH(SUM_W)
       ) u_imag_csa (

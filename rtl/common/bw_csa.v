@@ -1,6 +1,6 @@
 // Carry-save reduction
 
-module bw_beam_csa #(
+module bw_csa #(
     parameter TERMS = 3,
     parameter WIDTH = 8
 ) (
