@@ -269,45 +269,26 @@ module bw_beam #(
   wire [TAG_W-1:0] next_tag = label_pipe_reg[(LATENCY-1)*(TAG_W+INDEX_W)-1-:TAG_W];
   wire             bin_clipped = next_valid && (|clipping);
 
-  reg              frame_open_reg;
-  reg  [TAG_W-1:0] frame_tag_reg;
-  reg              frame_flag_reg;
-  reg              flag_valid_reg;
-  reg  [TAG_W-1:0] flag_tag_reg;
-  reg              flag_saturation_reg;
-
   // Post the saturation of a frame with the first item after it
-  always @(posedge clk) begin
-    if (rst) begin
-      frame_open_reg      <= 1'b0;
-      frame_tag_reg       <= {TAG_W{1'b0}};
-      frame_flag_reg      <= 1'b0;
-      flag_valid_reg      <= 1'b0;
-      flag_tag_reg        <= {TAG_W{1'b0}};
-      flag_saturation_reg <= 1'b0;
-    end else begin
-      flag_valid_reg      <= frame_open_reg && (!next_valid || next_sop);
-      flag_tag_reg        <= frame_tag_reg;
-      flag_saturation_reg <= frame_flag_reg;
-      if (next_sop) begin
-        frame_open_reg <= 1'b1;
-        frame_tag_reg  <= next_tag;
-        frame_flag_reg <= bin_clipped || next_unready;
-      end else if (!next_valid) begin
-        frame_open_reg <= 1'b0;
-      end else begin
-        frame_flag_reg <= frame_flag_reg || bin_clipped;
-      end
-    end
-  end
+  bw_frame_saturation #(
+      .TAG_W(TAG_W)
+  ) u_frame_saturation (
+      .clk            (clk),
+      .rst            (rst),
+      .valid          (next_valid),
+      .sop            (next_sop),
+      .tag            (next_tag),
+      .first_saturated(bin_clipped || next_unready),
+      .saturated      (bin_clipped),
+      .flag_valid     (flag_valid),
+      .flag_tag       (flag_tag),
+      .flag_saturation(flag_saturation)
+  );
 
   assign m_valid         = valid_pipe_reg[LATENCY-1];
   assign m_sop           = sop_pipe_reg[LATENCY-1];
   assign m_tag           = out_tag_reg;
   assign m_index         = out_index_reg;
   assign m_data          = beams;
-  assign flag_valid      = flag_valid_reg;
-  assign flag_tag        = flag_tag_reg;
-  assign flag_saturation = flag_saturation_reg;
 
 endmodule

@@ -360,44 +360,25 @@ module bw_zc #(
   wire             bin_clipped = next_valid && (|product_clipping);
 
   // Post the saturation of a frame with the first item after it
-  reg              frame_open_reg;
-  reg  [TAG_W-1:0] frame_tag_reg;
-  reg              frame_clipped_reg;
-  reg              flag_valid_reg;
-  reg  [TAG_W-1:0] flag_tag_reg;
-  reg              flag_saturation_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      frame_open_reg      <= 1'b0;
-      frame_tag_reg       <= {TAG_W{1'b0}};
-      frame_clipped_reg   <= 1'b0;
-      flag_valid_reg      <= 1'b0;
-      flag_tag_reg        <= {TAG_W{1'b0}};
-      flag_saturation_reg <= 1'b0;
-    end else begin
-      flag_valid_reg      <= frame_open_reg && (!next_valid || next_sop);
-      flag_tag_reg        <= frame_tag_reg;
-      flag_saturation_reg <= frame_clipped_reg;
-      if (next_sop) begin
-        frame_open_reg    <= 1'b1;
-        frame_tag_reg     <= next_tag;
-        frame_clipped_reg <= bin_clipped;
-      end else if (!next_valid) begin
-        frame_open_reg <= 1'b0;
-      end else begin
-        frame_clipped_reg <= frame_clipped_reg || bin_clipped;
-      end
-    end
-  end
+  bw_frame_saturation #(
+      .TAG_W(TAG_W)
+  ) u_frame_saturation (
+      .clk            (clk),
+      .rst            (rst),
+      .valid          (next_valid),
+      .sop            (next_sop),
+      .tag            (next_tag),
+      .first_saturated(bin_clipped),
+      .saturated      (bin_clipped),
+      .flag_valid     (flag_valid),
+      .flag_tag       (flag_tag),
+      .flag_saturation(flag_saturation)
+  );
 
   assign m_valid         = valid_pipe_reg[LATENCY-1];
   assign m_sop           = sop_pipe_reg[LATENCY-1];
   assign m_tag           = out_tag_reg;
   assign m_index         = out_index_reg;
   assign m_data          = product_data;
-  assign flag_valid      = flag_valid_reg;
-  assign flag_tag        = flag_tag_reg;
-  assign flag_saturation = flag_saturation_reg;
 
 endmodule

@@ -1,6 +1,6 @@
 # Zadoff-Chu reference unit
 
-ZC_SOURCES := rtl/common/bw_csa.v -f rtl/zc.f
+ZC_SOURCES := rtl/common/bw_csa.v rtl/common/bw_frame_saturation.v -f rtl/zc.f
 ZC_CHECKERS := rtl/zc/bw_zc_checker.sv rtl/zc/bw_zc_recip_checker.sv
 ZC_SIM = $(SIM_RUN) +incdir+rtl/include $(ZC_SOURCES) $(ZC_CHECKERS) dv/unit/zc/tb_bw_zc.sv \
 	--top tb_bw_zc
