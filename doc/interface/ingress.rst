@@ -153,6 +153,12 @@ d before that sample's update. Dropped and saturated samples freeze both
 components. With ``cfg_dc_shift`` = 0 the DC registers are cleared and held at
 zero, so DC removal is off and y = x.
 
+A lane sample that belongs to no period, for example while the block is
+disabled, has ``s_valid`` low and leaves the DC registers unchanged. The
+clearing still applies in such clocks, so a commit of ``DC_SHIFT`` = 0 while
+the block is disabled clears the registers even if a later commit sets a
+nonzero shift before the next period opens.
+
 Lane statistics
 ~~~~~~~~~~~~~~~
 

@@ -14,8 +14,9 @@ is on the lanes in clock t becomes sample i(t) of the running period. A period
 that opens in clock t takes that clock's lane sample as its sample 0. ``tol``
 is the value of ``TOLERANCE`` (0 to 255 clocks).
 
-Only triggers in clocks where ``CTRL.ENABLE`` is set are seen. A trigger while
-the block is disabled is ignored and counted nowhere.
+Only triggers in clocks where the framer sees ``CTRL.ENABLE`` set are seen (see
+Disable for the clock of a write). A trigger while the block is disabled is
+ignored and counted nowhere.
 
 Flywheel and lock
 ~~~~~~~~~~~~~~~~~
@@ -147,11 +148,22 @@ next trigger after that relocks as a slip.
 Disable
 ~~~~~~~
 
-Clearing ``CTRL.ENABLE`` unlocks the framer in the first clock in which the
-framer sees it low. If the running period had fewer than N samples by then, it
-is cut short and invalid, and it is cancelled if it had no trigger yet. A
-pending early trigger is counted invalid. The entries in the table stay until
-their releases arrive.
+The framer sees a write to ``CTRL.ENABLE`` one clock before a read returns it.
+The trigger and the lane sample of the clock at whose end the write takes
+effect (see Registers, Access) are already judged by the new value. A disable
+therefore ignores a trigger in that clock and ends the running period with the
+sample of the clock before, and an enable sees a trigger in that clock.
+
+Clearing ``CTRL.ENABLE`` unlocks the framer. If the running period had fewer
+than N samples by then, it is cut short and invalid, and it is cancelled if it
+had no trigger yet. A pending early trigger is counted invalid. The entries in
+the table stay until their releases arrive.
+
+While the framer is unlocked, which includes every clock in which the block is
+disabled, no lane sample belongs to a period, and bw_ingress receives the
+sample with ``s_valid`` low. The clock by clock rules of bw_ingress still run
+in these clocks on the held settings, which take a commit that applies while
+the block is disabled at once (see Lane ingress, Held settings).
 
 Validity and classification
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
