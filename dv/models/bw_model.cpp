@@ -286,14 +286,23 @@ void Model::frame_periods() {
       commit_cycle = -1;
       epoch_lengths_.push_back({t, applied.epoch_len});
       tone_controls_.push_back({t, applied.tone_ctrl});
+      dc_shifts_.push_back({t, applied.dc_shift});
     }
 
-    const bool trigger = clock.trigger && enabled;
+    // The framer judges the trigger and lane sample of a clock by a write to CTRL.ENABLE that takes
+    // effect at the end of that clock
+    bool framer_enabled = enabled;
+    for (size_t later = next_access; later < world_.accesses.size() && world_.accesses[later].cycle <= t; ++later) {
+      const auto &access = world_.accesses[later];
+      if (access.write && access.response == 0 && access.address == reg::kCtrl) framer_enabled = access.data & 1;
+    }
+
+    const bool trigger = clock.trigger && framer_enabled;
     if (trigger) ++triggers_;
     const int size = 1 << log2n;
     const int tolerance = int(applied.tolerance);
 
-    if (!enabled) {
+    if (!framer_enabled) {
       if (locked) {
         if (running >= 0 && periods_[running].samples < (1 << periods_[running].log2n)) {
           periods_[running].cut = true;
@@ -433,21 +442,49 @@ void Model::condition(Period &period) {
     std::fill(st.amp_q.begin(), st.amp_q.end(), 0);
   }
 
-  // Take the hints that arrived before this sop, in time order with the frequency loop
-  while (!hints_.empty() && hints_.front().clock < start) {
-    const Hint hint = hints_.front();
-    hints_.erase(hints_.begin());
-    if (st.pending_change_clock >= 0 && st.pending_change_clock <= hint.clock) {
-      st.set_frequency(st.pending_change_clock, st.pending_frequency);
-      st.state = st.pending_state;
-      if (st.pending_clear) {
-        std::fill(st.amp_i.begin(), st.amp_i.end(), 0);
-        std::fill(st.amp_q.begin(), st.amp_q.end(), 0);
-      }
-      st.pending_change_clock = -1;
+  // Land the last period's frequency loop result if it is due by a clock
+  auto land_change = [&](long clock) {
+    if (st.pending_change_clock < 0 || st.pending_change_clock > clock) return;
+    st.set_frequency(st.pending_change_clock, st.pending_frequency);
+    st.state = st.pending_state;
+    if (st.pending_clear) {
+      std::fill(st.amp_i.begin(), st.amp_i.end(), 0);
+      std::fill(st.amp_q.begin(), st.amp_q.end(), 0);
     }
-    tone_hint(hint.clock, hint.bin, hint.log2n, hint.enabled);
+    st.pending_change_clock = -1;
+  };
+
+  // Take the hints that arrived before a clock, in time order with the frequency loop
+  auto take_hints = [&](long limit) {
+    while (!hints_.empty() && hints_.front().clock < limit) {
+      const Hint hint = hints_.front();
+      hints_.erase(hints_.begin());
+      land_change(hint.clock);
+      tone_hint(hint.clock, hint.bin, hint.log2n, hint.enabled);
+    }
+  };
+
+  // Run the clock by clock rules in the clocks without a sample since the last period. The held
+  // settings follow the registers there, so a commit while the block is disabled reaches them at once.
+  const long gap_first = last_sample_clock_ + 1;
+  for (const auto &change : dc_shifts_) {
+    if (change.first < gap_first || change.first >= start || change.second != 0) continue;
+    std::fill(st.dc_i.begin(), st.dc_i.end(), 0);
+    std::fill(st.dc_q.begin(), st.dc_q.end(), 0);
   }
+  for (const auto &change : tone_controls_) {
+    if (change.first < gap_first || change.first >= start || (change.second & 1)) continue;
+
+    // The canceller is off from the next clock, so a result due after that is dropped
+    take_hints(change.first + 1);
+    land_change(change.first + 1);
+    st.state = 0;
+    st.start_pending = false;
+    st.pending_change_clock = -1;
+    std::fill(st.amp_i.begin(), st.amp_i.end(), 0);
+    std::fill(st.amp_q.begin(), st.amp_q.end(), 0);
+  }
+  take_hints(start);
 
   // A pending start takes effect at the first sop after its hint
   if (st.start_pending && tone_enable) {
@@ -528,6 +565,7 @@ void Model::condition(Period &period) {
       sample = out;
     }
   }
+  last_sample_clock_ = start + long(period.lanes[0].size()) - 1;
   if (!period.complete()) return;
 
   // Lane health: a lane that breaches twice in a row is masked 30 clocks after the period ends

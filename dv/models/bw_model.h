@@ -189,6 +189,8 @@ class Model {
   std::vector<long> epoch_commands_;
   std::vector<std::pair<long, uint32_t>> epoch_lengths_;  // applied EPOCH_LEN from a clock on
   std::vector<std::pair<long, uint32_t>> tone_controls_;  // applied TONE_CTRL from a clock on
+  std::vector<std::pair<long, uint32_t>> dc_shifts_;      // DC_SHIFT applied while disabled
+  long last_sample_clock_ = -1;                           // last input clock of the previous period
 };
 
 // Pack record fields into a beat
