@@ -148,9 +148,9 @@ next trigger after that relocks as a slip.
 Disable
 ~~~~~~~
 
-The framer sees a write to ``CTRL.ENABLE`` one clock before a read returns it.
-The trigger and the lane sample of the clock at whose end the write takes
-effect (see Registers, Access) are already judged by the new value. A disable
+The framer acts on a write to ``CTRL.ENABLE`` in the clock at whose end the
+write takes effect (see Registers, Access), so the trigger and the lane sample
+of that clock are already judged by the new value. A disable
 therefore ignores a trigger in that clock and ends the running period with the
 sample of the clock before, and an enable sees a trigger in that clock.
 
