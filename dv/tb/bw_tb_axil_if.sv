@@ -29,7 +29,7 @@ interface bw_tb_axil_if (
     default input #1step output #0;
     output awvalid, awaddr, awprot, wvalid, wdata, wstrb, bready;
     output arvalid, araddr, arprot, rready;
-    input awready, wready, bvalid, bresp, arready, rvalid, rdata, rresp;
+    input awready, wready, bvalid, bresp, arready, rvalid, rdata, rresp, cycle;
   endclocking
 
 endinterface

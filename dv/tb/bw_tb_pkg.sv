@@ -46,9 +46,20 @@ package bw_tb_pkg;
   class AxilMaster;
     virtual bw_tb_axil_if vif;
     int unsigned timeout = 2000;
+    bit exact_clock;
 
     function new(virtual bw_tb_axil_if vif);
       this.vif = vif;
+      this.exact_clock = bw_scn_int("exact_write_clock", 0, 0) != 0;
+    endfunction
+
+    // Clock in which a write took effect, the one before its response. When the
+    // clocking event wakes a task, vif.cycle already counts the response clock's
+    // closing edge and so names the response clock. Only the sampled count names
+    // the clock before it, and the legacy count is kept for the scenarios that
+    // were timed against it.
+    function longint effect_clock();
+      return exact_clock ? vif.cb.cycle - 1 : vif.cycle - 1;
     endfunction
 
     task idle();
@@ -99,8 +110,7 @@ package bw_tb_pkg;
       response = vif.cb.bresp;
       vif.cb.bready <= 1'b0;
 
-      // The write took effect in the clock before the response
-      bw_note_access(vif.cycle - 1, 1, int'(address), int'(data & strobe_mask(strobe)), int'(response));
+      bw_note_access(effect_clock(), 1, int'(address), int'(data & strobe_mask(strobe)), int'(response));
     endtask
 
     task read(input bit [15:0] address, output bit [31:0] data, output bit [1:0] response);
@@ -187,8 +197,7 @@ package bw_tb_pkg;
         if (vif.cb.bvalid) begin
           responses.push_back(vif.cb.bresp);
 
-          // Each write took effect in the clock before its response
-          bw_note_access(vif.cycle - 1, 1, int'(addresses[answered]), int'(values[answered]), int'(vif.cb.bresp));
+          bw_note_access(effect_clock(), 1, int'(addresses[answered]), int'(values[answered]), int'(vif.cb.bresp));
           answered++;
         end
         if (data_sent < addresses.size() && vif.cb.wready) begin
