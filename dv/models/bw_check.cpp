@@ -90,6 +90,13 @@ int compare_records(const char *name, int channel, const std::vector<std::vector
                 ring.drops, expected_count);
     ++mismatches;
   }
+
+  // After a stop, admitted records can be lost, but never more records are written or dropped than arrive
+  if (errors_expected && written + int(ring.drops) > expected_count) {
+    std::printf("[check] MISMATCH %s: %d written + %u dropped, more than the model's %d records\n", name, written,
+                ring.drops, expected_count);
+    ++mismatches;
+  }
   if (ring.size < record) return mismatches;
   const uint32_t per_lap = ring.size / record;
   const int first = std::max(0, written - int(per_lap));
@@ -455,6 +462,92 @@ int diagnose_snapshots(const Model &model) {
   return differing;
 }
 
+// Interrupt bits that the counters, the error register and the commits decide. A bit that the
+// host clears is only predicted for COMMIT_APPLIED, whose set clocks the model knows. An event in
+// the clock of a clear sets the bit again.
+int check_interrupts(const Model &model) {
+  const World &w = world();
+  int mismatches = 0;
+  auto final_of = [](uint32_t address) {
+    const auto found = final_registers.find(address);
+    return found == final_registers.end() ? 0u : found->second;
+  };
+  struct Rule {
+    int bit;
+    const char *name;
+    bool set;
+  };
+  const Rule rules[] = {{0, "SLIP", final_of(0x310) != 0},
+                        {1, "CANCEL", final_of(0x314) != 0},
+                        {2, "TABLE_FULL", final_of(0x318) != 0},
+                        {5, "EPOCH_DRAINED", final_of(0x158) != 0},
+                        {6, "DMA_ERROR", ((final_of(0x260) >> 4) & 3) != 0}};
+
+  // Clears and reads of IRQ_STATUS since reset
+  std::vector<std::pair<long, uint32_t>> clears;
+  std::vector<std::pair<long, uint32_t>> reads;
+  for (const auto &access : w.accesses) {
+    if (access.cycle <= w.reset_cycle || access.address != 0x010 || access.response != 0) continue;
+    if (access.write) clears.push_back({access.cycle, access.data});
+    else reads.push_back({access.cycle, access.data});
+  }
+  if (reads.empty()) {
+    std::printf("[check] MISMATCH IRQ_STATUS was never read\n");
+    return 1;
+  }
+
+  // COMMIT_APPLIED at every read, away from the clocks that decide it. A read is noted in
+  // the clock of its data, which holds the value of two clocks before.
+  constexpr long kReadMargin = 4;
+  int checked = 0;
+  for (const auto &read : reads) {
+    const long edge = read.first - kReadMargin;
+    long last_clear = -1;
+    bool near = false;
+    for (const auto &clear : clears) {
+      if (!((clear.second >> 7) & 1)) continue;
+      if (clear.first <= edge) last_clear = std::max(last_clear, clear.first);
+      else if (clear.first < read.first) near = true;
+    }
+    bool set = false;
+    for (long clock : model.commit_clocks) {
+      if (clock <= edge && clock >= last_clear) set = true;
+      if (clock > edge && clock < read.first) near = true;
+    }
+    if (near) {
+      std::printf("[check] MISMATCH IRQ_STATUS read in clock %ld is too close to a commit or a clear to decide "
+                  "COMMIT_APPLIED, move the read\n", read.first);
+      ++mismatches;
+      continue;
+    }
+    ++checked;
+    if (((read.second >> 7) & 1) != uint32_t(set)) {
+      std::printf("[check] MISMATCH IRQ_STATUS read in clock %ld: COMMIT_APPLIED %u, expected %d (last clear in "
+                  "clock %ld)\n", read.first, (read.second >> 7) & 1, int(set), last_clear);
+      ++mismatches;
+    }
+  }
+
+  // Bits that only the counters decide, in the final read, unless the host cleared them
+  const uint32_t final_status = reads.back().second;
+  for (const auto &rule : rules) {
+    bool cleared = false;
+    for (const auto &clear : clears) cleared = cleared || ((clear.second >> rule.bit) & 1);
+    if (cleared) {
+      std::printf("[check] IRQ_STATUS.%s is cleared by the host and not predicted\n", rule.name);
+      continue;
+    }
+    if (((final_status >> rule.bit) & 1) != uint32_t(rule.set)) {
+      std::printf("[check] MISMATCH IRQ_STATUS.%s reads %u, the counters give %d\n", rule.name,
+                  (final_status >> rule.bit) & 1, int(rule.set));
+      ++mismatches;
+    }
+  }
+  std::printf("[check] interrupts: %d reads of COMMIT_APPLIED checked against %zu commits, final IRQ_STATUS 0x%03x\n",
+              checked, model.commit_clocks.size(), final_status);
+  return mismatches;
+}
+
 }  // namespace
 
 extern "C" {
@@ -527,8 +620,8 @@ int bw_scn_event(int line, int *period, int *offset, int *argument, int *value) 
   *argument = words.size() > 3 ? int(parse_integer(words[3])) : 0;
   *value = words.size() > 4 ? int(parse_integer(words[4])) : 0;
   static const char *const actions[] = {"write", "commit", "epoch_end", "reset", "ring_restart", "codebook", "enable",
-                                        "consume", "read", "burst", "refused_write"};
-  for (int action = 0; action < 11; ++action)
+                                        "consume", "read", "burst", "refused_write", "reset_access"};
+  for (int action = 0; action < 12; ++action)
     if (words.at(2) == actions[action]) return action;
   fatal("unknown scenario action " + words.at(2));
 }
@@ -640,7 +733,21 @@ int bw_check_run(const char *test) {
   for (int channel = 0; channel < 3; ++channel) walks.push_back(walk_channel(channel));
   mismatches += check_pointers(walks);
   mismatches += check_latency(model, walks[0]);
+  if (world().scenario.integer("check_irq", 0)) mismatches += check_interrupts(model);
   report_drains(model);
+  if (world().scenario.integer("show_edges", 0)) {
+    for (const auto &access : world().accesses) {
+      if (!access.write || access.cycle <= world().reset_cycle) continue;
+      long nearest = 0, distance = 1l << 40;
+      for (const auto &period : model.periods())
+        if (std::labs(access.cycle - period.open) < std::labs(distance)) {
+          distance = access.cycle - period.open;
+          nearest = long(period.number);
+        }
+      std::printf("[check] write 0x%08x to 0x%03x in clock %ld, %+ld from the opening of period %ld\n", access.data,
+                  access.address, access.cycle, distance, nearest);
+    }
+  }
   if (world().scenario.integer("show_bursts", 0)) {
     for (const auto &burst : world().dram.bursts())
       std::printf("[check] burst id %u at 0x%llx, %u beats, address %ld, data %ld, response %u at %ld\n", burst.id,

@@ -134,6 +134,7 @@ void Model::frame_periods() {
       if (applied.win_start + 1024 > (1u << log2n)) applied.win_start = old_window;
       commit_cycle = -1;
       step = 0;
+      commit_clocks.push_back(clock);
       epoch_lengths_.push_back({clock, applied.epoch_len});
       tone_controls_.push_back({clock + 1, applied.tone_ctrl});
     } else if (!periods_.empty()) {
@@ -284,6 +285,7 @@ void Model::frame_periods() {
       applied = shadow;
       if (applied.win_start + 1024 > (1u << log2n)) applied.win_start = old_window;
       commit_cycle = -1;
+      commit_clocks.push_back(t);
       epoch_lengths_.push_back({t, applied.epoch_len});
       tone_controls_.push_back({t, applied.tone_ctrl});
     }

@@ -139,6 +139,7 @@ class Model {
   void set_observed_paused(const std::map<uint32_t, bool> &observed) { observed_paused_ = observed; }
   std::string notes;
   int undecided = 0;  // table decisions that fall within a release spread
+  std::vector<long> commit_clocks;  // clocks in which a commit applied
 
  private:
   void frame_periods();

@@ -210,6 +210,29 @@ module bw_tb #(
 
   Host host;
   string test_name;
+  bit check_irq;
+
+  // Compare the interrupt output with its registers once the block is quiet, then clear every bit
+  task automatic check_interrupt();
+    bit [31:0] status;
+    bit [31:0] enable;
+    host.read(IRQ_ENABLE, enable);
+    host.read(IRQ_STATUS, status);
+    repeat (2) @(posedge clk);
+    $display("[tb] IRQ_STATUS 0x%03h, IRQ_ENABLE 0x%03h, irq %b", status, enable, irq);
+    if (irq !== |(status & enable))
+      host.fail($sformatf("irq is %b with IRQ_STATUS 0x%03h and IRQ_ENABLE 0x%03h", irq, status, enable));
+    host.write(IRQ_ENABLE, 0);
+    repeat (2) @(posedge clk);
+    if (irq !== 1'b0) host.fail("irq stays high with every interrupt disabled");
+    host.write(IRQ_ENABLE, enable);
+    host.write(IRQ_STATUS, 32'h3ff);
+    host.read(IRQ_STATUS, status);
+    if (status != 0) host.fail($sformatf("IRQ_STATUS reads 0x%03h after every bit was cleared", status));
+    repeat (2) @(posedge clk);
+    if (irq !== 1'b0) host.fail("irq stays high after every bit was cleared");
+    $display("[tb] interrupt output checked");
+  endtask
 
   task automatic reset_block(int clocks);
     rst_n <= 1'b0;
@@ -270,6 +293,39 @@ module bw_tb #(
         end
         9: host.check_burst(16'(argument), value);
         10: host.write(16'(argument), value, RESP_SLVERR);
+        11: begin
+          bit [31:0] data;
+          bit [1:0] write_response;
+          bit [1:0] read_response;
+          bit ready_seen;
+
+          // Reset, then offer a read and a write together in the first clock after the synchronized reset ends
+          rst_n <= 1'b0;
+          repeat (argument) @(posedge clk);
+          rst_n <= 1'b1;
+          @(posedge clk);
+          fork
+            host.bus.write(TOLERANCE, 32'd7, write_response);
+            host.bus.read(ID, data, read_response);
+            begin
+              @(axil.cb);
+              @(axil.cb);
+              ready_seen = axil.cb.awready && axil.cb.wready && axil.cb.arready;
+              $display("[tb] first clock after reset ends at cycle %0d: awready %b, wready %b, arready %b",
+                       axil.cb.cycle, axil.cb.awready, axil.cb.wready, axil.cb.arready);
+            end
+          join
+          if (!ready_seen) host.fail("the control slave is not ready in the first clock after reset");
+          if (write_response != RESP_OKAY) host.fail("first write after reset refused");
+          if (read_response != RESP_OKAY || data != ID_VALUE)
+            host.fail($sformatf("first read after reset answered %0d with 0x%08h", read_response, data));
+          host.read(TOLERANCE, data);
+          if (data != 32'd7) host.fail($sformatf("first write after reset lost, TOLERANCE reads %0d", data));
+          $display("[tb] first read and write after reset accepted");
+          host.enabled = 1'b0;
+          host.configure();
+          host.enable(1'b1);
+        end
         default: $fatal(1, "FAIL: unknown scenario action %0d", action);
       endcase
     end
@@ -293,6 +349,7 @@ module bw_tb #(
     if (bw_world_init(scenario, LANES, SLOTS, LOG2N_MAX, output_dir) != 0) $fatal(1, "FAIL: scenario not loaded");
     watchdog_limit = longint'(bw_scn_int("watchdog", 0, 2000000));
     host = new(axil, LANES, SLOTS, LOG2N_MAX);
+    check_irq = bw_scn_int("check_irq", 0, 0) != 0;
     host.bus.idle();
     host.check_register_map();
 
@@ -325,6 +382,7 @@ module bw_tb #(
     host.collect_final();
     host.check_period_sum(triggers);
     mismatches = bw_check_run(test_name);
+    if (check_irq) check_interrupt();
     if (bw_dram_violations(-1) != 0) host.fail($sformatf("%0d AXI rule violations", bw_dram_violations(-1)));
     if (mismatches != 0) host.fail($sformatf("%0d mismatches against the model", mismatches));
     if (host.failures == 0) $display("PASS: %s", test_name);
