@@ -171,6 +171,10 @@ module bw_tb #(
     else if (reset_release < 1000) reset_release <= reset_release + 1;
   end
 
+  // First clock after the synchronized reset ends, the second edge after rst_n rises
+  longint first_clear_clock;
+  always @(posedge clk) if (rst_n && reset_release == 1) first_clear_clock <= cycle + 1;
+
   // Drive the lanes and the strobe from the channel emulator
   always @(posedge clk) begin
     bit [511:0] data;
@@ -303,16 +307,19 @@ module bw_tb #(
           rst_n <= 1'b0;
           repeat (argument) @(posedge clk);
           rst_n <= 1'b1;
-          @(posedge clk);
+          while (reset_release != 1) @(posedge clk);
           fork
             host.bus.write(TOLERANCE, 32'd7, write_response);
             host.bus.read(ID, data, read_response);
             begin
               @(axil.cb);
+              if (axil.cb.awvalid_seen || axil.cb.arvalid_seen) host.fail("the first accesses were offered during reset");
               @(axil.cb);
               ready_seen = axil.cb.awready && axil.cb.wready && axil.cb.arready;
               $display("[tb] first clock after reset ends at cycle %0d: awready %b, wready %b, arready %b",
                        axil.cb.cycle, axil.cb.awready, axil.cb.wready, axil.cb.arready);
+              if (!(axil.cb.awvalid_seen && axil.cb.wvalid_seen && axil.cb.arvalid_seen) || axil.cb.cycle != first_clear_clock)
+                host.fail("the first accesses were not offered in the first clock after reset");
             end
           join
           if (!ready_seen) host.fail("the control slave is not ready in the first clock after reset");

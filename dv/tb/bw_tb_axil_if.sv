@@ -30,6 +30,7 @@ interface bw_tb_axil_if (
     output awvalid, awaddr, awprot, wvalid, wdata, wstrb, bready;
     output arvalid, araddr, arprot, rready;
     input awready, wready, bvalid, bresp, arready, rvalid, rdata, rresp, cycle;
+    input awvalid_seen = awvalid, wvalid_seen = wvalid, arvalid_seen = arvalid;
   endclocking
 
 endinterface
