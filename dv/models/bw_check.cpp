@@ -75,11 +75,11 @@ int records_written(const Ring &ring, int channel) {
 }
 
 // Compare a ring with the model's records. A dropped record leaves a gap, so the ring
-// must hold the model's records in order with some of them left out.
-int compare_records(const char *name, int channel, const std::vector<std::vector<Beat>> &expected) {
+// must hold the model's records in order with some of them left out. The count of written
+// records comes from the write responses, so that a ring can wrap any number of times.
+int compare_records(const char *name, int channel, const std::vector<std::vector<Beat>> &expected, int written) {
   const Ring ring = ring_of(channel);
   const uint32_t record = kRecordBytes[channel];
-  const int written = records_written(ring, channel);
   const bool errors_expected = world().scenario.integer("error_channel", -1) == channel;
   const int expected_count = int(expected.size());
   int mismatches = 0;
@@ -630,12 +630,17 @@ int bw_check_run(const char *test) {
   std::printf("[check] running the transaction model for %s\n", test);
   Model model(world());
 
+  std::vector<Walk> walks;
+  for (int channel = 0; channel < 3; ++channel) walks.push_back(walk_channel(channel));
+
   // Take the class of periods that end near a drain from their own records
   std::map<uint32_t, bool> observed;
   for (int channel : {0, 2}) {
     const Ring ring = ring_of(channel);
-    for (int i = 0; i < records_written(ring, channel); ++i) {
-      const Beat header = read_beat(ring.base + uint64_t(i) * kRecordBytes[channel]);
+    const int per_lap = ring.size < kRecordBytes[channel] ? 0 : int(ring.size / kRecordBytes[channel]);
+    const int written = int(walks[channel].arrivals.size());
+    for (int i = std::max(0, written - per_lap); i < written; ++i) {
+      const Beat header = read_beat(ring.base + uint64_t(i % per_lap) * kRecordBytes[channel]);
       observed[uint32_t(beat_get(header, 63, 32))] = beat_get(header, 17, 17);
     }
   }
@@ -693,9 +698,9 @@ int bw_check_run(const char *test) {
   // Records
   std::vector<std::vector<Beat>> path;
   for (const auto &beat : expected.path) path.push_back({beat});
-  mismatches += compare_records("path", 0, path);
-  mismatches += compare_records("drain", 1, expected.drain);
-  mismatches += compare_records("snapshot", 2, expected.snap);
+  mismatches += compare_records("path", 0, path, int(walks[0].arrivals.size()));
+  mismatches += compare_records("drain", 1, expected.drain, int(walks[1].arrivals.size()));
+  mismatches += compare_records("snapshot", 2, expected.snap, int(walks[2].arrivals.size()));
 
   // Bounds that the scenario states on a register
   for (const char *kind : {"expect_min", "expect_max"}) {
@@ -729,8 +734,6 @@ int bw_check_run(const char *test) {
   }
   diagnose_snapshots(model);
   mismatches += check_expected_paths(model);
-  std::vector<Walk> walks;
-  for (int channel = 0; channel < 3; ++channel) walks.push_back(walk_channel(channel));
   mismatches += check_pointers(walks);
   mismatches += check_latency(model, walks[0]);
   if (world().scenario.integer("check_irq", 0)) mismatches += check_interrupts(model);
