@@ -80,7 +80,9 @@ int records_written(const Ring &ring, int channel) {
 int compare_records(const char *name, int channel, const std::vector<std::vector<Beat>> &expected, int written) {
   const Ring ring = ring_of(channel);
   const uint32_t record = kRecordBytes[channel];
-  const bool errors_expected = world().scenario.integer("error_channel", -1) == channel;
+  bool errors_expected = false;
+  for (const auto &words : world().scenario.all("error_channel"))
+    if (!words.empty() && parse_integer(words[0]) == channel) errors_expected = true;
   const int expected_count = int(expected.size());
   int mismatches = 0;
   std::printf("[check] %s ring: %d records written, %d expected, %u dropped\n", name, written, expected_count,
