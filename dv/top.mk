@@ -115,6 +115,13 @@ $(TOP_CORNERS): test-top-corner-%:
 
 $(foreach name,$(TOP_CORNER_NAMES),$(eval $(call top_cov,corner_$(name),reduced,$(name),11)))
 
+# Corner cases that need N = 2,048, full build
+TOP_CORNER_FULL_NAMES := window_2k
+TOP_CORNERS_FULL := $(addprefix test-top-corner-,$(TOP_CORNER_FULL_NAMES))
+
+$(TOP_CORNERS_FULL): test-top-corner-%:
+	$(call run_test,top_corner_$*,sh -c "$(call top_sim,$*,full,$*,11)")
+
 # Drawn scenarios on fixed seeds, six in the reduced build and one in the full build
 TOP_RANDOM_SEEDS := 3 16 21 24 30 33
 TOP_RANDOM_FULL_SEEDS := 5
@@ -129,6 +136,6 @@ $(addprefix test-top-random-full-,$(TOP_RANDOM_FULL_SEEDS)): test-top-random-ful
 
 $(foreach seed,$(TOP_RANDOM_SEEDS),$(eval $(call top_cov,random_$(seed),reduced,random,$(seed),+RANDOM=$(seed))))
 
-TOP_TESTS := $(TOP_SELFTESTS) $(TOP_MAIN) $(TOP_TARGETS) $(TOP_CORNERS) $(TOP_RANDOM)
+TOP_TESTS := $(TOP_SELFTESTS) $(TOP_MAIN) $(TOP_TARGETS) $(TOP_CORNERS) $(TOP_CORNERS_FULL) $(TOP_RANDOM)
 .PHONY: test-top $(TOP_TESTS)
 test-top: $(TOP_TESTS)
