@@ -181,5 +181,17 @@ The short bit of the snapshot header is therefore modelled but never set in a
 top-level test. ``test-top-corner-snapshot_slip`` checks that slips during
 selected windows leave every snapshot whole with the bit clear.
 
+The testbench notes a control write in the clock of its write response,
+one clock after the write takes effect, unless the scenario sets
+``exact_write_clock``. The scenarios that time a commit, a shadow write, an
+interrupt clear or a disable to the clock set the key. The others keep the
+old count, and the model's offsets for host unmasks and epoch commands
+assume it. Among them only ``test-top-cov-unmask`` puts a write on an
+exact clock.
+
+The interrupt output and ``IRQ_STATUS`` are checked only by the scenarios
+that set ``check_irq``, and ``LANE_MASKED``, ``IFFT_SATURATION``,
+``WINDOW_REFUSED`` and ``EXCISE_OVER`` are not predicted by the model.
+
 Tests that fail on the RTL as it stands are listed with their reasons in
 ``dv/known_failures.txt``.
