@@ -106,13 +106,22 @@ $(eval $(call top_cov,tone_on,reduced,tone_on,9))
 # Corner cases, reduced build
 TOP_CORNER_NAMES := dropout_last trigger_early trigger_early_slip swap_root tone_between tone_guard drain_error \
 	saturation reset_mid backpressure slverr decerr table_full snapshot_slip reset_scale ingress_commit \
-	disable_dc disable_tone
+	disable_dc disable_tone \
+	commit_edge trigger_edges drain_error_restart path_error_drain irq_clear reset_drain bank_refused \
+	dropout_masked ring_full enable_edges errors_all epoch_commands commit_every table_full_commit
 TOP_CORNERS := $(addprefix test-top-corner-,$(TOP_CORNER_NAMES))
 
 $(TOP_CORNERS): test-top-corner-%:
 	$(call run_test,top_corner_$*,sh -c "$(call top_sim,$*,reduced,$*,11)")
 
 $(foreach name,$(TOP_CORNER_NAMES),$(eval $(call top_cov,corner_$(name),reduced,$(name),11)))
+
+# Corner cases that need N = 2,048, full build
+TOP_CORNER_FULL_NAMES := window_2k
+TOP_CORNERS_FULL := $(addprefix test-top-corner-,$(TOP_CORNER_FULL_NAMES))
+
+$(TOP_CORNERS_FULL): test-top-corner-%:
+	$(call run_test,top_corner_$*,sh -c "$(call top_sim,$*,full,$*,11)")
 
 # Drawn scenarios on fixed seeds, six in the reduced build and one in the full build
 TOP_RANDOM_SEEDS := 3 16 21 24 30 33
@@ -128,6 +137,6 @@ $(addprefix test-top-random-full-,$(TOP_RANDOM_FULL_SEEDS)): test-top-random-ful
 
 $(foreach seed,$(TOP_RANDOM_SEEDS),$(eval $(call top_cov,random_$(seed),reduced,random,$(seed),+RANDOM=$(seed))))
 
-TOP_TESTS := $(TOP_SELFTESTS) $(TOP_MAIN) $(TOP_TARGETS) $(TOP_CORNERS) $(TOP_RANDOM)
+TOP_TESTS := $(TOP_SELFTESTS) $(TOP_MAIN) $(TOP_TARGETS) $(TOP_CORNERS) $(TOP_CORNERS_FULL) $(TOP_RANDOM)
 .PHONY: test-top $(TOP_TESTS)
 test-top: $(TOP_TESTS)
