@@ -124,7 +124,7 @@ $(TOP_CORNERS_FULL): test-top-corner-%:
 	$(call run_test,top_corner_$*,sh -c "$(call top_sim,$*,full,$*,11)")
 
 # Drawn scenarios on fixed seeds, six in the reduced build and one in the full build
-TOP_RANDOM_SEEDS := 3 16 21 24 30 33
+TOP_RANDOM_SEEDS := 3 16 21 24 30 33 51 64
 TOP_RANDOM_FULL_SEEDS := 5
 TOP_RANDOM := $(addprefix test-top-random-,$(TOP_RANDOM_SEEDS)) \
 	$(addprefix test-top-random-full-,$(TOP_RANDOM_FULL_SEEDS))
