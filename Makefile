@@ -115,7 +115,7 @@ synth:
 # $(PNR_DIR)/<run>/, and pnr-report-<run> prints them again.
 PNR_DIR := $(BUILD)/pnr
 PNR_CORES ?= 3
-PNR_RUNS := framer reduced
+PNR_RUNS := framer reduced ifft
 PNR_TOP_framer := bw_framer
 PNR_PARAMS_framer := $(PARAMS_reduced)
 PNR_RESET_framer := rst
@@ -124,6 +124,16 @@ PNR_TOP_reduced := $(TOP)
 PNR_PARAMS_reduced := $(PARAMS_reduced)
 PNR_RESET_reduced := rst_n
 PNR_UTILIZATION_reduced := 40
+
+# The reduced build stops at LOG2N_MAX=10, so its delay lines never reach the
+# banked RAMs of the full transforms. Two inverse lanes at LOG2N_MAX=12 are
+# the smallest transform whose longest line is four banks of the 256 x 256
+# macro, as in the full build. The macros take about three quarters of its
+# area.
+PNR_TOP_ifft := bw_ifft
+PNR_PARAMS_ifft := SLOTS=2 LOG2N_MAX=12
+PNR_RESET_ifft := rst
+PNR_UTILIZATION_ifft := 50
 
 $(addprefix pnr-,$(PNR_RUNS)): JOBS = $(PNR_CORES)
 
