@@ -135,11 +135,20 @@ PNR_PARAMS_ifft := SLOTS=2 LOG2N_MAX=12
 PNR_RESET_ifft := rst
 PNR_UTILIZATION_ifft := 50
 
-$(addprefix pnr-,$(PNR_RUNS)): JOBS = $(PNR_CORES)
+# The full forward transform runs only on its own target, outside make pnr,
+# because it takes about 40 minutes
+PNR_MORE_RUNS := fft
+PNR_TOP_fft := bw_fft
+PNR_PARAMS_fft := LANES=16 LOG2N_MAX=12
+PNR_RESET_fft := rst
+PNR_UTILIZATION_fft := 40
+PNR_ALL_RUNS := $(PNR_RUNS) $(PNR_MORE_RUNS)
+
+$(addprefix pnr-,$(PNR_ALL_RUNS)): JOBS = $(PNR_CORES)
 
 pnr_results = $(CURDIR)/$(PNR_DIR)/$(1)/results/asap7/broadway/$(1)
 
-.PHONY: pnr $(addprefix pnr-,$(PNR_RUNS)) $(addprefix pnr-report-,$(PNR_RUNS))
+.PHONY: pnr $(addprefix pnr-,$(PNR_ALL_RUNS)) $(addprefix pnr-report-,$(PNR_ALL_RUNS))
 pnr:
 	@status=0; \
 	for run in $(PNR_RUNS); do \
@@ -148,7 +157,7 @@ pnr:
 	python3 scripts/pnr_report.py $(addprefix $(PNR_DIR)/,$(PNR_RUNS)) || status=1; \
 	exit $$status
 
-$(addprefix pnr-,$(PNR_RUNS)): pnr-%:
+$(addprefix pnr-,$(PNR_ALL_RUNS)): pnr-%:
 	@test -d $(LIB_DIR) || { echo "pnr: no ASAP7 libraries in $(LIB_DIR)"; exit 1; }
 	@rm -rf $(PNR_DIR)/$*
 	@mkdir -p $(PNR_DIR)/$* $(call pnr_results,$*)
@@ -172,7 +181,7 @@ $(addprefix pnr-,$(PNR_RUNS)): pnr-%:
 	@date +%s > $(PNR_DIR)/$*/end.txt
 	@python3 scripts/pnr_report.py $(PNR_DIR)/$*
 
-$(addprefix pnr-report-,$(PNR_RUNS)): pnr-report-%:
+$(addprefix pnr-report-,$(PNR_ALL_RUNS)): pnr-report-%:
 	@python3 scripts/pnr_report.py $(PNR_DIR)/$*
 
 # Gate-level tests of the reduced build's synthesized netlist, from unknown
