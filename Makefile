@@ -115,7 +115,7 @@ synth:
 # $(PNR_DIR)/<run>/, and pnr-report-<run> prints them again.
 PNR_DIR := $(BUILD)/pnr
 PNR_CORES ?= 3
-PNR_RUNS := framer reduced
+PNR_RUNS := framer reduced ifft
 PNR_TOP_framer := bw_framer
 PNR_PARAMS_framer := $(PARAMS_reduced)
 PNR_RESET_framer := rst
@@ -125,11 +125,30 @@ PNR_PARAMS_reduced := $(PARAMS_reduced)
 PNR_RESET_reduced := rst_n
 PNR_UTILIZATION_reduced := 40
 
-$(addprefix pnr-,$(PNR_RUNS)): JOBS = $(PNR_CORES)
+# The reduced build stops at LOG2N_MAX=10, so its delay lines never reach the
+# banked RAMs of the full transforms. Two inverse lanes at LOG2N_MAX=12 are
+# the smallest transform whose longest line is four banks of the 256 x 256
+# macro, as in the full build. The macros take about three quarters of its
+# area.
+PNR_TOP_ifft := bw_ifft
+PNR_PARAMS_ifft := SLOTS=2 LOG2N_MAX=12
+PNR_RESET_ifft := rst
+PNR_UTILIZATION_ifft := 50
+
+# The full forward transform runs only on its own target, outside make pnr,
+# because it takes about 40 minutes
+PNR_MORE_RUNS := fft
+PNR_TOP_fft := bw_fft
+PNR_PARAMS_fft := LANES=16 LOG2N_MAX=12
+PNR_RESET_fft := rst
+PNR_UTILIZATION_fft := 40
+PNR_ALL_RUNS := $(PNR_RUNS) $(PNR_MORE_RUNS)
+
+$(addprefix pnr-,$(PNR_ALL_RUNS)): JOBS = $(PNR_CORES)
 
 pnr_results = $(CURDIR)/$(PNR_DIR)/$(1)/results/asap7/broadway/$(1)
 
-.PHONY: pnr $(addprefix pnr-,$(PNR_RUNS)) $(addprefix pnr-report-,$(PNR_RUNS))
+.PHONY: pnr $(addprefix pnr-,$(PNR_ALL_RUNS)) $(addprefix pnr-report-,$(PNR_ALL_RUNS))
 pnr:
 	@status=0; \
 	for run in $(PNR_RUNS); do \
@@ -138,7 +157,7 @@ pnr:
 	python3 scripts/pnr_report.py $(addprefix $(PNR_DIR)/,$(PNR_RUNS)) || status=1; \
 	exit $$status
 
-$(addprefix pnr-,$(PNR_RUNS)): pnr-%:
+$(addprefix pnr-,$(PNR_ALL_RUNS)): pnr-%:
 	@test -d $(LIB_DIR) || { echo "pnr: no ASAP7 libraries in $(LIB_DIR)"; exit 1; }
 	@rm -rf $(PNR_DIR)/$*
 	@mkdir -p $(PNR_DIR)/$* $(call pnr_results,$*)
@@ -162,7 +181,7 @@ $(addprefix pnr-,$(PNR_RUNS)): pnr-%:
 	@date +%s > $(PNR_DIR)/$*/end.txt
 	@python3 scripts/pnr_report.py $(PNR_DIR)/$*
 
-$(addprefix pnr-report-,$(PNR_RUNS)): pnr-report-%:
+$(addprefix pnr-report-,$(PNR_ALL_RUNS)): pnr-report-%:
 	@python3 scripts/pnr_report.py $(PNR_DIR)/$*
 
 # Gate-level tests of the reduced build's synthesized netlist, from unknown
