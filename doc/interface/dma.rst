@@ -301,6 +301,16 @@ records again. Records that were admitted but not completely written are lost,
 and their space is reused. A restart pulse while a restart is in progress has
 no further effect.
 
+``cmd_ring_restart`` is high in the clock after the one at whose end the write
+of ``CTRL.RING_RESTART`` takes effect (see Registers, Commands). A channel need
+not be stopped to be restarted. A running channel that is still writing ends
+its writing in the same way, and the records that it loses are not counted as
+drops. The channel is still running in the clock of the pulse, so a record that
+is decided in that clock is admitted, and it is lost because no burst is
+issued for it before the FIFOs are emptied. A pulse in the last clock before
+the channel admits again, in which ``ring_stopped`` is already low, still
+belongs to the restart in progress and has no effect.
+
 When requests meet
 ~~~~~~~~~~~~~~~~~~
 

@@ -231,12 +231,22 @@ sets in the same clock as a host unmask stays set:
 
    lane_mask' = (lane_mask & ~cmd_unmask) | hardware_set
 
+A ``LANE_UNMASK`` write reaches the unit in the clock after the one at whose
+end it takes effect (see Registers, Commands). For a lane that the hardware
+masks at the end of a period, a write that takes effect at the end of clock
+E+28 or earlier therefore leaves the lane masked, and a write at the end of
+E+29 or later unmasks it. An unmask leaves the history bit as it is, so a lane
+that breached in its last complete period is masked again when it breaches
+in the next one. A pulse on a lane that is not masked has no effect.
+
 For every period, the unit posts the lane mask to the period's entry at input
 clock S+40, where S is the input clock of the period's ``s_sop``, that is 32
 clocks after the ``sop`` leaves bw_ingress. ``mask_post_lanes`` is
 ``lane_mask`` as it stands in that clock. A lane that breaches in periods P-1
 and P is therefore masked in the entry of period P+1. A host unmask applies to
-every period whose post comes after it.
+every period whose post comes after it. The post at input clock S+40 shows an
+unmask whose write takes effect at the end of clock S+38 or earlier. A write
+at the end of S+39 or later misses it.
 
 Period flags
 ~~~~~~~~~~~~

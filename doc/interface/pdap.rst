@@ -80,6 +80,15 @@ progress when the epoch end is decided is still added, and every window whose
 first bin arrives while ``draining`` is high is paused. A command in the clock
 of a window's first bin ends the epoch with that window.
 
+``cmd_epoch_end`` is high in the clock after the one at whose end the write of
+``CTRL.EPOCH_END`` takes effect (see Registers, Commands). bw_pdap acts on it
+whether or not the block is enabled. A command in the clock in which the
+epoch ends by count makes no second end. The epoch ends once, with that
+period's window, and its drain raises ``epoch_count`` by one. A command that
+is ignored because ``draining`` is high is not kept for later. In the clock in
+which a drain completes ``draining`` is already low, so a command in that clock
+ends the epoch that has just begun. A command in the clock before is ignored.
+
 Drain
 ~~~~~
 

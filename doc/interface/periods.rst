@@ -239,7 +239,9 @@ Commit against a period boundary
 
 Hardware mask against host unmask
    If bw_ingress masks a lane in the same clock as the host's
-   ``LANE_UNMASK`` write reaches it, the lane stays masked.
+   ``LANE_UNMASK`` write reaches it, the lane stays masked. That is the
+   write that takes effect at the end of clock E+28, where E is the period's
+   last input clock at bw_ingress (see Lane ingress, Lane health and masking).
 
 Write to N against periods in flight
    ``FFT_SIZE`` can only be written while ``CTRL.ENABLE`` is clear and the

@@ -91,6 +91,46 @@ The registers that are not shadowed (direct) take effect at the write: the
 control bits, the interrupt registers, ``FFT_SIZE``, ``HOST_BANK`` and the
 ring registers.
 
+Commands
+~~~~~~~~
+
+A W1 bit written as 1 sends its unit a one-clock command. With W the clock at
+whose end the write takes effect, the command reaches the unit in clock W+1,
+which is the first clock in which ``bvalid`` of the write is high. A command
+is never refused or held, so a command that its unit ignores is lost.
+
+.. list-table:: Clock of each command
+   :header-rows: 1
+
+   * - Command
+     - Unit
+     - Action
+   * - ``CTRL.COMMIT``
+     - bw_csr
+     - The commit is pending from clock W+1. It applies at the first period
+       opening in clock W+1 or later, or, while the block is disabled, in the
+       first clock from W+1 on in which the reciprocal is ready.
+   * - ``CTRL.EPOCH_END``
+     - bw_pdap
+     - ``cmd_epoch_end`` is high in clock W+1. When it ends an epoch, a
+       read of ``STATUS`` with its handshake in clock W+2 or later returns
+       ``DRAINING`` as 1.
+   * - ``CTRL.RING_RESTART``
+     - bw_dma
+     - ``cmd_ring_restart`` is high in clock W+1 for each channel written
+       with 1, and the channel is restarting from clock W+2.
+   * - ``LANE_UNMASK``
+     - bw_ingress
+     - ``cmd_unmask`` is high in clock W+1, and the mask bits are clear at
+       the end of it. A read of ``LANE_MASK`` with its handshake in clock W+2
+       or later returns them clear, one clock later than for a register that
+       the write sets itself.
+
+What each command does when it meets another event is given in the section
+of its unit. Note that ``CTRL.ENABLE`` is in byte 0 of ``CTRL`` together with
+the commands, so every write of a command to ``CTRL`` writes ``ENABLE`` as
+well. Write ``ENABLE`` as 1 with the command to keep the block running.
+
 FFT size
 ~~~~~~~~
 
