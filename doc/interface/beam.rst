@@ -179,6 +179,13 @@ Bank rules
 * an open period whose load has not finished and whose ``sop`` has not
   entered bw_beam reads it.
 
+With o the first clock in which an entry's ``table_open`` bit is high, the
+entry counts as the most recently opened one from clock o+1. In clock o the
+bit of the bank of the entry that opened before it, if any, is high, even if
+no other entry is open. A period that is not the most recently opened one stops
+holding its bank busy in the first clock in which its weights are ready, or in
+the clock after its ``sop`` enters bw_beam or its entry is freed.
+
 While the block runs, every commit applies at a period opening, so the bank of
 the most recently opened period is the applied ``BEAM_BANK``. After a swap the
 bank that was left stays busy until the last period that reads it has loaded

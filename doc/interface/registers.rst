@@ -197,6 +197,43 @@ an access to a bank while a period in flight still reads it (see
 use, then set ``BEAM_BANK`` to it and commit. After the commit the old bank
 stays busy until the last period that reads it has loaded its weights.
 
+A read of ``STATUS`` returns bw_beam's ``bank_busy`` (see Beamforming, Bank
+rules) of its handshake clock as ``BANK_BUSY``. Let t be the clock in which the first period
+with the new bank opens, which is the clock in which the commit applies while
+the block runs.
+
+.. list-table:: ``BANK_BUSY`` around a bank swap
+   :header-rows: 1
+
+   * - Bit
+     - Rises
+     - Falls
+   * - new bank
+     - in clock t+2
+     - in the first clock in which the period table is empty, or as the old
+       bank of a later swap
+   * - old bank
+     - (high before the swap)
+     - in clock t+2 if every open period that reads the old bank has loaded
+       its weights by then, otherwise in the first clock in which none of
+       them holds the bank busy any more
+
+In clock t+1 the bit of the bank of the last period that opened before t is
+high, even if the table was empty at t, and the bit of the new bank is still
+low. A write to the new bank that bw_beam accepts in clock t or earlier is
+carried out, and the period that opens in clock t loads the weight that it
+wrote. No access is accepted in clock t+1. Every later access to the new bank
+gets SLVERR, from bw_csr if the new bank is already the applied one when
+bw_csr checks the access, and otherwise from bw_beam. An access to the old bank
+gets SLVERR from bw_beam while the old bank's bit is 1 in the clock of the
+accept. A refused access leaves the codebook unchanged.
+
+A swap that is committed while the block is disabled and the table still
+holds periods changes the applied bank at once, while the old bank stays busy
+as the bank of the most recently opened period. Both banks then refuse every
+access until the period table is empty, or until a period opens with the
+new bank and the old bank falls as above.
+
 Register map
 ~~~~~~~~~~~~
 
