@@ -305,9 +305,9 @@ no further effect.
 of ``CTRL.RING_RESTART`` takes effect (see Registers, Commands). A channel need
 not be stopped to be restarted. A running channel that is still writing ends
 its writing in the same way, and the records that it loses are not counted as
-drops. The channel is still running in the clock of the pulse, so a record that
-is decided in that clock is admitted, and it is lost because no burst is
-issued for it before the FIFOs are emptied. A pulse in the last clock before
+drops. A running channel still admits in the clock of the pulse, so a record
+that is decided in that clock can be admitted, and it is then lost because no
+burst is issued for it before the FIFOs are emptied. A pulse in the last clock before
 the channel admits again, in which ``ring_stopped`` is already low, still
 belongs to the restart in progress and has no effect.
 
