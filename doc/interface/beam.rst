@@ -122,7 +122,9 @@ The timing is exact. Let c be the clock in which the current period's ``sop``
 is on ``s_*`` and o the first clock in which the next entry's ``table_open``
 bit is high. The next period's weights are ready for a ``sop`` that enters in
 clock max(c, o) + SLOTS x LANES + 4 or later (max(c, o) + 260 in the shipped
-build). In steady operation the next entry opens about N clocks before its
+build). A host access to the loaded bank that bw_beam accepts in clock
+max(c, o) - 1 holds the RAM port for one more clock, and the weights are then
+ready one clock later. In steady operation the next entry opens about N clocks before its
 ``sop`` arrives, so the load finishes with a wide margin at every N.
 
 Weights not ready

@@ -335,10 +335,12 @@ An error during a drain
 
 A restart with bursts in flight
    The restart waits for their responses. An OKAY response still moves the
-   write pointer, and an error response is reported if the channel was still
-   running. The admit pointer then takes the write pointer, so a record whose
-   bursts were only partly issued is not counted as written and its space is
-   reused.
+   write pointer. An error response stops the channel and is reported as
+   described above unless the channel was stopped already, so you see an
+   error of a burst that was issued before the restart. The restart still
+   completes, and ``ring_stopped`` falls again at its end. The admit pointer
+   then takes the write pointer, so a record whose bursts were only partly
+   issued is not counted as written and its space is reused.
 
 A restart while a snapshot is being built
    The snapshot records of the channel that are being filled are abandoned in

@@ -148,11 +148,13 @@ next trigger after that relocks as a slip.
 Disable
 ~~~~~~~
 
-The framer acts on a write to ``CTRL.ENABLE`` in the clock at whose end the
-write takes effect (see Registers, Access), so the trigger and the lane sample
-of that clock are already judged by the new value. A disable
-therefore ignores a trigger in that clock and ends the running period with the
-sample of the clock before, and an enable sees a trigger in that clock.
+The framer acts on a write to ``CTRL.ENABLE`` in the clock after the one at
+whose end the write takes effect (see Registers, Access), which is the clock
+in which the commands of the same write reach their units (see Registers,
+Commands). The trigger and the lane sample of that clock are already judged by
+the new value. A disable therefore ignores a trigger in that clock and ends
+the running period with the sample of the clock before, and an enable sees a
+trigger in that clock.
 
 Clearing ``CTRL.ENABLE`` unlocks the framer. If the running period had fewer
 than N samples by then, it is cut short and invalid, and it is cancelled if it
