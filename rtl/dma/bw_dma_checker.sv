@@ -44,7 +44,40 @@ module bw_dma_checker #(
     input logic [  1:0] m_axi_bresp,
     input logic [ 95:0] ring_write,
     input logic [ 95:0] ring_admit,
-    input logic [ 95:0] ring_drops
+    input logic [ 95:0] ring_drops,
+    input logic [ 95:0] ring_size_reg,
+    input logic [ 95:0] ring_admit_offset,
+    input logic [ 95:0] ring_admit_plus,
+    input logic [ 95:0] ring_write_offset,
+    input logic [ 63:0] ring_write_plus,
+    input logic [ 59:0] source_avail,
+    input logic [ 29:0] source_taken,
+    input logic [  5:0] plan_state,
+    input logic [ 95:0] plan_issue_offset,
+    input logic [ 26:0] plan_left,
+    input logic [ 14:0] plan_len,
+    input logic [176:0] plan_addr,
+    input logic         aw_valid_reg,
+    input logic [  3:0] aw_len_reg,
+    input logic [  1:0] aw_id_reg,
+    input logic [  5:0] mode,
+    input logic [ 11:0] outstanding,
+    input logic [ 11:0] data_pending,
+    input logic [  8:0] track_head,
+    input logic [  8:0] track_tail,
+    input logic [511:0] track_path,
+    input logic [119:0] track_records,
+    input logic [ 55:0] wq_entries,
+    input logic [  2:0] wq_head,
+    input logic [  2:0] wq_tail,
+    input logic [  3:0] wq_count,
+    input logic [  3:0] w_loaded,
+    input logic         w_valid_reg,
+    input logic         w_last_reg,
+    input logic         b_valid_reg,
+    input logic [  1:0] b_id_reg,
+    input logic         b_id_high_reg,
+    input logic [  1:0] b_resp_reg
 );
 
   localparam CHANNELS = 3;
@@ -52,11 +85,11 @@ module bw_dma_checker #(
   localparam QUEUE = 16;
 
   // Shadow state of each channel since reset or its last restart
-  logic [31:0] admitted    [CHANNELS];
-  logic [31:0] issued      [CHANNELS];
-  logic [31:0] okay        [CHANNELS];
-  logic [31:0] committed   [CHANNELS];
+  logic [32:0] unissued   [CHANNELS];
+  logic [32:0] unanswered [CHANNELS];
+  logic [32:0] uncommitted[CHANNELS];
   logic        failed      [CHANNELS];
+  logic [ 7:0] okay_place  [CHANNELS];
   logic [30:0] issue_record[CHANNELS];
   logic [ 7:0] issue_beat  [CHANNELS];
   logic [31:0] last_write  [CHANNELS];
@@ -74,6 +107,7 @@ module bw_dma_checker #(
   logic [ 2:0] admit_ok;
   logic [ 2:0] commit_ok;
   logic [ 2:0] issue_ok;
+  logic [ 2:0] answer_ok;
   logic [ 2:0] grant_ok;
   logic        wlast_ok;
   logic [ 2:0] admit_prev;
@@ -90,8 +124,6 @@ module bw_dma_checker #(
 
   // Progress of each channel while the slave is ready
   localparam SOURCES = 6;
-  logic [15:0] pushed      [ SOURCES];
-  logic [15:0] granted     [ SOURCES];
   logic [15:0] waiting     [ SOURCES];
   logic [ 7:0] stall       [CHANNELS];
   logic [ 2:0] has_record;
@@ -149,12 +181,15 @@ module bw_dma_checker #(
            1'b1 : (admit_prev[channel] ? (now_admit == step(channel, last_admit[channel])) :
                    (now_admit == last_admit[channel]))) && !(admit[channel] && drop[channel]);
 
-      // Records are written over only when all their beats had OKAY
-      commit_ok[channel] = (committed[channel] * record_beats(channel)) <= okay[channel];
+      // Records are written over only when all their beats had OKAY. The
+      // counts are kept as differences, which stay small, so that they
+      // never wrap and an unbounded proof can hold them.
+      commit_ok[channel] = !uncommitted[channel][32];
 
-      // Beats are issued only for admitted records
-      issue_ok[channel] = (okay[channel] <= issued[channel]) &&
-          (issued[channel] <= admitted[channel] * record_beats(channel));
+      // Beats are issued only for admitted records, and answered only once
+      // issued
+      issue_ok[channel] = !unissued[channel][32];
+      answer_ok[channel] = !unanswered[channel][32];
 
       // A granted burst carries at least one beat
       grant_ok[channel] = !grant[channel] || (cand_len[channel*5+:5] != 5'd0);
@@ -193,9 +228,6 @@ module bw_dma_checker #(
     end
 
     // A whole record, or for path records one beat, waits for its bursts
-    for (int source = 0; source < SOURCES; source++) begin
-      waiting[source] = pushed[source] - granted[source];
-    end
     has_beats[0] = (waiting[0] != 16'd0);
     has_beats[1] = (waiting[1] != 16'd0);
     has_beats[2] = 1'b0;
@@ -216,15 +248,299 @@ module bw_dma_checker #(
     end
   end
 
+  // Invariants that hold in every reachable state. The proof needs them to
+  // close its induction, and simulation checks them too.
+  localparam [1:0] PLAN_START = 2'd0;
+  localparam [1:0] PLAN_PLAN = 2'd1;
+  localparam [1:0] PLAN_READY = 2'd2;
+
+  logic [2:0] ring_ok;
+  logic [2:0] plan_ok;
+  logic [2:0] position_ok;
+  logic [2:0] outstanding_ok;
+  logic       write_queue_ok;
+  logic       path_track_ok;
+  logic [2:0] response_ok;
+
+  always_comb begin
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      logic [31:0] record_size;
+      logic [31:0] size;
+      logic [31:0] admit_offset;
+      logic [31:0] write_offset;
+      logic [ 1:0] state;
+      logic [31:0] offset;
+      logic [ 8:0] left;
+      logic [ 4:0] len;
+      logic [58:0] addr;
+      logic        busy;
+      logic [63:0] start;
+      logic        pending;
+      logic [ 8:0] pending_beats;
+      logic [31:0] next_record;
+      logic [ 8:0] next_beat;
+      logic [31:0] sum;
+      logic [ 3:0] queued;
+
+      // Ring pointers step by whole records inside the ring
+      record_size = record_beats(channel) << 5;
+      size = ring_size_reg[channel*32+:32];
+      admit_offset = ring_admit_offset[channel*32+:32];
+      write_offset = ring_write_offset[channel*32+:32];
+      ring_ok[channel] = (ring_admit_plus[channel*32+:32] == admit_offset + record_size) &&
+          ((admit_offset == 32'd0) || (admit_offset < size)) &&
+          ((write_offset == 32'd0) || (write_offset < size)) &&
+          (admit_offset[4:0] == 5'd0) && (write_offset[4:0] == 5'd0);
+      if (channel != 0) begin
+        ring_ok[channel] = ring_ok[channel] &&
+            (ring_write_plus[(channel-1)*32+:32] == write_offset + record_size);
+      end
+
+      // The planner holds a burst of one to 16 beats that ends within its
+      // record, the ring and the 4 KB page
+      state = plan_state[channel*2+:2];
+      offset = plan_issue_offset[channel*32+:32];
+      left = plan_left[channel*9+:9];
+      len = plan_len[channel*5+:5];
+      addr = plan_addr[channel*59+:59];
+      busy = (state == PLAN_PLAN) || (state == PLAN_READY);
+      plan_ok[channel] = (state != 2'd3) && (offset[4:0] == 5'd0) &&
+          ((offset == 32'd0) || (offset < ring_size(channel)));
+      if (busy) begin
+        plan_ok[channel] = plan_ok[channel] && (left != 9'd0);
+        if (channel == 0) begin
+          plan_ok[channel] = plan_ok[channel] && (left <= 9'd16) &&
+              (offset + {18'd0, left, 5'd0} <= ring_size(channel));
+          start = cfg_ring_base[channel*64+:64] + {32'd0, offset};
+        end else begin
+          plan_ok[channel] = plan_ok[channel] && ({23'd0, left} <= record_beats(channel));
+          start = cfg_ring_base[channel*64+:64] + {32'd0, offset} +
+              {50'd0, 9'(record_beats(channel)) - left, 5'd0};
+        end
+        plan_ok[channel] = plan_ok[channel] && (addr == start[63:5]);
+      end
+      if (state == PLAN_READY) begin
+        plan_ok[channel] = plan_ok[channel] && (len != 5'd0) && (len <= 5'd16) &&
+            ({4'd0, len} <= left) && ({1'b0, addr[6:0]} + {3'd0, len} <= 8'd128);
+      end
+
+      // A path ring too small for a record has taken nothing since reset
+      if ((channel == 0) && (ring_size(channel) < record_size)) begin
+        plan_ok[channel] = plan_ok[channel] && (state == PLAN_START) && (offset == 32'd0) &&
+            (outstanding[3:0] == 4'd0) && (source_avail[9:0] == 10'd0) &&
+            (source_taken[4:0] == 5'd0);
+      end
+
+      // The planner continues where the last issued burst ends
+      pending = aw_valid_reg && (aw_id_reg == channel[1:0]);
+      pending_beats = pending ? {5'd0, aw_len_reg} + 9'd1 : 9'd0;
+      if (channel == 0) begin
+        sum = {1'b0, issue_record[channel]} + {18'd0, pending_beats, 5'd0};
+        next_record = (sum >= ring_size(channel)) ? 32'd0 : sum;
+        position_ok[channel] = (issue_beat[channel] == 8'd0) && (offset == next_record) &&
+            (issue_record[channel][4:0] == 5'd0);
+      end else begin
+        next_beat = {1'b0, issue_beat[channel]} + pending_beats;
+        next_record = {1'b0, issue_record[channel]};
+        if (next_beat == 9'(record_beats(channel))) begin
+          next_record = step(channel, next_record) & 32'h7FFF_FFFF;
+          next_beat = 9'd0;
+        end
+        position_ok[channel] = ({1'b0, issue_beat[channel]} < 9'(record_beats(channel))) &&
+            ({1'b0, issue_beat[channel]} + pending_beats <= 9'(record_beats(channel))) &&
+            (offset == next_record) &&
+            (busy ? (9'(record_beats(channel)) - left == next_beat) : (next_beat == 9'd0));
+      end
+
+      position_ok[channel] = position_ok[channel] && ((issue_record[channel] == 31'd0) ||
+          ({1'b0, issue_record[channel]} < ring_size(channel)));
+
+      // Bursts in flight agree between the master, its tracker and the bus
+      queued = b_tail[channel] - b_head[channel];
+      outstanding_ok[channel] = (outstanding[channel*4+:4] <= 4'd8) && (queued <= 4'd8) &&
+          ({1'b0, outstanding[channel*4+:4]} == {1'b0, queued} + 5'(pending) +
+           5'(b_valid_reg && !b_id_high_reg && (b_id_reg == channel[1:0]))) &&
+          (track_tail[channel*3+:3] - track_head[channel*3+:3] == outstanding[channel*4+2-:3]);
+
+      // A flushing or resuming channel has nothing in flight
+      if (mode[channel*2+1]) begin
+        outstanding_ok[channel] = outstanding_ok[channel] &&
+            (outstanding[channel*4+:4] == 4'd0) && (data_pending[channel*4+:4] == 4'd0);
+      end
+    end
+
+    // The data queue of the master matches the granted bursts
+    begin
+      logic       last_out;
+      logic [3:0] head_last;
+      logic [3:0] pending_data[CHANNELS];
+      last_out = w_valid_reg && w_last_reg;
+      head_last = wq_entries[wq_head*7+:4];
+      write_queue_ok = (wq_count <= 4'd8) && (wq_tail - wq_head == wq_count[2:0]) &&
+          (w_tail - w_head == wq_count + 4'(last_out));
+      for (int channel = 0; channel < CHANNELS; channel++) pending_data[channel] = 4'd0;
+      for (int entry = 0; entry < 8; entry++) begin
+        logic [2:0] slot;
+        logic [3:0] mirror;
+        logic [2:0] source;
+        slot = wq_head + 3'(entry);
+        mirror = w_head + 4'(last_out) + 4'(entry);
+        source = wq_entries[slot*7+4+:3];
+        if (entry < wq_count) begin
+          write_queue_ok = write_queue_ok && (w_len[mirror] == {1'b0, wq_entries[slot*7+:4]}) &&
+              (source <= 3'd5);
+          if (source < 3'd2) pending_data[source] = pending_data[source] + 4'd1;
+          else pending_data[2] = pending_data[2] + 4'd1;
+        end
+      end
+      for (int channel = 0; channel < CHANNELS; channel++) begin
+        write_queue_ok = write_queue_ok && (data_pending[channel*4+:4] == pending_data[channel]);
+      end
+      if (last_out) begin
+        write_queue_ok = write_queue_ok && (w_beat == w_len[w_head]) && (w_loaded == 4'd0);
+      end else if (w_valid_reg) begin
+        write_queue_ok = write_queue_ok && (wq_count != 4'd0) && (w_loaded != 4'd0) &&
+            (w_beat + 5'd1 == {1'b0, w_loaded}) && (w_loaded <= head_last);
+      end else begin
+        write_queue_ok = write_queue_ok && (w_beat == {1'b0, w_loaded}) &&
+            ((wq_count == 4'd0) ? (w_loaded == 4'd0) : (w_loaded <= head_last));
+      end
+    end
+
+    // Path bursts in flight follow one another from the write pointer and
+    // stop at the ring end, and the planner continues after the last one
+    begin
+      logic [58:0] base_beat;
+      logic [58:0] size_beats;
+      logic [58:0] write_beat;
+      logic [58:0] expect_beat;
+      logic [ 3:0] count;
+      base_beat = cfg_ring_base[63:5];
+      size_beats = {33'd0, ring_size(0)[30:5]};
+      write_beat = {33'd0, ring_write_offset[30:5]};
+      expect_beat = write_beat;
+      count = outstanding[3:0];
+      path_track_ok = 1'b1;
+      for (int entry = 0; entry < 8; entry++) begin
+        logic [ 2:0] slot;
+        logic [63:0] track;
+        logic [58:0] offset;
+        logic [ 4:0] records;
+        slot = track_head[2:0] + 3'(entry);
+        track = track_path[slot*64+:64];
+        offset = track[63:5] - base_beat;
+        records = track[4:0];
+        if (entry < count) begin
+          path_track_ok = path_track_ok && (records != 5'd0) && (records <= 5'd16) &&
+              (offset + {54'd0, records} <= size_beats) &&
+              ((entry == 0) ? (stopped[0] || (offset == write_beat)) : (offset == expect_beat));
+          expect_beat = (offset + {54'd0, records} == size_beats) ? 59'd0 :
+              offset + {54'd0, records};
+        end
+      end
+      if (count != 4'd0) begin
+        path_track_ok = path_track_ok && ({32'd0, plan_issue_offset[31:0]} == {expect_beat, 5'd0});
+      end else begin
+        path_track_ok = path_track_ok &&
+            (stopped[0] || (plan_issue_offset[31:0] == ring_write_offset[31:0]));
+      end
+    end
+  end
+
+  // Responses follow the records of the tracker, and the beats with OKAY
+  // that are not yet committed are those of the record being answered and
+  // of the commits on their way to the write pointer
+  always_comb begin
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      logic [7:0] beats;
+      logic [3:0] queued;
+      logic       answering;
+      logic [7:0] place;
+      logic [4:0] head_records;
+      logic [4:0] head_len;
+      logic       commit_pending;
+      logic       moved;
+      logic [32:0] expected;
+      logic [32:0] waiting_beats;
+      beats = record_beats(channel)[7:0];
+      queued = b_tail[channel] - b_head[channel];
+      answering = b_valid_reg && !b_id_high_reg && (b_id_reg == channel[1:0]);
+      place = (channel == 0) ? 8'd0 : issue_beat[channel];
+      response_ok[channel] = 1'b1;
+      waiting_beats = '0;
+      for (int entry = 7; entry >= 0; entry--) begin
+        logic [4:0] len;
+        logic [2:0] slot;
+        logic [4:0] records;
+        len = b_len[channel][b_head[channel]+4'(entry)];
+        slot = track_head[channel*3+:3] + 3'(answering) + 3'(entry);
+        records = track_records[(channel*8+slot)*5+:5];
+        if (entry < queued) begin
+          waiting_beats = waiting_beats + 33'(len);
+          response_ok[channel] = response_ok[channel] && (len != 5'd0) && (len <= 5'd16);
+          if (channel == 0) begin
+            response_ok[channel] = response_ok[channel] && (records == len);
+          end else begin
+            response_ok[channel] = response_ok[channel] && ({3'd0, len} <= beats) &&
+                ((place == 8'd0) || (place >= {3'd0, len})) &&
+                (records == {4'd0, place == 8'd0});
+            place = (place >= {3'd0, len}) ? place - {3'd0, len} : place + beats - {3'd0, len};
+          end
+        end
+      end
+      // The burst waiting on the address channel is the newest in the tracker
+      if (aw_valid_reg && (aw_id_reg == channel[1:0])) begin
+        logic [2:0] slot;
+        logic [4:0] records;
+        slot = track_tail[channel*3+:3] - 3'd1;
+        records = track_records[(channel*8+slot)*5+:5];
+        if (channel == 0) begin
+          response_ok[channel] = response_ok[channel] && (records == {1'b0, aw_len_reg} + 5'd1);
+        end else begin
+          response_ok[channel] = response_ok[channel] &&
+              (records == {4'd0, issue_beat[channel] + {4'd0, aw_len_reg} + 8'd1 == beats});
+        end
+      end
+
+      head_records = track_records[(channel*8+track_head[channel*3+:3])*5+:5];
+      head_len = b_len[channel][b_head[channel]-4'd1];
+      if (answering) begin
+        if (channel == 0) begin
+          response_ok[channel] = response_ok[channel] && (head_records == head_len);
+        end else begin
+          response_ok[channel] = response_ok[channel] && (head_records == {4'd0, place == 8'd0});
+        end
+      end
+      if (!failed[channel]) begin
+        response_ok[channel] = response_ok[channel] && (okay_place[channel] == place);
+      end
+      commit_pending = answering && !b_resp_reg[1] && !stopped[channel] &&
+          (head_records != 5'd0);
+      moved = (ring_write[channel*32+:32] != last_write[channel]);
+      if (channel == 0) begin
+        expected = (commit_pending ? 33'(head_records) : 33'd0) +
+            (moved ? 33'(distance(channel, last_write[channel], ring_write[channel*32+:32]) >> 5) :
+             33'd0);
+      end else begin
+        expected = 33'(okay_place[channel]) + (commit_pending ? 33'(beats) : 33'd0) +
+            (moved ? 33'(beats) : 33'd0);
+      end
+      response_ok[channel] = response_ok[channel] && (uncommitted[channel] == expected) &&
+          (unanswered[channel] == waiting_beats) && (queued <= 4'd8) &&
+          (!failed[channel] || stopped[channel] || (answering && b_resp_reg[1])) &&
+          (!stopped[channel] || failed[channel]);
+    end
+  end
+
   // Track the shadow state
   always_ff @(posedge clk) begin
     if (rst) begin
       for (int channel = 0; channel < CHANNELS; channel++) begin
-        admitted[channel]     <= '0;
-        issued[channel]       <= '0;
-        okay[channel]         <= '0;
-        committed[channel]    <= '0;
+        unissued[channel]     <= '0;
+        unanswered[channel]   <= '0;
+        uncommitted[channel]  <= '0;
         failed[channel]       <= 1'b0;
+        okay_place[channel]   <= '0;
         issue_record[channel] <= '0;
         issue_beat[channel]   <= '0;
         last_write[channel]   <= '0;
@@ -247,8 +563,7 @@ module bw_dma_checker #(
         stall[channel] <= '0;
       end
       for (int source = 0; source < SOURCES; source++) begin
-        pushed[source]  <= '0;
-        granted[source] <= '0;
+        waiting[source] <= '0;
       end
     end else begin
       admit_prev <= admit;
@@ -275,13 +590,11 @@ module bw_dma_checker #(
         int channel;
         channel = (source < 2) ? source : 2;
         if (flush[channel]) begin
-          pushed[source]  <= '0;
-          granted[source] <= '0;
+          waiting[source] <= '0;
         end else begin
-          pushed[source] <= pushed[source] + 16'(fifo_push[source]);
-          if (grant[channel] && (cand_source[channel*3+:3] == source[2:0])) begin
-            granted[source] <= granted[source] + 16'(cand_len[channel*5+:5]);
-          end
+          waiting[source] <= waiting[source] + 16'(fifo_push[source]) -
+              ((grant[channel] && (cand_source[channel*3+:3] == source[2:0])) ?
+               16'(cand_len[channel*5+:5]) : 16'd0);
         end
       end
       for (int channel = 0; channel < CHANNELS; channel++) begin
@@ -291,23 +604,33 @@ module bw_dma_checker #(
         last_admit[channel] <= ring_admit[channel*32+:32];
 
         if (flush[channel]) begin
-          admitted[channel]     <= '0;
-          issued[channel]       <= '0;
-          okay[channel]         <= '0;
-          committed[channel]    <= '0;
+          unissued[channel]     <= '0;
+          unanswered[channel]   <= '0;
+          uncommitted[channel]  <= '0;
           failed[channel]       <= 1'b0;
+          okay_place[channel]   <= '0;
           issue_record[channel] <= now_write[30:0];
           issue_beat[channel]   <= '0;
         end else begin
-          if (admit[channel]) admitted[channel] <= admitted[channel] + 1;
+          logic [32:0] admitted_beats;
+          logic [32:0] issued_beats;
+          logic [32:0] okay_beats;
+          logic [32:0] answered_beats;
+          logic [32:0] committed_beats;
+          admitted_beats = admit[channel] ? 33'(record_beats(channel)) : 33'd0;
+          issued_beats = '0;
+          okay_beats = '0;
+          answered_beats = '0;
+          committed_beats = '0;
           if (now_write != last_write[channel]) begin
-            committed[channel] <= committed[channel] +
-                ((channel == 0) ? (distance(channel, last_write[channel], now_write) >> 5) : 1);
+            committed_beats = (channel == 0) ?
+                33'(distance(channel, last_write[channel], now_write) >> 5) :
+                33'(record_beats(channel));
           end
 
           // Advance the expected issue position
           if (m_axi_awvalid && m_axi_awready && (m_axi_awid == channel[3:0])) begin
-            issued[channel] <= issued[channel] + 32'(m_axi_awlen) + 1;
+            issued_beats = 33'(m_axi_awlen) + 33'd1;
             b_len[channel][b_tail[channel]] <= 5'(m_axi_awlen) + 5'd1;
             b_tail[channel] <= b_tail[channel] + 1;
             if (channel == 0) begin
@@ -329,12 +652,20 @@ module bw_dma_checker #(
           // Count OKAY beats in response order, up to the first failure
           if (m_axi_bvalid && m_axi_bready && (m_axi_bid == channel[3:0])) begin
             b_head[channel] <= b_head[channel] + 1;
+            answered_beats = 33'(b_len[channel][b_head[channel]]);
             if (m_axi_bresp >= 2'b10) begin
               failed[channel] <= 1'b1;
             end else if (!failed[channel]) begin
-              okay[channel] <= okay[channel] + 32'(b_len[channel][b_head[channel]]);
+              logic [7:0] next_place;
+              okay_beats = 33'(b_len[channel][b_head[channel]]);
+              next_place = okay_place[channel] + 8'(b_len[channel][b_head[channel]]);
+              okay_place[channel] <= (next_place >= 8'(record_beats(channel))) ? 8'd0 : next_place;
             end
           end
+
+          unissued[channel]    <= unissued[channel] + admitted_beats - issued_beats;
+          unanswered[channel]  <= unanswered[channel] + issued_beats - answered_beats;
+          uncommitted[channel] <= uncommitted[channel] + okay_beats - committed_beats;
         end
       end
 
@@ -411,6 +742,9 @@ module bw_dma_checker #(
   issue_within_admitted :
   assert property (@(posedge clk) rst || (&issue_ok));
 
+  answer_within_issued :
+  assert property (@(posedge clk) rst || (&answer_ok));
+
   grant_not_empty :
   assert property (@(posedge clk) rst || (&grant_ok));
 
@@ -441,6 +775,28 @@ module bw_dma_checker #(
 
   snap_progress :
   assert property (@(posedge clk) rst || progress_ok[2]);
+
+  // Invariants
+  ring_pointers_in_ring :
+  assert property (@(posedge clk) rst || (&ring_ok));
+
+  planner_burst_in_bounds :
+  assert property (@(posedge clk) rst || (&plan_ok));
+
+  planner_follows_issue :
+  assert property (@(posedge clk) rst || (&position_ok));
+
+  outstanding_consistent :
+  assert property (@(posedge clk) rst || (&outstanding_ok));
+
+  write_queue_consistent :
+  assert property (@(posedge clk) rst || write_queue_ok);
+
+  path_bursts_contiguous :
+  assert property (@(posedge clk) rst || path_track_ok);
+
+  responses_follow_records :
+  assert property (@(posedge clk) rst || (&response_ok));
 
   // FIFO writes land in reserved room
   fifo_write_has_room :
@@ -522,5 +878,64 @@ bind bw_dma bw_dma_checker #(
     .m_axi_bresp     (m_axi_bresp),
     .ring_write      (ring_write),
     .ring_admit      (ring_admit),
-    .ring_drops      (ring_drops)
+    .ring_drops      (ring_drops),
+    .ring_size_reg   ({g_channel[2].u_ring.size_reg, g_channel[1].u_ring.size_reg,
+                       g_channel[0].u_ring.size_reg}),
+    .ring_admit_offset({g_channel[2].u_ring.admit_offset_reg, g_channel[1].u_ring.admit_offset_reg,
+                        g_channel[0].u_ring.admit_offset_reg}),
+    .ring_admit_plus ({g_channel[2].u_ring.admit_plus_reg, g_channel[1].u_ring.admit_plus_reg,
+                       g_channel[0].u_ring.admit_plus_reg}),
+    .ring_write_offset({g_channel[2].u_ring.write_offset_reg, g_channel[1].u_ring.write_offset_reg,
+                        g_channel[0].u_ring.write_offset_reg}),
+    .ring_write_plus ({g_channel[2].u_ring.g_block.write_plus_reg,
+                       g_channel[1].u_ring.g_block.write_plus_reg}),
+    .source_avail    ({avail_reg[5], avail_reg[4], avail_reg[3], avail_reg[2], avail_reg[1],
+                       avail_reg[0]}),
+    .source_taken    ({taken_reg[5], taken_reg[4], taken_reg[3], taken_reg[2], taken_reg[1],
+                       taken_reg[0]}),
+    .plan_state      ({g_channel[2].u_plan.state_reg, g_channel[1].u_plan.state_reg,
+                       g_channel[0].u_plan.state_reg}),
+    .plan_issue_offset({g_channel[2].u_plan.issue_offset_reg, g_channel[1].u_plan.issue_offset_reg,
+                        g_channel[0].u_plan.issue_offset_reg}),
+    .plan_left       ({g_channel[2].u_plan.left_reg, g_channel[1].u_plan.left_reg,
+                       g_channel[0].u_plan.left_reg}),
+    .plan_len        ({g_channel[2].u_plan.len_reg, g_channel[1].u_plan.len_reg,
+                       g_channel[0].u_plan.len_reg}),
+    .plan_addr       ({g_channel[2].u_plan.addr_reg, g_channel[1].u_plan.addr_reg,
+                       g_channel[0].u_plan.addr_reg}),
+    .aw_valid_reg    (u_axi.awvalid_reg),
+    .aw_len_reg      (u_axi.awlen_reg),
+    .aw_id_reg       (u_axi.awid_reg),
+    .mode            ({u_axi.mode_reg[2], u_axi.mode_reg[1], u_axi.mode_reg[0]}),
+    .outstanding     ({u_axi.outstanding_reg[2], u_axi.outstanding_reg[1],
+                       u_axi.outstanding_reg[0]}),
+    .data_pending    ({u_axi.data_pending_reg[2], u_axi.data_pending_reg[1],
+                       u_axi.data_pending_reg[0]}),
+    .track_head      ({u_axi.track_head_reg[2], u_axi.track_head_reg[1],
+                       u_axi.track_head_reg[0]}),
+    .track_tail      ({u_axi.track_tail_reg[2], u_axi.track_tail_reg[1],
+                       u_axi.track_tail_reg[0]}),
+    .track_path      ({u_axi.track_mem[0][7], u_axi.track_mem[0][6], u_axi.track_mem[0][5],
+                       u_axi.track_mem[0][4], u_axi.track_mem[0][3], u_axi.track_mem[0][2],
+                       u_axi.track_mem[0][1], u_axi.track_mem[0][0]}),
+    .track_records   ({u_axi.track_mem[2][7][4:0], u_axi.track_mem[2][6][4:0], u_axi.track_mem[2][5][4:0],
+                       u_axi.track_mem[2][4][4:0], u_axi.track_mem[2][3][4:0], u_axi.track_mem[2][2][4:0],
+                       u_axi.track_mem[2][1][4:0], u_axi.track_mem[2][0][4:0], u_axi.track_mem[1][7][4:0],
+                       u_axi.track_mem[1][6][4:0], u_axi.track_mem[1][5][4:0], u_axi.track_mem[1][4][4:0],
+                       u_axi.track_mem[1][3][4:0], u_axi.track_mem[1][2][4:0], u_axi.track_mem[1][1][4:0],
+                       u_axi.track_mem[1][0][4:0], u_axi.track_mem[0][7][4:0], u_axi.track_mem[0][6][4:0],
+                       u_axi.track_mem[0][5][4:0], u_axi.track_mem[0][4][4:0], u_axi.track_mem[0][3][4:0],
+                       u_axi.track_mem[0][2][4:0], u_axi.track_mem[0][1][4:0], u_axi.track_mem[0][0][4:0]}),
+    .wq_entries      ({u_axi.wq_mem[7], u_axi.wq_mem[6], u_axi.wq_mem[5], u_axi.wq_mem[4],
+                       u_axi.wq_mem[3], u_axi.wq_mem[2], u_axi.wq_mem[1], u_axi.wq_mem[0]}),
+    .wq_head         (u_axi.wq_head_reg),
+    .wq_tail         (u_axi.wq_tail_reg),
+    .wq_count        (u_axi.wq_count_reg),
+    .w_loaded        (u_axi.beat_reg),
+    .w_valid_reg     (u_axi.wvalid_reg),
+    .w_last_reg      (u_axi.wlast_reg),
+    .b_valid_reg     (u_axi.b_valid_reg),
+    .b_id_reg        (u_axi.b_id_reg),
+    .b_id_high_reg   (u_axi.b_id_high_reg),
+    .b_resp_reg      (u_axi.b_resp_reg)
 );
