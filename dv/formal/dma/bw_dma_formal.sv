@@ -11,9 +11,6 @@ module bw_dma_formal #(
 ) (
     input logic clk,
     input logic rst,
-    input logic [63:0] base_path_in,
-    input logic [63:0] base_drain_in,
-    input logic [63:0] base_snap_in,
     input logic [CH-1:0] ring_open_in,
     input logic [CH-1:0] cmd_ring_restart,
     input logic [CH-1:0] host_catch_up,
@@ -43,15 +40,10 @@ module bw_dma_formal #(
     input logic [1:0] bresp
 );
 
-  // Every input is free and constrained below. The host may set up the rings
-  // at any step until the first record arrives, and they are then held. A ring
-  // that is not yet open has size 0. The size is registered inside, so the
-  // first record comes at least one clock after the last change.
-  logic [     63:0] base_path;
-  logic [     63:0] base_drain;
-  logic [     63:0] base_snap;
+  // Every input is free and constrained below. The host opens the rings
+  // while reset is asserted, and a ring that is not open has size 0. The size
+  // is registered inside, so no record comes in the clock after a change.
   logic [   CH-1:0] ring_open;
-  logic             rings_held;
   logic             rings_changed;
   logic             record_offered;
 
@@ -81,6 +73,13 @@ module bw_dma_formal #(
   logic [     63:0] error_addr;
   logic [CH*32-1:0] host_read;
 
+  // Fix the ring bases so that every ring crosses a 4 KB boundary, where
+  // bursts are split. Free bases made every step about three times slower,
+  // and simulation covers other bases.
+  localparam logic [63:0] BASE_PATH = 64'h0000_0010_0000_0FC0;
+  localparam logic [63:0] BASE_DRAIN = 64'h0000_0020_0000_0F80;
+  localparam logic [63:0] BASE_SNAP = 64'h0000_0030_0000_0F80;
+
   // Small rings: four path records, two drain and two snapshot records
   localparam logic [31:0] PATH_SIZE = 4 * 32;
   localparam logic [31:0] BLOCK_SIZE = 2 * RECORD_BEATS * 32;
@@ -101,7 +100,7 @@ module bw_dma_formal #(
   ) dut (
       .clk                (clk),
       .rst                (rst),
-      .cfg_ring_base      ({base_snap, base_drain, base_path}),
+      .cfg_ring_base      ({BASE_SNAP, BASE_DRAIN, BASE_PATH}),
       .cfg_ring_size      (ring_size),
       .cfg_ring_read      (host_read),
       .cmd_ring_restart   (cmd_ring_restart),
@@ -162,38 +161,18 @@ module bw_dma_formal #(
   assign record_offered = s_path_valid || s_drain_valid || s_win_valid;
 
   always_ff @(posedge clk) begin
-    if (!started) begin
-      rings_held <= 1'b0;
-    end else if (record_offered) begin
-      rings_held <= 1'b1;
-    end
-    if (!started || !(rings_held || record_offered)) begin
-      base_path <= base_path_in;
-      base_drain <= base_drain_in;
-      base_snap <= base_snap_in;
+    if (rst) begin
       ring_open <= ring_open_in;
-      rings_changed <= !started || ({base_path_in, base_drain_in, base_snap_in, ring_open_in} !=
-                                    {base_path, base_drain, base_snap, ring_open});
-    end else begin
-      rings_changed <= 1'b0;
     end
+    rings_changed <= !started || (rst && (ring_open_in != ring_open));
   end
 
   always_comb begin
-    if (started && record_offered) assume (!rings_changed);
+    if (record_offered) assume (!rings_changed);
   end
 
   always_comb begin
     if (!started) assume (rst);
-  end
-
-  // Fix the ring bases so that every ring crosses a 4 KB boundary, where
-  // bursts are split. Free bases made every step about three times slower,
-  // and simulation covers other bases.
-  always_comb begin
-    assume (base_path_in == 64'h0000_0010_0000_0FC0);
-    assume (base_drain_in == 64'h0000_0020_0000_0F80);
-    assume (base_snap_in == 64'h0000_0030_0000_0F80);
   end
 
   // The host catches up with the write pointer whenever it likes
@@ -207,24 +186,13 @@ module bw_dma_formal #(
     end
   end
 
-  // Responses only for bursts that were issued, in the channel's own order
-  logic [4:0] issued_bursts[CH];
-  always_ff @(posedge clk) begin
-    for (int channel = 0; channel < CH; channel++) begin
-      if (rst) begin
-        issued_bursts[channel] <= '0;
-      end else begin
-        issued_bursts[channel] <= issued_bursts[channel] +
-            5'(awvalid && awready && (awid == 4'(channel))) -
-            5'(bvalid && bready && (bid == 4'(channel)));
-      end
-    end
-  end
-
+  // Responses only for bursts that were issued, in the channel's own order.
+  // The checker keeps the bursts that wait for a response, so its queue is
+  // used here.
   always_comb begin
     if (bvalid) begin
       assume (bid < 4'd3);
-      assume (issued_bursts[bid[1:0]] != 5'd0);
+      assume (dut.u_dma_checker.b_tail[bid[1:0]] != dut.u_dma_checker.b_head[bid[1:0]]);
     end
   end
 
@@ -276,6 +244,26 @@ module bw_dma_formal #(
     end
   end
 
+  // Mark every window that was cut by the next first bin or a done event
+  logic windows_whole;
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      windows_whole <= 1'b1;
+    end else if (((s_win_valid && s_win_sop) || s_win_done_valid) && (window_next != 5'd16)) begin
+      windows_whole <= 1'b0;
+    end
+  end
+
+`ifdef COVER_WHOLE_SNAPSHOT
+  // Keep the other channels, restarts and the slave quiet, which keeps the
+  // deep cover of a whole window fast
+  always_comb begin
+    assume (!s_path_valid && !s_drain_valid && (cmd_ring_restart == '0));
+    assume (awready && wready && (bresp == 2'b00));
+    if (started) assume (!rst);
+  end
+`endif
+
   // Reach a committed record on each channel, and on all three at once
   path_record_written :
   cover property (@(posedge clk) !rst && (ring_write[31:0] != 32'd0));
@@ -289,6 +277,10 @@ module bw_dma_formal #(
   every_record_written :
   cover property (@(posedge clk) !rst && (ring_write[31:0] != 32'd0) &&
                   (ring_write[63:32] != 32'd0) && (ring_write[95:64] != 32'd0));
+
+  // Reach a snapshot record of a whole window
+  snap_whole_record_written :
+  cover property (@(posedge clk) !rst && windows_whole && (ring_write[95:64] != 32'd0));
 
   // A snapshot is written after the path channel stopped on an error
   snap_after_path_error :

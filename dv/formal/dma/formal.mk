@@ -1,8 +1,11 @@
-# Record writer proof, bounded at 15 steps from reset
+# Record writer proofs: k-induction of the safety properties, a bounded check
+# of the rest to 15 steps, and two covers
 
-FORMAL_TARGETS += dv/formal/dma/dma.sby:bmc dv/formal/dma/dma.sby:cover
+FORMAL_TARGETS += dv/formal/dma/dma.sby:prove dv/formal/dma/dma.sby:bmc \
+	dv/formal/dma/dma.sby:cover dv/formal/dma/dma.sby:cover_whole
 
 .PHONY: formal-dma
 formal-dma:
 	@mkdir -p $(FORMAL_DIR)
-	@$(MAKE) --no-print-directory formal-run-dma_bmc formal-run-dma_cover
+	@$(MAKE) --no-print-directory formal-run-dma_prove formal-run-dma_bmc formal-run-dma_cover \
+		formal-run-dma_cover_whole
