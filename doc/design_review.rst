@@ -54,7 +54,7 @@ and the test or run that covers it. A test named here is a target of
      - high
      - Each channel admits against its own admit pointer. The host-visible
        write pointer still moves on OKAY.
-     - ``test-dma`` (full ring), ``make formal`` (record atomicity, bounded at depth 12)
+     - ``test-dma`` (full ring), ``make formal`` (record atomicity, unbounded by k-induction)
    * - R6
      - A trigger 12 clocks late with tolerance 8 cancels the period and
        relocks off phase. The restart damages P-1, which is still flushing,
