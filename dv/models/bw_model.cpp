@@ -119,6 +119,7 @@ void Model::frame_periods() {
   uint32_t number = 0;
   uint32_t step = 0;
   const bool show_table = world_.scenario.integer("show_periods", 0) != 0;
+  const bool exact_write_clock = world_.scenario.integer("exact_write_clock", 0) != 0;
 
   auto open_period = [&](long clock, bool triggered, uint64_t stamp, bool slip) {
     Period period;
@@ -291,12 +292,15 @@ void Model::frame_periods() {
       dc_shifts_.push_back({t, applied.dc_shift});
     }
 
-    // The framer judges the trigger and lane sample of a clock by a write to CTRL.ENABLE that takes
-    // effect at the end of that clock
+    // The framer takes a CTRL.ENABLE write in the clock after the one at whose end it takes effect.
+    // The exact count notes that earlier clock, so the value applied above is the framer's. The old
+    // count notes the response clock, which is already the framer's, so look ahead by one clock there.
     bool framer_enabled = enabled;
-    for (size_t later = next_access; later < world_.accesses.size() && world_.accesses[later].cycle <= t; ++later) {
-      const auto &access = world_.accesses[later];
-      if (access.write && access.response == 0 && access.address == reg::kCtrl) framer_enabled = access.data & 1;
+    if (!exact_write_clock) {
+      for (size_t later = next_access; later < world_.accesses.size() && world_.accesses[later].cycle <= t; ++later) {
+        const auto &access = world_.accesses[later];
+        if (access.write && access.response == 0 && access.address == reg::kCtrl) framer_enabled = access.data & 1;
+      }
     }
 
     const bool trigger = clock.trigger && framer_enabled;
