@@ -202,11 +202,13 @@ Walk walk_channel(int channel) {
   Walk walk;
   const World &w = world();
   const uint32_t record_beats = channel == 0 ? 1 : 129;
+  // Note the clock of each restart pulse, which is the response clock of the write
+  const long pulse_delay = w.scenario.integer("exact_write_clock", 0) ? 1 : 0;
   std::vector<long> restarts;
   for (const auto &access : w.accesses)
     if (access.write && access.response == 0 && access.address == 0x008 && access.cycle > w.reset_cycle &&
         ((access.data >> (4 + channel)) & 1))
-      restarts.push_back(access.cycle);
+      restarts.push_back(access.cycle + pulse_delay);
   size_t next_restart = 0;
   bool stopped = false;
   uint32_t partial = 0;
