@@ -108,7 +108,8 @@ TOP_CORNER_NAMES := dropout_last trigger_early trigger_early_slip swap_root tone
 	saturation reset_mid backpressure slverr decerr table_full snapshot_slip reset_scale ingress_commit \
 	disable_dc disable_tone \
 	commit_edge trigger_edges drain_error_restart path_error_drain irq_clear reset_drain bank_refused \
-	dropout_masked ring_full enable_edges errors_all epoch_commands commit_every table_full_commit
+	dropout_masked ring_full enable_edges errors_all epoch_commands commit_every table_full_commit \
+	enable_trigger restart_error
 TOP_CORNERS := $(addprefix test-top-corner-,$(TOP_CORNER_NAMES))
 
 $(TOP_CORNERS): test-top-corner-%:
