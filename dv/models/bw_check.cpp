@@ -202,13 +202,12 @@ Walk walk_channel(int channel) {
   Walk walk;
   const World &w = world();
   const uint32_t record_beats = channel == 0 ? 1 : 129;
-  // Note the clock of each restart pulse, which is the response clock of the write
-  const long pulse_delay = w.scenario.integer("exact_write_clock", 0) ? 1 : 0;
+  // Note the clock of each restart pulse, the one after the write
   std::vector<long> restarts;
   for (const auto &access : w.accesses)
     if (access.write && access.response == 0 && access.address == 0x008 && access.cycle > w.reset_cycle &&
         ((access.data >> (4 + channel)) & 1))
-      restarts.push_back(access.cycle + pulse_delay);
+      restarts.push_back(w.write_clock(access) + 1);
   size_t next_restart = 0;
   bool stopped = false;
   uint32_t partial = 0;
@@ -492,7 +491,7 @@ int check_interrupts(const Model &model) {
   std::vector<std::pair<long, uint32_t>> reads;
   for (const auto &access : w.accesses) {
     if (access.cycle <= w.reset_cycle || access.address != 0x010 || access.response != 0) continue;
-    if (access.write) clears.push_back({access.cycle, access.data});
+    if (access.write) clears.push_back({w.write_clock(access), access.data});
     else reads.push_back({access.cycle, access.data});
   }
   if (reads.empty()) {
@@ -745,14 +744,15 @@ int bw_check_run(const char *test) {
   if (world().scenario.integer("show_edges", 0)) {
     for (const auto &access : world().accesses) {
       if (!access.write || access.cycle <= world().reset_cycle) continue;
+      const long written = world().write_clock(access);
       long nearest = 0, distance = 1l << 40;
       for (const auto &period : model.periods())
-        if (std::labs(access.cycle - period.open) < std::labs(distance)) {
-          distance = access.cycle - period.open;
+        if (std::labs(written - period.open) < std::labs(distance)) {
+          distance = written - period.open;
           nearest = long(period.number);
         }
-      std::printf("[check] write 0x%08x to 0x%03x in clock %ld, %+ld from the opening of period %ld\n", access.data,
-                  access.address, access.cycle, distance, nearest);
+      std::printf("[check] write 0x%08x to 0x%03x takes effect in clock %ld, %+ld from the opening of period %ld\n",
+                  access.data, access.address, written, distance, nearest);
     }
   }
   if (world().scenario.integer("show_bursts", 0)) {

@@ -106,8 +106,11 @@ void Model::frame_periods() {
   }
   host_bank = 1;
 
+  // Take every write at the clock at whose end it takes effect
+  std::vector<long> write_clocks;
+  for (const auto &access : world_.accesses) write_clocks.push_back(world_.write_clock(access));
   size_t next_access = 0;
-  while (next_access < world_.accesses.size() && world_.accesses[next_access].cycle < start_cycle_) ++next_access;
+  while (next_access < world_.accesses.size() && write_clocks[next_access] < start_cycle_) ++next_access;
 
   bool locked = false;
   int index = 0;
@@ -119,7 +122,6 @@ void Model::frame_periods() {
   uint32_t number = 0;
   uint32_t step = 0;
   const bool show_table = world_.scenario.integer("show_periods", 0) != 0;
-  const bool exact_write_clock = world_.scenario.integer("exact_write_clock", 0) != 0;
 
   auto open_period = [&](long clock, bool triggered, uint64_t stamp, bool slip) {
     Period period;
@@ -223,8 +225,9 @@ void Model::frame_periods() {
     if (clock.cycle < start_cycle_) continue;
     const long t = clock.cycle;
 
-    // Apply the accesses that took effect before this clock
-    while (next_access < world_.accesses.size() && world_.accesses[next_access].cycle < t) {
+    // Apply the writes that took effect before this clock
+    while (next_access < world_.accesses.size() && write_clocks[next_access] < t) {
+      const long written = write_clocks[next_access];
       const auto &access = world_.accesses[next_access++];
       if (!access.write || access.response != 0) continue;
       const uint32_t a = access.address, d = access.data;
@@ -235,8 +238,8 @@ void Model::frame_periods() {
       switch (a) {
         case reg::kCtrl:
           enabled = d & 1;
-          if ((d >> 1) & 1 && commit_cycle < 0) commit_cycle = access.cycle;
-          if ((d >> 2) & 1) epoch_commands_.push_back(access.cycle);
+          if ((d >> 1) & 1 && commit_cycle < 0) commit_cycle = written;
+          if ((d >> 2) & 1) epoch_commands_.push_back(written + 1);
           break;
         case reg::kFftSize: log2n = int(d & 15); break;
         case reg::kTolerance: shadow.tolerance = d & 0xff; break;
@@ -248,7 +251,7 @@ void Model::frame_periods() {
         case reg::kToneCtrl: shadow.tone_ctrl = d & 0xff1; break;
         case reg::kToneRelease: shadow.tone_release = d; break;
         case reg::kLaneUnmask:
-          unmask_cycles_.push_back(access.cycle);
+          unmask_cycles_.push_back(written + 1);
           unmask_lanes_.push_back(d);
           break;
         case reg::kExciseCtrl: shadow.excise_enable = d & 1; break;
@@ -292,16 +295,8 @@ void Model::frame_periods() {
       dc_shifts_.push_back({t, applied.dc_shift});
     }
 
-    // The framer takes a CTRL.ENABLE write in the clock after the one at whose end it takes effect.
-    // The exact count notes that earlier clock, so the value applied above is the framer's. The old
-    // count notes the response clock, which is already the framer's, so look ahead by one clock there.
-    bool framer_enabled = enabled;
-    if (!exact_write_clock) {
-      for (size_t later = next_access; later < world_.accesses.size() && world_.accesses[later].cycle <= t; ++later) {
-        const auto &access = world_.accesses[later];
-        if (access.write && access.response == 0 && access.address == reg::kCtrl) framer_enabled = access.data & 1;
-      }
-    }
+    // The framer acts on CTRL.ENABLE in the clock after the write, as every command does
+    const bool framer_enabled = enabled;
 
     const bool trigger = clock.trigger && framer_enabled;
     if (trigger) ++triggers_;

@@ -47,6 +47,12 @@ struct World {
   std::vector<StreamClock> stream;
   std::vector<RegisterAccess> accesses;
   std::string output_dir = ".";
+
+  // Clock W at whose end a write takes effect. Scenarios without exact_write_clock note the
+  // response clock, which is W + 1.
+  long write_clock(const RegisterAccess &access) const {
+    return scenario.integer("exact_write_clock", 0) ? access.cycle : access.cycle - 1;
+  }
 };
 
 World &world();
