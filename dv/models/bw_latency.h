@@ -38,10 +38,6 @@ inline long window_bin(long open, int log2n, int lanes, long position) {
   return ifft_input(open, log2n, lanes) + ifft(log2n) + position;
 }
 
-// The model times bw_pdap's first bin, and the epoch command that meets it, two clocks after the
-// window stream. Only the difference between the two decides a class, so both use this offset.
-constexpr long kPdap = 2;
-
 // bw_fft posts a frame in the clock after its last bin leaves
 inline long fft_post(long open, int log2n, long samples) { return fft_input(open) + samples + fft(log2n); }
 
@@ -59,6 +55,10 @@ constexpr long kToneLoop = 64;    // E + 64
 // bw_pdap releases in the clock after the event reaches it over the power stream, bw_dma in the
 // clock after the event, and bw_detect within 200 clocks of the event reaching it.
 constexpr long kPowerStream = 3;
+
+// bw_pdap takes a window bin over the power stream, 3 clocks after it leaves bw_ifft. An epoch command
+// is compared with that clock directly.
+constexpr long kPdap = kPowerStream;
 constexpr long kReleaseFirst = kPowerStream + 1;
 constexpr long kReleaseLast = kPowerStream + 200 + 1;
 

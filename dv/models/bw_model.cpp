@@ -885,8 +885,8 @@ void Model::detect_and_accumulate() {
     const long window_end = first + 1023;
 
     // Epoch commands that reach bw_pdap before this window
-    while (next_command < epoch_commands_.size() && epoch_commands_[next_command] + latency::kPdap < first) {
-      const long command = epoch_commands_[next_command++] + latency::kPdap;
+    while (next_command < epoch_commands_.size() && epoch_commands_[next_command] < first) {
+      const long command = epoch_commands_[next_command++];
       if (command <= draining_until) continue;
       drain(command, command);
     }
@@ -1016,15 +1016,15 @@ void Model::detect_and_accumulate() {
       if (change.first < first) epoch_len = change.second;
     if (epoch_len != 0 && epoch_periods >= epoch_len) {
       drain(first, window_end);
-    } else if (next_command < epoch_commands_.size() && epoch_commands_[next_command] + latency::kPdap <= window_end &&
-               epoch_commands_[next_command] + latency::kPdap > draining_until) {
-      drain(epoch_commands_[next_command++] + latency::kPdap, window_end);
+    } else if (next_command < epoch_commands_.size() && epoch_commands_[next_command] <= window_end &&
+               epoch_commands_[next_command] > draining_until) {
+      drain(epoch_commands_[next_command++], window_end);
     }
   }
 
   // Commands after the last window end the epoch at once
   while (next_command < epoch_commands_.size()) {
-    const long command = epoch_commands_[next_command++] + latency::kPdap;
+    const long command = epoch_commands_[next_command++];
     if (command > draining_until) drain(command, command);
   }
 }
