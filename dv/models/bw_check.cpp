@@ -9,6 +9,7 @@
 #include <sstream>
 
 #include "../../sw/include/bw_regs.h"
+#include "bw_latency.h"
 #include "bw_model.h"
 #include "bw_world.h"
 #include "svdpi.h"
@@ -753,6 +754,27 @@ int bw_check_run(const char *test) {
         }
       std::printf("[check] write 0x%08x to 0x%03x takes effect in clock %ld, %+ld from the opening of period %ld\n",
                   access.data, access.address, written, distance, nearest);
+
+      // Place an epoch command against the first window bin and an unmask against the hardware mask
+      long edge_distance = 1l << 40, edge_period = 0;
+      const char *edge = nullptr;
+      for (const auto &period : model.periods()) {
+        long clock = -1;
+        if (access.address == 0x008 && ((access.data >> 2) & 1) && period.first_window_bin > 0) {
+          clock = period.first_window_bin - 1;
+          edge = "ends the epoch with the window of period";
+        } else if (access.address == 0x064 && period.complete()) {
+          clock = period.open + latency::kFramer + (1l << period.log2n) - 1 + latency::kMaskSet - 1;
+          edge = "clears the lane mask set at the end of period";
+        }
+        if (clock >= 0 && std::labs(written - clock) < std::labs(edge_distance)) {
+          edge_distance = written - clock;
+          edge_period = long(period.number);
+        }
+      }
+      if (edge)
+        std::printf("[check] write to 0x%03x is %+ld from the first write clock that %s %ld\n",
+                    access.address, edge_distance, edge, edge_period);
     }
   }
   if (world().scenario.integer("show_bursts", 0)) {
