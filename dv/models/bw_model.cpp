@@ -95,6 +95,7 @@ void Model::frame_periods() {
   int log2n = world_.log2n_max;
   bool enabled = false;
   long commit_cycle = -1;
+  long reciprocal_ready = 0;
   uint32_t host_bank = 1;
 
   // Codebook writes before the last reset persist
@@ -131,7 +132,7 @@ void Model::frame_periods() {
     period.triggered = triggered;
     period.timestamp = triggered ? stamp : 0;
     period.slip_mark = slip;
-    if (commit_cycle >= 0 && commit_cycle < clock) {
+    if (commit_cycle >= 0 && commit_cycle < clock && clock >= reciprocal_ready) {
       const uint32_t old_window = applied.win_start;
       applied = shadow;
       if (applied.win_start + 1024 > (1u << log2n)) applied.win_start = old_window;
@@ -261,7 +262,11 @@ void Model::frame_periods() {
         case reg::kHostBank: host_bank = d & 1; break;
         case reg::kSchedLen: shadow.sched_len = d & 7; break;
         case reg::kZcRoot: shadow.zc.root = d & 0xfff; break;
-        case reg::kZcPrime: shadow.zc.prime = d & 0xfff; break;
+        case reg::kZcPrime:
+          // The reciprocal is busy for the 27 clocks after the write
+          shadow.zc.prime = d & 0xfff;
+          reciprocal_ready = written + 28;
+          break;
         case reg::kZcK0: shadow.zc.first_bin = d & 0xfff; break;
         case reg::kZcLen: shadow.zc.length = d & 0x1fff; break;
         case reg::kZcShift: shadow.zc.shift = d & 0xfff; break;
@@ -283,8 +288,8 @@ void Model::frame_periods() {
       }
     }
 
-    // A commit while disabled applies at once
-    if (!enabled && commit_cycle >= 0) {
+    // A commit while disabled applies once the reciprocal is ready
+    if (!enabled && commit_cycle >= 0 && t >= reciprocal_ready) {
       const uint32_t old_window = applied.win_start;
       applied = shadow;
       if (applied.win_start + 1024 > (1u << log2n)) applied.win_start = old_window;
