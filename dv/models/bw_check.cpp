@@ -9,6 +9,7 @@
 #include <sstream>
 
 #include "../../sw/include/bw_regs.h"
+#include "bw_latency.h"
 #include "bw_model.h"
 #include "bw_world.h"
 #include "svdpi.h"
@@ -202,13 +203,12 @@ Walk walk_channel(int channel) {
   Walk walk;
   const World &w = world();
   const uint32_t record_beats = channel == 0 ? 1 : 129;
-  // Note the clock of each restart pulse, which is the response clock of the write
-  const long pulse_delay = w.scenario.integer("exact_write_clock", 0) ? 1 : 0;
+  // Note the clock of each restart pulse, the one after the write
   std::vector<long> restarts;
   for (const auto &access : w.accesses)
     if (access.write && access.response == 0 && access.address == 0x008 && access.cycle > w.reset_cycle &&
         ((access.data >> (4 + channel)) & 1))
-      restarts.push_back(access.cycle + pulse_delay);
+      restarts.push_back(w.write_clock(access) + 1);
   size_t next_restart = 0;
   bool stopped = false;
   uint32_t partial = 0;
@@ -492,7 +492,7 @@ int check_interrupts(const Model &model) {
   std::vector<std::pair<long, uint32_t>> reads;
   for (const auto &access : w.accesses) {
     if (access.cycle <= w.reset_cycle || access.address != 0x010 || access.response != 0) continue;
-    if (access.write) clears.push_back({access.cycle, access.data});
+    if (access.write) clears.push_back({w.write_clock(access), access.data});
     else reads.push_back({access.cycle, access.data});
   }
   if (reads.empty()) {
@@ -745,14 +745,36 @@ int bw_check_run(const char *test) {
   if (world().scenario.integer("show_edges", 0)) {
     for (const auto &access : world().accesses) {
       if (!access.write || access.cycle <= world().reset_cycle) continue;
+      const long written = world().write_clock(access);
       long nearest = 0, distance = 1l << 40;
       for (const auto &period : model.periods())
-        if (std::labs(access.cycle - period.open) < std::labs(distance)) {
-          distance = access.cycle - period.open;
+        if (std::labs(written - period.open) < std::labs(distance)) {
+          distance = written - period.open;
           nearest = long(period.number);
         }
-      std::printf("[check] write 0x%08x to 0x%03x in clock %ld, %+ld from the opening of period %ld\n", access.data,
-                  access.address, access.cycle, distance, nearest);
+      std::printf("[check] write 0x%08x to 0x%03x takes effect in clock %ld, %+ld from the opening of period %ld\n",
+                  access.data, access.address, written, distance, nearest);
+
+      // Place an epoch command against the first window bin and an unmask against the hardware mask
+      long edge_distance = 1l << 40, edge_period = 0;
+      const char *edge = nullptr;
+      for (const auto &period : model.periods()) {
+        long clock = -1;
+        if (access.address == 0x008 && ((access.data >> 2) & 1) && period.first_window_bin > 0) {
+          clock = period.first_window_bin - 1;
+          edge = "ends the epoch with the window of period";
+        } else if (access.address == 0x064 && period.complete()) {
+          clock = period.open + latency::kFramer + (1l << period.log2n) - 1 + latency::kMaskSet - 1;
+          edge = "clears the lane mask set at the end of period";
+        }
+        if (clock >= 0 && std::labs(written - clock) < std::labs(edge_distance)) {
+          edge_distance = written - clock;
+          edge_period = long(period.number);
+        }
+      }
+      if (edge)
+        std::printf("[check] write to 0x%03x is %+ld from the first write clock that %s %ld\n",
+                    access.address, edge_distance, edge, edge_period);
     }
   }
   if (world().scenario.integer("show_bursts", 0)) {

@@ -95,6 +95,7 @@ void Model::frame_periods() {
   int log2n = world_.log2n_max;
   bool enabled = false;
   long commit_cycle = -1;
+  long reciprocal_ready = 0;
   uint32_t host_bank = 1;
 
   // Codebook writes before the last reset persist
@@ -106,8 +107,11 @@ void Model::frame_periods() {
   }
   host_bank = 1;
 
+  // Take every write at the clock at whose end it takes effect
+  std::vector<long> write_clocks;
+  for (const auto &access : world_.accesses) write_clocks.push_back(world_.write_clock(access));
   size_t next_access = 0;
-  while (next_access < world_.accesses.size() && world_.accesses[next_access].cycle < start_cycle_) ++next_access;
+  while (next_access < world_.accesses.size() && write_clocks[next_access] < start_cycle_) ++next_access;
 
   bool locked = false;
   int index = 0;
@@ -119,7 +123,6 @@ void Model::frame_periods() {
   uint32_t number = 0;
   uint32_t step = 0;
   const bool show_table = world_.scenario.integer("show_periods", 0) != 0;
-  const bool exact_write_clock = world_.scenario.integer("exact_write_clock", 0) != 0;
 
   auto open_period = [&](long clock, bool triggered, uint64_t stamp, bool slip) {
     Period period;
@@ -129,7 +132,7 @@ void Model::frame_periods() {
     period.triggered = triggered;
     period.timestamp = triggered ? stamp : 0;
     period.slip_mark = slip;
-    if (commit_cycle >= 0 && commit_cycle < clock) {
+    if (commit_cycle >= 0 && commit_cycle < clock && clock >= reciprocal_ready) {
       const uint32_t old_window = applied.win_start;
       applied = shadow;
       if (applied.win_start + 1024 > (1u << log2n)) applied.win_start = old_window;
@@ -223,8 +226,9 @@ void Model::frame_periods() {
     if (clock.cycle < start_cycle_) continue;
     const long t = clock.cycle;
 
-    // Apply the accesses that took effect before this clock
-    while (next_access < world_.accesses.size() && world_.accesses[next_access].cycle < t) {
+    // Apply the writes that took effect before this clock
+    while (next_access < world_.accesses.size() && write_clocks[next_access] < t) {
+      const long written = write_clocks[next_access];
       const auto &access = world_.accesses[next_access++];
       if (!access.write || access.response != 0) continue;
       const uint32_t a = access.address, d = access.data;
@@ -235,8 +239,8 @@ void Model::frame_periods() {
       switch (a) {
         case reg::kCtrl:
           enabled = d & 1;
-          if ((d >> 1) & 1 && commit_cycle < 0) commit_cycle = access.cycle;
-          if ((d >> 2) & 1) epoch_commands_.push_back(access.cycle);
+          if ((d >> 1) & 1 && commit_cycle < 0) commit_cycle = written;
+          if ((d >> 2) & 1) epoch_commands_.push_back(written + 1);
           break;
         case reg::kFftSize: log2n = int(d & 15); break;
         case reg::kTolerance: shadow.tolerance = d & 0xff; break;
@@ -248,7 +252,7 @@ void Model::frame_periods() {
         case reg::kToneCtrl: shadow.tone_ctrl = d & 0xff1; break;
         case reg::kToneRelease: shadow.tone_release = d; break;
         case reg::kLaneUnmask:
-          unmask_cycles_.push_back(access.cycle);
+          unmask_cycles_.push_back(written + 1);
           unmask_lanes_.push_back(d);
           break;
         case reg::kExciseCtrl: shadow.excise_enable = d & 1; break;
@@ -258,7 +262,11 @@ void Model::frame_periods() {
         case reg::kHostBank: host_bank = d & 1; break;
         case reg::kSchedLen: shadow.sched_len = d & 7; break;
         case reg::kZcRoot: shadow.zc.root = d & 0xfff; break;
-        case reg::kZcPrime: shadow.zc.prime = d & 0xfff; break;
+        case reg::kZcPrime:
+          // The reciprocal is busy for the 27 clocks after the write
+          shadow.zc.prime = d & 0xfff;
+          reciprocal_ready = written + 28;
+          break;
         case reg::kZcK0: shadow.zc.first_bin = d & 0xfff; break;
         case reg::kZcLen: shadow.zc.length = d & 0x1fff; break;
         case reg::kZcShift: shadow.zc.shift = d & 0xfff; break;
@@ -280,8 +288,8 @@ void Model::frame_periods() {
       }
     }
 
-    // A commit while disabled applies at once
-    if (!enabled && commit_cycle >= 0) {
+    // A commit while disabled applies once the reciprocal is ready
+    if (!enabled && commit_cycle >= 0 && t >= reciprocal_ready) {
       const uint32_t old_window = applied.win_start;
       applied = shadow;
       if (applied.win_start + 1024 > (1u << log2n)) applied.win_start = old_window;
@@ -292,16 +300,8 @@ void Model::frame_periods() {
       dc_shifts_.push_back({t, applied.dc_shift});
     }
 
-    // The framer takes a CTRL.ENABLE write in the clock after the one at whose end it takes effect.
-    // The exact count notes that earlier clock, so the value applied above is the framer's. The old
-    // count notes the response clock, which is already the framer's, so look ahead by one clock there.
-    bool framer_enabled = enabled;
-    if (!exact_write_clock) {
-      for (size_t later = next_access; later < world_.accesses.size() && world_.accesses[later].cycle <= t; ++later) {
-        const auto &access = world_.accesses[later];
-        if (access.write && access.response == 0 && access.address == reg::kCtrl) framer_enabled = access.data & 1;
-      }
-    }
+    // The framer acts on CTRL.ENABLE in the clock after the write, as every command does
+    const bool framer_enabled = enabled;
 
     const bool trigger = clock.trigger && framer_enabled;
     if (trigger) ++triggers_;
@@ -890,8 +890,8 @@ void Model::detect_and_accumulate() {
     const long window_end = first + 1023;
 
     // Epoch commands that reach bw_pdap before this window
-    while (next_command < epoch_commands_.size() && epoch_commands_[next_command] + latency::kPdap < first) {
-      const long command = epoch_commands_[next_command++] + latency::kPdap;
+    while (next_command < epoch_commands_.size() && epoch_commands_[next_command] < first) {
+      const long command = epoch_commands_[next_command++];
       if (command <= draining_until) continue;
       drain(command, command);
     }
@@ -1021,15 +1021,15 @@ void Model::detect_and_accumulate() {
       if (change.first < first) epoch_len = change.second;
     if (epoch_len != 0 && epoch_periods >= epoch_len) {
       drain(first, window_end);
-    } else if (next_command < epoch_commands_.size() && epoch_commands_[next_command] + latency::kPdap <= window_end &&
-               epoch_commands_[next_command] + latency::kPdap > draining_until) {
-      drain(epoch_commands_[next_command++] + latency::kPdap, window_end);
+    } else if (next_command < epoch_commands_.size() && epoch_commands_[next_command] <= window_end &&
+               epoch_commands_[next_command] > draining_until) {
+      drain(epoch_commands_[next_command++], window_end);
     }
   }
 
   // Commands after the last window end the epoch at once
   while (next_command < epoch_commands_.size()) {
-    const long command = epoch_commands_[next_command++] + latency::kPdap;
+    const long command = epoch_commands_[next_command++];
     if (command > draining_until) drain(command, command);
   }
 }
