@@ -263,6 +263,12 @@ module bw_dma_checker #(
   logic [2:0] response_ok;
 
   always_comb begin
+    ring_ok        = '0;
+    plan_ok        = '0;
+    position_ok    = '0;
+    outstanding_ok = '0;
+    write_queue_ok = 1'b0;
+    path_track_ok  = 1'b0;
     for (int channel = 0; channel < CHANNELS; channel++) begin
       logic [31:0] record_size;
       logic [31:0] size;
@@ -281,6 +287,12 @@ module bw_dma_checker #(
       logic [ 8:0] next_beat;
       logic [31:0] sum;
       logic [ 3:0] queued;
+
+      // Clear the temporaries, which not every branch sets
+      start         = '0;
+      sum           = '0;
+      next_record   = '0;
+      next_beat     = '0;
 
       // Ring pointers step by whole records inside the ring
       record_size = record_beats(channel) << 5;
@@ -374,22 +386,22 @@ module bw_dma_checker #(
       logic       last_out;
       logic [3:0] head_last;
       logic [3:0] pending_data[CHANNELS];
+      pending_data = '{default: '0};
       last_out = w_valid_reg && w_last_reg;
       head_last = wq_entries[wq_head*7+:4];
       write_queue_ok = (wq_count <= 4'd8) && (wq_tail - wq_head == wq_count[2:0]) &&
           (w_tail - w_head == wq_count + 4'(last_out));
-      for (int channel = 0; channel < CHANNELS; channel++) pending_data[channel] = 4'd0;
       for (int entry = 0; entry < 8; entry++) begin
         logic [2:0] slot;
         logic [3:0] mirror;
         logic [2:0] source;
-        slot = wq_head + 3'(entry);
-        mirror = w_head + 4'(last_out) + 4'(entry);
+        slot = wq_head + 3'(unsigned'(entry));
+        mirror = w_head + 4'(last_out) + 4'(unsigned'(entry));
         source = wq_entries[slot*7+4+:3];
-        if (entry < wq_count) begin
+        if (unsigned'(entry) < 32'(wq_count)) begin
           write_queue_ok = write_queue_ok && (w_len[mirror] == {1'b0, wq_entries[slot*7+:4]}) &&
               (source <= 3'd5);
-          if (source < 3'd2) pending_data[source] = pending_data[source] + 4'd1;
+          if (source < 3'd2) pending_data[source[1:0]] = pending_data[source[1:0]] + 4'd1;
           else pending_data[2] = pending_data[2] + 4'd1;
         end
       end
@@ -426,11 +438,11 @@ module bw_dma_checker #(
         logic [63:0] track;
         logic [58:0] offset;
         logic [ 4:0] records;
-        slot = track_head[2:0] + 3'(entry);
-        track = track_path[slot*64+:64];
+        slot = track_head[2:0] + 3'(unsigned'(entry));
+        track = track_path[int'(slot)*64+:64];
         offset = track[63:5] - base_beat;
         records = track[4:0];
-        if (entry < count) begin
+        if (unsigned'(entry) < 32'(count)) begin
           path_track_ok = path_track_ok && (records != 5'd0) && (records <= 5'd16) &&
               (offset + {54'd0, records} <= size_beats) &&
               ((entry == 0) ? (stopped[0] || (offset == write_beat)) : (offset == expect_beat));
@@ -451,6 +463,7 @@ module bw_dma_checker #(
   // that are not yet committed are those of the record being answered and
   // of the commits on their way to the write pointer
   always_comb begin
+    response_ok = '0;
     for (int channel = 0; channel < CHANNELS; channel++) begin
       logic [7:0] beats;
       logic [3:0] queued;
@@ -462,6 +475,18 @@ module bw_dma_checker #(
       logic       moved;
       logic [32:0] expected;
       logic [32:0] waiting_beats;
+      logic [ 2:0] tail_slot;
+      logic [ 4:0] tail_records;
+
+      // Clear the temporaries, which not every branch sets
+      head_records   = '0;
+      head_len       = '0;
+      commit_pending = 1'b0;
+      moved          = 1'b0;
+      expected       = '0;
+      tail_slot      = '0;
+      tail_records   = '0;
+
       beats = record_beats(channel)[7:0];
       queued = b_tail[channel] - b_head[channel];
       answering = b_valid_reg && !b_id_high_reg && (b_id_reg == channel[1:0]);
@@ -472,10 +497,10 @@ module bw_dma_checker #(
         logic [4:0] len;
         logic [2:0] slot;
         logic [4:0] records;
-        len = b_len[channel][b_head[channel]+4'(entry)];
-        slot = track_head[channel*3+:3] + 3'(answering) + 3'(entry);
-        records = track_records[(channel*8+slot)*5+:5];
-        if (entry < queued) begin
+        len = b_len[channel][b_head[channel]+4'(unsigned'(entry))];
+        slot = track_head[channel*3+:3] + 3'(answering) + 3'(unsigned'(entry));
+        records = track_records[(channel*8+int'(slot))*5+:5];
+        if (unsigned'(entry) < 32'(queued)) begin
           waiting_beats = waiting_beats + 33'(len);
           response_ok[channel] = response_ok[channel] && (len != 5'd0) && (len <= 5'd16);
           if (channel == 0) begin
@@ -490,19 +515,18 @@ module bw_dma_checker #(
       end
       // The burst waiting on the address channel is the newest in the tracker
       if (aw_valid_reg && (aw_id_reg == channel[1:0])) begin
-        logic [2:0] slot;
-        logic [4:0] records;
-        slot = track_tail[channel*3+:3] - 3'd1;
-        records = track_records[(channel*8+slot)*5+:5];
+        tail_slot = track_tail[channel*3+:3] - 3'd1;
+        tail_records = track_records[(channel*8+int'(tail_slot))*5+:5];
         if (channel == 0) begin
-          response_ok[channel] = response_ok[channel] && (records == {1'b0, aw_len_reg} + 5'd1);
+          response_ok[channel] = response_ok[channel] &&
+              (tail_records == {1'b0, aw_len_reg} + 5'd1);
         end else begin
           response_ok[channel] = response_ok[channel] &&
-              (records == {4'd0, issue_beat[channel] + {4'd0, aw_len_reg} + 8'd1 == beats});
+              (tail_records == {4'd0, issue_beat[channel] + {4'd0, aw_len_reg} + 8'd1 == beats});
         end
       end
 
-      head_records = track_records[(channel*8+track_head[channel*3+:3])*5+:5];
+      head_records = track_records[(channel*8+int'(track_head[channel*3+:3]))*5+:5];
       head_len = b_len[channel][b_head[channel]-4'd1];
       if (answering) begin
         if (channel == 0) begin
