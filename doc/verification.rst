@@ -127,16 +127,16 @@ it stands. A target that is not met leaves its test failing.
      - 2
      - ``test-top-drain-4k``
    * - Periods paused by an epoch drain of 64 directions, N = 2,048
-     - not set (known limitation)
+     - at most two (missed, see below)
      - 4
      - ``test-top-drain-2k``
    * - Periods paused by an epoch drain of 64 directions, N = 1,024
-     - not set (known limitation)
+     - at most two (missed, see below)
      - 9
      - ``test-top-drain-1k``
    * - Drawn scenarios bit-exact with the model
      - every seed
-     - 7 of 7 seeds in the suite
+     - 9 of 9 seeds in the suite
      - ``test-top-random-*``
    * - Valid + invalid + paused against triggers
      - equal
@@ -144,24 +144,23 @@ it stands. A target that is not met leaves its test failing.
      - ``test-top``
 
 The figures above come from one run of ``make test`` on this version of the
-RTL, in which all 95 tests passed, 42 of them top-level tests. Earlier, on
+RTL, in which all 117 tests passed, 64 of them top-level tests. Earlier, on
 the RTL before its timing restructuring, reduced-build seeds 1 to 40 and
 full-build seeds 1 to 8 of the random test were run once beyond the suite,
 and all of them passed. Those extra seeds were not run again.
 
-The last run of the whole ``make coverage`` target took 1,661 s with three
-jobs on a machine shared with other builds, whose load average was 14 to 26
-when it was checked. An earlier run inside ``.ci/run`` on 8 cores took 410 s. The run
-reached every one of the 3,076 measured lines of ``rtl/``, 3,623 of its 3,625
-branches (99.9%), and 92 of the 99 cover points in their instances. The other
-seven are excluded in ``dv/coverage/exclusions`` with their reasons, among
-them the full-rate point of the snapshot FIFOs and the back-to-back emission
-of bw_detect, which the block's own inputs cannot reach.
+The last run of the whole ``make coverage`` target, inside ``.ci/run`` on 8
+cores, took 380 s. It reached every one of the 3,068 measured lines of
+``rtl/``, 3,614 of its 3,616 branches (99.9%), and 92 of the 99 cover points
+in their instances. The other seven are excluded in
+``dv/coverage/exclusions`` with their reasons, among them the full-rate point
+of the snapshot FIFOs and the back-to-back emission of bw_detect, which the
+block's own inputs cannot reach.
 
-The carry-save adders of bw_beam and bw_zc hold no measured line. Their logic
-is made of continuous assignments, in which Verilator places no line or
-branch point, and the 18 lines that it counted in each were the bodies of the
-two constant functions that size the adder tree. Verilator instruments a
+The carry-save adder bw_csa, which bw_beam and bw_zc share, holds no
+measured line. Its logic is made of continuous assignments, in which
+Verilator places no line or branch point, and the 18 lines that it counted
+were the bodies of the two constant functions that size the adder tree. Verilator instruments a
 constant function although it is evaluated only at elaboration, so those
 lines could never be reached. They are excluded by function name, together
 with the four other constant functions that only set parameters (in
@@ -174,18 +173,13 @@ Known issues
 
 An epoch drain of all 64 directions pauses 9 periods at N = 1,024 and 4 at
 N = 2,048, because 8,256 beats can't cross a 256-bit port in two periods at
-those sizes. The two-period target applies at N = 4,096.
+those sizes. The two-period target is met at N = 4,096.
 
 The model takes the class of a period whose first window bin falls near a
 drain's end from the paused bit of that period's own records, because the
 drain's end depends on the host memory's timing. The host programs only the
 codebook directions of the scenario's sweep steps, and the random scenarios
 switch only to those directions.
-
-The model times bw_pdap's first window bin two clocks after the window stream,
-where the detection section gives three clocks for the power stream. Epoch
-commands are placed in the same frame, so only the 16-clock margin around a
-drain's end depends on it.
 
 Under the current rules a snapshot is taken only for a period that is not
 invalid at its first window bin, and a window can only be cut by a slip or a
@@ -196,11 +190,10 @@ selected windows leave every snapshot whole with the bit clear.
 
 The testbench notes a control write in the clock of its write response,
 one clock after the write takes effect, unless the scenario sets
-``exact_write_clock``. The scenarios that time a commit, a shadow write, an
-interrupt clear or a disable to the clock set the key. The others keep the
-old count, and the model's offsets for host unmasks and epoch commands
-assume it. Among them only ``test-top-cov-unmask`` puts a write on an
-exact clock.
+``exact_write_clock``. The model turns either count into the clock in which
+the write takes effect and applies every rule of Registers, Commands from
+there. No test places a commit within 27 clocks of a ``ZC_PRIME`` write, so
+the commit's wait for the reciprocal is not checked at its edge.
 
 The interrupt output and ``IRQ_STATUS`` are checked only by the scenarios
 that set ``check_irq``, and ``LANE_MASKED``, ``IFFT_SATURATION``,

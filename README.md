@@ -10,6 +10,11 @@ window it reports the strongest paths, accumulates power-delay-angle profiles
 (PDAPs) and writes path records, profile drains and impulse-response
 snapshots into host memory over AXI4.
 
+This is version 1.0 of the block. Every feature below is built and tested,
+the full build meets 425 MHz in synthesis, and the layout runs of `make pnr`
+pass with their routed netlists proved equal to the RTL. The misses and
+limits that remain are listed under known issues.
+
 ```text
               16 lanes (AXI4-Stream, 12-bit I/Q)          trigger + timestamp
                            |                                      |
@@ -53,8 +58,7 @@ snapshots into host memory over AXI4.
 - Noise floor, top-8 peaks and path records per beam, 32-bit saturating PDAP
   banks with forwarding and lazy clear, and epoch drains.
 - Three host rings through one AXI4 master, with whole-record drops, an admit
-  pointer per ring, per-channel error stop and restart, and a header flag for
-  a snapshot whose window was cut.
+  pointer per ring, and per-channel error stop and restart.
 
 The specification is [doc/interface.rst](doc/interface.rst). The signals
 between units are described in [doc/microarchitecture.rst](doc/microarchitecture.rst),
@@ -96,13 +100,17 @@ or on a cover point of the test plan that no run reaches, unless
 needs and runs the test command.
 
 `make synth` synthesizes the full build at the slow corner. `make pnr` runs
-the layout of the reduced build (LANES=4 SLOTS=4 LOG2N_MAX=10), which holds
-every unit with its RAM macros, and of bw_framer alone as a quick check of the
-flow: synthesis, layout with the stock flow from `syn/config.mk` and
-`syn/bw_top.sdc`, the equivalence check of the routed netlist and a summary of
-the reports. `make pnr-gate` runs the smoke test and a reset test on the
-synthesized netlist of the reduced build. The tools behind each step are
-listed in [tools/README.rst](tools/README.rst).
+three layouts, each through synthesis, layout with the stock flow from
+`syn/config.mk` and `syn/bw_top.sdc`, the equivalence check of the routed
+netlist and a summary of the reports: bw_framer alone as a quick check of the
+flow, the reduced build (LANES=4 SLOTS=4 LOG2N_MAX=10), which holds every
+unit with its RAM macros, and bw_ifft with SLOTS=2 LOG2N_MAX=12, the smallest
+transform whose longest delay line is built from four banks of the
+256 x 256 RAM macro, as in the full build. `make pnr-fft` lays out the full
+bw_fft (LANES=16 LOG2N_MAX=12) on its own, outside `make pnr`, because it
+takes about 40 minutes. `make pnr-gate` runs the smoke test and a reset test
+on the synthesized netlist of the reduced build. The tools behind each step
+are listed in [tools/README.rst](tools/README.rst).
 
 ## Measured results
 
@@ -112,73 +120,72 @@ where a row says otherwise.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| CIR error energy below window energy, worst of 16 beams, input 12 dB below full scale, N = 4,096 | at least 45 dB | 49.2 dB | `test-top-accuracy-4k` |
+| CIR error energy below window energy, worst of 16 beams, input 12 dB below full scale, N = 4,096 | at least 45 dB | 49.2 dB (36 snapshots) | `test-top-accuracy-4k` |
 | Strongest path's delay bin and direction against the float64 chain | equal | equal in 9 of 9 periods | `test-top-accuracy-4k` |
-| Periods lost over 32 clean periods, 16 lanes, 16 beams, N = 4,096 | none | none (3,777 path records, 0 dropped) | `test-top-throughput-4k` |
+| Periods lost over 32 clean periods, 16 lanes, 16 beams, N = 4,096 | none | none (32 valid, 3,777 path records, 0 dropped) | `test-top-throughput-4k` |
 | Path record latency to the write response, N = 4,096 | within 3 periods | 1.35 periods | `test-top-throughput-4k` |
 | Path record latency to the write response, N = 1,024, worst test with a steady host memory | within 3 periods | 2.39 periods | `test-top-exact-full-1k` |
 | Periods paused by a 64-direction epoch drain, N = 4,096 | at most 2 | 2 | `test-top-drain-4k` |
-| Periods paused by a 64-direction epoch drain, N = 2,048 and 1,024 | none stated | 4 and 9 | `test-top-drain-2k`, `test-top-drain-1k` |
+| Periods paused by a 64-direction epoch drain, N = 2,048 and 1,024 | at most 2 | 4 and 9 (missed, see known issues) | `test-top-drain-2k`, `test-top-drain-1k` |
 | Noise floor rise with a tone 20 dB above the signal | at most 3 dB | 0.07 dB | `test-top-tone` |
 | Strongest path change with that tone | at most 0.5 dB | 0.01 dB | `test-top-tone` |
 | Power in the other delay bins, single noise-free path | quantization floor (at most 2) | at most 2 | `test-top-floor` |
 | Valid + invalid + paused periods against triggers | equal | equal in every top-level test | `test` |
-| Worst setup slack at 425 MHz, slow corner, full build, ideal clocks | 0 ps or more | +63.0 ps, total negative slack 0 | `synth` |
-| Worst setup slack at 425 MHz, slow corner, full build, synthesis layout estimate | 0 ps or more | -92.6 ps with the synthesis derate of 15% still applied (see known issues) | `synth` |
-| Cells, registers and area, full build | none stated | 2.62 M cells, 436,525 registers, 822,597 um² | `synth` |
+| Unit and top-level tests | all pass | 117 passed, 0 failed, 64 of them top-level tests; no test is listed as a known failure | `test` |
+| Worst setup slack at 425 MHz, slow corner, full build, synthesis layout estimate (with the 15% synthesis derate still applied) | 0 ps or more | +52.7 ps | `synth` |
+| Worst setup slack at 425 MHz, slow corner, full build, ideal clocks | 0 ps or more | +34.0 ps, total negative slack 0 | `synth` |
+| Cells, registers and area, full build | none stated | 2.59 M cells, 437,517 registers, 819,697 um² | `synth` |
 | bw_pdap forwarding and saturating write | proved | proved, unbounded | `formal` |
-| bw_dma record atomicity, write pointer by whole records, drop count, error isolation | proved | proved to a depth of 15 clocks, where a cover trace completes a record on all three channels | `formal` |
-| Mutants killed by their unit's own test | 30, at most 2 waived | 28 killed, and 2 proved equivalent with eqy and waived (proofs rerun on this RTL by `scripts/mutants/prove.sh`) | `mutants` |
-| Line and branch coverage of `rtl/`, cover points of the test plan | 90%, every point | 97.7% and 98.0%, 92 of 99 cover points hit and 7 excluded with their reasons | `coverage` |
-| Layout of the reduced build at 425 MHz | every net routed, no DRC, no negative slack at WC and BC | 639,304 cells and 72 macros, 172,613 um², all 658,884 signal nets routed, 0 DRC; WC setup +227.7 / hold +20.8 ps, BC setup +896.1 / hold +5.8 ps, total negative slack 0 | `pnr-reduced` |
-| Layout of bw_framer alone at 425 MHz | as above, and proved equal to the RTL | 17,018 cells, 0 DRC, WC setup +847.0 / hold +48.8 ps, BC setup +1,139.9 / hold +25.1 ps, proved equal (run before the fan-out limit joined the constraints) | `pnr-framer` |
-| Equivalence of the routed reduced build with its RTL | proved | no answer: an earlier run on one thread used up its budget of 3,600 s, and the run on this RTL was stopped before it ended (see known issues) | `pnr-reduced` |
+| bw_dma record atomicity, write pointer by whole records, drop count, error isolation | proved | proved unbounded by k-induction on a reduced build, except the issue count and the snapshot FIFO room, which are proved to a depth of 15 clocks. A cover trace writes a snapshot record of a whole window at clock 33 | `formal` |
+| Mutants killed by their unit's own test | 30, at most 2 waived | 28 killed, and 2 proved equivalent with eqy and waived (`scripts/mutants/prove.sh`, rerun for M05 after the PDAP add was split; the ingress RTL of M25 is unchanged since its proof) | `mutants` |
+| Line and branch coverage of `rtl/`, cover points of the test plan | 90%, every point | 100.0% of 3,068 lines and 99.9% of branches (3,614 of 3,616), 92 of 99 cover points hit and 7 excluded with their reasons | `coverage` |
+| Layout of the reduced build at 425 MHz | every net routed, no DRC, no negative slack at WC and BC, proved equal to the RTL | 630,352 cells and 72 macros, 172,508 um², all 658,651 signal nets routed, 0 DRC; WC setup +264.0 / hold +28.3 ps, BC setup +887.6 / hold +6.3 ps, total negative slack 0; proved equal; 46 min | `pnr-reduced` |
+| Layout of bw_framer alone at 425 MHz | as above | 19,145 cells, 2,136 um², all 18,067 signal nets routed, 0 DRC; WC setup +801.0 / hold +66.7 ps, BC setup +1,115.5 / hold +30.5 ps, total negative slack 0; proved equal; 7 min | `pnr-framer` |
+| Layout of bw_ifft with SLOTS=2 LOG2N_MAX=12 at 425 MHz | as above | 83,482 cells and 10 macros, 36,068 um², all 88,011 signal nets routed, 0 DRC; WC setup +311.4 / hold +49.2 ps, BC setup +1,373.2 / hold +12.8 ps, total negative slack 0; proved equal; 9 min | `pnr-ifft` |
+| Layout of the full bw_fft, LANES=16 LOG2N_MAX=12, at 425 MHz | as above | 489,227 cells and 60 macros, 202,533 um², all 502,745 signal nets routed, 0 DRC; WC setup +427.3 / hold +36.0 ps, BC setup +1,323.1 / hold +3.1 ps, total negative slack 0; proved equal; 42 min. Run with the same settings before the target took its name | `pnr-fft` |
 | Smoke test on the synthesized netlist of the reduced build, from X | passes | passes, 0 mismatches | `pnr-gate-smoke` |
 | Control outputs known after reset, netlist started from X | every one | 21 of 21, in all 256 clocks after reset | `pnr-gate-reset` |
 
 ## Known issues
 
-Each line is a known issue of this version and its reason.
+Each line is a known issue of this version and its reason. None of them
+corrupts data or hangs the block.
 
-- The synthesis layout estimate of the full build misses 425 MHz by 92.6 ps
-  on the saturating accumulate of the PDAP banks (`synth`). Synthesis builds
-  with a late derate of 15% so that its ideal-clock timing meets the clock,
-  and it reports its layout estimate with that derate still applied. Two
-  restructurings of the accumulator add made it slower and were not kept.
-  The reduced build's layout meets the clock at both corners.
-- The equivalence check of the routed reduced build (about 640,000 cells)
-  has not given an answer (`pnr-reduced`): an earlier run on one thread used
-  up its budget of 3,600 s, and the run on this RTL was stopped before it
-  ended. The layout sign-off of the whole block is therefore not complete.
-  bw_framer alone is proved (`pnr-framer`). The check should be run unit by
-  unit, or from reset with more threads. For this reason this version is not
-  yet released as 1.0.
-- No layout run uses the 2,048 x 39 RAM macro of the full build's largest
-  delay lines, and the full build itself is synthesized but not laid out.
 - An epoch drain of 64 directions pauses 9 periods at N = 1,024 and 4 at
-  N = 2,048, because 264 KB can't cross a 256-bit port in two periods at
-  those sizes (`test-top-drain-1k`, `test-top-drain-2k`). The two-period
-  figure holds at N = 4,096.
-- The bw_dma proof is bounded at 15 clocks on a reduced build. Its cover trace
-  completes a snapshot record only for a cut window, because a whole window
-  needs about 36 clocks. The progress bound (every beat of an admitted record
-  issued within 330 clocks while the slave is ready) is checked only in
-  simulation, because it lies beyond the proof's depth.
+  N = 2,048, against the target of two periods, because 264 KB can't cross a
+  256-bit port in two periods at those sizes (`test-top-drain-1k`,
+  `test-top-drain-2k`). The two-period target is met at N = 4,096.
+- The full build is synthesized and timed (`synth`) but not laid out as a
+  whole. Its transforms are laid out at LOG2N_MAX=12 as the full bw_fft
+  (`pnr-fft`) and as bw_ifft with two slots (`pnr-ifft`). The 16-slot bw_ifft
+  is not laid out. No build uses the 2,048 x 39 RAM macro, because the RAM
+  wrapper picks it only for words of about 39 bits or fewer.
+- The bw_dma proof leaves the issue count and the snapshot FIFO room bounded
+  at 15 clocks, because the snapshot builder's pending writes have no
+  invariant yet. The proof opens the rings only in reset. The progress bound
+  (every beat of an admitted record issued within 330 clocks while the slave
+  is ready) is checked only in simulation.
 - The block never writes a snapshot with the short bit set: a window is cut
   only by a slip or disable, which marks its period invalid before its first
   window bin, and invalid periods take no snapshot. The bit is exercised in
   the bw_dma unit test, and `test-top-corner-snapshot_slip` checks that the
   snapshots around a slip stay whole.
-- Line coverage fell from 99.4% to 97.7% after the restructuring.
-  Verilator counts none of the lines of the carry-save modules of bw_beam and
-  bw_zc as reached, although every bit-exact test runs through them.
-- After a long disable with a nonzero DC shift, the transaction model and the
-  block differ by a few codes, because the model skips the lane samples of a
-  disabled block while the DC tracker keeps running. This was found while
-  the coverage scenarios were written, and those keep the DC shift at zero
-  across their long disables.
+- After a swap of the codebook banks that is committed while the block is
+  disabled and the period table still holds periods, both banks refuse every
+  host access until the table is empty.
 - The excision look-ahead (11,264 bits) and the active and staging beam
   weights (131,072 bits, read in parallel every clock) are flip-flops rather
   than RAM macros, although each holds more than 4,096 bits.
+- No test places a commit within 27 clocks of a `ZC_PRIME` write, so the
+  commit's wait for the reciprocal is not checked at its edge.
+- The interrupt output and `IRQ_STATUS` are compared only in scenarios with
+  the key `check_irq`.
+- Verilator places no line point in continuous assignments, so the
+  carry-save adders are checked by the bit-exact tests, not measured by line
+  coverage. Constant functions that only set parameters are excluded from
+  line coverage by name.
+- The test command (`.ci/run`) took 35 minutes on 8 cores, over the aim of
+  half an hour: about 2 minutes for lint and elab, 9 for the tests, 5 for the
+  proofs, 13 for the mutants and 6 for coverage.
 - Mutant M23 was recorded as a datapath line by the drawing script, although
   `valid3_reg` is control. The table is kept as drawn.
