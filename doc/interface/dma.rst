@@ -1,9 +1,9 @@
 Record writer
 -------------
 
-bw_dma writes path records, PDAP drain records and impulse-response snapshots
-into three rings in host memory, one ring per record channel, through the
-block's 256-bit AXI4 master. Each channel has its own FIFO, its own ring and
+bw_dma writes path records, PDAP drain records, impulse-response snapshots
+and coherent records into four rings in host memory, one ring per record
+channel, through the block's 256-bit AXI4 master. Each channel has its own FIFO, its own ring and
 its own pointers. A record is either written whole or dropped whole, and every
 dropped record is counted. The record layouts are given in the record formats
 section.
@@ -31,6 +31,48 @@ section.
      - 4,128 bytes (129 beats)
      - built by bw_dma from the window stream
      - 512 beats for each of the four selection entries
+   * - 3
+     - coherent records
+     - 4,128 bytes (129 beats)
+     - bw_coherent, waits on ``s_coh_ready``
+     - 256 beats
+
+The coherent channel has the following ports of its own. Every per-channel
+port of the unit has one field for each of the four channels, channel c in
+bits ``32c+31`` to ``32c`` (``64c+63`` to ``64c`` for the ring base, bit c for
+the one-bit signals).
+
+.. list-table:: Ports of channel 3
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``s_coh_valid``
+     - in
+     - 1
+     - A coherent record beat is offered.
+   * - ``s_coh_ready``
+     - out
+     - 1
+     - The beat is accepted in this clock.
+   * - ``s_coh_first``
+     - in
+     - 1
+     - First beat of a record (the header).
+   * - ``s_coh_last``
+     - in
+     - 1
+     - Last beat of a record.
+   * - ``s_coh_data``
+     - in
+     - 256
+     - Beat data, written to memory unchanged.
+   * - ``coh_written``
+     - out
+     - 32
+     - Coherent records written with OKAY, wrapping.
 
 Rings and pointers
 ~~~~~~~~~~~~~~~~~~
@@ -151,6 +193,17 @@ Snapshots
    The snapshot section below gives the rule, which needs room in the entry's
    own FIFO for the whole record.
 
+Coherent records
+   The coherent stream (``s_coh_valid``, ``s_coh_ready``, ``s_coh_first``,
+   ``s_coh_last``, ``s_coh_data``) follows the drain rule exactly, with its
+   own FIFO of 256 beats. A record is the beats from one with
+   ``s_coh_first`` set to the next with ``s_coh_last`` set, and the source
+   must send exactly 129 beats for every record. The record is decided when
+   its first beat is accepted and admitted when channel 3 is running and its
+   ring has room. Its beats then enter the coherent FIFO, with
+   ``s_coh_ready`` low while that FIFO is full. The beats of a dropped
+   record are accepted at one beat per clock, discarded and counted once.
+
 Write pointer
 ~~~~~~~~~~~~~
 
@@ -162,6 +215,11 @@ channel since reset or the last restart was OKAY as well. A path burst can
 carry several records, and the write pointer then moves past all of them
 together. The write pointer never moves while the channel is stopped. The new
 value is visible in the second clock after the response handshake.
+
+``coh_written`` counts the coherent records that the write pointer of
+channel 3 has moved past. It is a 32-bit count that wraps, returns to 0 at
+reset and not at a restart, and rises by one in the same clock as the write
+pointer moves.
 
 The AXI4 master
 ~~~~~~~~~~~~~~~
@@ -178,7 +236,7 @@ during reset.
      - Meaning
    * - ``awid``
      - c
-     - channel number, 0 to 2
+     - channel number, 0 to 3
    * - ``awsize``
      - 5
      - 32 bytes per beat
@@ -204,13 +262,43 @@ of its beats are in the FIFO. A path burst takes every record that is waiting
 in the path FIFO, up to the smallest of 16, the beats before the next 4 KB
 boundary and the records before the end of the ring.
 
-Arbitration is per burst with a fixed priority: path first, then drain, then
-snapshot. A channel that has beats waiting in its FIFO and can issue holds off
+Arbitration is per burst with a fixed priority, which is not the order of the
+channel numbers:
+
+.. list-table:: Burst priority
+   :header-rows: 1
+
+   * - Priority
+     - Channel
+   * - 1 (highest)
+     - 0, path records
+   * - 2
+     - 1, PDAP drain records
+   * - 3
+     - 3, coherent records
+   * - 4 (lowest)
+     - 2, snapshots
+
+A channel that has beats waiting in its FIFO and can issue holds off
 every lower channel, also in the clocks in which it is still working out its
 next burst. Each channel can have up to 8 bursts issued and waiting for their
 responses, and up to 8 bursts of all channels can wait for their data. Write
 data follows the order of the addresses, and a beat can be presented before
 its address has been accepted.
+
+Progress
+~~~~~~~~
+
+A channel waits for a burst while it is running and its FIFO holds a whole
+record that is not yet in a burst (one beat for path records). Clocks in which
+``m_axi_awready`` or ``m_axi_wready`` is low do not count, and neither do
+clocks in which a running channel of higher priority has beats waiting in its
+FIFO or six or more of the channel's own bursts wait for their responses. A
+waiting channel is granted a burst before 33 such clocks have passed in a row.
+A record of 129 beats takes at most 10 bursts, so all of its beats are issued
+within 330 counted clocks. This holds for each of the four channels. A stopped
+channel does not count as a waiting higher channel, so a write error on one
+channel never holds up the other three.
 
 Snapshots
 ~~~~~~~~~
@@ -304,12 +392,47 @@ no further effect.
 ``cmd_ring_restart`` is high in the clock after the one at whose end the write
 of ``CTRL.RING_RESTART`` takes effect (see Registers, Commands). A channel need
 not be stopped to be restarted. A running channel that is still writing ends
-its writing in the same way, and the records that it loses are not counted as
-drops. A running channel still admits in the clock of the pulse, so a record
+its writing in the same way. The records that it loses are not counted as
+drops on channels 0 to 2, and channel 3 counts them as described below. A running channel still admits in the clock of the pulse, so a record
 that is decided in that clock can be admitted, and it is then lost because no
 burst is issued for it before the FIFOs are emptied. A pulse in the last clock before
 the channel admits again, in which ``ring_stopped`` is already low, still
 belongs to the restart in progress and has no effect.
+
+Lost coherent records
+~~~~~~~~~~~~~~~~~~~~~
+
+Channel 3 also counts as a drop every record that it admitted but will not
+write with OKAY, so that the block counts of bw_coherent balance. Channels 0
+to 2 do not. bw_dma keeps the number of open records of channel 3, the
+records that were admitted and that the write pointer has not yet moved past.
+It rises by one at each admission and falls by one as the write pointer moves
+past a record, so it always equals the records from the write pointer to the
+admit pointer.
+
+.. list-table:: Open records added to the drop count of channel 3
+   :header-rows: 1
+
+   * - Event
+     - Records added
+     - ``ring_drops`` shows them in
+   * - Stop
+     - every open record in the clock in which ``ring_stopped`` rises: those
+       issued in whole or in part, those still in the FIFO and the one being
+       received
+     - the third clock after the response handshake, the clock after
+       ``ring_stopped`` rises
+   * - End of a restart
+     - every open record, unless the channel stopped since the last restart
+       or reset, whose stop has counted them already
+     - the clock in which the admit pointer takes the write pointer
+
+A record that is dropped in the same clock is counted as well, so the count can
+rise by more than one in a clock. A restart of a channel 3 that was running
+therefore counts the records that it loses, which the other channels do not.
+When an error response of a burst issued before the restart stops the channel
+during the restart, the stop counts the open records and the end of the
+restart adds none.
 
 When requests meet
 ~~~~~~~~~~~~~~~~~~
@@ -342,16 +465,23 @@ A restart with bursts in flight
    then takes the write pointer, so a record whose bursts were only partly
    issued is not counted as written and its space is reused.
 
+An error during coherent records
+   Channel 3 stops as the drain channel does. The rest of the record being
+   received is accepted and discarded, and every later coherent record is
+   consumed at one beat per clock and counted. The open records are counted
+   as described under lost coherent records, so every admitted record ends
+   either in ``coh_written`` or in the drop count.
+
 A restart while a snapshot is being built
    The snapshot records of the channel that are being filled are abandoned in
    the clock of the pulse, and nothing more of them enters the FIFOs.
 
 Two channels with a burst ready
-   The path channel wins, then the drain channel, then snapshots, at every
-   burst.
+   The path channel wins, then the drain channel, then coherent records, then
+   snapshots, at every burst.
 
 Reset in mid-traffic
    Everything in flight is abandoned, every FIFO is emptied, the pointers,
-   drop counts and error outputs return to 0, and ``awvalid`` and ``wvalid``
-   are low until reset ends. The host must quiesce the master first, as the
-   reset section says.
+   drop counts, ``coh_written`` and error outputs return to 0, and
+   ``awvalid`` and ``wvalid`` are low until reset ends. The host must quiesce
+   the master first, as the reset section says.
