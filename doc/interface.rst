@@ -6,9 +6,10 @@ It takes one complex sample per element per clock, transforms each element's
 period of N samples, excises narrowband interferers, forms 16 beams from a
 64-direction codebook, correlates every beam with a Zadoff-Chu reference,
 returns each beam's channel impulse response over a 1,024-bin delay window,
-reports the strongest paths, accumulates power-delay-angle profiles (PDAPs)
-and writes path records, profile drains and impulse-response snapshots into
-host memory.
+reports the strongest paths, accumulates power-delay-angle profiles (PDAPs),
+averages each direction's impulse response coherently with carrier-offset
+tracking, and writes path records, profile drains, impulse-response snapshots
+and coherent averages into host memory.
 
 This document specifies what you see at the ports and registers, in enough
 detail to build a bit-accurate model of the block. The signals between units
@@ -95,7 +96,8 @@ master drives ``m_axi_awvalid`` and ``m_axi_wvalid`` low. An AXI4 master
 transaction that is in flight when reset is asserted is abandoned, so the host
 must quiesce the master before it resets the block. A reset returns every
 register to its reset value, empties the period table and every FIFO, and
-marks every PDAP direction empty. The codebook memory keeps its contents. The
+marks every PDAP and coherent direction empty, and resets the carrier-offset
+tracker. The codebook memory keeps its contents. The
 first access in the clock after reset ends is accepted normally. The outputs
 are defined from the first rising edge of ``clk`` at which ``rst_n`` is low.
 
@@ -146,6 +148,8 @@ the lane inputs to that clock.
 .. include:: interface/detect.rst
 
 .. include:: interface/pdap.rst
+
+.. include:: interface/coherent.rst
 
 .. include:: interface/records.rst
 

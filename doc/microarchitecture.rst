@@ -76,7 +76,7 @@ Every stream between units carries the same sideband beside its data.
      - 16 slots of 16-bit I and Q
      - bin number k
    * - ``win``
-     - bw_ifft to bw_detect and bw_dma
+     - bw_ifft to bw_detect, bw_coherent and bw_dma
      - 16 slots of 16-bit I and Q
      - window bin j, 0 to 1,023, in natural order
    * - ``pwr``
@@ -114,7 +114,8 @@ entry: the trigger timestamp, the period number, and the committed period
 configuration (``BW_CFG_*`` in the shared definitions), including the sweep
 step resolved to one entry per slot. The table is exported as flat vectors
 indexed by tag (``table_cfg``, ``table_mask``, ``table_timestamp``,
-``table_period``, ``table_invalid``, ``table_paused``, ``table_open``).
+``table_period``, ``table_invalid``, ``table_paused``, ``table_open``,
+``table_break``).
 
 Each unit latches the fields that it needs when a period's ``sop`` reaches
 the stage that uses them: every FFT stage its own scaling bit, bw_excise its
@@ -152,7 +153,10 @@ Units post to the entry of a period by tag, with a one-clock ``valid`` pulse.
      - bw_detect, bw_pdap, bw_dma
      - after the unit's last use of the entry, once per ``done`` event
 
-No unit reads the lane mask before the period's first bin leaves bw_fft. An
+No unit reads the lane mask before the period's first bin leaves bw_fft.
+bw_coherent reads the entry only at the period's first window bin and sends no
+release, because the releases of bw_detect, bw_pdap and bw_dma all follow the
+period's ``done`` event. An
 entry is freed when all three releases have arrived. A period therefore keeps
 its tag until its records are emitted, and a tag is never reused while data of
 its earlier period is in flight.
@@ -167,3 +171,23 @@ Every flag is posted before the period's last bin leaves bw_zc, and the first
 window bin leaves bw_ifft no earlier than the IFFT pipeline latency after that,
 so the classification is final when bw_pdap reads it. bw_framer checks this
 with an assertion: no post for a tag arrives after that tag's first window bin.
+
+Coherent averaging
+------------------
+
+bw_coherent sits beside bw_detect on the ``win`` stream and hands its records
+to bw_dma over a valid and ready stream (``coh``) with first and last flags,
+like the PDAP drain. It consists of one bank per slot
+(``bw_coherent_slot``: de-rotation, the read-modify-write of 4 directions x
+1,024 bins of 25-bit I and Q in a single-port RAM of 512 words of 8 bins,
+the per-direction states and the phase detector's products), the tracker with
+its serial CORDIC (``bw_coherent_tracker``, ``bw_coherent_cordic``) and the
+drain engine (``bw_coherent_drain``). The window stream is delayed inside the
+unit by the few clocks that the tracker needs to form the period's phasor
+after the window start. The phasor is looked up once per window and fanned
+out to the slots through registered copies, one per group of four slots.
+
+The bank word of a slot packs 8 bins as ``{Q[24:0], I[24:0]}`` per bin, 400
+bits. The word is read one word ahead of its first bin and written once after
+its eighth bin, as in the PDAP banks, so the read-modify-write takes two of
+every eight bank clocks. The drain engine reads in the other six.

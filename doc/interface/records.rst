@@ -1,12 +1,12 @@
 Record formats
 --------------
 
-The block writes three kinds of record into host memory: path records, PDAP
-drain records and impulse-response snapshots. Every record is built from
-256-bit beats, and every beat is written as 32 bytes in little-endian order,
-so bit ``8k`` of a beat is bit 0 of byte ``k``. A path record is one beat. A
-drain record and a snapshot are a header beat followed by 128 body beats, 4,128
-bytes in all.
+The block writes four kinds of record into host memory: path records, PDAP
+drain records, impulse-response snapshots and coherent records. Every record
+is built from 256-bit beats, and every beat is written as 32 bytes in
+little-endian order, so bit ``8k`` of a beat is bit 0 of byte ``k``. A path
+record is one beat. The other three are a header beat followed by 128 body
+beats, 4,128 bytes in all.
 
 Every header carries the record type in bits 3 to 0 and the slot in bits 7 to 4.
 Bits that the tables below do not list are zero in every record.
@@ -22,6 +22,8 @@ Bits that the tables below do not list are zero in every record.
      - PDAP drain record
    * - 3
      - Impulse-response snapshot
+   * - 4
+     - Coherent record
 
 Path record
 ~~~~~~~~~~~
@@ -171,3 +173,59 @@ A snapshot is taken only of a period that is valid or paused when its first
 window bin arrives, and the slip or disable that can cut a window has marked
 its period invalid long before that. The bit keeps the record writer's own
 rule for a cut window, which its unit test checks.
+
+Coherent record
+~~~~~~~~~~~~~~~
+
+A coherent record holds the average of one block of 2^k observations of one
+direction. bw_coherent emits it as a header beat and 128 body beats (see
+Coherent averaging).
+
+.. list-table:: Coherent record header
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 3:0
+     - type
+     - 4
+   * - 7:4
+     - slot
+     - Bank ``s`` that holds the direction, which is the direction modulo 16.
+   * - 13:8
+     - direction
+     - Codebook direction ``16 * hi + s``.
+   * - 15:14
+     - mode
+     - Tracker mode of the block's last observation (0 off, 1 fixed,
+       2 tracking).
+   * - 19:16
+     - k
+     - The block's latched k, 0 to 8. The block holds 2^k observations.
+   * - 20
+     - locked
+     - The tracker was locked at the window start of the last observation.
+   * - 31:21
+     - saturated
+     - Number of bins, 0 to 1,024, in which I, Q or both were limited to 16
+       bits.
+   * - 63:32
+     - first period
+     - Period number of the block's first observation.
+   * - 95:64
+     - last period
+     - Period number of the block's last observation.
+   * - 159:96
+     - first timestamp
+     - Trigger timestamp of the first observation's period.
+   * - 223:160
+     - last timestamp
+     - Trigger timestamp of the last observation's period.
+   * - 255:224
+     - frequency
+     - Tracker frequency ``f`` at the window start of the last observation.
+
+Body beat ``i`` (0 to 127) holds window bins ``8i`` to ``8i+7``. Bin ``8i+b``
+is in bits ``32b+31`` to ``32b`` as ``{Q[15:0], I[15:0]}`` of the rounded
+average, in the packing of the snapshots.

@@ -182,6 +182,9 @@ bit is set in both ``IRQ_STATUS`` and ``IRQ_ENABLE``.
    * - 9
      - ``EXCISE_OVER``
      - a period had more excision candidates than the budget
+   * - 10
+     - ``COH_UNLOCK``
+     - the carrier-offset tracker went from locked to unlocked
 
 Codebook window
 ~~~~~~~~~~~~~~~
@@ -282,7 +285,7 @@ apply at the commit. Direct registers are marked D.
      - 0
    * -
      -
-     - 6:4
+     - 7:4
      - ``RING_RESTART``, one bit per record channel
      - W1
      - 0
@@ -300,19 +303,19 @@ apply at the commit. Direct registers are marked D.
      - 0
    * -
      -
-     - 10:8, 13:12
+     - 11:8, 13:12
      - ``RING_STOPPED`` (bit per channel), ``TONE_STATE``
      - RO
      - 0
    * - 0x010
      - ``IRQ_STATUS``
-     - 9:0
+     - 10:0
      - event bits
      - W1C
      - 0
    * - 0x014
      - ``IRQ_ENABLE``
-     - 9:0
+     - 10:0
      - enable per event bit
      - RW D
      - 0
@@ -588,7 +591,102 @@ as zero.
      - RO
      - 0
 
-.. list-table:: Record rings, channel c at 0x200 + 0x20 x c (0 path, 1 drain, 2 snapshot)
+.. list-table:: Coherent averaging
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Bits
+     - Field
+     - Access
+     - Reset
+   * - 0x180
+     - ``COH_CTRL``
+     - 0, 7:4, 9:8
+     - ``ENABLE``, ``K_LOG2`` (k, values over 8 taken as 8), ``MODE`` (0 off,
+       1 fixed, 2 tracking, 3 taken as off)
+     - RW S
+     - 0
+   * - 0x184
+     - ``COH_SEED``
+     - 31:0
+     - frequency seed in turns per window start, 2^32 a turn
+     - RW S
+     - 0
+   * - 0x188
+     - ``COH_LOOP``
+     - 4:0, 12:8
+     - ``KP`` and ``KI``, the proportional and integral shifts
+     - RW S
+     - 2, 3
+   * - 0x18C
+     - ``COH_LOCK``
+     - 15:0, 23:16
+     - ``THRESHOLD`` in 2^-16 turn, ``COUNT`` of errors in a row
+     - RW S
+     - 546, 8
+   * - 0x190
+     - ``COH_FREQ``
+     - 31:0
+     - tracker frequency ``f``
+     - RO
+     - 0
+   * - 0x194
+     - ``COH_PHASE``
+     - 31:0
+     - tracker phase ``theta``
+     - RO
+     - 0
+   * - 0x198
+     - ``COH_ERROR``
+     - 31:0
+     - last phase error ``e``, sign-extended
+     - RO
+     - 0
+   * - 0x19C
+     - ``COH_STATUS``
+     - 0
+     - ``LOCKED``
+     - RO
+     - 0
+   * - 0x1A0
+     - ``COH_BLOCKS``
+     - 31:0
+     - blocks started
+     - RO
+     - 0
+   * - 0x1A4
+     - ``COH_OBSERVED``
+     - 31:0
+     - observations added
+     - RO
+     - 0
+   * - 0x1A8
+     - ``COH_SKIPPED``
+     - 31:0
+     - observations skipped
+     - RO
+     - 0
+   * - 0x1AC
+     - ``COH_ABORTED``
+     - 31:0
+     - blocks aborted
+     - RO
+     - 0
+   * - 0x1B0
+     - ``COH_WRITTEN``
+     - 31:0
+     - coherent records written
+     - RO
+     - 0
+
+``COH_CTRL``, ``COH_SEED`` and ``COH_LOOP`` are period settings and travel in
+the period's entry (``BW_CFG_COH_*``). ``COH_LOCK`` is used in its applied form
+when an error becomes final. ``COH_FREQ`` and ``COH_PHASE`` change at most 8
+clocks after a window start, and ``COH_ERROR`` and ``COH_STATUS`` when an
+error becomes final (see Coherent averaging).
+
+.. list-table:: Record rings, channel c at 0x200 + 0x20 x c (0 path, 1 drain, 2 snapshot) and channel 3 (coherent) at 0x280
    :header-rows: 1
 
    * - Offset

@@ -316,6 +316,7 @@ module bw_csr #(
   assign cfg_period[`BW_CFG_DET_THRESH] = active[F_DET_THRESH+:W_DET_THRESH];
   assign cfg_period[`BW_CFG_DET_EN] = active[F_DET_ENABLE];
   assign cfg_period[`BW_CFG_SNAP] = active[F_SNAP+:W_SNAP];
+  assign cfg_period[`BW_CFG_W-1:`BW_CFG_COH_EN] = {(`BW_CFG_W - `BW_CFG_COH_EN) {1'b0}};
 
   // Applied settings
   assign cfg_tolerance = active[F_TOLERANCE+:W_TOLERANCE];

@@ -50,7 +50,19 @@
 `define BW_CFG_DET_EN        221
 `define BW_CFG_SNAP          241:222
 `define BW_CFG_SNAP_LSB      222
-`define BW_CFG_W             242
+`define BW_CFG_COH_EN        242
+`define BW_CFG_COH_K         246:243
+`define BW_CFG_COH_MODE      248:247
+`define BW_CFG_COH_KP        253:249
+`define BW_CFG_COH_KI        258:254
+`define BW_CFG_COH_SEED      290:259
+`define BW_CFG_W             291
+
+// Coherent tracker modes
+`define BW_COH_MODE_OFF      2'd0
+`define BW_COH_MODE_FIXED    2'd1
+`define BW_COH_MODE_TRACK    2'd2
+`define BW_COH_K_MAX         8
 
 // Sweep entry of one slot
 `define BW_SWEEP_EN          2
@@ -68,6 +80,7 @@
 `define BW_REC_TYPE_PATH     4'd1
 `define BW_REC_TYPE_DRAIN    4'd2
 `define BW_REC_TYPE_SNAP     4'd3
+`define BW_REC_TYPE_COH      4'd4
 `define BW_REC_SLOT          7:4
 `define BW_REC_DIR           13:8
 
@@ -94,6 +107,17 @@
 `define BW_SNAP_TIMESTAMP    127:64
 `define BW_SNAP_WIN_START    139:128
 
+// Coherent record header
+`define BW_COH_MODE          15:14
+`define BW_COH_K             19:16
+`define BW_COH_LOCKED        20
+`define BW_COH_SATURATED     31:21
+`define BW_COH_FIRST_PERIOD  63:32
+`define BW_COH_LAST_PERIOD   95:64
+`define BW_COH_FIRST_TS      159:96
+`define BW_COH_LAST_TS       223:160
+`define BW_COH_FREQUENCY     255:224
+
 // Record sizes in beats
 `define BW_BODY_BEATS        128
 `define BW_PATH_BYTES        32
@@ -104,6 +128,7 @@
 `define BW_DMA_CH_PATH       2'd0
 `define BW_DMA_CH_DRAIN      2'd1
 `define BW_DMA_CH_SNAP       2'd2
+`define BW_DMA_CH_COH        2'd3
 
 // AXI responses
 `define BW_RESP_OKAY         2'b00

@@ -1,0 +1,395 @@
+Coherent averaging
+------------------
+
+bw_coherent averages the complex delay window of each direction over K = 2^k
+observations and writes every average to host memory as a coherent record on
+record channel 3. The power profile of bw_pdap adds noise power with every
+period. A coherent average adds the impulse responses themselves, so the
+path-to-noise ratio grows by K, up to 24 dB at K = 256. Before a window is
+added it is de-rotated by the phase of a carrier-offset tracker, because a
+small offset between the transmitter's and the receiver's references turns the
+whole response by the same angle from one period to the next.
+
+bw_coherent takes the ``win`` stream of bw_ifft beside bw_detect and bw_dma.
+It never holds the stream, never posts to the period table and sends no
+release, because it reads a period's entry only at the window's first bin,
+and the entry stays allocated until every release of the period has arrived.
+With ``COH_CTRL.ENABLE`` clear and ``COH_CTRL.MODE`` off, which is the reset
+state, it writes nothing and the rest of the block behaves exactly as without
+it.
+
+Observations and blocks
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A window start is the clock in which a window's first bin (``sop``, index 0)
+arrives from bw_ifft. Every period whose window starts is seen, whatever its
+class. At the window start bw_coherent reads from the period's entry the
+coherent settings (``BW_CFG_COH_*``), the sweep entries, the lane mask,
+``table_invalid``, ``table_break``, the period number and the timestamp.
+
+An observation is the window of one slot ``s`` in a period whose coherent
+enable bit is set, whose ``table_invalid`` is low at the window start (a valid
+or paused period) and whose sweep entry enables the slot. It belongs to
+direction ``d = 16 * hi + s``, with ``hi`` the slot's ``BW_SWEEP_DIR_HI``.
+Bank ``s`` holds the four directions that slot ``s`` can run. The 1,024 bins
+of an observation arrive on consecutive clocks in order, which bw_ifft
+guarantees for every valid period.
+
+Each direction is in one of three states.
+
+.. list-table:: Direction states
+   :header-rows: 1
+
+   * - State
+     - Meaning
+     - Left when
+   * - empty
+     - holds no block (after reset, after its record was handed over)
+     - an observation arrives, which starts a block
+   * - accumulating
+     - holds a block of ``n`` observations, 1 <= n < 2^k, with its latched k
+     - the block's 2^k-th observation has been added (ready), or an abort
+       (empty)
+   * - ready
+     - holds a complete block that waits for its record
+     - the record's last beat has been accepted by bw_dma (empty)
+
+At the window start, for every observation in slot order:
+
+* A ready direction skips the observation. Nothing is added and
+  ``COH_SKIPPED`` rises by one.
+* An empty direction starts a block. It latches ``k = min(COH_CTRL.K_LOG2,
+  8)`` from the period's entry, the period number and the timestamp, and
+  ``COH_BLOCKS`` rises by one. The observation is then added as below.
+* An accumulating direction adds the observation.
+
+An added observation raises ``COH_OBSERVED`` and the direction's count by one
+at its window start. If the count reaches 2^k with the block's latched k, the
+direction is ready for every later window start, and the period number, the
+timestamp, the tracker frequency and the lock state of this last
+observation's window start are kept for the header. Its record can start once
+the observation's last bin has been written. A commit of a new k never
+changes the k of a block that has already started. A direction whose record's
+last beat is accepted in clock t is empty for every window start from clock
+t + 1 on.
+
+Periods that are invalid, periods with the coherent enable bit clear, and
+slots that the sweep entry disables add nothing and skip nothing. A block
+simply waits for its next observation.
+
+Accumulation
+~~~~~~~~~~~~
+
+Every bin ``x = (x_I, x_Q)`` of an added observation is de-rotated by the
+phasor of its period (see Tracker) and added to the direction's accumulator.
+With ``c`` and ``sn`` the cosine and sine of the period's phase index, both
+products exact:
+
+.. code-block:: text
+
+   r_I = (x_I * c  + x_Q * sn + 2^14) >> 15      (arithmetic shift)
+   r_Q = (x_Q * c  - x_I * sn + 2^14) >> 15
+
+``r_I`` and ``r_Q`` lie in -46,342 to 46,342 and are kept as 17-bit values.
+The accumulator ``v`` of the bin holds 25-bit two's-complement I and Q:
+
+.. code-block:: text
+
+   v = r          for the first observation of a block
+   v = v + r      for every later observation
+
+256 observations of the largest rotated value stay below 2^24, so an
+accumulator never overflows. Accumulators are not cleared. The first
+observation of a block writes its values over the old sums.
+
+Records
+~~~~~~~
+
+A drain engine sends one coherent record for every ready direction to record
+channel 3. Each record is a header beat and 128 body beats (see Record
+formats). The body carries the block's average, rounded half up and saturated
+at the latched k:
+
+.. code-block:: text
+
+   y   = (v + 2^(k-1)) >> k      for k >= 1 (arithmetic shift)
+   y   = v                       for k = 0
+   out = min(max(y, -32768), 32767)
+
+for I and Q separately. The header counts the bins in which I, Q or both were
+limited. The accumulators keep their sums after the drain, because the next
+block's first observation compares with them (see Phase detector).
+
+When several directions are ready, the engine takes them in round-robin order
+of direction number, starting after the direction whose record it sent last
+(after direction 63 it goes on with 0, and after reset it starts with 0). A
+record is started only when the previous one has been handed over. The engine
+waits for ``m_coh_ready`` and never drops a beat. bw_dma decides whether the
+record is written or dropped (see Record writer), and the direction becomes
+empty in the clock after its last beat is accepted, in either case.
+
+The record of a direction starts at most 16 clocks after the last bin of its
+block's last observation arrives, when no other record is in progress. The engine reads the bank in the
+clocks that the accumulation leaves free. While no observation is being added
+to the bank of the direction in progress, it moves one beat per clock with
+``m_coh_ready`` high, and while one is being added it moves at least three
+beats in every four clocks.
+
+Aborts
+~~~~~~
+
+A block is aborted when the response that it averages may have changed or its
+time base is lost. At a window start whose period carries a break, or whose
+lane mask differs from the lane mask of the previous window start, every
+accumulating direction is aborted before the period's observations are
+decided. An aborted direction becomes empty, its observations are discarded,
+and ``COH_ABORTED`` rises by one for each aborted block. The abort also clears
+the reference bit of every direction (see Phase detector). Ready directions
+keep their blocks and are drained as usual.
+
+bw_framer sets ``table_break`` of a period that opens with a lock or a slip,
+and of a period in whose opening a commit applies. This covers every abort
+rule:
+
+* a commit that takes effect, which carries its period's new settings,
+* a slip, which opens its period with a slip,
+* a disable, after which the first trigger with the block enabled again locks
+  or slips, so the first period after it carries the break,
+* a change of the lane mask, which is compared at the window start.
+
+The lane mask of the previous window start is 0 after reset.
+
+Tracker
+~~~~~~~
+
+One tracker serves the whole array. It holds the phase ``theta`` and the
+frequency ``f``, both 32-bit fractions of a turn (2^32 is one turn, taken
+modulo 2^32, ``f`` read as two's complement). The tracker advances at every
+window start, including the window starts of invalid periods, with the mode,
+seed and shifts of that period's entry.
+
+.. list-table:: Tracker modes (``COH_CTRL.MODE``)
+   :header-rows: 1
+
+   * - Mode
+     - Name
+     - At every window start
+   * - 0 (and 3)
+     - off
+     - ``theta = 0``, ``f`` unchanged
+   * - 1
+     - fixed
+     - ``f = COH_SEED``, ``theta = theta + f``
+   * - 2
+     - tracking
+     - as given below
+
+In tracking mode, with ``e`` the phase error to be applied (see below) as a
+16-bit signed fraction of a turn, ``E = e * 2^16`` as a 32-bit value, and
+``>>`` an arithmetic shift:
+
+.. code-block:: text
+
+   first window start in tracking mode:   f = COH_SEED
+                                          theta = theta + f
+   with an error e to apply:              f = f + (E >> KI)
+                                          theta = theta + f + (E >> KP)
+   otherwise:                             theta = theta + f
+
+The first window start in tracking mode is one whose period's mode is tracking
+while the mode of the previous window start was not, or the first window start
+after reset. ``KP`` and ``KI`` are ``COH_LOOP``'s fields of the period's entry.
+
+The error of the window of period p is applied at the window start two window
+starts later (p + 2), because at N = 1,024 the next window follows without a
+gap and the error is not ready in time. A window with no contribution to the
+phase detector has no error, and the tracker coasts at p + 2. At a window
+start whose period carries a break, every error that has not been applied yet
+is discarded. Errors are applied only at window starts in tracking mode.
+
+The phase index of a window is ``a = ((theta + 2^19) >> 20) mod 4096``, with
+``theta`` as the window start has left it. ``c`` and ``sn`` are the cosine and
+sine of angle ``2 * pi * a / 4096`` from the sine and cosine table of the
+Zadoff-Chu reference section (quarter ``a[11:10]``, offset ``a[9:0]``). Every
+bin of every slot of the window is de-rotated by that phasor, whether or not
+the period is added.
+
+Phase detector
+~~~~~~~~~~~~~~
+
+Each direction has a reference bit. It is set when an observation has been
+added to the direction and cleared by reset and by every abort. An added
+observation of a direction whose reference bit is set at its window start
+contributes to the phase detector. For such an observation, each bin's rotated
+value ``r`` is compared with the accumulator ``w`` as it was before the add.
+Within a block that is the running sum, and at a block's first observation it
+is the previous block's final sum, which the drain left in place.
+
+Let ``m`` be the number of observations in ``w``: the block's count before the
+add for an accumulating direction, or 2^k with the previous block's k for an
+empty one. With ``q = floor(log2(m))``:
+
+.. code-block:: text
+
+   a_I = r_I >> 1          a_Q = r_Q >> 1          (16-bit)
+   b_I = w_I >> (q + 2)    b_Q = w_Q >> (q + 2)    (16-bit)
+   P_I = a_I * b_I + a_Q * b_Q
+   P_Q = a_Q * b_I - a_I * b_Q
+
+The sums ``S_I`` and ``S_Q`` of ``P`` over every contributing bin of every
+slot of one window are exact (48-bit). A window has a contribution when at
+least one observation contributes, even if the sums are zero.
+
+The angle of ``S`` is found by a vectoring CORDIC in exact integer
+arithmetic:
+
+.. code-block:: text
+
+   n = smallest n >= 0 with both S_I >> n and S_Q >> n in -2^22 .. 2^22 - 1
+   X = S_I >> n,  Y = S_Q >> n,  Z = 0
+   if X < 0:  X = -X,  Y = -Y,  Z = 32768
+   for i = 0 to 15:
+       if Y >= 0:  X, Y, Z = X + (Y >> i), Y - (X >> i), Z + T[i]
+       else:       X, Y, Z = X - (Y >> i), Y + (X >> i), Z - T[i]
+   e = Z as a 16-bit signed value (modulo 2^16)
+
+with ``T[i] = round(65536 * atan(2^-i) / (2 * pi))``: 8192, 4836, 2555, 1297,
+651, 326, 163, 81, 41, 20, 10, 5, 3, 1, 1, 0. ``X`` and ``Y`` need 26 bits.
+The error ``e`` is the angle of ``S`` in units of 2^-16 turn. It is final at
+most 160 clocks after the window's last bin arrives, and ``COH_ERROR`` shows
+it from then on.
+
+Lock
+~~~~
+
+Lock is detected on the errors of windows in tracking mode. With ``T`` the
+threshold and ``C`` the count of ``COH_LOCK`` (a count of 0 is taken as 1),
+an error with ``|e| < T`` counts towards lock and any other error towards
+loss, and each kind of error clears the other kind's run. The tracker is locked
+after C errors in a row below the threshold, and unlocked after C errors in a
+row at or above it. When the tracker goes from locked to unlocked,
+``IRQ_STATUS.COH_UNLOCK`` is set. A window without an error changes nothing.
+At every window start whose mode is not tracking, the tracker is unlocked,
+both runs are cleared and no interrupt is raised. The lock state changes when
+the error becomes final.
+
+Counters and invariants
+~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counter
+     - Rises by one for
+   * - ``COH_BLOCKS``
+     - every block started
+   * - ``COH_OBSERVED``
+     - every observation added
+   * - ``COH_SKIPPED``
+     - every observation skipped because its direction was ready
+   * - ``COH_ABORTED``
+     - every block aborted
+   * - ``COH_WRITTEN``
+     - every coherent record that the write pointer of channel 3 passes
+
+The counters are 32 bits and wrap. Records that bw_dma drops, including those
+lost to an error stop or to a restart of channel 3, are counted in
+``RING_DROPS`` of channel 3. Two invariants hold at every clock in which no
+window is being added and no record is in progress or in bw_dma:
+
+.. code-block:: text
+
+   observations = COH_OBSERVED + COH_SKIPPED
+   COH_BLOCKS   = COH_WRITTEN + RING_DROPS(3) + COH_ABORTED + open
+
+where observations counts the observations as defined above since reset, and
+open is the number of directions that are accumulating or ready.
+
+When requests meet
+~~~~~~~~~~~~~~~~~~
+
+An observation of a ready direction
+   It is skipped and counted. The direction's next block starts at its first
+   observation after the record has been handed over.
+
+A break, a mask change and a block end in one period
+   The abort is decided at the window start, before the observations. Blocks
+   that became ready at the end of the previous window are kept, and the
+   period's observations start new blocks.
+
+A commit of k while blocks wait for their records
+   Every ready block keeps the k latched at its first observation, which sets
+   its shift and its header. The commit aborts only accumulating blocks.
+
+An epoch drain and a block end together
+   bw_dma serves the PDAP drain before coherent records, so the coherent
+   records wait. Observations that meet a ready direction meanwhile are
+   skipped and counted.
+
+An error stop of channel 3
+   The drain engine goes on handing records over, bw_dma drops them whole and
+   counts them, so every ready direction becomes empty and nothing waits.
+
+Reset
+~~~~~
+
+Reset empties every direction, clears every reference bit and the lane mask
+of the previous window start, sets ``theta``, ``f`` and the last error to 0,
+unlocks the tracker, discards pending errors and clears the counters.
+``m_coh_valid`` is low from the first clock of reset, and a record that was
+being handed over is cut, which bw_dma, reset with it, discards. The
+accumulators are not cleared, and the empty states make them unused. The
+first window start after reset sees the reset state.
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``clk``, ``rst``
+     - in
+     - 1
+     - clock and synchronous reset, active high
+   * - ``table_cfg``, ``table_mask``, ``table_timestamp``, ``table_period``,
+       ``table_invalid``, ``table_break``
+     - in
+     - per entry
+     - period table, read at the window start
+   * - ``s_valid``, ``s_sop``, ``s_tag``, ``s_index``, ``s_data``
+     - in
+     - 1, 1, 3, 10, 32 x SLOTS
+     - ``win`` stream of bw_ifft
+   * - ``cfg_lock_threshold``, ``cfg_lock_count``
+     - in
+     - 16, 8
+     - applied ``COH_LOCK`` fields
+   * - ``m_coh_valid``, ``m_coh_ready``, ``m_coh_first``, ``m_coh_last``,
+       ``m_coh_data``
+     - out, in, out, out, out
+     - 1, 1, 1, 1, 256
+     - coherent records to bw_dma channel 3. A beat stays unchanged while
+       ``m_coh_valid`` is high and ``m_coh_ready`` low
+   * - ``tracker_phase``, ``tracker_frequency``, ``tracker_error``,
+       ``tracker_locked``
+     - out
+     - 32, 32, 16, 1
+     - ``theta`` and ``f`` after the latest window start, the latest final
+       error and the lock state
+   * - ``event_unlock``
+     - out
+     - 1
+     - one-clock pulse when the tracker goes from locked to unlocked
+   * - ``count_blocks``, ``count_observed``, ``count_skipped``,
+       ``count_aborted``
+     - out
+     - 32 each
+     - the counters above
+
+The parameters are ``LANES`` and ``SLOTS``. ``tracker_phase`` and
+``tracker_frequency`` take their new values at most 8 clocks after the window
+start.
