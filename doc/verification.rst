@@ -192,8 +192,9 @@ The testbench notes a control write in the clock of its write response,
 one clock after the write takes effect, unless the scenario sets
 ``exact_write_clock``. The model turns either count into the clock in which
 the write takes effect and applies every rule of Registers, Commands from
-there. No test places a commit within 27 clocks of a ``ZC_PRIME`` write, so
-the commit's wait for the reciprocal is not checked at its edge.
+there. ``test-top-corner-recip_edge`` places the reciprocal's ready clock
+one clock before, on and one clock after the opening at which a pending commit
+can apply.
 
 The interrupt output and ``IRQ_STATUS`` are checked only by the scenarios
 that set ``check_irq``, and ``LANE_MASKED``, ``IFFT_SATURATION``,
