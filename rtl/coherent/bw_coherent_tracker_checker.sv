@@ -1,0 +1,81 @@
+// Carrier-offset tracker checker
+
+`include "bw_defs.vh"
+
+module bw_coherent_tracker_checker #(
+    parameter PHASOR_LATENCY = 8
+) (
+    input logic        clk,
+    input logic        rst,
+    input logic        window_start,
+    input logic [ 1:0] window_mode,
+    input logic        window_break,
+    input logic        sum_valid,
+    input logic [15:0] phasor_cos,
+    input logic [15:0] phasor_sin,
+    input logic [31:0] phase,
+    input logic [31:0] frequency,
+    input logic        locked,
+    input logic        event_unlock,
+    input logic        cordic_busy,
+    input logic        cordic_done,
+    input logic        apply_1_reg,
+    input logic        locked_reg
+);
+
+  localparam CORDIC_CLOCKS = 43;
+
+  // The phasor and the tracker state move only at their window start's latency
+  phasor_stable :
+  assert property (@(posedge clk) disable iff (rst) !$past(
+      window_start, PHASOR_LATENCY
+  ) |-> $stable(
+      {phasor_cos, phasor_sin, phase, frequency}
+  ));
+
+  // Every sum gives exactly one error, and none comes without a sum
+  sum_while_idle :
+  assert property (@(posedge clk) disable iff (rst) sum_valid |-> !cordic_busy);
+
+  error_per_sum :
+  assert property (@(posedge clk) disable iff (rst)
+      sum_valid ##1 (!sum_valid) [* CORDIC_CLOCKS - 1] |=> cordic_done);
+
+  error_from_sum :
+  assert property (@(posedge clk) disable iff (rst) cordic_done |-> $fell(cordic_busy));
+
+  // Errors correct only tracking windows without a break
+  apply_in_tracking :
+  assert property (@(posedge clk) disable iff (rst)
+      window_start && (window_mode != `BW_COH_MODE_TRACK || window_break) |=> !apply_1_reg);
+
+  // A window start outside tracking unlocks without an event
+  unlock_outside_tracking :
+  assert property (@(posedge clk) disable iff (rst)
+      window_start && window_mode != `BW_COH_MODE_TRACK |=> !locked_reg);
+
+  unlock_event :
+  assert property (@(posedge clk) disable iff (rst) event_unlock |-> $fell(locked));
+
+endmodule
+
+bind bw_coherent_tracker bw_coherent_tracker_checker #(
+    .PHASOR_LATENCY(PHASOR_LATENCY)
+) u_tracker_checker (
+    .clk         (clk),
+    .rst         (rst),
+    .window_start(window_start),
+    .window_mode (window_mode),
+    .window_break(window_break),
+    .sum_valid   (sum_valid),
+    .phasor_cos  (phasor_cos),
+    .phasor_sin  (phasor_sin),
+    .phase       (phase),
+    .frequency   (frequency),
+    .locked      (locked),
+    .event_unlock(event_unlock),
+    .cordic_busy (cordic_busy),
+    .cordic_done (cordic_done),
+    .apply_1_reg (apply_1_reg),
+    .locked_reg  (locked_reg)
+);
