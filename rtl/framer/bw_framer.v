@@ -36,6 +36,7 @@ module bw_framer #(
     output wire [           `BW_TABLE_DEPTH*`BW_PERIOD_W-1:0] table_period,
     output wire [                        `BW_TABLE_DEPTH-1:0] table_invalid,
     output wire [                        `BW_TABLE_DEPTH-1:0] table_paused,
+    output wire [                        `BW_TABLE_DEPTH-1:0] table_break,
     input  wire                                               mask_post_valid,
     input  wire [                              `BW_TAG_W-1:0] mask_post_tag,
     input  wire [                                  LANES-1:0] mask_post_lanes,
@@ -115,6 +116,7 @@ module bw_framer #(
   reg [DEPTH-1:0] fft_done_reg;
   reg [DEPTH-1:0] classed_reg;
   reg [DEPTH-1:0] paused_reg;
+  reg [DEPTH-1:0] break_reg;
   reg [DEPTH*RELEASES-1:0] release_reg;
   reg [DEPTH*LANES-1:0] fault_reg;
   reg [DEPTH*LANES-1:0] mask_reg;
@@ -321,6 +323,7 @@ module bw_framer #(
       fft_done_reg <= {DEPTH{1'b0}};
       classed_reg <= {DEPTH{1'b0}};
       paused_reg <= {DEPTH{1'b0}};
+      break_reg <= {DEPTH{1'b0}};
       release_reg <= {(DEPTH * RELEASES) {1'b0}};
       fault_reg <= {(DEPTH * LANES) {1'b0}};
       mask_reg <= {(DEPTH * LANES) {1'b0}};
@@ -334,6 +337,7 @@ module bw_framer #(
           fft_done_reg[i] <= 1'b0;
           classed_reg[i] <= 1'b0;
           paused_reg[i] <= 1'b0;
+          break_reg[i] <= trig_open;
           release_reg[i*RELEASES+:RELEASES] <= {RELEASES{1'b0}};
           fault_reg[i*LANES+:LANES] <= {LANES{1'b0}};
           mask_reg[i*LANES+:LANES] <= {LANES{1'b0}};
@@ -346,6 +350,12 @@ module bw_framer #(
           end
           if (short_hit[i]) begin
             mark_reg[i] <= 1'b1;
+          end
+
+          // A commit is seen in the clock after the opening that it applied
+          // in, so its break is written with the period settings
+          if (cfg_hit[i] & cfg_commit_apply) begin
+            break_reg[i] <= 1'b1;
           end
 
           // Take the posts
@@ -467,5 +477,6 @@ module bw_framer #(
   assign table_period = period_reg;
   assign table_invalid = invalid_now;
   assign table_paused = paused_reg;
+  assign table_break = break_reg;
 
 endmodule
