@@ -45,6 +45,8 @@ module bw_csr #(
     output wire [                                       31:0] cfg_tone_release_level,
     output wire [                                        3:0] cfg_tone_release_periods,
     output wire [                                       15:0] cfg_epoch_len,
+    output wire [                                       15:0] cfg_coh_lock_threshold,
+    output wire [                                        7:0] cfg_coh_lock_count,
     output wire                                               cmd_epoch_end,
     output wire [                                  LANES-1:0] cmd_unmask,
     output wire [                    `BW_DMA_CHANNELS*64-1:0] cfg_ring_base,
@@ -93,7 +95,17 @@ module bw_csr #(
     input  wire                                               event_dma_error,
     input  wire [                                        1:0] dma_error_channel,
     input  wire [                                        1:0] dma_error_resp,
-    input  wire [                                       63:0] dma_error_addr
+    input  wire [                                       63:0] dma_error_addr,
+    input  wire [                                       31:0] coh_frequency,
+    input  wire [                                       31:0] coh_phase,
+    input  wire [                                       15:0] coh_error,
+    input  wire                                               coh_locked,
+    input  wire                                               event_coh_unlock,
+    input  wire [                                       31:0] coh_blocks,
+    input  wire [                                       31:0] coh_observed,
+    input  wire [                                       31:0] coh_skipped,
+    input  wire [                                       31:0] coh_aborted,
+    input  wire [                                       31:0] coh_written
 );
 
 
@@ -101,7 +113,7 @@ module bw_csr #(
   localparam ENTRY_W = `BW_SWEEP_ENTRY_W;
   localparam STEPS = `BW_SCHED_STEPS;
   localparam SCHED_W = STEPS * SLOTS * ENTRY_W;
-  localparam IRQ_W = 10;
+  localparam IRQ_W = 11;
 
   // Shadowed fields, widths and positions
   `include "bw_csr_fields.vh"
@@ -138,7 +150,7 @@ module bw_csr #(
   wire [`BW_INDEX_W-1:0] excise_over;
 
   // Front end
-  wire window_open = host_bank != active[F_BEAM_BANK];
+  wire                   window_open = host_bank != active[F_BEAM_BANK];
 
   bw_csr_axil u_axil (
       .clk            (clk),
@@ -236,6 +248,7 @@ module bw_csr #(
       .event_ifft_saturation(event_ifft_saturation),
       .event_epoch_drained  (event_epoch_drained),
       .event_dma_error      (event_dma_error),
+      .event_coh_unlock     (event_coh_unlock),
       .excise_stat_valid    (excise_stat_valid),
       .excise_stat_zeroed   (excise_stat_zeroed),
       .excise_stat_over     (excise_stat_over),
@@ -294,7 +307,16 @@ module bw_csr #(
       .ring_stopped         (ring_stopped),
       .dma_error_channel    (dma_error_channel),
       .dma_error_resp       (dma_error_resp),
-      .dma_error_addr       (dma_error_addr)
+      .dma_error_addr       (dma_error_addr),
+      .coh_frequency        (coh_frequency),
+      .coh_phase            (coh_phase),
+      .coh_error            (coh_error),
+      .coh_locked           (coh_locked),
+      .coh_blocks           (coh_blocks),
+      .coh_observed         (coh_observed),
+      .coh_skipped          (coh_skipped),
+      .coh_aborted          (coh_aborted),
+      .coh_written          (coh_written)
   );
 
   // Period configuration from the applied registers
@@ -316,7 +338,12 @@ module bw_csr #(
   assign cfg_period[`BW_CFG_DET_THRESH] = active[F_DET_THRESH+:W_DET_THRESH];
   assign cfg_period[`BW_CFG_DET_EN] = active[F_DET_ENABLE];
   assign cfg_period[`BW_CFG_SNAP] = active[F_SNAP+:W_SNAP];
-  assign cfg_period[`BW_CFG_W-1:`BW_CFG_COH_EN] = {(`BW_CFG_W - `BW_CFG_COH_EN) {1'b0}};
+  assign cfg_period[`BW_CFG_COH_EN] = active[F_COH_ENABLE];
+  assign cfg_period[`BW_CFG_COH_K] = active[F_COH_K+:W_COH_K];
+  assign cfg_period[`BW_CFG_COH_MODE] = active[F_COH_MODE+:W_COH_MODE];
+  assign cfg_period[`BW_CFG_COH_KP] = active[F_COH_KP+:W_COH_SHIFT];
+  assign cfg_period[`BW_CFG_COH_KI] = active[F_COH_KI+:W_COH_SHIFT];
+  assign cfg_period[`BW_CFG_COH_SEED] = active[F_COH_SEED+:W_COH_SEED];
 
   // Applied settings
   assign cfg_tolerance = active[F_TOLERANCE+:W_TOLERANCE];
@@ -331,5 +358,7 @@ module bw_csr #(
   assign cfg_tone_release_level = active[F_TONE_LEVEL+:W_TONE_LEVEL];
   assign cfg_tone_release_periods = active[F_TONE_PERIODS+:W_TONE_PERIODS];
   assign cfg_epoch_len = active[F_EPOCH_LEN+:W_EPOCH_LEN];
+  assign cfg_coh_lock_threshold = active[F_COH_THRESHOLD+:W_COH_THRESHOLD];
+  assign cfg_coh_lock_count = active[F_COH_COUNT+:W_COH_COUNT];
 
 endmodule

@@ -13,7 +13,7 @@ module bw_csr_events #(
     input  wire [                 3:0] reg_write_strb,
     input  wire                        apply,
     input  wire                        window_ok,
-    input  wire [                 9:0] irq_enable,
+    input  wire [                10:0] irq_enable,
     input  wire                        event_slip,
     input  wire                        event_cancel,
     input  wire                        event_table_full,
@@ -21,10 +21,11 @@ module bw_csr_events #(
     input  wire                        event_ifft_saturation,
     input  wire                        event_epoch_drained,
     input  wire                        event_dma_error,
+    input  wire                        event_coh_unlock,
     input  wire                        excise_stat_valid,
     input  wire [                 4:0] excise_stat_zeroed,
     input  wire [     `BW_INDEX_W-1:0] excise_stat_over,
-    output wire [                 9:0] irq_status,
+    output wire [                10:0] irq_status,
     output wire [                 4:0] excise_zeroed,
     output wire [     `BW_INDEX_W-1:0] excise_over,
     output wire                        irq,
@@ -35,7 +36,7 @@ module bw_csr_events #(
 
   // Addresses and bits of the commands
   localparam CH = `BW_DMA_CHANNELS;
-  localparam IRQ_W = 10;
+  localparam IRQ_W = 11;
   localparam [15:0] A_CTRL = 16'h008;
   localparam [15:0] A_IRQ_STATUS = 16'h010;
   localparam [15:0] A_LANE_UNMASK = 16'h064;
@@ -53,21 +54,22 @@ module bw_csr_events #(
   localparam IRQ_COMMIT_APPLIED = 7;
   localparam IRQ_WINDOW_REFUSED = 8;
   localparam IRQ_EXCISE_OVER = 9;
+  localparam IRQ_COH_UNLOCK = 10;
 
-  reg  [      IRQ_W-1:0] irq_status_reg;
-  reg  [            4:0] excise_zeroed_reg;
-  reg  [`BW_INDEX_W-1:0] excise_over_reg;
-  reg                    epoch_end_reg;
-  reg  [         CH-1:0] restart_reg;
-  reg  [      LANES-1:0] unmask_reg;
+  reg [IRQ_W-1:0] irq_status_reg;
+  reg [4:0] excise_zeroed_reg;
+  reg [`BW_INDEX_W-1:0] excise_over_reg;
+  reg epoch_end_reg;
+  reg [CH-1:0] restart_reg;
+  reg [LANES-1:0] unmask_reg;
 
   // Decode the command writes, which are never refused
-  wire [           15:0] write_addr = {reg_write_word, 2'b00};
-  wire [           31:0] write_mask = {
+  wire [15:0] write_addr = {reg_write_word, 2'b00};
+  wire [31:0] write_mask = {
     {8{reg_write_strb[3]}}, {8{reg_write_strb[2]}}, {8{reg_write_strb[1]}}, {8{reg_write_strb[0]}}
   };
-  wire [           31:0] write_bits = reg_write_data & write_mask;
-  wire [           31:0] ctrl_bits = (reg_write && write_addr == A_CTRL) ? write_bits : 32'd0;
+  wire [31:0] write_bits = reg_write_data & write_mask;
+  wire [31:0] ctrl_bits = (reg_write && write_addr == A_CTRL) ? write_bits : 32'd0;
 
   // Pulse the commands
   always @(posedge clk) begin
@@ -95,6 +97,7 @@ module bw_csr_events #(
   assign irq_events[IRQ_COMMIT_APPLIED] = apply;
   assign irq_events[IRQ_WINDOW_REFUSED] = apply & ~window_ok;
   assign irq_events[IRQ_EXCISE_OVER] = excise_stat_valid & (|excise_stat_over);
+  assign irq_events[IRQ_COH_UNLOCK] = event_coh_unlock;
 
   wire [IRQ_W-1:0] irq_clear =
       (reg_write && write_addr == A_IRQ_STATUS) ? write_bits[IRQ_W-1:0] : {IRQ_W{1'b0}};

@@ -8,57 +8,66 @@ module bw_csr_read #(
     parameter LOG2N_MAX = 12,
     parameter SHADOW_W  = 32
 ) (
-    input  wire [                  13:0] reg_read_word,
-    output reg  [                  31:0] reg_read_data,
-    output reg                           reg_read_error,
-    input  wire [          SHADOW_W-1:0] shadow,
-    input  wire                          enable,
-    input  wire [       `BW_LOG2N_W-1:0] log2n,
-    input  wire                          commit_pending,
-    input  wire                          host_bank,
-    input  wire [                  31:0] recip_value,
-    input  wire                          recip_ready,
-    input  wire [                   9:0] irq_status,
-    input  wire [                   9:0] irq_enable,
-    input  wire [                   4:0] excise_zeroed,
-    input  wire [       `BW_INDEX_W-1:0] excise_over,
+    input  wire [                   13:0] reg_read_word,
+    output reg  [                   31:0] reg_read_data,
+    output reg                            reg_read_error,
+    input  wire [           SHADOW_W-1:0] shadow,
+    input  wire                           enable,
+    input  wire [        `BW_LOG2N_W-1:0] log2n,
+    input  wire                           commit_pending,
+    input  wire                           host_bank,
+    input  wire [                   31:0] recip_value,
+    input  wire                           recip_ready,
+    input  wire [                   10:0] irq_status,
+    input  wire [                   10:0] irq_enable,
+    input  wire [                    4:0] excise_zeroed,
+    input  wire [        `BW_INDEX_W-1:0] excise_over,
     input  wire [`BW_DMA_CHANNELS*64-1:0] ring_base,
     input  wire [`BW_DMA_CHANNELS*32-1:0] ring_size,
     input  wire [`BW_DMA_CHANNELS*32-1:0] ring_read,
-    input  wire                          framer_locked,
-    input  wire                          table_empty,
-    input  wire [                32*8-1:0] framer_counters,
-    input  wire [             LANES-1:0] lane_mask,
-    input  wire [          LANES*32-1:0] lane_power,
-    input  wire [          LANES*32-1:0] lane_variance,
-    input  wire [          LANES*16-1:0] lane_sat_count,
-    input  wire [          LANES*16-1:0] lane_drop_count,
-    input  wire [                   1:0] tone_state,
-    input  wire [                  31:0] tone_freq,
-    input  wire [                   1:0] beam_bank_busy,
-    input  wire [          SLOTS*32-1:0] detect_floor,
-    input  wire [                  31:0] detect_path_count,
-    input  wire [                  31:0] pdap_epoch_count,
-    input  wire                          pdap_draining,
-    input  wire [                  31:0] pdap_saturation_count,
+    input  wire                           framer_locked,
+    input  wire                           table_empty,
+    input  wire [               32*8-1:0] framer_counters,
+    input  wire [              LANES-1:0] lane_mask,
+    input  wire [           LANES*32-1:0] lane_power,
+    input  wire [           LANES*32-1:0] lane_variance,
+    input  wire [           LANES*16-1:0] lane_sat_count,
+    input  wire [           LANES*16-1:0] lane_drop_count,
+    input  wire [                    1:0] tone_state,
+    input  wire [                   31:0] tone_freq,
+    input  wire [                    1:0] beam_bank_busy,
+    input  wire [           SLOTS*32-1:0] detect_floor,
+    input  wire [                   31:0] detect_path_count,
+    input  wire [                   31:0] pdap_epoch_count,
+    input  wire                           pdap_draining,
+    input  wire [                   31:0] pdap_saturation_count,
     input  wire [`BW_DMA_CHANNELS*32-1:0] ring_write,
     input  wire [`BW_DMA_CHANNELS*32-1:0] ring_admit,
     input  wire [`BW_DMA_CHANNELS*32-1:0] ring_drops,
-    input  wire [  `BW_DMA_CHANNELS-1:0] ring_stopped,
-    input  wire [                   1:0] dma_error_channel,
-    input  wire [                   1:0] dma_error_resp,
-    input  wire [                  63:0] dma_error_addr
+    input  wire [   `BW_DMA_CHANNELS-1:0] ring_stopped,
+    input  wire [                    1:0] dma_error_channel,
+    input  wire [                    1:0] dma_error_resp,
+    input  wire [                   63:0] dma_error_addr,
+    input  wire [                   31:0] coh_frequency,
+    input  wire [                   31:0] coh_phase,
+    input  wire [                   15:0] coh_error,
+    input  wire                           coh_locked,
+    input  wire [                   31:0] coh_blocks,
+    input  wire [                   31:0] coh_observed,
+    input  wire [                   31:0] coh_skipped,
+    input  wire [                   31:0] coh_aborted,
+    input  wire [                   31:0] coh_written
 );
 
   // Register map
   localparam CH = `BW_DMA_CHANNELS;
   localparam ENTRY_W = `BW_SWEEP_ENTRY_W;
   localparam STEPS = `BW_SCHED_STEPS;
-  localparam IRQ_W = 10;
+  localparam IRQ_W = 11;
   localparam DEPTH = `BW_TABLE_DEPTH;
   localparam [4:0] LANE_COUNT = LANES[4:0];
   localparam [4:0] SLOT_COUNT = SLOTS[4:0];
-  localparam [1:0] CHANNEL_COUNT = CH[1:0];
+  localparam [2:0] CHANNEL_COUNT = CH[2:0];
   localparam [15:0] ID_VALUE_HI = 16'h4257;
   localparam [15:0] ID_VALUE_LO = 16'h0001;
 
@@ -77,6 +86,15 @@ module bw_csr_read #(
   localparam [15:0] A_PATH_COUNT = 16'h154;
   localparam [15:0] A_EPOCH_COUNT = 16'h158;
   localparam [15:0] A_PDAP_SAT_COUNT = 16'h15C;
+  localparam [15:0] A_COH_FREQ = 16'h190;
+  localparam [15:0] A_COH_PHASE = 16'h194;
+  localparam [15:0] A_COH_ERROR = 16'h198;
+  localparam [15:0] A_COH_STATUS = 16'h19C;
+  localparam [15:0] A_COH_BLOCKS = 16'h1A0;
+  localparam [15:0] A_COH_OBSERVED = 16'h1A4;
+  localparam [15:0] A_COH_SKIPPED = 16'h1A8;
+  localparam [15:0] A_COH_ABORTED = 16'h1AC;
+  localparam [15:0] A_COH_WRITTEN = 16'h1B0;
   localparam [15:0] A_DMA_ERROR = 16'h260;
   localparam [15:0] A_DMA_ERROR_ADDR_LO = 16'h264;
   localparam [15:0] A_DMA_ERROR_ADDR_HI = 16'h268;
@@ -121,6 +139,7 @@ module bw_csr_read #(
   endgenerate
 
   // Words of the composite registers
+  wire [3:0] stopped_word;
   wire [31:0] word_tone_ctrl = {
     20'd0,
     shadow[F_TONE_PERIODS+:W_TONE_PERIODS],
@@ -129,11 +148,19 @@ module bw_csr_read #(
     shadow[F_TONE_ENABLE]
   };
   wire [31:0] word_det_ctrl = {26'd0, shadow[F_DET_TAIL+:W_DET_TAIL], 3'd0, shadow[F_DET_ENABLE]};
+  wire [31:0] word_coh_ctrl = {
+    22'd0, shadow[F_COH_MODE+:W_COH_MODE], shadow[F_COH_K+:W_COH_K], 3'd0, shadow[F_COH_ENABLE]
+  };
+  wire [31:0] word_coh_loop = {
+    19'd0, shadow[F_COH_KI+:W_COH_SHIFT], 3'd0, shadow[F_COH_KP+:W_COH_SHIFT]
+  };
+  wire [31:0] word_coh_lock = {
+    8'd0, shadow[F_COH_COUNT+:W_COH_COUNT], shadow[F_COH_THRESHOLD+:W_COH_THRESHOLD]
+  };
   wire [31:0] word_status = {
     18'd0,
     tone_state,
-    1'b0,
-    ring_stopped,
+    stopped_word,
     1'b0,
     beam_bank_busy,
     pdap_draining,
@@ -144,7 +171,7 @@ module bw_csr_read #(
   };
   wire [31:0] word_params = {8'd0, DEPTH[3:0], LOG2N_MAX[3:0], SLOTS[7:0], LANES[7:0]};
 
-  // Ring words of each channel
+  // Ring words and stopped bits of each channel
   wire [31:0] ring_word[0:31];
 
   genvar channel;
@@ -159,9 +186,11 @@ module bw_csr_read #(
       assign ring_word[{CHANNEL, RING_ADMIT}] = ring_admit[channel*32+:32];
       assign ring_word[{CHANNEL, RING_DROPS}] = ring_drops[channel*32+:32];
       assign ring_word[{CHANNEL, 3'd7}] = 32'd0;
+      assign stopped_word[channel] = ring_stopped[channel];
     end
     for (channel = CH; channel < 4; channel = channel + 1) begin : g_no_ring
       localparam [1:0] CHANNEL = channel;
+      assign stopped_word[channel] = 1'b0;
       genvar field;
       for (field = 0; field < 8; field = field + 1) begin : g_field
         localparam [2:0] FIELD = field;
@@ -174,7 +203,7 @@ module bw_csr_read #(
   // Decode the read
   wire [15:0] read_addr = {reg_read_word, 2'b00};
   wire [13:0] read_sched_offset = reg_read_word - A_SCHED_STEP[15:2];
-  wire [1:0] read_channel = read_addr[6:5];
+  wire [1:0] read_channel = ring_channel(read_addr[7:5]);
   wire [2:0] read_ring_field = read_addr[4:2];
   wire [3:0] read_lane = read_addr[7:4];
   wire [1:0] read_lane_field = read_addr[3:2];
@@ -217,7 +246,7 @@ module bw_csr_read #(
   always @(*) begin
     reg_read_data  = 32'd0;
     reg_read_error = 1'b0;
-    if (read_addr[15:7] == A_RING[15:7] && read_channel < CHANNEL_COUNT) begin
+    if (ring_hit(read_addr[15:5], CHANNEL_COUNT)) begin
       reg_read_data  = ring_word[{read_channel, read_ring_field}];
       reg_read_error = read_ring_field > RING_DROPS;
     end else if (read_sched_offset < 14'd8) begin
@@ -278,6 +307,19 @@ module bw_csr_read #(
         A_DMA_ERROR: reg_read_data = {26'd0, dma_error_resp, 2'd0, dma_error_channel};
         A_DMA_ERROR_ADDR_LO: reg_read_data = dma_error_addr[31:0];
         A_DMA_ERROR_ADDR_HI: reg_read_data = dma_error_addr[63:32];
+        A_COH_CTRL: reg_read_data = word_coh_ctrl;
+        A_COH_SEED: reg_read_data = shadow[F_COH_SEED+:W_COH_SEED];
+        A_COH_LOOP: reg_read_data = word_coh_loop;
+        A_COH_LOCK: reg_read_data = word_coh_lock;
+        A_COH_FREQ: reg_read_data = coh_frequency;
+        A_COH_PHASE: reg_read_data = coh_phase;
+        A_COH_ERROR: reg_read_data = {{16{coh_error[15]}}, coh_error};
+        A_COH_STATUS: reg_read_data = {31'd0, coh_locked};
+        A_COH_BLOCKS: reg_read_data = coh_blocks;
+        A_COH_OBSERVED: reg_read_data = coh_observed;
+        A_COH_SKIPPED: reg_read_data = coh_skipped;
+        A_COH_ABORTED: reg_read_data = coh_aborted;
+        A_COH_WRITTEN: reg_read_data = coh_written;
         default: reg_read_error = 1'b1;
       endcase
     end

@@ -7,30 +7,30 @@ module bw_csr_regs #(
     parameter LOG2N_MAX = 12,
     parameter SHADOW_W  = 32
 ) (
-    input  wire                             clk,
-    input  wire                             rst,
-    input  wire                             reg_write,
-    input  wire [                     13:0] reg_write_word,
-    input  wire [                     31:0] reg_write_data,
-    input  wire [                      3:0] reg_write_strb,
-    output reg                              reg_write_error,
-    input  wire                             period_open,
-    input  wire                             table_empty,
-    output wire [             SHADOW_W-1:0] shadow,
-    output wire [             SHADOW_W-1:0] active,
-    output wire [                     31:0] recip_active,
-    output wire [                     31:0] recip_value,
-    output wire                             recip_ready,
-    output wire                             enable,
-    output wire                             enable_out,
-    output wire [          `BW_LOG2N_W-1:0] log2n,
-    output wire [          `BW_LOG2N_W-1:0] log2n_out,
-    output wire                             host_bank,
-    output wire [                      9:0] irq_enable,
-    output wire                             commit_pending,
-    output wire                             commit_apply,
-    output wire                             apply,
-    output wire                             window_ok,
+    input  wire                           clk,
+    input  wire                           rst,
+    input  wire                           reg_write,
+    input  wire [                   13:0] reg_write_word,
+    input  wire [                   31:0] reg_write_data,
+    input  wire [                    3:0] reg_write_strb,
+    output reg                            reg_write_error,
+    input  wire                           period_open,
+    input  wire                           table_empty,
+    output wire [           SHADOW_W-1:0] shadow,
+    output wire [           SHADOW_W-1:0] active,
+    output wire [                   31:0] recip_active,
+    output wire [                   31:0] recip_value,
+    output wire                           recip_ready,
+    output wire                           enable,
+    output wire                           enable_out,
+    output wire [        `BW_LOG2N_W-1:0] log2n,
+    output wire [        `BW_LOG2N_W-1:0] log2n_out,
+    output wire                           host_bank,
+    output wire [                   10:0] irq_enable,
+    output wire                           commit_pending,
+    output wire                           commit_apply,
+    output wire                           apply,
+    output wire                           window_ok,
     output wire [`BW_DMA_CHANNELS*64-1:0] ring_base,
     output wire [`BW_DMA_CHANNELS*32-1:0] ring_size,
     output wire [`BW_DMA_CHANNELS*32-1:0] ring_read
@@ -41,8 +41,8 @@ module bw_csr_regs #(
   localparam ENTRY_W = `BW_SWEEP_ENTRY_W;
   localparam STEPS = `BW_SCHED_STEPS;
   localparam SCHED_W = STEPS * SLOTS * ENTRY_W;
-  localparam IRQ_W = 10;
-  localparam [1:0] CHANNEL_COUNT = CH[1:0];
+  localparam IRQ_W = 11;
+  localparam [2:0] CHANNEL_COUNT = CH[2:0];
   localparam [`BW_LOG2N_W-1:0] LOG2N_LIMIT = LOG2N_MAX[`BW_LOG2N_W-1:0];
 
   // Writable register addresses and ring words
@@ -84,6 +84,10 @@ module bw_csr_regs #(
       shadow_reset[F_SAT_LIMIT+:W_SAT_LIMIT] = 16'hFFFF;
       shadow_reset[F_DROP_LIMIT+:W_DROP_LIMIT] = 16'hFFFF;
       shadow_reset[F_SCHED_LEN+:W_SCHED_LEN] = 3'd1;
+      shadow_reset[F_COH_KP+:W_COH_SHIFT] = 5'd2;
+      shadow_reset[F_COH_KI+:W_COH_SHIFT] = 5'd3;
+      shadow_reset[F_COH_THRESHOLD+:W_COH_THRESHOLD] = 16'd546;
+      shadow_reset[F_COH_COUNT+:W_COH_COUNT] = 8'd8;
       for (reset_slot = 0; reset_slot < SLOTS; reset_slot = reset_slot + 1) begin
         shadow_reset[F_SCHED+reset_slot*ENTRY_W+:ENTRY_W] = sweep_entry;
       end
@@ -128,10 +132,9 @@ module bw_csr_regs #(
   };
   wire [13:0] sched_offset = reg_write_word - A_SCHED_STEP[15:2];
   wire write_sched = sched_offset < 14'd8;
-  wire [1:0] write_channel = write_addr[6:5];
+  wire [1:0] write_channel = ring_channel(write_addr[7:5]);
   wire [2:0] write_ring_field = write_addr[4:2];
-  wire        write_ring = (write_addr[15:7] == A_RING[15:7]) &&
-                           (write_channel < CHANNEL_COUNT) && (write_ring_field <= RING_READ);
+  wire write_ring = ring_hit(write_addr[15:5], CHANNEL_COUNT) && (write_ring_field <= RING_READ);
 
   // Merge the schedule write, eight slots of 4 bits a word
   wire [SCHED_W-1:0] sched_written;
@@ -170,6 +173,19 @@ module bw_csr_regs #(
   wire [31:0] word_det_ctrl = {
     26'd0, shadow_reg[F_DET_TAIL+:W_DET_TAIL], 3'd0, shadow_reg[F_DET_ENABLE]
   };
+  wire [31:0] word_coh_ctrl = {
+    22'd0,
+    shadow_reg[F_COH_MODE+:W_COH_MODE],
+    shadow_reg[F_COH_K+:W_COH_K],
+    3'd0,
+    shadow_reg[F_COH_ENABLE]
+  };
+  wire [31:0] word_coh_loop = {
+    19'd0, shadow_reg[F_COH_KI+:W_COH_SHIFT], 3'd0, shadow_reg[F_COH_KP+:W_COH_SHIFT]
+  };
+  wire [31:0] word_coh_lock = {
+    8'd0, shadow_reg[F_COH_COUNT+:W_COH_COUNT], shadow_reg[F_COH_THRESHOLD+:W_COH_THRESHOLD]
+  };
 
   // Check the new FFT size and the window rule
   wire [31:0] size_merged = blend({28'd0, log2n_reg}, reg_write_data, write_mask);
@@ -193,7 +209,8 @@ module bw_csr_regs #(
         A_DROP_LIMIT, A_VAR_FLOOR, A_TONE_CTRL, A_TONE_RELEASE, A_LANE_UNMASK, A_EXCISE_CTRL,
         A_EXCISE_RATIO, A_BEAM_BANK, A_BEAM_SHIFT, A_HOST_BANK, A_SCHED_LEN, A_ZC_ROOT,
         A_ZC_PRIME, A_ZC_K0, A_ZC_LEN, A_ZC_SHIFT, A_ZC_AMP, A_WIN_START, A_DET_CTRL,
-        A_DET_THRESH, A_SNAP_SEL, A_EPOCH_LEN: begin
+        A_DET_THRESH, A_SNAP_SEL, A_EPOCH_LEN, A_COH_CTRL, A_COH_SEED, A_COH_LOOP,
+        A_COH_LOCK: begin
           reg_write_error = 1'b0;
         end
         A_FFT_SIZE: begin
@@ -360,6 +377,33 @@ module bw_csr_regs #(
             shadow_reg[F_EPOCH_LEN+:W_EPOCH_LEN] <=
                 blend({16'd0, shadow_reg[F_EPOCH_LEN+:W_EPOCH_LEN]}, reg_write_data,
                       write_mask) [W_EPOCH_LEN-1:0];
+          end
+          A_COH_CTRL: begin
+            shadow_reg[F_COH_ENABLE] <= blend(word_coh_ctrl, reg_write_data, write_mask) [0];
+            shadow_reg[F_COH_K+:W_COH_K] <= blend(word_coh_ctrl, reg_write_data, write_mask) [7:4];
+            shadow_reg[F_COH_MODE+:W_COH_MODE] <= blend(
+                word_coh_ctrl, reg_write_data, write_mask
+            ) [9:8];
+          end
+          A_COH_SEED: begin
+            shadow_reg[F_COH_SEED+:W_COH_SEED] <=
+                blend(shadow_reg[F_COH_SEED+:W_COH_SEED], reg_write_data, write_mask);
+          end
+          A_COH_LOOP: begin
+            shadow_reg[F_COH_KP+:W_COH_SHIFT] <= blend(
+                word_coh_loop, reg_write_data, write_mask
+            ) [4:0];
+            shadow_reg[F_COH_KI+:W_COH_SHIFT] <= blend(
+                word_coh_loop, reg_write_data, write_mask
+            ) [12:8];
+          end
+          A_COH_LOCK: begin
+            shadow_reg[F_COH_THRESHOLD+:W_COH_THRESHOLD] <= blend(
+                word_coh_lock, reg_write_data, write_mask
+            ) [15:0];
+            shadow_reg[F_COH_COUNT+:W_COH_COUNT] <= blend(
+                word_coh_lock, reg_write_data, write_mask
+            ) [23:16];
           end
           default: begin
           end

@@ -24,6 +24,12 @@ localparam W_DET_TAIL = 2;
 localparam W_DET_THRESH = 16;
 localparam W_SNAP = 20;
 localparam W_EPOCH_LEN = 16;
+localparam W_COH_K = 4;
+localparam W_COH_MODE = 2;
+localparam W_COH_SEED = 32;
+localparam W_COH_SHIFT = 5;
+localparam W_COH_THRESHOLD = 16;
+localparam W_COH_COUNT = 8;
 
 // Field positions
 localparam F_TOLERANCE = 0;
@@ -53,4 +59,12 @@ localparam F_DET_TAIL = F_DET_ENABLE + 1;
 localparam F_DET_THRESH = F_DET_TAIL + W_DET_TAIL;
 localparam F_SNAP = F_DET_THRESH + W_DET_THRESH;
 localparam F_EPOCH_LEN = F_SNAP + W_SNAP;
-localparam F_SCHED = F_EPOCH_LEN + W_EPOCH_LEN;
+localparam F_COH_ENABLE = F_EPOCH_LEN + W_EPOCH_LEN;
+localparam F_COH_K = F_COH_ENABLE + 1;
+localparam F_COH_MODE = F_COH_K + W_COH_K;
+localparam F_COH_SEED = F_COH_MODE + W_COH_MODE;
+localparam F_COH_KP = F_COH_SEED + W_COH_SEED;
+localparam F_COH_KI = F_COH_KP + W_COH_SHIFT;
+localparam F_COH_THRESHOLD = F_COH_KI + W_COH_SHIFT;
+localparam F_COH_COUNT = F_COH_THRESHOLD + W_COH_THRESHOLD;
+localparam F_SCHED = F_COH_COUNT + W_COH_COUNT;

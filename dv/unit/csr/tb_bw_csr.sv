@@ -32,7 +32,12 @@ module tb_bw_csr #(
   localparam int ZC_SHIFT = 'h110, ZC_AMP = 'h114, ZC_RECIP = 'h118;
   localparam int WIN_START = 'h140, DET_CTRL = 'h144, DET_THRESH = 'h148, SNAP_SEL = 'h14C;
   localparam int EPOCH_LEN = 'h150, PATH_COUNT = 'h154, EPOCH_COUNT = 'h158, PDAP_SAT_COUNT = 'h15C;
+  localparam int COH_CTRL = 'h180, COH_SEED = 'h184, COH_LOOP = 'h188, COH_LOCK = 'h18C;
+  localparam int COH_FREQ = 'h190, COH_PHASE = 'h194, COH_ERROR = 'h198, COH_STATUS = 'h19C;
+  localparam int COH_BLOCKS = 'h1A0, COH_OBSERVED = 'h1A4, COH_SKIPPED = 'h1A8;
+  localparam int COH_ABORTED = 'h1AC, COH_WRITTEN = 'h1B0;
   localparam int RING = 'h200, DMA_ERROR = 'h260, DMA_ERROR_ADDR_LO = 'h264, DMA_ERROR_ADDR_HI = 'h268;
+  localparam int RING_COH = 'h280;
   localparam int COUNTERS = 'h300, LANE_STATS = 'h400, SLOT_FLOOR = 'h500, WINDOW = 'h8000;
 
   logic clk = 1'b0;
@@ -96,6 +101,12 @@ module tb_bw_csr #(
   logic event_dma_error;
   logic [1:0] dma_error_channel, dma_error_resp;
   logic [63:0] dma_error_addr;
+  logic [15:0] cfg_coh_lock_threshold;
+  logic [7:0] cfg_coh_lock_count;
+  logic [31:0] coh_frequency, coh_phase;
+  logic [15:0] coh_error;
+  logic coh_locked, event_coh_unlock;
+  logic [31:0] coh_blocks, coh_observed, coh_skipped, coh_aborted, coh_written;
 
   bw_csr #(
       .LANES    (LANES),
@@ -188,7 +199,19 @@ module tb_bw_csr #(
       .event_dma_error(event_dma_error),
       .dma_error_channel(dma_error_channel),
       .dma_error_resp(dma_error_resp),
-      .dma_error_addr(dma_error_addr)
+      .dma_error_addr(dma_error_addr),
+      .cfg_coh_lock_threshold(cfg_coh_lock_threshold),
+      .cfg_coh_lock_count(cfg_coh_lock_count),
+      .coh_frequency(coh_frequency),
+      .coh_phase(coh_phase),
+      .coh_error(coh_error),
+      .coh_locked(coh_locked),
+      .event_coh_unlock(event_coh_unlock),
+      .coh_blocks(coh_blocks),
+      .coh_observed(coh_observed),
+      .coh_skipped(coh_skipped),
+      .coh_aborted(coh_aborted),
+      .coh_written(coh_written)
   );
 
   longint now;
@@ -212,8 +235,8 @@ module tb_bw_csr #(
   bit                      pending;
   bit          [      3:0] log2n;
   bit                      host_bank;
-  bit          [      9:0] irq_enable_val;
-  bit          [      9:0] irq_status_val;
+  bit          [     10:0] irq_enable_val;
+  bit          [     10:0] irq_status_val;
   int unsigned             ring_val          [int];
   bit          [     31:0] recip_active;
   bit          [     31:0] recip_now;
@@ -270,6 +293,10 @@ module tb_bw_csr #(
     define_shadow(DET_THRESH, 'hFFFF, 0);
     define_shadow(SNAP_SEL, 'hFFFFF, 0);
     define_shadow(EPOCH_LEN, 'hFFFF, 0);
+    define_shadow(COH_CTRL, 'h3F1, 0);
+    define_shadow(COH_SEED, 'hFFFF_FFFF, 0);
+    define_shadow(COH_LOOP, 'h1F1F, 'h0302);
+    define_shadow(COH_LOCK, 'hFF_FFFF, (8 << 16) | 546);
   endfunction
 
   function automatic void model_reset();
@@ -283,7 +310,7 @@ module tb_bw_csr #(
     host_bank = 1;
     irq_enable_val = 0;
     irq_status_val = 0;
-    for (int c = 0; c < CH; c++) for (int f = 0; f < 4; f++) ring_val[RING+32*c+4*f] = 0;
+    for (int c = 0; c < CH; c++) for (int f = 0; f < 4; f++) ring_val[ring_addr(c)+4*f] = 0;
     recip_active = 0;
     recip_now = 0;
     recip_start_at = -100;
@@ -307,10 +334,17 @@ module tb_bw_csr #(
     return nzc == 0 ? 32'h03FF_FFFF : (32'd1 << 25) / nzc;
   endfunction
 
+  // Channels 0 to 2 at RING + 32 c, channel 3 at RING_COH
+  function automatic int ring_addr(input int channel);
+    return channel == 3 ? RING_COH : RING + 32 * channel;
+  endfunction
+
   function automatic bit is_ring(input int addr, output int channel, output int field);
-    channel = (addr - RING) / 32;
-    field   = (addr % 32) / 4;
-    return addr >= RING && addr < RING + 32 * CH;
+    field = (addr % 32) / 4;
+    for (channel = 0; channel < CH; channel++) begin
+      if (addr >= ring_addr(channel) && addr < ring_addr(channel) + 32) return 1;
+    end
+    return 0;
   endfunction
 
   // Value that a read returns, or -1 with SLVERR
@@ -323,7 +357,7 @@ module tb_bw_csr #(
     end
     if (is_ring(addr, channel, field)) begin
       case (field)
-        0, 1, 2, 3: value = ring_val[RING+32*channel+4*field];
+        0, 1, 2, 3: value = ring_val[ring_addr(channel)+4*field];
         4: value = ring_write[channel*32+:32];
         5: value = ring_admit[channel*32+:32];
         6: value = ring_drops[channel*32+:32];
@@ -356,8 +390,7 @@ module tb_bw_csr #(
       STATUS:
       value = {
         tone_state,
-        1'b0,
-        ring_stopped,
+        4'(ring_stopped),
         1'b0,
         beam_bank_busy,
         pdap_draining,
@@ -382,6 +415,15 @@ module tb_bw_csr #(
       DMA_ERROR: value = {dma_error_resp, 2'd0, dma_error_channel};
       DMA_ERROR_ADDR_LO: value = dma_error_addr[31:0];
       DMA_ERROR_ADDR_HI: value = dma_error_addr[63:32];
+      COH_FREQ: value = coh_frequency;
+      COH_PHASE: value = coh_phase;
+      COH_ERROR: value = 32'(signed'(coh_error));
+      COH_STATUS: value = coh_locked;
+      COH_BLOCKS: value = coh_blocks;
+      COH_OBSERVED: value = coh_observed;
+      COH_SKIPPED: value = coh_skipped;
+      COH_ABORTED: value = coh_aborted;
+      COH_WRITTEN: value = coh_written;
       default: return 0;
     endcase
     return 1;
@@ -417,8 +459,8 @@ module tb_bw_csr #(
         expect_epoch_end = bits[2];
         expect_restart   = bits[4+:CH];
       end
-      IRQ_STATUS: irq_status_val &= ~bits[9:0];
-      IRQ_ENABLE: irq_enable_val = ((irq_enable_val & ~mask) | bits) & 10'h3FF;
+      IRQ_STATUS: irq_status_val &= ~bits[10:0];
+      IRQ_ENABLE: irq_enable_val = ((irq_enable_val & ~mask) | bits) & 11'h7FF;
       HOST_BANK: host_bank = strb[0] ? data[0] : host_bank;
       LANE_UNMASK: expect_unmask = bits[LANES-1:0];
       FFT_SIZE: begin
@@ -434,8 +476,8 @@ module tb_bw_csr #(
   endfunction
 
   // Commit application in this clock, returning its interrupt events
-  function automatic bit [9:0] model_apply(input bit opening);
-    bit [9:0] events = 0;
+  function automatic bit [10:0] model_apply(input bit opening);
+    bit [10:0] events = 0;
     if (pending && recip_ready() && (opening || !enable)) begin
       bit keep_window = !window_ok(shadow_val[WIN_START]);
       int unsigned window = active_val[WIN_START];
@@ -471,6 +513,12 @@ module tb_bw_csr #(
     cfg[`BW_CFG_DET_THRESH] = active_val[DET_THRESH];
     cfg[`BW_CFG_DET_EN] = active_val[DET_CTRL];
     cfg[`BW_CFG_SNAP] = active_val[SNAP_SEL];
+    cfg[`BW_CFG_COH_EN] = active_val[COH_CTRL];
+    cfg[`BW_CFG_COH_K] = active_val[COH_CTRL] >> 4;
+    cfg[`BW_CFG_COH_MODE] = active_val[COH_CTRL] >> 8;
+    cfg[`BW_CFG_COH_KP] = active_val[COH_LOOP];
+    cfg[`BW_CFG_COH_KI] = active_val[COH_LOOP] >> 8;
+    cfg[`BW_CFG_COH_SEED] = active_val[COH_SEED];
     for (int t = 0; t < 4; t++) begin
       for (int s = 0; s < SLOTS; s++) begin
         sched[(t*SLOTS+s)*ENTRY_W+:ENTRY_W] = active_val[SCHED_STEP+8*t+4*(s/8)] >> (4 * (s % 8));
@@ -492,11 +540,13 @@ module tb_bw_csr #(
       fail("cfg_tone_release_periods");
     if (cfg_tone_release_level !== active_val[TONE_RELEASE]) fail("cfg_tone_release_level");
     if (cfg_epoch_len !== 16'(active_val[EPOCH_LEN])) fail("cfg_epoch_len");
+    if (cfg_coh_lock_threshold !== 16'(active_val[COH_LOCK])) fail("cfg_coh_lock_threshold");
+    if (cfg_coh_lock_count !== 8'(active_val[COH_LOCK] >> 16)) fail("cfg_coh_lock_count");
     for (int c = 0; c < CH; c++) begin
-      if (cfg_ring_base[c*64+:64] !== {ring_val[RING+32*c+4], ring_val[RING+32*c]})
+      if (cfg_ring_base[c*64+:64] !== {ring_val[ring_addr(c)+4], ring_val[ring_addr(c)]})
         fail("ring base");
-      if (cfg_ring_size[c*32+:32] !== ring_val[RING+32*c+8]) fail("ring size");
-      if (cfg_ring_read[c*32+:32] !== ring_val[RING+32*c+12]) fail("ring read pointer");
+      if (cfg_ring_size[c*32+:32] !== ring_val[ring_addr(c)+8]) fail("ring size");
+      if (cfg_ring_read[c*32+:32] !== ring_val[ring_addr(c)+12]) fail("ring read pointer");
     end
     if (irq !== |(irq_status_val & irq_enable_val)) fail("irq level");
   endtask
@@ -617,7 +667,7 @@ module tb_bw_csr #(
   task automatic observe();
     bit b_free = !s_axil_bvalid || s_axil_bready;
     bit [31:0] value;
-    bit [9:0] apply_events;
+    bit [10:0] apply_events;
 
     // Responses
     if (s_axil_bvalid && s_axil_bready) begin
@@ -706,6 +756,7 @@ module tb_bw_csr #(
     // Events and statistics
     irq_status_val |= apply_events;
     irq_status_val |= {
+      event_coh_unlock,
       excise_stat_valid && excise_stat_over != 0,
       2'b00,
       event_dma_error,
@@ -748,6 +799,7 @@ module tb_bw_csr #(
     event_epoch_drained = $urandom_range(999) < event_rate;
     event_dma_error = $urandom_range(999) < event_rate;
     excise_stat_valid = $urandom_range(999) < event_rate;
+    event_coh_unlock = $urandom_range(999) < event_rate;
     excise_stat_zeroed = $urandom;
     excise_stat_over = $urandom_range(99) < 50 ? 0 : $urandom;
     if ($urandom_range(99) < 5) begin
@@ -776,6 +828,15 @@ module tb_bw_csr #(
       dma_error_channel = $urandom;
       dma_error_resp = $urandom;
       dma_error_addr = {$urandom, $urandom};
+      coh_frequency = $urandom;
+      coh_phase = $urandom;
+      coh_error = $urandom;
+      coh_locked = $urandom;
+      coh_blocks = $urandom;
+      coh_observed = $urandom;
+      coh_skipped = $urandom;
+      coh_aborted = $urandom;
+      coh_written = $urandom;
     end
   endtask
 
@@ -865,7 +926,8 @@ module tb_bw_csr #(
     mapped.push_back(DMA_ERROR);
     mapped.push_back(DMA_ERROR_ADDR_LO);
     mapped.push_back(DMA_ERROR_ADDR_HI);
-    for (int c = 0; c < 3; c++) for (int f = 0; f < 8; f++) mapped.push_back(RING + 32 * c + 4 * f);
+    for (int a = COH_FREQ; a <= COH_WRITTEN; a += 4) mapped.push_back(a);
+    for (int c = 0; c < 4; c++) for (int f = 0; f < 8; f++) mapped.push_back(ring_addr(c) + 4 * f);
     for (int w = 0; w < 8; w++) mapped.push_back(COUNTERS + 4 * w);
     for (int l = 0; l < 16; l++)
     for (int w = 0; w < 4; w++) mapped.push_back(LANE_STATS + 16 * l + 4 * w);
@@ -931,8 +993,8 @@ module tb_bw_csr #(
     end
     for (int c = 0; c < CH; c++) begin
       for (int f = 0; f < 4; f++) begin
-        axi_write(RING + 32 * c + 4 * f, $urandom, $urandom);
-        axi_read(RING + 32 * c + 4 * f);
+        axi_write(ring_addr(c) + 4 * f, $urandom, $urandom);
+        axi_read(ring_addr(c) + 4 * f);
       end
     end
     axi_write(IRQ_ENABLE, $urandom);
@@ -955,6 +1017,14 @@ module tb_bw_csr #(
         'h21C,
         'h27C,
         'h26C,
+        'h29C,
+        'h2A0,
+        'h17C,
+        'h1B4,
+        COH_FREQ,
+        COH_ERROR,
+        COH_WRITTEN,
+        RING_COH + 16,
         'h320,
         'h40C,
         'h600,
@@ -1011,18 +1081,18 @@ module tb_bw_csr #(
   // Write-one-to-clear status and the interrupt level
   task automatic scenario_w1c();
     event_rate = 0;
-    axi_write(IRQ_ENABLE, 'h3FF);
+    axi_write(IRQ_ENABLE, 'h7FF);
     settle();
     event_rate = 200;
     run(30);
     event_rate = 0;
     run(2);
     axi_read(IRQ_STATUS);
-    axi_write(IRQ_STATUS, 'h155);
+    axi_write(IRQ_STATUS, 'h555);
     axi_read(IRQ_STATUS);
-    axi_write(IRQ_STATUS, 'h3FF, 4'h1);
+    axi_write(IRQ_STATUS, 'h7FF, 4'h1);
     axi_read(IRQ_STATUS);
-    axi_write(IRQ_STATUS, 'h3FF);
+    axi_write(IRQ_STATUS, 'h7FF);
     axi_read(IRQ_STATUS);
     settle();
     if (irq !== 0) fail("irq still high after clearing every bit");
@@ -1171,7 +1241,7 @@ module tb_bw_csr #(
     longint start;
     int reads = reads_done;
     ready_rate = 100;
-    axi_write(CTRL, 'h74);
+    axi_write(CTRL, 'hF4);
     axi_write(LANE_UNMASK, $urandom);
     settle();
     start = now;
@@ -1199,7 +1269,7 @@ module tb_bw_csr #(
       if (addr == BEAM_BANK || addr == HOST_BANK || addr == FFT_SIZE) addr = TOLERANCE;
       if (draw % 2 == 0) begin
         bit [31:0] data = $urandom;
-        if (addr == CTRL) data &= 'h77;
+        if (addr == CTRL) data &= 'hF7;
         if (addr == ZC_PRIME && $urandom_range(3) != 0) data = 0;
         axi_write(addr, data, $urandom_range(99) < 80 ? 4'hF : 4'($urandom), $urandom_range(2),
                   $urandom_range(2));
@@ -1259,6 +1329,16 @@ module tb_bw_csr #(
     dma_error_channel = 0;
     dma_error_resp = 0;
     dma_error_addr = 0;
+    coh_frequency = 0;
+    coh_phase = 0;
+    coh_error = 0;
+    coh_locked = 0;
+    coh_blocks = 0;
+    coh_observed = 0;
+    coh_skipped = 0;
+    coh_aborted = 0;
+    coh_written = 0;
+    event_coh_unlock = 0;
     model_init();
     model_reset();
     list_registers();
