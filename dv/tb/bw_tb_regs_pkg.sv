@@ -55,9 +55,25 @@ package bw_tb_regs_pkg;
   localparam bit [15:0] EPOCH_COUNT = 16'h158;
   localparam bit [15:0] PDAP_SAT_COUNT = 16'h15C;
 
-  // Record rings, one block per channel
+  // Coherent averaging
+  localparam bit [15:0] COH_CTRL = 16'h180;
+  localparam bit [15:0] COH_SEED = 16'h184;
+  localparam bit [15:0] COH_LOOP = 16'h188;
+  localparam bit [15:0] COH_LOCK = 16'h18C;
+  localparam bit [15:0] COH_FREQ = 16'h190;
+  localparam bit [15:0] COH_PHASE = 16'h194;
+  localparam bit [15:0] COH_ERROR = 16'h198;
+  localparam bit [15:0] COH_STATUS = 16'h19C;
+  localparam bit [15:0] COH_BLOCKS = 16'h1A0;
+  localparam bit [15:0] COH_OBSERVED = 16'h1A4;
+  localparam bit [15:0] COH_SKIPPED = 16'h1A8;
+  localparam bit [15:0] COH_ABORTED = 16'h1AC;
+  localparam bit [15:0] COH_WRITTEN = 16'h1B0;
+
+  // Record rings, one block per channel, with channel 3 past DMA_ERROR
   localparam bit [15:0] RING = 16'h200;
   localparam bit [15:0] RING_STRIDE = 16'h020;
+  localparam bit [15:0] COH_RING = 16'h280;
   localparam bit [15:0] RING_BASE_LO = 16'h00;
   localparam bit [15:0] RING_BASE_HI = 16'h04;
   localparam bit [15:0] RING_SIZE = 16'h08;
@@ -68,6 +84,7 @@ package bw_tb_regs_pkg;
   localparam int CHANNEL_PATH = 0;
   localparam int CHANNEL_DRAIN = 1;
   localparam int CHANNEL_SNAP = 2;
+  localparam int CHANNEL_COHERENT = 3;
 
   // Record error, counters and statistics
   localparam bit [15:0] DMA_ERROR = 16'h260;
@@ -110,6 +127,15 @@ package bw_tb_regs_pkg;
   localparam int IRQ_COMMIT_APPLIED = 7;
   localparam int IRQ_WINDOW_REFUSED = 8;
   localparam int IRQ_EXCISE_OVER = 9;
+  localparam int IRQ_COH_UNLOCK = 10;
+  localparam int COH_CTRL_ENABLE = 0;
+  localparam int COH_CTRL_K_LOG2 = 4;
+  localparam int COH_CTRL_MODE = 8;
+  localparam int COH_LOOP_KP = 0;
+  localparam int COH_LOOP_KI = 8;
+  localparam int COH_LOCK_THRESHOLD = 0;
+  localparam int COH_LOCK_COUNT = 16;
+  localparam int COH_STATUS_LOCKED = 0;
 
   localparam bit [31:0] ID_VALUE = 32'h4257_0001;
   localparam bit [1:0] RESP_OKAY = 2'b00;

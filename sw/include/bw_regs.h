@@ -58,11 +58,29 @@
 #define BW_EPOCH_COUNT           0x0158u
 #define BW_PDAP_SAT_COUNT        0x015Cu
 
-/* Record rings, channel 0 path, 1 drain, 2 snapshot */
+/* Coherent averaging */
+#define BW_COH_CTRL              0x0180u
+#define BW_COH_SEED              0x0184u
+#define BW_COH_LOOP              0x0188u
+#define BW_COH_LOCK              0x018Cu
+#define BW_COH_FREQ              0x0190u
+#define BW_COH_PHASE             0x0194u
+#define BW_COH_ERROR             0x0198u
+#define BW_COH_STATUS            0x019Cu
+#define BW_COH_BLOCKS            0x01A0u
+#define BW_COH_OBSERVED          0x01A4u
+#define BW_COH_SKIPPED           0x01A8u
+#define BW_COH_ABORTED           0x01ACu
+#define BW_COH_WRITTEN           0x01B0u
+
+/* Record rings, channel 0 path, 1 drain, 2 snapshot, 3 coherent. Channel 3
+   sits at 0x0280 because DMA_ERROR takes 0x0260. */
 #define BW_CH_PATH               0u
 #define BW_CH_DRAIN              1u
 #define BW_CH_SNAP               2u
-#define BW_RING(ch)              (0x0200u + 0x20u * (uint32_t)(ch))
+#define BW_CH_COH                3u
+#define BW_RING(ch)              ((uint32_t)(ch) == BW_CH_COH ? 0x0280u : \
+                                  0x0200u + 0x20u * (uint32_t)(ch))
 #define BW_RING_BASE_LO(ch)      (BW_RING(ch) + 0x00u)
 #define BW_RING_BASE_HI(ch)      (BW_RING(ch) + 0x04u)
 #define BW_RING_SIZE(ch)         (BW_RING(ch) + 0x08u)
@@ -134,7 +152,8 @@
 #define BW_IRQ_COMMIT_APPLIED    (1u << 7)
 #define BW_IRQ_WINDOW_REFUSED    (1u << 8)
 #define BW_IRQ_EXCISE_OVER       (1u << 9)
-#define BW_IRQ_ALL               0x3FFu
+#define BW_IRQ_COH_UNLOCK        (1u << 10)
+#define BW_IRQ_ALL               0x7FFu
 
 /* FFT_SIZE values */
 #define BW_LOG2N_1K              10u
@@ -169,6 +188,19 @@
 /* SNAP_SEL entry k: {enable, slot} */
 #define BW_SNAP_ENTRY(k, slot)   ((0x10u | ((uint32_t)(slot) & 0xFu)) << (5u * (uint32_t)(k)))
 
+/* COH_CTRL, COH_LOOP, COH_LOCK and COH_STATUS */
+#define BW_COH_CTRL_ENABLE       (1u << 0)
+#define BW_COH_CTRL_K_LOG2(k)    (((uint32_t)(k) & 0xFu) << 4)
+#define BW_COH_CTRL_MODE(m)      (((uint32_t)(m) & 0x3u) << 8)
+#define BW_COH_MODE_OFF          0u
+#define BW_COH_MODE_FIXED        1u
+#define BW_COH_MODE_TRACK        2u
+#define BW_COH_LOOP_KP(shift)    ((uint32_t)(shift) & 0x1Fu)
+#define BW_COH_LOOP_KI(shift)    (((uint32_t)(shift) & 0x1Fu) << 8)
+#define BW_COH_LOCK_THRESHOLD(t) ((uint32_t)(t) & 0xFFFFu)
+#define BW_COH_LOCK_COUNT(c)     (((uint32_t)(c) & 0xFFu) << 16)
+#define BW_COH_STATUS_LOCKED     (1u << 0)
+
 /* Record header, first 32-bit word */
 #define BW_REC_TYPE(v)           BW_FIELD(v, 0, 4)
 #define BW_REC_SLOT(v)           BW_FIELD(v, 4, 4)
@@ -176,8 +208,13 @@
 #define BW_REC_TYPE_PATH         1u
 #define BW_REC_TYPE_DRAIN        2u
 #define BW_REC_TYPE_SNAP         3u
+#define BW_REC_TYPE_COH          4u
 #define BW_SNAP_HDR_PAUSED       (1u << 17)
 #define BW_SNAP_HDR_SHORT        (1u << 18)
+#define BW_COH_HDR_MODE(v)       BW_FIELD(v, 14, 2)
+#define BW_COH_HDR_K(v)          BW_FIELD(v, 16, 4)
+#define BW_COH_HDR_LOCKED        (1u << 20)
+#define BW_COH_HDR_SATURATED(v)  BW_FIELD(v, 21, 11)
 
 /* DMA_ERROR */
 #define BW_DMA_ERROR_CHANNEL(v)  BW_FIELD(v, 0, 2)
