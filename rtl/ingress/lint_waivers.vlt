@@ -4,11 +4,11 @@
 lint_off -rule UNUSEDSIGNAL -file "*/bw_ingress_lane.v" -match "*'tdata_reg'*"
 
 // Rounding drops the low bits of the correlation and cancel sums.
-lint_off -rule UNUSEDSIGNAL -file "*/bw_ingress_lane.v" -match "*'corr_*_full'*"
-lint_off -rule UNUSEDSIGNAL -file "*/bw_ingress_lane.v" -match "*'cancel_*_full'*"
+lint_off -rule UNUSEDSIGNAL -file "*/bw_ingress_correlate.v" -match "*'corr_*_full'*"
+lint_off -rule UNUSEDSIGNAL -file "*/bw_ingress_cancel.v" -match "*'cancel_*_full'*"
 
 // The normalized half sums fit 16 bits by construction of the shift.
-lint_off -rule UNUSEDSIGNAL -file "*/bw_ingress_lane.v" -match "*'norm_z*'*"
+lint_off -rule UNUSEDSIGNAL -file "*/bw_ingress_estimate.v" -match "*'norm_z*'*"
 
 // Power, variance and spread fit the 32-bit registers after the divide by N.
 lint_off -rule UNUSEDSIGNAL -file "*/bw_ingress_health.v" -match "*'s5_power_mean_reg'*"
