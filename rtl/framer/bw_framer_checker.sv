@@ -44,7 +44,10 @@ module bw_framer_checker #(
     input logic               pdap_release_valid,
     input logic [  TAG_W-1:0] pdap_release_tag,
     input logic               dma_release_valid,
-    input logic [  TAG_W-1:0] dma_release_tag
+    input logic [  TAG_W-1:0] dma_release_tag,
+    input logic               trig_open,
+    input logic               commit_apply,
+    input logic [  DEPTH-1:0] breaks
 );
 
   // Track the done events of each entry
@@ -157,6 +160,19 @@ module bw_framer_checker #(
   assert property (@(posedge clk) disable iff (rst) dma_release_valid |->
       open[dma_release_tag] && !released[dma_release_tag*3+2] && done_seen[dma_release_tag]);
 
+  // A lock or a slip opens a break, and a plain wrap opens none unless a
+  // commit applies with it
+  break_at_lock :
+  assert property (@(posedge clk) disable iff (rst) period_open && trig_open |=> breaks[$past(
+      next_tag
+  )]);
+
+  no_break_at_wrap :
+  assert property (@(posedge clk) disable iff (rst) period_open && !trig_open ##1 !commit_apply
+                   |=> !breaks[$past(
+      next_tag, 2
+  )]);
+
   // Triggers equal classified plus owed
   triggers_accounted :
   assert property (@(posedge clk) disable iff (rst) seen_triggers == placed_triggers);
@@ -212,5 +228,8 @@ bind bw_framer bw_framer_checker #(
     .pdap_release_valid  (pdap_release_valid),
     .pdap_release_tag    (pdap_release_tag),
     .dma_release_valid   (dma_release_valid),
-    .dma_release_tag     (dma_release_tag)
+    .dma_release_tag     (dma_release_tag),
+    .trig_open           (trig_open),
+    .commit_apply        (cfg_commit_apply),
+    .breaks              (break_reg)
 );
