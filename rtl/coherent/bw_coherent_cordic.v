@@ -6,7 +6,6 @@ module bw_coherent_cordic (
     input  wire        start,
     input  wire [47:0] sum_i,
     input  wire [47:0] sum_q,
-    output wire        busy,
     output wire        done,
     output wire [15:0] angle
 );
@@ -122,7 +121,6 @@ module bw_coherent_cordic (
     end
   end
 
-  assign busy  = busy_reg;
   assign done  = done_reg;
   assign angle = z_reg;
 

@@ -52,7 +52,6 @@ module bw_coherent_tracker #(
   reg         job_parity_reg;
   reg         job_live_reg;
   reg         job_track_reg;
-  wire        cordic_busy;
   wire        cordic_done;
   wire [15:0] cordic_angle;
 
@@ -86,7 +85,6 @@ module bw_coherent_tracker #(
       .start(sum_valid),
       .sum_i(sum_i),
       .sum_q(sum_q),
-      .busy (cordic_busy),
       .done (cordic_done),
       .angle(cordic_angle)
   );

@@ -17,7 +17,6 @@ module bw_coherent_tracker_checker #(
     input logic [31:0] frequency,
     input logic        locked,
     input logic        event_unlock,
-    input logic        cordic_busy,
     input logic        cordic_done,
     input logic        apply_1_reg,
     input logic        locked_reg
@@ -33,16 +32,29 @@ module bw_coherent_tracker_checker #(
       {phasor_cos, phasor_sin, phase, frequency}
   ));
 
-  // Every sum gives exactly one error, and none comes without a sum
-  sum_while_idle :
-  assert property (@(posedge clk) disable iff (rst) sum_valid |-> !cordic_busy);
+  // Sums come no faster than the CORDIC takes them
+  logic sum_pending;
 
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      sum_pending <= 1'b0;
+    end else if (sum_valid) begin
+      sum_pending <= 1'b1;
+    end else if (cordic_done) begin
+      sum_pending <= 1'b0;
+    end
+  end
+
+  sum_spacing :
+  assert property (@(posedge clk) disable iff (rst) sum_valid |=> (!sum_valid) [* CORDIC_CLOCKS - 1]);
+
+  // Every sum gives exactly one error, and none comes without a sum
   error_per_sum :
   assert property (@(posedge clk) disable iff (rst)
       sum_valid ##1 (!sum_valid) [* CORDIC_CLOCKS - 1] |=> cordic_done);
 
   error_from_sum :
-  assert property (@(posedge clk) disable iff (rst) cordic_done |-> $fell(cordic_busy));
+  assert property (@(posedge clk) disable iff (rst) cordic_done |-> sum_pending);
 
   // Errors correct only tracking windows without a break
   apply_in_tracking :
@@ -74,7 +86,6 @@ bind bw_coherent_tracker bw_coherent_tracker_checker #(
     .frequency   (frequency),
     .locked      (locked),
     .event_unlock(event_unlock),
-    .cordic_busy (cordic_busy),
     .cordic_done (cordic_done),
     .apply_1_reg (apply_1_reg),
     .locked_reg  (locked_reg)
