@@ -215,10 +215,20 @@ module bw_ingress_health #(
   reg [COUNT_W-1:0] s5_sat_reg;
   reg [COUNT_W-1:0] s5_drop_reg;
 
-  wire [SQ_W:0] spread_full = {{(SQ_W + 1 - POW_W) {1'b0}}, s4_power_reg} - s4_mean_square_reg;
+  // Subtract with a prefix adder, because synthesis builds a carry chain
+  // that misses the clock. The spread is never negative and fits POW_W bits.
+  wire [POW_W-1:0] spread;
+
+  bw_ingress_sum #(
+      .WIDTH(POW_W),
+      .TERMS(3)
+  ) u_spread_sum (
+      .terms({s4_power_reg, ~s4_mean_square_reg[POW_W-1:0], {{(POW_W - 1) {1'b0}}, 1'b1}}),
+      .sum  (spread)
+  );
 
   always @(posedge clk) begin
-    s5_spread_reg     <= spread_full[POW_W-1:0];
+    s5_spread_reg     <= spread;
     s5_power_mean_reg <= s4_power_mean_reg;
     s5_sat_reg        <= s4_sat_reg;
     s5_drop_reg       <= s4_drop_reg;

@@ -12,8 +12,11 @@ lint_off -rule UNUSEDSIGNAL -file "*/bw_ingress_estimate.v" -match "*'norm_z*'*"
 
 // Power, variance and spread fit the 32-bit registers after the divide by N.
 lint_off -rule UNUSEDSIGNAL -file "*/bw_ingress_health.v" -match "*'s5_power_mean_reg'*"
-lint_off -rule UNUSEDSIGNAL -file "*/bw_ingress_health.v" -match "*'spread_full'*"
 lint_off -rule UNUSEDSIGNAL -file "*/bw_ingress_health.v" -match "*'variance_full'*"
+
+// The mean square never exceeds the power, so the spread needs only its low
+// bits.
+lint_off -rule UNUSEDSIGNAL -file "*/bw_ingress_health.v" -match "*'s4_mean_square_reg'*"
 
 // The lane counter is wider than the lane select, and the CORDIC input is the
 // low 24 bits of the normalized drift, which fits them by construction.
