@@ -1,0 +1,500 @@
+// Coherent averaging test cases
+
+  localparam real TURN = 4294967296.0;
+
+  function automatic bit [31:0] turns(real value);
+    real wrapped = value - $floor(value);
+    return 32'(longint'(wrapped * TURN));
+  endfunction
+
+  // Run until the record port shows a last beat that is held
+  task automatic wait_held_last();
+    int guard = 0;
+    while (!(in_record && m_coh_valid === 1'b1 && m_coh_last === 1'b1) && guard < 20000) begin
+      tick();
+      guard++;
+    end
+    if (guard >= 20000) fail("no last beat held");
+  endtask
+
+  // K = 1 and K = 16, multi-step sweeps, enable clear and invalid periods
+  task automatic case_blocks();
+    $display("scenario: K = 1, four-step sweep, N = 4,096");
+    default_settings();
+    settings.seed  = 32'h0123_4567;
+    settings.steps = 4;
+    commit();
+    generator = GEN_RANDOM;
+    amplitude = 32767;
+    run_periods(8, GAP_4096);
+    check_invariants("K = 1");
+    expect_true(records_done == 8 * SLOTS && count_skipped == 0, "one record per observation");
+
+    $display("scenario: K = 16, mixed sweep, N = 1,024");
+    settings.k_field = 4;
+    settings.seed = 32'hfedc_ba98;
+    for (int i = 0; i < STEPS; i++) begin
+      for (int s = 0; s < TABLE_SLOTS; s++) begin
+        settings.sweep_hi[i][s] = (i + s) % 4;
+        settings.sweep_enable[i][s] = !(i == 2 && s == 1);
+      end
+    end
+    commit();
+    amplitude = 20000;
+    run_periods(64, 0);
+    check_invariants("K = 16");
+    expect_true(records_by_k[4] == 4 * SLOTS - 1, "every direction with 16 observations written");
+
+    $display("scenario: enable clear and invalid periods inside a block");
+    settings.k_field = 2;
+    settings.steps   = 1;
+    set_step(0, 1);
+    commit();
+    run_periods(1);
+    settings.enable = 0;
+    run_periods(1);
+    settings.enable = 1;
+    run_window(open_period(1));
+    run_periods(1);
+    run_window(open_period(1), BINS, 300);
+    run_periods(2);
+    check_invariants("enable clear");
+    expect_true(last_header[95:64] - last_header[63:32] == 6, "block spans the idle periods");
+  endtask
+
+  // K = 256 with values that saturate once turned onto an axis (C1)
+  task automatic case_saturation();
+    $display("scenario: K = 256, full-scale values turned onto an axis");
+    default_settings();
+    settings.enable = 0;
+    settings.seed   = 32'h2000_0000;
+    commit();
+    run_window(open_period(), BINS, 16);
+    settings.enable = 1;
+    settings.seed = 0;
+    settings.k_field = 15;
+    commit();
+    generator = GEN_FULL_SCALE;
+    amplitude = 3000;
+    for (int p = 0; p < 256; p++) begin
+      run_window(open_period());
+      if (p % 64 == 63) $display("  %0d windows", p + 1);
+    end
+    check_invariants("K = 256");
+    expect_true(records_by_k[8] == SLOTS, "blocks of 256 with k = 8 from a K_LOG2 of 15");
+    expect_true(last_header[31:21] == 768, "768 saturated bins in the header");
+    expect_true(model.accumulator_i[SLOTS-1][0] == 10861056, "accumulator holds 256 x 42,426");
+  endtask
+
+  // Every tracker mode, mode changes, lock and loss of lock
+  task automatic case_modes();
+    set_lock(546, 4);
+    new_channel(12000.0);
+    generator = GEN_CHANNEL;
+    noise = 100;
+    channel_step = 0.01;
+
+    $display("scenario: mode off");
+    default_settings();
+    settings.mode = MODE_OFF;
+    settings.k_field = 2;
+    settings.seed = turns(0.01);
+    commit();
+    run_periods(6);
+    expect_true(model.theta == 0 && model.contributions > 0, "phase held at zero, errors formed");
+
+    $display("scenario: fixed mode at the channel's offset");
+    settings.mode = MODE_FIXED;
+    commit();
+    run_periods(8);
+
+    $display("scenario: tracking mode from a seed off by 0.001 turn");
+    settings.mode = MODE_TRACK;
+    settings.seed = turns(0.011);
+    settings.kp   = 2;
+    settings.ki   = 4;
+    commit();
+    run_periods(40);
+    expect_true(model.lock.locked, "tracker locked");
+    expect_true(model.errors_applied > 20, "errors applied");
+
+    $display("scenario: frequency jump, loss of lock");
+    channel_step = 0.21;
+    run_periods(12);
+    expect_true(unlock_expected >= 1, "loss of lock raised event_unlock");
+
+    $display("scenario: mode 3 taken as off");
+    settings.mode = 3;
+    commit();
+    run_periods(8);
+
+    $display("scenario: tracking again, shifts of 0 and 31");
+    channel_step  = 0.02;
+    settings.mode = MODE_TRACK;
+    settings.kp   = 0;
+    settings.ki   = 0;
+    settings.seed = 32'hf000_0000;
+    commit();
+    run_periods(6, 200);
+    settings.kp = 31;
+    settings.ki = 31;
+    commit();
+    run_periods(6);
+
+    $display("scenario: lock settings at their limits");
+    settings.kp   = 1;
+    settings.ki   = 2;
+    settings.seed = turns(0.02);
+    commit();
+    set_lock(65535, 0);
+    run_periods(4);
+    expect_true(model.lock.locked, "locked by every error with a count of 0");
+    set_lock(0, 1);
+    run_periods(3);
+    expect_true(!model.lock.locked, "unlocked by every error with a threshold of 0");
+
+    $display("scenario: fixed mode after tracking");
+    set_lock(65535, 1);
+    run_periods(3);
+    settings.mode = MODE_FIXED;
+    commit();
+    run_periods(4, GAP_4096);
+    check_invariants("modes");
+  endtask
+
+  // Tracking at K = 1 and after every block end (C5)
+  task automatic case_track_k1();
+    int unsigned earlier;
+    set_lock(546, 4);
+    new_channel(12000.0);
+    generator = GEN_CHANNEL;
+    noise = 100;
+    channel_step = 0.003;
+
+    $display("scenario: tracking at K = 1, N = 4,096");
+    default_settings();
+    settings.mode = MODE_TRACK;
+    settings.k_field = 0;
+    settings.seed = turns(0.0025);
+    settings.kp = 2;
+    settings.ki = 4;
+    commit();
+    run_periods(24, GAP_4096);
+    expect_true(model.errors_applied >= 20, "errors applied at K = 1");
+    expect_true(model.lock.locked, "tracker locked at K = 1");
+
+    $display("scenario: tracking at K = 4, one-step schedule");
+    earlier = model.contributions;
+    settings.k_field = 2;
+    commit();
+    run_periods(12, GAP_4096);
+    expect_true(model.contributions - earlier == 11,
+                "every window after the commit's has an error");
+    check_invariants("K = 1 tracking");
+  endtask
+
+  // A commit of k while blocks wait for their records (C2)
+  task automatic case_commit_k();
+    $display("scenario: blocks of k = 2 end, records held");
+    default_settings();
+    settings.k_field = 2;
+    settings.steps = 2;
+    settings.seed = 32'h0bad_cafe;
+    commit();
+    generator = GEN_RANDOM;
+    amplitude = 20000;
+    run_periods(7);
+    ready_percent = 0;
+
+    $display("scenario: commit of k = 6 while they wait");
+    settings.k_field = 6;
+    commit();
+    run_periods(6);
+    expect_true(model.aborted == SLOTS && model.skipped == 3 * SLOTS,
+                "accumulating blocks aborted, ready ones skipped");
+    ready_percent = 50;
+    for (int p = 0; p < 130; p++) begin
+      run_window(open_period());
+      if (p % 32 == 31) $display("  %0d windows", p + 1);
+    end
+    check_invariants("commit of k");
+    expect_true(records_by_k[2] == SLOTS, "waiting blocks written with k = 2");
+    expect_true(records_by_k[6] >= SLOTS, "new blocks written with k = 6");
+  endtask
+
+  // Aborts, invalid periods and cut windows
+  task automatic case_aborts();
+    int unsigned earlier;
+    default_settings();
+    settings.k_field = 3;
+    set_step(0, 2);
+    settings.seed = 32'h1357_9bdf;
+    generator = GEN_RANDOM;
+    amplitude = 30000;
+
+    $display("scenario: abort by a break inside a block");
+    commit();
+    run_periods(3);
+    commit();
+    run_periods(8);
+    check_invariants("break");
+    expect_true(model.aborted == SLOTS && records_done == SLOTS, "blocks aborted, then written");
+
+    $display("scenario: abort by a lane mask change inside a block");
+    run_periods(3);
+    lane_mask[0] = !lane_mask[0];
+    run_periods(1);
+    lane_mask[0] = !lane_mask[0];
+    run_periods(8);
+    check_invariants("mask change");
+    expect_true(model.aborted == 3 * SLOTS, "each mask change aborted");
+
+    $display("scenario: invalid periods inside a block");
+    run_periods(2);
+    run_window(open_period(1));
+    run_periods(2);
+    run_window(open_period(1), BINS, 100);
+    run_periods(4);
+    check_invariants("invalid periods");
+    expect_true(last_header[95:64] - last_header[63:32] == 9, "block spans two invalid periods");
+
+    $display("scenario: cut windows, each followed by a break");
+    earlier = model.aborted;
+    run_periods(3);
+    run_window(open_period(1), 37);
+    run_window(open_period(0, 1), BINS);
+    run_periods(2);
+    run_window(open_period(1), 1);
+    run_window(open_period(0, 1), BINS);
+    run_periods(1);
+    run_window(open_period(1), 600, 50);
+    run_window(open_period(0, 1), BINS);
+    check_invariants("cut windows");
+    expect_true(model.aborted - earlier == 3 * SLOTS, "each break after a cut window aborted");
+
+    $display("scenario: break and mask change meet a block end");
+    settings.k_field = 1;
+    settings.steps   = 2;
+    set_step(0, 0);
+    set_step(1, 1);
+    commit();
+    run_periods(3);
+    earlier = model.aborted;
+    commit();
+    lane_mask[LANES-1] = !lane_mask[LANES-1];
+    run_periods(4);
+    check_invariants("break at a block end");
+    expect_true(model.aborted - earlier == SLOTS, "only accumulating blocks aborted");
+
+    $display("scenario: break with no accumulating direction clears the references");
+    settings.k_field = 0;
+    settings.steps = 1;
+    settings.mode = MODE_TRACK;
+    commit();
+    run_periods(2, GAP_4096);
+    earlier = model.contributions;
+    commit();
+    run_periods(1, GAP_4096);
+    expect_true(model.contributions == earlier, "no error after the break");
+    run_periods(2, GAP_4096);
+    check_invariants("break without blocks");
+  endtask
+
+  // Skips under backpressure, round-robin order, handover against a window start
+  task automatic case_skips();
+    int          d;
+    int unsigned earlier;
+    int unsigned period;
+    default_settings();
+    settings.steps = 4;
+    settings.seed = 32'h0246_8ace;
+    generator = GEN_RANDOM;
+    amplitude = 32767;
+
+    $display("scenario: long backpressure, observations of ready directions skipped");
+    commit();
+    ready_percent = 0;
+    run_periods(8);
+    expect_true(model.skipped == 4 * SLOTS, "every observation of a ready direction skipped");
+    ready_percent = 100;
+    check_invariants("skips");
+    expect_true(records_done == 4 * SLOTS, "every waiting block written");
+
+    $display("scenario: wrap of the round-robin order");
+    settings.steps = 2;
+    set_step(0, 3);
+    set_step(1, 0);
+    commit();
+    ready_percent = 20;
+    run_periods(6);
+    ready_percent = 100;
+    check_invariants("round robin");
+
+    $display("scenario: last beat accepted in the clock of a window start");
+    settings.steps = 1;
+    set_step(0, 1);
+    commit();
+    run_periods(1);
+    hold_last = 1;
+    wait_held_last();
+    d = record_direction;
+    hold_last = 0;
+    ready_force = 1;
+    earlier = model.skipped;
+    run_window(open_period());
+    expect_true(model.skipped - earlier == SLOTS, "direction still ready at that window start");
+    wait_records();
+
+    $display("scenario: last beat accepted in the clock ahead of a window start");
+    run_periods(1);
+    hold_last = 1;
+    wait_held_last();
+    d = record_direction;
+    hold_last = 0;
+    ready_force = 1;
+    tick();
+    period = next_period;
+    run_window(open_period());
+    expect_true(model.state[d] == READY && model.first_period[d] == period,
+                "direction empty in the next clock");
+    check_invariants("handover edges");
+  endtask
+
+  // Reset in mid-block, mid-window, mid-record and with an error pending
+  task automatic case_reset();
+    default_settings();
+    settings.k_field = 3;
+    settings.mode = MODE_TRACK;
+    settings.seed = 32'h0100_0000;
+    commit();
+    new_channel(10000.0);
+    generator = GEN_CHANNEL;
+    channel_step = 0.004;
+
+    $display("scenario: reset in mid-block, window start in the first clock after it");
+    run_periods(3);
+    reset_dut(3);
+    run_periods(9);
+    check_invariants("reset in mid-block");
+    expect_true(records_done == SLOTS, "blocks after reset written");
+
+    $display("scenario: reset in mid-window, bins go on after it");
+    run_periods(2);
+    run_window_reset(open_period(), 500, 2);
+    idle(40);
+    run_periods(8);
+    check_invariants("reset in mid-window");
+
+    $display("scenario: reset in mid-record");
+    settings.k_field = 0;
+    commit();
+    ready_percent = 30;
+    run_periods(1);
+    for (int guard = 0; guard < 5000 && !(in_record && beat_index >= 40); guard++) tick();
+    expect_true(in_record && beat_index >= 40, "reset lands in a record");
+    reset_dut(1);
+    run_periods(2, 100);
+    ready_percent = 100;
+    check_invariants("reset in mid-record");
+
+    $display("scenario: reset while an error is pending");
+    settings.k_field = 1;
+    commit();
+    run_periods(3);
+    idle(20);
+    reset_dut(2);
+    idle(300);
+    run_periods(4, 500);
+    check_invariants("reset with an error pending");
+  endtask
+
+  // Random settings, windows, backpressure and resets on a fixed seed
+  task automatic random_settings();
+    settings.enable = ($urandom_range(0, 9) != 0);
+    settings.k_field = ($urandom_range(0, 5) == 0) ? $urandom_range(0, 15) : $urandom_range(0, 3);
+    settings.mode = $urandom_range(0, 3);
+    settings.kp = ($urandom_range(0, 3) == 0) ? $urandom_range(0, 31) : $urandom_range(1, 4);
+    settings.ki = ($urandom_range(0, 3) == 0) ? $urandom_range(0, 31) : $urandom_range(2, 6);
+    settings.seed = ($urandom_range(0, 1) == 0) ? $urandom : turns(channel_step + 0.001);
+    settings.steps = $urandom_range(1, 4);
+    for (int i = 0; i < STEPS; i++) begin
+      for (int s = 0; s < TABLE_SLOTS; s++) begin
+        settings.sweep_enable[i][s] = ($urandom_range(0, 4) != 0);
+        settings.sweep_hi[i][s] = $urandom_range(0, 3);
+      end
+    end
+  endtask
+
+  task automatic case_random();
+    int episodes = 40;
+    void'($value$plusargs("episodes=%d", episodes));
+    new_channel(9000.0);
+    noise = 300;
+    channel_step = 0.005;
+    random_settings();
+    commit();
+    for (int e = 0; e < episodes; e++) begin
+      int periods = $urandom_range(1, 8);
+      int gap_kind = $urandom_range(0, 2);
+      $display("scenario: random episode %0d, %0d periods, K_LOG2 %0d, mode %0d, %0d steps", e,
+               periods, settings.k_field, settings.mode, settings.steps);
+      generator = ($urandom_range(0, 1) == 0) ? GEN_RANDOM : GEN_CHANNEL;
+      amplitude = ($urandom_range(0, 1) == 0) ? 32767 : $urandom_range(1, 3000);
+      ready_percent = $urandom_range(0, 3) == 0 ? $urandom_range(0, 10) : $urandom_range(40, 100);
+      for (int p = 0; p < periods; p++) begin
+        int gap = (gap_kind == 0) ? 0 : (gap_kind == 1) ? GAP_4096 : $urandom_range(0, 300);
+        int event_kind = $urandom_range(0, 99);
+        if (event_kind < 8) begin
+          random_settings();
+          commit();
+        end else if (event_kind < 12) begin
+          lane_mask = 16'($urandom) & ((17'd1 << LANES) - 1);
+        end else if (event_kind < 15) begin
+          set_lock($urandom_range(0, 3000), $urandom_range(0, 6));
+        end
+        if (event_kind >= 90) begin
+          run_window(open_period(1), $urandom_range(1, BINS - 1), $urandom_range(0, 40));
+          run_window(open_period(0, 1), BINS, gap);
+        end else if (event_kind >= 85) begin
+          run_window(open_period(1), BINS, gap);
+        end else if (event_kind == 84) begin
+          run_window_reset(open_period(), $urandom_range(0, BINS - 10), $urandom_range(1, 3));
+          idle($urandom_range(0, 3));
+        end else begin
+          run_window(open_period(), BINS, gap);
+        end
+      end
+      if ($urandom_range(0, 9) == 0) check_invariants($sformatf("episode %0d", e));
+    end
+  endtask
+
+  // Throughput at N = 4,096 with a one-step schedule and K = 4
+  task automatic case_throughput();
+    $display("scenario: N = 4,096, one-step schedule, K = 4, 32 periods");
+    default_settings();
+    settings.k_field = 2;
+    settings.seed = 32'h0001_0000;
+    commit();
+    generator = GEN_RANDOM;
+    amplitude = 32767;
+    run_periods(32, GAP_4096);
+    check_invariants("throughput");
+    expect_true(count_skipped == 0, "no observation skipped");
+    expect_true(records_done == 8 * SLOTS, "every block written");
+  endtask
+
+  task automatic run_case(string name);
+    case (name)
+      "blocks": case_blocks();
+      "saturation": case_saturation();
+      "modes": case_modes();
+      "track_k1": case_track_k1();
+      "commit_k": case_commit_k();
+      "aborts": case_aborts();
+      "skips": case_skips();
+      "reset": case_reset();
+      "random": case_random();
+      "throughput": case_throughput();
+      default: fail($sformatf("unknown test %s", name));
+    endcase
+  endtask
