@@ -2,8 +2,11 @@
 
 # Simulator: compile and run one testbench. Takes -f lists, -I folders,
 # sources, C and C++ models, --top, --seed and +plusargs, and exits nonzero
-# on $error, $fatal or a failed assertion.
-SIM_RUN = poppy sim --timescale 1ns/1ps
+# on $error, $fatal or a failed assertion. sim_run.py builds the C and C++
+# models once into a shared library in $(SIM_LIB_DIR), if that is set, and
+# passes it with -sv_lib, so that the tests with the same models share one
+# compile of them.
+SIM_RUN = tools/sim_run.py --timescale 1ns/1ps
 
 # Simulator: random initial state of every register and memory below one
 # module, $(call SIM_RANDOM_INIT,module,seed)
@@ -28,7 +31,7 @@ SYNTH = gatesyn --no-guess tools/synth.tcl -top $(1) -list $(2) -sdc $(3) \
 
 # Simulator: read and elaborate one testbench without running it. Takes the
 # same words as SIM_RUN and exits nonzero when the design does not build.
-SIM_CHECK = poppy sim --timescale 1ns/1ps --lint-only
+SIM_CHECK = tools/sim_run.py --timescale 1ns/1ps --lint-only
 
 # Layout: the stock OpenROAD flow with the layout tool in its place. Takes
 # the flow's variables and targets. The final report ends with the hook
