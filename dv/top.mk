@@ -4,7 +4,7 @@ TOP_DV_TB := dv/tb/bw_tb_regs_pkg.sv dv/tb/bw_tb_axil_if.sv dv/tb/bw_tb_pkg.sv \
 	dv/tb/bw_tb_port_checker.sv dv/tb/bw_tb.sv
 TOP_DV_MODELS := dv/models/bw_dpi.cpp dv/models/bw_dram.cpp dv/models/bw_channel.cpp \
 	dv/models/bw_scenario.cpp dv/models/bw_random.cpp dv/models/bw_model.cpp dv/models/bw_dsp.cpp \
-	dv/models/bw_check.cpp
+	dv/models/bw_check.cpp dv/models/bw_coherent_dump.cpp
 TOP_DV_CASES := dv/tests/cases
 TOP_SOURCES := -f $(TOP_LIST) -f $(MACRO_LIST) -f $(SVA_LIST) $(TOP_DV_TB) $(TOP_DV_MODELS) \
 	-Idv/models --top bw_tb
@@ -138,6 +138,57 @@ $(addprefix test-top-random-full-,$(TOP_RANDOM_FULL_SEEDS)): test-top-random-ful
 
 $(foreach seed,$(TOP_RANDOM_SEEDS),$(eval $(call top_cov,random_$(seed),reduced,random,$(seed),+RANDOM=$(seed))))
 
-TOP_TESTS := $(TOP_SELFTESTS) $(TOP_MAIN) $(TOP_TARGETS) $(TOP_CORNERS) $(TOP_CORNERS_FULL) $(TOP_RANDOM)
+# Coherent averaging. Every run also writes the coherent ring for the float chain.
+COH_CHAIN := python3 dv/models/bw_coherent_chain.py
+
+# $(call coh_chain,run,scenario,checks)
+coh_chain = $(COH_CHAIN) $(call top_out,$(1)) --scenario $(TOP_DV_CASES)/$(2).scn $(3) \
+	--report $(call top_out,$(1))/figures.txt
+
+# Bit-exact records in every tracker mode and the corner cases, reduced build
+TOP_COH_NAMES := exact_off exact_fixed exact_tracking slip_commit_mask invalid ring_full restart reset \
+	mode_change c1_k256 c4_slverr
+TOP_COH := $(addprefix test-top-coh-,$(TOP_COH_NAMES))
+
+$(TOP_COH): test-top-coh-%:
+	$(call run_test,top_coh_$*,sh -c "$(call top_sim,coh_$*,reduced,coh_$*,31)")
+
+# Coverage leaves out the block of 256 observations, which adds only run time
+$(foreach name,$(filter-out c1_k256,$(TOP_COH_NAMES)),$(eval $(call top_cov,coh_$(name),reduced,coh_$(name),31)))
+
+# Bit-exact records and corner cases that need 16 beams or N = 4,096, full build
+TOP_COH_FULL_NAMES := exact_full c2_commit_k c3_epoch_drain throughput_4k
+TOP_COH_FULL := $(addprefix test-top-coh-,$(TOP_COH_FULL_NAMES))
+
+$(TOP_COH_FULL): test-top-coh-%:
+	$(call run_test,top_coh_$*,sh -c "$(call top_sim,coh_$*,full,coh_$*,32)")
+
+# Targets measured by the coherent float chain and the tracker reads
+TOP_COH_TARGETS := test-top-coh-accuracy-4k test-top-coh-latency-4k test-top-coh-gain test-top-coh-lock-5k-neg \
+	test-top-coh-lock-5k-pos test-top-coh-lock-2k-1k test-top-coh-c5-k1
+
+test-top-coh-accuracy-4k:
+	$(call run_test,top_coh_accuracy_4k,$(TOP_STEPS) "$(call top_sim,coh_accuracy_4k,full,coh_accuracy_4k,33)" \
+		"$(call coh_chain,coh_accuracy_4k,coh_accuracy_4k,--accuracy 45)")
+
+test-top-coh-latency-4k:
+	$(call run_test,top_coh_latency_4k,$(TOP_STEPS) "$(call top_sim,coh_latency_4k,full,coh_latency_4k,34)" \
+		"$(call coh_chain,coh_latency_4k,coh_latency_4k,--latency 3)")
+
+test-top-coh-gain:
+	$(call run_test,top_coh_gain,$(TOP_STEPS) "$(call top_sim,coh_gain,reduced,coh_gain,35)" \
+		"$(call coh_chain,coh_gain,coh_gain,--gain 11)")
+
+test-top-coh-lock-5k-neg test-top-coh-lock-5k-pos: test-top-coh-lock-5k-%:
+	$(call run_test,top_coh_lock_5k_$*,$(TOP_STEPS) "$(call top_sim,coh_lock_5k_$*,full,coh_lock_5k_$*,36)" \
+		"$(call coh_chain,coh_lock_5k_$*,coh_lock_5k_$*,--lock 32 3)")
+
+test-top-coh-lock-2k-1k test-top-coh-c5-k1: test-top-coh-%:
+	$(call run_test,top_coh_$(subst -,_,$*),$(TOP_STEPS) \
+		"$(call top_sim,coh_$(subst -,_,$*),reduced,coh_$(subst -,_,$*),37)" \
+		"$(call coh_chain,coh_$(subst -,_,$*),coh_$(subst -,_,$*),--lock 32 3)")
+
+TOP_TESTS := $(TOP_SELFTESTS) $(TOP_MAIN) $(TOP_TARGETS) $(TOP_CORNERS) $(TOP_CORNERS_FULL) $(TOP_RANDOM) \
+	$(TOP_COH) $(TOP_COH_FULL) $(TOP_COH_TARGETS)
 .PHONY: test-top $(TOP_TESTS)
 test-top: $(TOP_TESTS)

@@ -4,6 +4,10 @@ package bw_tb_pkg;
 
   import bw_tb_regs_pkg::*;
 
+  // Reset values of the coherent loop and lock settings
+  localparam bit [31:0] COH_LOOP_RESET = 32'h0000_0302;
+  localparam bit [31:0] COH_LOCK_RESET = 32'h0008_0222;
+
   // Harness
   import "DPI-C" function int bw_world_init(
     input string scenario_path,
@@ -233,8 +237,10 @@ package bw_tb_pkg;
     int slots;
     int log2n_max;
     int failures;
-    longint unsigned ring_base[3];
-    int unsigned ring_size[3];
+    longint unsigned ring_base[4];
+    int unsigned ring_size[4];
+    int channels;
+    semaphore bus_lock;
 
     function new(virtual bw_tb_axil_if vif, int lanes, int slots, int log2n_max);
       this.vif = vif;
@@ -242,6 +248,13 @@ package bw_tb_pkg;
       this.lanes = lanes;
       this.slots = slots;
       this.log2n_max = log2n_max;
+      this.channels = coherent() ? 4 : 3;
+      this.bus_lock = new(1);
+    endfunction
+
+    // A scenario with coherent settings or a fourth ring also runs channel 3
+    static function bit coherent();
+      return bw_scn_count("coh_ctrl") != 0 || bw_scn_count("ring") > 3;
     endfunction
 
     // Count a failure and go on, so that one run reports all of them
@@ -256,14 +269,18 @@ package bw_tb_pkg;
 
     task write(bit [15:0] address, bit [31:0] data, bit [1:0] expected = RESP_OKAY);
       bit [1:0] response;
+      bus_lock.get();
       bus.write(address, data, response);
+      bus_lock.put();
       if (response !== expected)
         fail($sformatf("write 0x%08h to 0x%04h answered %0d, expected %0d", data, address, response, expected));
     endtask
 
     task read(bit [15:0] address, output bit [31:0] data, input bit [1:0] expected = RESP_OKAY);
       bit [1:0] response;
+      bus_lock.get();
       bus.read(address, data, response);
+      bus_lock.put();
       if (response !== expected)
         fail($sformatf("read of 0x%04h answered %0d, expected %0d", address, response, expected));
     endtask
@@ -350,7 +367,7 @@ package bw_tb_pkg;
       expect_value(EPOCH_LEN, 0, "EPOCH_LEN");
       expect_value(PATH_COUNT, 0, "PATH_COUNT");
       expect_value(EPOCH_COUNT, 0, "EPOCH_COUNT");
-      for (int channel = 0; channel < 3; channel++) begin
+      for (int channel = 0; channel < channels; channel++) begin
         expect_value(ring_register(channel, RING_WRITE), 0, "RING_WRITE");
         expect_value(ring_register(channel, RING_ADMIT), 0, "RING_ADMIT");
         expect_value(ring_register(channel, RING_DROPS), 0, "RING_DROPS");
@@ -358,6 +375,16 @@ package bw_tb_pkg;
       for (int counter = 0; counter < 8; counter++)
         expect_value(TRIGGERS + 16'(4 * counter), 0, "period counter");
       expect_value(DMA_ERROR, 0, "DMA_ERROR");
+      if (channels == 4) begin
+        expect_value(COH_CTRL, 0, "COH_CTRL");
+        expect_value(COH_SEED, 0, "COH_SEED");
+        expect_value(COH_LOOP, COH_LOOP_RESET, "COH_LOOP");
+        expect_value(COH_LOCK, COH_LOCK_RESET, "COH_LOCK");
+        for (bit [15:0] address = COH_FREQ; address <= COH_WRITTEN; address += 4)
+          expect_value(address, 0, "coherent status or counter");
+        expect_value(ring_register(CHANNEL_COHERENT, RING_BASE_LO), 0, "RING_BASE_LO of channel 3");
+        expect_value(ring_register(CHANNEL_COHERENT, RING_SIZE), 0, "RING_SIZE of channel 3");
+      end
 
       // Refused writes answer SLVERR and change nothing
       write(ID, 32'h0, RESP_SLVERR);
@@ -378,6 +405,7 @@ package bw_tb_pkg;
     endfunction
 
     static function bit [15:0] ring_register(int channel, bit [15:0] offset);
+      if (channel == CHANNEL_COHERENT) return COH_RING + offset;
       return RING + 16'(channel) * RING_STRIDE + offset;
     endfunction
 
@@ -480,11 +508,11 @@ package bw_tb_pkg;
       end
     endtask
 
-    // Set up the three rings from the scenario
+    // Set up the rings from the scenario, line c of the ring key for channel c
     task program_rings();
-      longint unsigned bases[3] = '{64'h1_0000_0000, 64'h2_0000_0000, 64'h3_0000_0000};
-      int unsigned sizes[3] = '{32'h10000, 32'd4128 * 64, 32'd4128 * 256};
-      for (int channel = 0; channel < 3; channel++) begin
+      longint unsigned bases[4] = '{64'h1_0000_0000, 64'h2_0000_0000, 64'h3_0000_0000, 64'h4_0000_0000};
+      int unsigned sizes[4] = '{32'h10000, 32'd4128 * 64, 32'd4128 * 256, 32'd4128 * 256};
+      for (int channel = 0; channel < channels; channel++) begin
         ring_base[channel] = 64'(bw_scn_line_int("ring", channel, 1, int'(bases[channel][35:4]))) << 4;
         ring_size[channel] = bw_scn_line_int("ring", channel, 2, int'(sizes[channel]));
         write(ring_register(channel, RING_BASE_LO), ring_base[channel][31:0]);
@@ -562,6 +590,14 @@ package bw_tb_pkg;
       write(EPOCH_LEN, bw_scn_int("epoch_len", 0, 0));
       write(IRQ_ENABLE, bw_scn_int("irq_enable", 0, 'h3ff));
 
+      // Coherent settings travel with the same commit
+      if (channels == 4) begin
+        write(COH_SEED, bw_scn_int("coh_seed", 0, 0));
+        write(COH_LOOP, bw_scn_int("coh_loop", 0, int'(COH_LOOP_RESET)));
+        write(COH_LOCK, bw_scn_int("coh_lock", 0, int'(COH_LOCK_RESET)));
+        write(COH_CTRL, bw_scn_int("coh_ctrl", 0, 0));
+      end
+
       // Load the weights into bank 1 and switch the beams to it
       program_codebook(1, used);
       write(BEAM_BANK, 1);
@@ -571,20 +607,34 @@ package bw_tb_pkg;
       wait_status_clear(STATUS_COMMIT_PENDING, "COMMIT_PENDING");
     endtask
 
-    // Wait until every admitted record is in memory and no drain runs
+    // Wait until every admitted record is in memory and no drain runs. Coherent
+    // records are handed over one at a time, so channel 3 must also show the
+    // same counts in two polls in a row.
     task wait_idle(int limit = 4000);
       bit [31:0] written, admitted, status;
+      bit [31:0] coherent_counts[2];
+      bit [31:0] last_counts[2];
+      bit was_idle;
+      was_idle = 1'b0;
       for (int i = 0; i < limit; i++) begin
         bit busy;
         busy = 1'b0;
         read(STATUS, status);
         if (status[STATUS_DRAINING]) busy = 1'b1;
-        for (int channel = 0; channel < 3; channel++) begin
+        for (int channel = 0; channel < channels; channel++) begin
           read(ring_register(channel, RING_WRITE), written);
           read(ring_register(channel, RING_ADMIT), admitted);
           if (written != admitted && !status[STATUS_RING_STOPPED+channel]) busy = 1'b1;
         end
-        if (!busy) return;
+        if (channels == 3 && !busy) return;
+        if (channels == 4) begin
+          read(COH_WRITTEN, coherent_counts[0]);
+          read(ring_register(CHANNEL_COHERENT, RING_DROPS), coherent_counts[1]);
+          if (!busy && was_idle && coherent_counts[0] == last_counts[0] && coherent_counts[1] == last_counts[1]) return;
+          was_idle = !busy;
+          last_counts = coherent_counts;
+          clocks(256);
+        end
         clocks(64);
       end
       fail("the record writer never went idle");
@@ -595,7 +645,7 @@ package bw_tb_pkg;
       bit [31:0] data;
       bit [15:0] addresses[$];
       for (int counter = 0; counter < 8; counter++) addresses.push_back(TRIGGERS + 16'(4 * counter));
-      for (int channel = 0; channel < 3; channel++) begin
+      for (int channel = 0; channel < channels; channel++) begin
         addresses.push_back(ring_register(channel, RING_WRITE));
         addresses.push_back(ring_register(channel, RING_ADMIT));
         addresses.push_back(ring_register(channel, RING_DROPS));
@@ -618,10 +668,62 @@ package bw_tb_pkg;
         addresses.push_back(LANE_COUNTS + 16'(lane) * LANE_STRIDE);
       end
       for (int slot = 0; slot < slots; slot++) addresses.push_back(SLOT_FLOOR + 16'(4 * slot));
+      if (channels == 4) for (bit [15:0] address = COH_FREQ; address <= COH_WRITTEN; address += 4) addresses.push_back(address);
       foreach (addresses[i]) begin
         read(addresses[i], data);
         bw_note_final(int'(addresses[i]), int'(data));
       end
+    endtask
+
+    // Check the block counts of coherent averaging. Every valid or paused
+    // period adds one observation per enabled slot, unless the scenario states
+    // the number of observations itself.
+    task check_coherent(output int unsigned write_pointer);
+      bit [31:0] valid, paused, observed, skipped, blocks, written, dropped, aborted;
+      int per_period;
+      int steps;
+      longint observations;
+      longint open;
+      read(VALID, valid);
+      read(PAUSED, paused);
+      read(COH_OBSERVED, observed);
+      read(COH_SKIPPED, skipped);
+      read(COH_BLOCKS, blocks);
+      read(COH_WRITTEN, written);
+      read(COH_ABORTED, aborted);
+      read(ring_register(CHANNEL_COHERENT, RING_DROPS), dropped);
+      read(ring_register(CHANNEL_COHERENT, RING_WRITE), write_pointer);
+
+      // Enabled slots per sweep step, which must agree across the steps
+      per_period = -1;
+      steps = bw_scn_count("sched");
+      for (int step = 0; step < (steps == 0 ? 1 : steps); step++) begin
+        int count = 0;
+        for (int slot = 0; slot < slots; slot++)
+          if (steps == 0 || (bw_scn_line_int("sched", step, slot, 0) & 4) != 0) count++;
+        if (per_period < 0) per_period = count;
+        else if (per_period != count) per_period = -2;
+      end
+      if (bw_scn_count("coh_observations") != 0) observations = bw_scn_int("coh_observations", 0, 0);
+      else if (per_period >= 0) observations = longint'(valid + paused) * per_period;
+      else observations = -1;
+
+      $display("[coh] blocks %0d, observed %0d, skipped %0d, aborted %0d, written %0d, dropped %0d", blocks, observed,
+               skipped, aborted, written, dropped);
+      if (observations < 0)
+        fail("the sweep steps enable different numbers of slots, give coh_observations in the scenario");
+      else if (longint'(observed) + skipped != observations)
+        fail($sformatf("observed %0d + skipped %0d, expected %0d observations", observed, skipped, observations));
+      else $display("[coh] observations %0d = observed %0d + skipped %0d", observations, observed, skipped);
+
+      // Open blocks can only be held by directions that the schedule reaches
+      open = longint'(blocks) - written - dropped - aborted;
+      $display("[coh] blocks %0d = written %0d + dropped %0d + aborted %0d + open %0d", blocks, written, dropped, aborted,
+               open);
+      if (open < 0 || open > 4 * slots)
+        fail($sformatf("%0d open blocks left by the block counts, at most %0d directions", open, 4 * slots));
+      if (bw_scn_count("coh_open") != 0 && open != bw_scn_int("coh_open", 0, 0))
+        fail($sformatf("%0d open blocks, the scenario expects %0d", open, bw_scn_int("coh_open", 0, 0)));
     endtask
 
     // Check that every trigger ended up in exactly one class

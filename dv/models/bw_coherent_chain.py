@@ -1,0 +1,271 @@
+#!/usr/bin/env python3
+"""Coherent records of a top-level run against a float64 average, and the tracker's figures."""
+
+import argparse
+import json
+import math
+import sys
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+from bw_float_chain import run_chain  # noqa: E402
+
+RECORD_BEATS = 129
+TAIL_BINS = 256
+
+
+def read_scenario(path):
+    keys = {}
+    for line in Path(path).read_text().splitlines():
+        line = line.split("#", 1)[0]
+        if "=" not in line:
+            continue
+        key, value = line.split("=", 1)
+        keys.setdefault(key.strip(), []).append(value.split())
+    return keys
+
+
+def scenario_real(keys, key, fallback):
+    return float(keys[key][-1][0]) if key in keys else fallback
+
+
+def decode_records(path):
+    """Headers and bodies of the coherent records that the ring holds."""
+    raw = np.fromfile(path, dtype=np.uint32) if path.exists() else np.zeros(0, dtype=np.uint32)
+    beats = raw.reshape(-1, RECORD_BEATS, 8)
+    records = []
+    for beats_of_record in beats:
+        head = [int(word) for word in beats_of_record[0]]
+        body = beats_of_record[1:].reshape(1024)
+        values = (body & 0xFFFF).astype(np.int16).astype(float) + 1j * (body >> 16).astype(np.int16).astype(float)
+        records.append({
+            "type": head[0] & 15,
+            "slot": (head[0] >> 4) & 15,
+            "direction": (head[0] >> 8) & 63,
+            "mode": (head[0] >> 14) & 3,
+            "k": (head[0] >> 16) & 15,
+            "locked": (head[0] >> 20) & 1,
+            "saturated": head[0] >> 21,
+            "first": head[1],
+            "last": head[2],
+            "frequency": head[7] - (1 << 32) if head[7] >> 31 else head[7],
+            "values": values,
+        })
+    return records
+
+
+def peak_to_tail(window):
+    power = np.abs(window) ** 2
+    return float(np.max(power)), float(np.mean(power[-TAIL_BINS:]))
+
+
+def windows_of_run(run, meta):
+    """Float window of every period, in the order that the run's periods came."""
+    samples = np.fromfile(run / "chain_samples.bin", dtype=np.int16)
+    dc_state = np.zeros(meta["lanes"], dtype=complex)
+    windows = []
+    for period in meta["periods"]:
+        windows.append(run_chain(meta, samples, period, dc_state))
+    return windows
+
+
+def check_accuracy(run, meta, records, cfo, min_db):
+    """Every record against the float average of its observations, each de-rotated by the exact phase of the
+    channel's offset at its window start. The i-th window start since reset is at i periods of the offset."""
+    windows = windows_of_run(run, meta)
+    index_of = {period["number"]: i for i, period in enumerate(meta["periods"])}
+    worst = math.inf
+    failures = 0
+    compared = 0
+    for record in records:
+        slot, direction = record["slot"], record["direction"]
+        if record["type"] != 4:
+            print(f"[coh-chain] FAIL record of type {record['type']} in the coherent ring")
+            failures += 1
+            continue
+        total = np.zeros(1024, dtype=complex)
+        count = 0
+        for number in range(record["first"], record["last"] + 1):
+            if number not in index_of:
+                continue
+            i = index_of[number]
+            period = meta["periods"][i]
+            entry = period["sweep"][slot]
+            if not period["valid"] or not entry & 4 or 16 * (entry & 3) + slot != direction:
+                continue
+            total += windows[i][slot] * np.exp(-2j * math.pi * cfo * (i + 1))
+            count += 1
+        if count != 1 << record["k"]:
+            print(f"[coh-chain] FAIL direction {direction}, periods {record['first']} to {record['last']}: "
+                  f"{count} observations, the header gives k = {record['k']}")
+            failures += 1
+            continue
+        reference = total / count
+        energy = float(np.sum(np.abs(reference) ** 2))
+        error = float(np.sum(np.abs(record["values"] - reference) ** 2))
+        common = math.degrees(np.angle(np.sum(record["values"] * np.conj(reference))))
+        accuracy = 10 * math.log10(energy / max(error, 1e-30))
+        worst = min(worst, accuracy)
+        compared += 1
+        print(f"[coh-chain] direction {direction}, periods {record['first']} to {record['last']}: "
+              f"{accuracy:.1f} dB, common phase {common:+.3f} deg")
+        if accuracy < min_db:
+            print(f"[coh-chain] FAIL direction {direction}: {accuracy:.1f} dB < {min_db} dB")
+            failures += 1
+    if compared == 0:
+        print("[coh-chain] FAIL no coherent record to compare")
+        failures += 1
+    print(f"[coh-chain] coherent record accuracy: worst {worst:.1f} dB over {compared} records (target {min_db} dB)")
+    return failures, {"coh_accuracy_db": worst, "coh_records": compared}
+
+
+def snapshot_ratios(run, meta, first_period):
+    """Mean strongest-path power and mean tail power of the block's single-period snapshots."""
+    snapshots = np.fromfile(run / "chain_snapshots.bin", dtype=np.uint32).reshape(-1, 1024)
+    peaks, tails = [], []
+    for period in meta["periods"]:
+        if not period["valid"] or period["number"] < first_period:
+            continue
+        for index in range(len(period["snap_slots"])):
+            words = snapshots[period["snap_offset"] + index]
+            window = (words & 0xFFFF).astype(np.int16) + 1j * (words >> 16).astype(np.int16)
+            peak, tail = peak_to_tail(window)
+            peaks.append(peak)
+            tails.append(tail)
+    return peaks, tails
+
+
+def check_gain(run, meta, records, min_gain_db):
+    """Strongest path against the tail noise of the locked records, over the same ratio of single periods."""
+    locked = [r for r in records if r["locked"] and r["type"] == 4]
+    failures = 0
+    if not locked:
+        print("[coh-chain] FAIL no record of a locked tracker")
+        return 1, {}
+    first = min(r["first"] for r in locked)
+    peaks, tails = snapshot_ratios(run, meta, first)
+    if not peaks:
+        print("[coh-chain] FAIL no snapshot of a single period")
+        return 1, {}
+    record_peak = np.mean([peak_to_tail(r["values"])[0] for r in locked])
+    record_tail = np.mean([peak_to_tail(r["values"])[1] for r in locked])
+    single = 10 * math.log10(np.mean(peaks) / np.mean(tails))
+    averaged = 10 * math.log10(record_peak / record_tail)
+    gain = averaged - single
+    k = max(r["k"] for r in locked)
+    print(f"[coh-chain] single period: strongest path {single:.2f} dB over the tail noise ({len(peaks)} snapshots)")
+    print(f"[coh-chain] coherent records: strongest path {averaged:.2f} dB over the tail noise "
+          f"({len(locked)} locked records, K = {1 << k})")
+    print(f"[coh-chain] coherent gain {gain:.2f} dB (target {min_gain_db} dB, ideal {10 * math.log10(1 << k):.2f} dB)")
+    if gain < min_gain_db:
+        print(f"[coh-chain] FAIL coherent gain {gain:.2f} dB < {min_gain_db} dB")
+        failures += 1
+    return failures, {"coh_gain_db": gain, "single_snr_db": single, "record_snr_db": averaged}
+
+
+def check_lock(run, meta, lock_limit, residual_limit):
+    """Period of lock from the per-period reads of COH_STATUS, then the rms of COH_ERROR after it."""
+    rows = [[int(word) for word in line.split()] for line in (run / "coh_watch.txt").read_text().splitlines()]
+    failures = 0
+    lock = next((period for period, _error, locked, _frequency in rows if locked), None)
+    if lock is None:
+        print(f"[coh-chain] FAIL the tracker never locked in {len(rows)} periods")
+        return 1, {}
+    after = [error for period, error, _locked, _frequency in rows if period > lock]
+    residual = math.sqrt(np.mean(np.square(np.array(after, dtype=float) * 360.0 / 65536.0))) if after else math.inf
+    lost = [period for period, _error, locked, _frequency in rows if period > lock and not locked]
+    frequency = rows[-1][3] / 2.0 ** 32
+    print(f"[coh-chain] tracker locked in period {lock} (target {lock_limit}), final frequency {frequency:.6f} turns "
+          f"per window")
+    print(f"[coh-chain] residual phase error {residual:.2f} deg rms over {len(after)} periods after lock "
+          f"(target {residual_limit} deg)")
+    peaks, tails = snapshot_ratios(run, meta, 0)
+    if peaks:
+        print(f"[coh-chain] path SNR of a single period {10 * math.log10(np.mean(peaks) / np.mean(tails)):.1f} dB "
+              f"over {len(peaks)} snapshots")
+    if lock > lock_limit:
+        print(f"[coh-chain] FAIL lock in period {lock}, later than {lock_limit}")
+        failures += 1
+    if len(after) < 8 or residual >= residual_limit:
+        print(f"[coh-chain] FAIL residual {residual:.2f} deg rms over {len(after)} periods")
+        failures += 1
+    if lost:
+        print(f"[coh-chain] FAIL the tracker lost lock in periods {lost[:8]}")
+        failures += 1
+    return failures, {"lock_period": lock, "residual_deg": residual}
+
+
+def check_latency(run, meta, limit):
+    """Clock of each coherent record's OKAY response after its last observation's last sample."""
+    opens = {period["number"]: (period["open"], 1 << period["log2n"]) for period in meta["periods"]}
+    lines = (run / "coh_arrivals.txt").read_text().split("\n")
+    if "error" in lines:
+        print("[coh-chain] FAIL channel 3 saw an error response, latency not measured")
+        return 1, {}
+    worst, size, measured = -1, 0, 0
+    for line in lines:
+        if not line:
+            continue
+        cycle, _direction, last = (int(word) for word in line.split())
+        if last not in opens:
+            continue
+        open_clock, size = opens[last]
+        worst = max(worst, cycle - (open_clock + size - 1))
+        measured += 1
+    if measured == 0:
+        print("[coh-chain] FAIL no coherent record reached memory")
+        return 1, {}
+    periods = worst / size
+    print(f"[coh-chain] coherent record latency to the OKAY response: worst {worst} clocks after the last "
+          f"observation's last sample ({periods:.2f} periods, {measured} records, limit {limit})")
+    if periods > limit:
+        print(f"[coh-chain] FAIL coherent records later than {limit} periods")
+        return 1, {"coh_latency_periods": periods}
+    return 0, {"coh_latency_periods": periods}
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("run", help="output folder of the top-level run")
+    parser.add_argument("--scenario", required=True, help="scenario file of the run, for the channel's offset")
+    parser.add_argument("--accuracy", type=float, help="least record accuracy in dB")
+    parser.add_argument("--gain", type=float, help="least coherent gain in dB")
+    parser.add_argument("--lock", nargs=2, type=float, metavar=("PERIODS", "DEGREES"),
+                        help="latest lock period and largest residual phase error in degrees rms")
+    parser.add_argument("--latency", type=float, help="largest record latency in periods")
+    parser.add_argument("--report", help="file that receives the measured figures")
+    args = parser.parse_args()
+
+    run = Path(args.run)
+    keys = read_scenario(args.scenario)
+    meta = json.loads((run / "chain.json").read_text())
+    records = decode_records(run / "coh_records.bin")
+    print(f"[coh-chain] {len(meta['periods'])} periods, {len(records)} coherent records")
+    failures = 0
+    figures = {}
+    if args.accuracy is not None:
+        count, found = check_accuracy(run, meta, records, scenario_real(keys, "cfo", 0.0), args.accuracy)
+        failures += count
+        figures.update(found)
+    if args.gain is not None:
+        count, found = check_gain(run, meta, records, args.gain)
+        failures += count
+        figures.update(found)
+    if args.lock is not None:
+        count, found = check_lock(run, meta, args.lock[0], args.lock[1])
+        failures += count
+        figures.update(found)
+    if args.latency is not None:
+        count, found = check_latency(run, meta, args.latency)
+        failures += count
+        figures.update(found)
+    if args.report:
+        Path(args.report).write_text("".join(f"{key} {value:.2f}\n" for key, value in figures.items()))
+    print("PASS: coherent chain" if failures == 0 else f"FAIL: coherent chain, {failures} failures")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
