@@ -182,3 +182,72 @@ and the test or run that covers it. A test named here is a target of
        record after a window by at most one burst queue of snapshot beats,
        which the record latency budget absorbs.
      - ``test-dma`` (cut window), ``test-top-corner-snapshot_slip``
+
+Coherent averaging
+------------------
+
+The plan of coherent averaging with carrier-offset tracking was reviewed in
+the same way before its design work.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 26 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - A window value (30,000, 30,000) is turned onto the real axis as
+       (42,426, 0). At K = 256 the sum reaches 10,861,056, past the 24-bit
+       range, wraps, and is drained as -23,110 instead of a saturated
+       +32,767. The phase detector then multiplies by the wrapped sum and
+       throws the tracker off.
+     - high
+     - The rotated value keeps 17 bits and the accumulators 25 bits. Only
+       the drain's rounding saturates, and the header counts the bins that
+       it limited.
+     - ``test-top-coh-c1_k256`` (a path at 45 degrees turned onto the axis
+       for 256 observations). The beams saturate before a valid period's
+       window passes about 31,000 in magnitude, so at the top level the
+       sums reach 7.9 million and stay inside 24 bits.
+   * - C2
+     - N = 1,024, one-step schedule, k = 2. Period p completes 16 blocks and
+       a commit of k = 6 applies at p+1. The drain of 2,064 beats runs after
+       the commit, so every record is shifted by 6 and its header says k = 6.
+     - high
+     - Each direction latches k at its block's first observation and uses it
+       for the block's end, the drain's shift and the header.
+     - ``test-top-coh-c2_commit_k``
+   * - C3
+     - An epoch drain meets a block end at N = 4,096, K = 4. Behind 8,256
+       drain beats the coherent records leave about 10,700 clocks after the
+       window, past a two-period latency. At w0 = 3,072 the window alone
+       ends two periods after the last sample, so two periods can't hold.
+     - medium
+     - The latency target is three periods after the last observation's
+       last sample, without an epoch drain. The PDAP drain keeps its
+       priority for its two-period bound, and the observations skipped when
+       both meet are measured.
+     - ``test-top-coh-c3_epoch_drain``, ``test-top-coh-latency-4k``
+   * - C4
+     - A coherent record is admitted and its second burst gets SLVERR.
+       Channel 3 stops, the later bursts never issue, and the record is
+       neither written, dropped, aborted nor open, so the block counts don't
+       balance. The same holds for admitted records still in the FIFO.
+     - medium
+     - Channel 3 counts every admitted record that will not complete with
+       OKAY as dropped, at the stop or at the end of a restart.
+     - ``test-top-coh-c4_slverr``, ``test-top-coh-restart``
+   * - C5
+     - Tracking mode at K = 1. Every observation starts a new block, so no
+       bin meets an earlier observation, the tracker never updates, and lock
+       can be neither reached nor lost. With a one-step schedule the period
+       after every block end is dead for the same reason.
+     - medium
+     - Each direction has a reference bit, and the bank word is read at
+       every observation of a direction that has one, so a block's first
+       observation is compared with the previous block's final sum. Abort
+       and reset clear the bit.
+     - ``test-top-coh-c5-k1`` (lock from a zero seed at K = 1)
