@@ -122,47 +122,56 @@ def check_accuracy(run, meta, records, cfo, min_db):
 
 
 def snapshot_ratios(run, meta, first_period):
-    """Mean strongest-path power and mean tail power of the block's single-period snapshots."""
+    """Strongest-path power and tail power of each single-period snapshot, by direction."""
     snapshots = np.fromfile(run / "chain_snapshots.bin", dtype=np.uint32).reshape(-1, 1024)
-    peaks, tails = [], []
+    ratios = {}
     for period in meta["periods"]:
         if not period["valid"] or period["number"] < first_period:
             continue
-        for index in range(len(period["snap_slots"])):
+        for index, slot in enumerate(period["snap_slots"]):
             words = snapshots[period["snap_offset"] + index]
             window = (words & 0xFFFF).astype(np.int16) + 1j * (words >> 16).astype(np.int16)
-            peak, tail = peak_to_tail(window)
-            peaks.append(peak)
-            tails.append(tail)
-    return peaks, tails
+            direction = 16 * (period["sweep"][slot] & 3) + slot
+            ratios.setdefault(direction, []).append(peak_to_tail(window))
+    return ratios
+
+
+def ratio_db(pairs):
+    return 10 * math.log10(np.mean([peak for peak, _tail in pairs]) / np.mean([tail for _peak, tail in pairs]))
 
 
 def check_gain(run, meta, records, min_gain_db):
-    """Strongest path against the tail noise of the locked records, over the same ratio of single periods."""
+    """Strongest path over the tail noise in the locked records of the strongest direction, against the same
+    ratio in that direction's single-period snapshots. Peaks and tails are each averaged before the ratio."""
     locked = [r for r in records if r["locked"] and r["type"] == 4]
-    failures = 0
     if not locked:
         print("[coh-chain] FAIL no record of a locked tracker")
         return 1, {}
     first = min(r["first"] for r in locked)
-    peaks, tails = snapshot_ratios(run, meta, first)
-    if not peaks:
-        print("[coh-chain] FAIL no snapshot of a single period")
+    snapshots = snapshot_ratios(run, meta, first)
+    by_direction = {}
+    for record in locked:
+        by_direction.setdefault(record["direction"], []).append(peak_to_tail(record["values"]))
+    common = [d for d in by_direction if d in snapshots]
+    if not common:
+        print("[coh-chain] FAIL no single-period snapshot of a direction with locked records")
         return 1, {}
-    record_peak = np.mean([peak_to_tail(r["values"])[0] for r in locked])
-    record_tail = np.mean([peak_to_tail(r["values"])[1] for r in locked])
-    single = 10 * math.log10(np.mean(peaks) / np.mean(tails))
-    averaged = 10 * math.log10(record_peak / record_tail)
+    for direction in sorted(common):
+        print(f"[coh-chain] direction {direction}: single period {ratio_db(snapshots[direction]):.2f} dB "
+              f"({len(snapshots[direction])} snapshots), records {ratio_db(by_direction[direction]):.2f} dB "
+              f"({len(by_direction[direction])} records)")
+    strongest = max(common, key=lambda d: np.mean([peak for peak, _tail in by_direction[d]]))
+    single = ratio_db(snapshots[strongest])
+    averaged = ratio_db(by_direction[strongest])
     gain = averaged - single
     k = max(r["k"] for r in locked)
-    print(f"[coh-chain] single period: strongest path {single:.2f} dB over the tail noise ({len(peaks)} snapshots)")
-    print(f"[coh-chain] coherent records: strongest path {averaged:.2f} dB over the tail noise "
-          f"({len(locked)} locked records, K = {1 << k})")
-    print(f"[coh-chain] coherent gain {gain:.2f} dB (target {min_gain_db} dB, ideal {10 * math.log10(1 << k):.2f} dB)")
+    print(f"[coh-chain] coherent gain {gain:.2f} dB in direction {strongest} (target {min_gain_db} dB, ideal "
+          f"{10 * math.log10(1 << k):.2f} dB), strongest path {single:.2f} dB over the tail noise in one period "
+          f"and {averaged:.2f} dB in the records")
     if gain < min_gain_db:
         print(f"[coh-chain] FAIL coherent gain {gain:.2f} dB < {min_gain_db} dB")
-        failures += 1
-    return failures, {"coh_gain_db": gain, "single_snr_db": single, "record_snr_db": averaged}
+        return 1, {"coh_gain_db": gain}
+    return 0, {"coh_gain_db": gain, "single_snr_db": single, "record_snr_db": averaged}
 
 
 def check_lock(run, meta, lock_limit, residual_limit):
@@ -181,10 +190,9 @@ def check_lock(run, meta, lock_limit, residual_limit):
           f"per window")
     print(f"[coh-chain] residual phase error {residual:.2f} deg rms over {len(after)} periods after lock "
           f"(target {residual_limit} deg)")
-    peaks, tails = snapshot_ratios(run, meta, 0)
-    if peaks:
-        print(f"[coh-chain] path SNR of a single period {10 * math.log10(np.mean(peaks) / np.mean(tails)):.1f} dB "
-              f"over {len(peaks)} snapshots")
+    for direction, pairs in sorted(snapshot_ratios(run, meta, 0).items()):
+        print(f"[coh-chain] direction {direction}: strongest path {ratio_db(pairs):.1f} dB over the tail noise "
+              f"in one period ({len(pairs)} snapshots)")
     if lock > lock_limit:
         print(f"[coh-chain] FAIL lock in period {lock}, later than {lock_limit}")
         failures += 1

@@ -96,7 +96,7 @@ module bw_tb_port_checker #(
   covergroup burst_shape_cg @(posedge clk);
     option.per_instance = 1;
     channel: coverpoint m_axi_awid iff (!in_reset && m_axi_awvalid && m_axi_awready) {
-      bins path = {0}; bins drain = {1}; bins snapshot = {2};
+      bins path = {0}; bins drain = {1}; bins snapshot = {2}; bins coherent = {3};
     }
     length: coverpoint m_axi_awlen iff (!in_reset && m_axi_awvalid && m_axi_awready) {
       bins single = {0}; bins middle = {[1:14]}; bins full = {15};
