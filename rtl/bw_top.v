@@ -533,6 +533,7 @@ module bw_top #(
       .clk            (clk),
       .rst            (rst),
       .cfg_log2n      (cfg_log2n),
+      .cfg_bank       (cfg_period[`BW_CFG_BEAM_BANK]),
       .table_open     (table_open),
       .table_cfg      (table_cfg),
       .table_mask     (table_mask),

@@ -177,24 +177,37 @@ Bank rules
 ``bank_busy[b]`` is high while bank ``b`` is in use:
 
 * it is the bank of the most recently opened entry, from the clock after the
-  entry opens, and the period table has at least one open entry, or
+  entry opens, the period table has at least one open entry, and
+  ``cfg_bank`` was ``b`` in the clock before, or
 * an open period whose load has not finished and whose ``sop`` has not
   entered bw_beam reads it.
 
-With o the first clock in which an entry's ``table_open`` bit is high, the
-entry counts as the most recently opened one from clock o+1. In clock o the
-bit of the bank of the entry that opened before it, if any, is high, even if
-no other entry is open. A period that is not the most recently opened one stops
-holding its bank busy in the first clock in which its weights are ready, or in
-the clock after its ``sop`` enters bw_beam or its entry is freed.
+``cfg_bank`` is the applied ``BEAM_BANK``. With o the first clock in which an
+entry's ``table_open`` bit is high, the entry counts as the most recently
+opened one from clock o+1, so in clock o the first rule still names the bank of
+the entry that opened before it, if any, even if no other entry is open. A
+period stops reading its bank in the first clock in which its weights are
+ready, or in the clock after its ``sop`` enters bw_beam or its entry is freed.
 
-While the block runs, every commit applies at a period opening, so the bank of
-the most recently opened period is the applied ``BEAM_BANK``. After a swap the
-bank that was left stays busy until the last period that reads it has loaded
-its weights. Once the block is stopped and the period table is empty, both
-banks are free. bw_csr refuses an access to the applied ``BEAM_BANK`` on its
-own, because a commit made while the block is disabled changes the applied
-bank without opening a period.
+While the block runs, every commit applies at a period opening, and the entry
+that opens then takes the new ``BEAM_BANK``. The first rule therefore holds
+the bank of the most recently opened entry busy for as long as the table is
+not empty. After a swap the bank that was left stays busy until the last
+period that reads it has loaded its weights. Once the table is empty, both
+banks are free.
+
+A commit made while the block is disabled changes ``cfg_bank`` without
+opening a period. If it applies in clock a, ``cfg_bank`` takes the new value
+in clock a+1, and from clock a+2 the first rule no longer holds the bank of the
+most recently opened entry. That bank then stays busy only while an open
+period still reads it. The new bank becomes busy in clock o+1 of the first
+entry that opens with it. A later commit that selects the bank of the most
+recently opened entry again makes the first rule hold that bank busy from the
+second clock after the commit applies, as long as the table is not empty.
+
+bw_csr refuses an access to the applied ``BEAM_BANK`` on its own, because the
+next period to open will read that bank, and after a commit made while the
+block is disabled bw_beam does not hold it busy until that period opens.
 
 To change weights while the block runs, you write the bank that is not busy,
 commit a swap to it, and wait for ``bank_busy`` of the old bank to fall before
@@ -237,6 +250,10 @@ leaves the codebook unchanged.
      - in
      - 4
      - log2 N, for the subband
+   * - ``cfg_bank``
+     - in
+     - 1
+     - applied ``BEAM_BANK``, for the bank rules
    * - ``table_open``, ``table_cfg``, ``table_mask``
      - in
      - by tag

@@ -201,9 +201,9 @@ use, then set ``BEAM_BANK`` to it and commit. After the commit the old bank
 stays busy until the last period that reads it has loaded its weights.
 
 A read of ``STATUS`` returns bw_beam's ``bank_busy`` (see Beamforming, Bank
-rules) of its handshake clock as ``BANK_BUSY``. Let t be the clock in which the first period
-with the new bank opens, which is the clock in which the commit applies while
-the block runs.
+rules) of its handshake clock as ``BANK_BUSY``. Let t be the clock in which
+the first period with the new bank opens, which is the clock in which the
+commit applies while the block runs.
 
 .. list-table:: ``BANK_BUSY`` around a bank swap
    :header-rows: 1
@@ -221,21 +221,34 @@ the block runs.
        its weights by then, otherwise in the first clock in which none of
        them holds the bank busy any more
 
-In clock t+1 the bit of the bank of the last period that opened before t is
-high, even if the table was empty at t, and the bit of the new bank is still
-low. A write to the new bank that bw_beam accepts in clock t or earlier is
-carried out, and the period that opens in clock t loads the weight that it
-wrote. No access is accepted in clock t+1. Every later access to the new bank
-gets SLVERR, from bw_csr if the new bank is already the applied one when
-bw_csr checks the access, and otherwise from bw_beam. An access to the old bank
-gets SLVERR from bw_beam while the old bank's bit is 1 in the clock of the
-accept. A refused access leaves the codebook unchanged.
+When the commit applies in clock t, in clock t+1 the bit of the bank of the
+last period that opened before t is high, even if the table was empty at t,
+and the bit of the new bank is still low. A write to the new bank that bw_beam
+accepts in clock t or earlier is carried out, and the period that opens in
+clock t loads the weight that it wrote. No access is accepted in clock t+1.
+Every later access to the new bank gets SLVERR, from bw_csr if the new bank is
+already the applied one when bw_csr checks the access, and otherwise from
+bw_beam. An access to the old bank gets SLVERR from bw_beam while the old
+bank's bit is 1 in the clock of the accept. A refused access leaves the
+codebook unchanged.
 
-A swap that is committed while the block is disabled and the table still
-holds periods changes the applied bank at once, while the old bank stays busy
-as the bank of the most recently opened period. Both banks then refuse every
-access until the period table is empty, or until a period opens with the
-new bank and the old bank falls as above.
+A swap that is committed while the block is disabled applies in clock a
+without opening a period (see Commands). Every access to the new bank that
+bw_csr checks in clock a+1 or later gets SLVERR from bw_csr. bw_csr checks a
+read in the clock of its ``ar`` handshake, and a write in every clock from the
+first in which it could take effect as a register write until it is passed to
+bw_beam. The old bank's bit falls in clock a+2 if no open period still reads
+the old bank by then (a period reads it until its weights are ready, its
+``sop`` has entered bw_beam or its entry is freed), and otherwise in the first
+clock in which none of them holds it busy. It is already low if the period
+table is empty. An access to the old bank gets SLVERR from bw_beam if the old
+bank's bit is high in the clock of the accept, and is carried out otherwise.
+Until a period opens with the new bank after you enable the block, the new
+bank's bit is high only while an open period still reads that bank. It rises
+two clocks after that opening, as in the table. If a later commit selects the
+old bank again while the block is still disabled and the table still holds a
+period, the old bank's bit is high again from the second clock after that
+commit applies.
 
 Register map
 ~~~~~~~~~~~~

@@ -10,6 +10,7 @@ module bw_beam #(
     input  wire                                 clk,
     input  wire                                 rst,
     input  wire [              `BW_LOG2N_W-1:0] cfg_log2n,
+    input  wire                                 cfg_bank,
     input  wire [          `BW_TABLE_DEPTH-1:0] table_open,
     input  wire [`BW_TABLE_DEPTH*`BW_CFG_W-1:0] table_cfg,
     input  wire [    `BW_TABLE_DEPTH*LANES-1:0] table_mask,
@@ -156,6 +157,7 @@ module bw_beam #(
   ) u_loader (
       .clk        (clk),
       .rst        (rst),
+      .cfg_bank   (cfg_bank),
       .table_open (table_open),
       .table_cfg  (table_cfg),
       .sop_take   (take),

@@ -8,6 +8,7 @@ module bw_beam_loader #(
 ) (
     input  wire                                 clk,
     input  wire                                 rst,
+    input  wire                                 cfg_bank,
     input  wire [          `BW_TABLE_DEPTH-1:0] table_open,
     input  wire [`BW_TABLE_DEPTH*`BW_CFG_W-1:0] table_cfg,
     input  wire                                 sop_take,
@@ -73,20 +74,29 @@ module bw_beam_loader #(
   // Remember the bank of the newest period
   reg              last_valid_reg;
   reg              last_bank_reg;
+  reg              applied_bank_reg;
 
-  // The entry that opened last clock is already the newest
+  // The entry that opened last clock is already the newest. Its bank stays in
+  // use only while the applied bank of the clock before still selects it,
+  // because a commit made while the block is disabled moves the next period
+  // to the other bank without opening one.
   wire [DEPTH-1:0] reading = need_reg & table_open;
   wire             settling = |settling_reg;
   wire             newest_bank = settling ? |(settling_reg & entry_bank) : last_bank_reg;
-  wire             newest_open = (last_valid_reg || settling) && (|table_open);
+  wire             newest_applied = newest_bank == applied_bank_reg;
+  wire             newest_open = (last_valid_reg || settling) && (|table_open) && newest_applied;
 
   always @(posedge clk) begin
     if (rst) begin
-      last_valid_reg <= 1'b0;
-      last_bank_reg  <= 1'b0;
-    end else if (settling) begin
-      last_valid_reg <= 1'b1;
-      last_bank_reg  <= newest_bank;
+      last_valid_reg   <= 1'b0;
+      last_bank_reg    <= 1'b0;
+      applied_bank_reg <= 1'b0;
+    end else begin
+      applied_bank_reg <= cfg_bank;
+      if (settling) begin
+        last_valid_reg <= 1'b1;
+        last_bank_reg  <= newest_bank;
+      end
     end
   end
 

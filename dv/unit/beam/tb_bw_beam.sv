@@ -23,6 +23,7 @@ module tb_bw_beam;
   logic                   clk = 1'b0;
   logic                   rst;
   logic [            3:0] cfg_log2n;
+  logic                   cfg_bank;
   logic [      DEPTH-1:0] table_open;
   logic [DEPTH*CFG_W-1:0] table_cfg;
   logic [DEPTH*LANES-1:0] table_mask;
@@ -60,6 +61,7 @@ module tb_bw_beam;
       .clk            (clk),
       .rst            (rst),
       .cfg_log2n      (cfg_log2n),
+      .cfg_bank       (cfg_bank),
       .table_open     (table_open),
       .table_cfg      (table_cfg),
       .table_mask     (table_mask),
@@ -124,6 +126,7 @@ module tb_bw_beam;
   bit      [DEPTH-1:0] settling;
   bit                  last_valid;
   bit                  last_bank;
+  bit                  applied_before;
   bit      [TAG_W-1:0] target;
   bit                  staged;
   bit      [TAG_W-1:0] staged_tag;
@@ -154,21 +157,22 @@ module tb_bw_beam;
   bit                  host_refused;
 
   function automatic void model_reset();
-    open_seen    = '0;
-    need         = '0;
-    settling     = '0;
-    last_valid   = 1'b0;
-    last_bank    = 1'b0;
-    target       = '0;
-    staged       = 1'b0;
-    staged_tag   = '0;
-    loading      = 1'b0;
-    active_ready = 1'b0;
-    active_mask  = '0;
-    active_shift = '0;
-    frame_open   = 1'b0;
-    frame_tag    = '0;
-    frame_flag   = 1'b0;
+    open_seen      = '0;
+    need           = '0;
+    settling       = '0;
+    last_valid     = 1'b0;
+    last_bank      = 1'b0;
+    applied_before = 1'b0;
+    target         = '0;
+    staged         = 1'b0;
+    staged_tag     = '0;
+    loading        = 1'b0;
+    active_ready   = 1'b0;
+    active_mask    = '0;
+    active_shift   = '0;
+    frame_open     = 1'b0;
+    frame_tag      = '0;
+    frame_flag     = 1'b0;
     expected.delete();
     answers.delete();
   endfunction
@@ -183,7 +187,7 @@ module tb_bw_beam;
         newest_bank  = entry_bank[entry];
       end
     end
-    if (newest_valid && (|table_open)) busy[newest_bank] = 1'b1;
+    if (newest_valid && (|table_open) && newest_bank == applied_before) busy[newest_bank] = 1'b1;
     for (int entry = 0; entry < DEPTH; entry++) begin
       if (need[entry] && table_open[entry]) busy[entry_bank[entry]] = 1'b1;
     end
@@ -328,9 +332,10 @@ module tb_bw_beam;
       staged_tag     = load_tag;
       staged_weights = load_weights;
     end
-    need      = need_next;
-    settling  = rise;
-    open_seen = table_open;
+    need           = need_next;
+    settling       = rise;
+    open_seen      = table_open;
+    applied_before = cfg_bank;
   endtask
 
   // Compare the outputs of this clock with the model
@@ -538,10 +543,12 @@ module tb_bw_beam;
     return data;
   endfunction
 
-  // Open an entry with stale settings, and write them one clock later
+  // Open an entry with stale settings, and write them one clock later. The
+  // entry's bank is applied from the clock of the opening, as by a commit there.
   task automatic open_entry(period_t period);
     bit [CFG_W-1:0] cfg;
     table_open[period.tag] = 1'b1;
+    cfg_bank = period.bank;
     table_cfg[period.tag*CFG_W+:CFG_W] = {8{$urandom}};
     @(negedge clk);
     cfg = {8{$urandom}};
@@ -641,6 +648,7 @@ module tb_bw_beam;
     s_valid = 1'b0;
     s_sop = 1'b0;
     table_open = '0;
+    cfg_bank = 1'b0;
     repeat (3) @(negedge clk);
     rst = 1'b0;
   endtask
@@ -658,6 +666,7 @@ module tb_bw_beam;
     s_index    = '0;
     s_data     = '0;
     table_open = '0;
+    cfg_bank   = 1'b0;
     table_cfg  = '0;
     table_mask = '0;
     cb_valid   = 1'b0;
@@ -803,6 +812,48 @@ module tb_bw_beam;
       $error("the codebook writes did not meet the openings as planned");
       errors++;
     end
+
+    // Bank swaps while the block is disabled, with bank 0 periods in the table at
+    // N = 1,024. The last entry opens while the period before it still runs, so
+    // its load waits for that sop. cfg_bank then changes without an opening.
+    // Bank 0 stays busy only while that load reads it or while cfg_bank of the
+    // clock before selects it, and bank 1 is never busy.
+    for (int index = 0; index < 3; index++) begin
+      plan.push_back(make_period(tag, 1'b0, n, (index == 2) ? 5 * n / 4 : n / 2));
+      tag = (tag + 1) % DEPTH;
+    end
+    fork
+      play();
+      begin
+        wait_play(7 * n / 8);
+        $display("beam: bank 1 applied while the last bank 0 period waits for its load");
+        cfg_bank = 1'b1;
+        wait_play(7 * n / 8 + 10);
+        host_access(1'b1, 1'b0, 9, 0, 4, random_weight(0), 1);
+        host_access(1'b1, 1'b1, 9, 0, 4, random_weight(0), 0);
+        wait_play(n + LOAD_CLOCKS + 20);
+        $display("beam: bank 0 free once its last load has finished");
+        host_access(1'b1, 1'b0, 9, 1, 4, random_weight(0), 0);
+        host_access(1'b0, 1'b0, 9, 1, 4, 32'd0, 0);
+        wait_play(n + LOAD_CLOCKS + 60);
+        $display("beam: bank 0 applied again");
+        cfg_bank = 1'b0;
+        wait_play(n + LOAD_CLOCKS + 62);
+        host_access(1'b1, 1'b0, 9, 2, 4, random_weight(0), 1);
+        host_access(1'b1, 1'b1, 9, 2, 4, random_weight(0), 0);
+        wait_play(n + LOAD_CLOCKS + 100);
+        $display("beam: accesses in the clock of a swap and in the clock after it");
+        cfg_bank = 1'b1;
+        host_access(1'b1, 1'b0, 9, 3, 4, random_weight(0), 1, 1'b1);
+        wait_play(n + LOAD_CLOCKS + 120);
+        cfg_bank = 1'b0;
+        wait_play(n + LOAD_CLOCKS + 130);
+        cfg_bank = 1'b1;
+        @(negedge clk);
+        host_access(1'b1, 1'b0, 9, 3, 5, random_weight(0), 0, 1'b1);
+      end
+    join
+    idle_check();
 
     // Slot 0 sums to exactly -2^30, which rounds to the limit without a clip, then
     // to 2^15 below it, which clips
