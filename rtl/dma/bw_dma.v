@@ -7,6 +7,7 @@ module bw_dma #(
     parameter PATH_DEPTH  = 128,
     parameter DRAIN_DEPTH = 256,
     parameter SNAP_DEPTH  = 512,
+    parameter COH_DEPTH   = 256,
     parameter BODY_BEATS  = `BW_BODY_BEATS
 ) (
     input  wire                                    clk,
@@ -27,6 +28,11 @@ module bw_dma #(
     input  wire                                    s_drain_first,
     input  wire                                    s_drain_last,
     input  wire [                   `BW_REC_W-1:0] s_drain_data,
+    input  wire                                    s_coh_valid,
+    output wire                                    s_coh_ready,
+    input  wire                                    s_coh_first,
+    input  wire                                    s_coh_last,
+    input  wire [                   `BW_REC_W-1:0] s_coh_data,
     input  wire                                    s_win_valid,
     input  wire                                    s_win_sop,
     input  wire [                   `BW_TAG_W-1:0] s_win_tag,
@@ -60,6 +66,7 @@ module bw_dma #(
     output wire [         `BW_DMA_CHANNELS*32-1:0] ring_admit,
     output wire [         `BW_DMA_CHANNELS*32-1:0] ring_drops,
     output wire [            `BW_DMA_CHANNELS-1:0] ring_stopped,
+    output wire [                            31:0] coh_written,
     output wire                                    event_error,
     output wire [                             1:0] error_channel,
     output wire [                             1:0] error_resp,
@@ -68,7 +75,7 @@ module bw_dma #(
 
   localparam CHANNELS = `BW_DMA_CHANNELS;
   localparam ENTRIES = `BW_SNAP_MAX;
-  localparam SOURCES = 2 + ENTRIES;
+  localparam SOURCES = 3 + ENTRIES;
   localparam REC_W = `BW_REC_W;
   localparam AVAIL_W = 10;
   localparam ORDER_DEPTH = 16;
@@ -76,17 +83,19 @@ module bw_dma #(
   localparam PATH_COUNT_W = $clog2(PATH_DEPTH + 1);
   localparam DRAIN_COUNT_W = $clog2(DRAIN_DEPTH + 1);
   localparam SNAP_COUNT_W = $clog2(SNAP_DEPTH + 1);
+  localparam COH_COUNT_W = $clog2(COH_DEPTH + 1);
   localparam ORDER_COUNT_W = $clog2(ORDER_DEPTH + 1);
+
+  // Wide enough for every record that a ring below 2^31 bytes holds
+  localparam OPEN_W = 33 - $clog2(RECORD_BEATS * 32);
 
   localparam CH_PATH = 0;
   localparam CH_DRAIN = 1;
   localparam CH_SNAP = 2;
+  localparam CH_COH = 3;
+  localparam SNAP_FIRST = 2;
+  localparam COH_SOURCE = SOURCES - 1;
   localparam SNAP_SHORT = 18;
-
-  // Drain input states
-  localparam [1:0] DRAIN_IDLE = 2'd0;
-  localparam [1:0] DRAIN_PASS = 2'd1;
-  localparam [1:0] DRAIN_DISCARD = 2'd2;
 
   integer                     source;
 
@@ -110,10 +119,10 @@ module bw_dma #(
   wire    [   CHANNELS*5-1:0] cand_len;
   wire    [   CHANNELS*5-1:0] cand_records;
   wire    [   CHANNELS*3-1:0] cand_source;
+  wire    [      SOURCES-1:0] discard_source;
 
   wire    [      SOURCES-1:0] fifo_push;
   wire    [      SOURCES-1:0] fifo_ready;
-  wire    [SOURCES*REC_W-1:0] fifo_in;
   wire    [      SOURCES-1:0] fifo_valid;
   wire    [      SOURCES-1:0] fifo_pop;
   wire    [SOURCES*REC_W-1:0] fifo_out;
@@ -122,19 +131,22 @@ module bw_dma #(
   reg     [              4:0] taken_reg       [ 0:SOURCES-1];
   reg     [             31:0] drops_reg       [0:CHANNELS-1];
 
+  // Open coherent records
+  reg     [       OPEN_W-1:0] coh_open_reg;
+  reg                         coh_counted_reg;
+  reg     [             31:0] coh_written_reg;
+  wire                        coh_commit;
+  wire                        coh_stop;
+  wire    [       OPEN_W-1:0] coh_lost;
+
   // Path input
   reg                         path_valid_reg;
   reg     [        REC_W-1:0] path_data_reg;
 
-  // Drain input
-  reg     [              1:0] drain_state_reg;
-  reg                         drain_ready;
-  wire                        drain_fire;
-  wire                        drain_open;
-
   // FIFO levels
   wire    [ PATH_COUNT_W-1:0] path_count;
   wire    [DRAIN_COUNT_W-1:0] drain_count;
+  wire    [  COH_COUNT_W-1:0] coh_count;
   wire    [ORDER_COUNT_W-1:0] order_count;
   wire    [      ENTRIES-1:0] snap_empty;
   wire                        order_ready;
@@ -152,6 +164,20 @@ module bw_dma #(
   wire    [      ENTRIES-1:0] snap_short;
   reg     [SOURCES*REC_W-1:0] bus_data;
 
+  // Channel of each FIFO
+  function integer owner;
+    input integer source_index;
+    begin
+      if (source_index < SNAP_FIRST) begin
+        owner = source_index;
+      end else if (source_index == COH_SOURCE) begin
+        owner = CH_COH;
+      end else begin
+        owner = CH_SNAP;
+      end
+    end
+  endfunction
+
   // Register the path records
   always @(posedge clk) begin
     if (rst) begin
@@ -166,56 +192,55 @@ module bw_dma #(
   end
 
   assign admit[CH_PATH] = path_valid_reg && running[CH_PATH] && fifo_ready[0] && room[CH_PATH];
-  assign drop[CH_PATH] = path_valid_reg && !admit[CH_PATH];
-  assign fifo_push[0] = admit[CH_PATH];
-  assign fifo_in[0*REC_W+:REC_W] = path_data_reg;
+  assign drop[CH_PATH]  = path_valid_reg && !admit[CH_PATH];
+  assign fifo_push[0]   = admit[CH_PATH];
 
-  // Decide a drain record at its first beat
-  assign drain_open = running[CH_DRAIN] && room[CH_DRAIN];
+  // Drain and coherent records, decided at their first beats
+  bw_dma_stream #(
+      .WIDTH(REC_W),
+      .DEPTH(DRAIN_DEPTH)
+  ) u_drain (
+      .clk       (clk),
+      .rst       (rst),
+      .running   (running[CH_DRAIN]),
+      .room      (room[CH_DRAIN]),
+      .s_valid   (s_drain_valid),
+      .s_ready   (s_drain_ready),
+      .s_first   (s_drain_first),
+      .s_last    (s_drain_last),
+      .s_data    (s_drain_data),
+      .admit     (admit[CH_DRAIN]),
+      .drop      (drop[CH_DRAIN]),
+      .fifo_push (fifo_push[1]),
+      .fifo_ready(fifo_ready[1]),
+      .m_valid   (fifo_valid[1]),
+      .m_ready   (fifo_pop[1]),
+      .m_data    (fifo_out[1*REC_W+:REC_W]),
+      .count     (drain_count)
+  );
 
-  always @(*) begin
-    case (drain_state_reg)
-      DRAIN_IDLE: drain_ready = (s_drain_first && drain_open) ? fifo_ready[1] : 1'b1;
-      DRAIN_PASS: drain_ready = running[CH_DRAIN] ? fifo_ready[1] : 1'b1;
-      default:    drain_ready = 1'b1;
-    endcase
-  end
-
-  assign s_drain_ready = drain_ready;
-  assign drain_fire = s_drain_valid && drain_ready;
-  assign admit[CH_DRAIN] = drain_fire && (drain_state_reg == DRAIN_IDLE) && s_drain_first &&
-      drain_open;
-  assign drop[CH_DRAIN] = drain_fire && (drain_state_reg == DRAIN_IDLE) && s_drain_first &&
-      !drain_open;
-  assign fifo_push[1] = admit[CH_DRAIN] ||
-      (drain_fire && (drain_state_reg == DRAIN_PASS) && running[CH_DRAIN]);
-  assign fifo_in[1*REC_W+:REC_W] = s_drain_data;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      drain_state_reg <= DRAIN_IDLE;
-    end else begin
-      case (drain_state_reg)
-        DRAIN_IDLE: begin
-          if (drain_fire && s_drain_first && !s_drain_last) begin
-            drain_state_reg <= drain_open ? DRAIN_PASS : DRAIN_DISCARD;
-          end
-        end
-        DRAIN_PASS: begin
-          if (drain_fire && s_drain_last) begin
-            drain_state_reg <= DRAIN_IDLE;
-          end else if (!running[CH_DRAIN]) begin
-            drain_state_reg <= DRAIN_DISCARD;
-          end
-        end
-        default: begin
-          if (drain_fire && s_drain_last) begin
-            drain_state_reg <= DRAIN_IDLE;
-          end
-        end
-      endcase
-    end
-  end
+  bw_dma_stream #(
+      .WIDTH(REC_W),
+      .DEPTH(COH_DEPTH)
+  ) u_coh (
+      .clk       (clk),
+      .rst       (rst),
+      .running   (running[CH_COH]),
+      .room      (room[CH_COH]),
+      .s_valid   (s_coh_valid),
+      .s_ready   (s_coh_ready),
+      .s_first   (s_coh_first),
+      .s_last    (s_coh_last),
+      .s_data    (s_coh_data),
+      .admit     (admit[CH_COH]),
+      .drop      (drop[CH_COH]),
+      .fifo_push (fifo_push[COH_SOURCE]),
+      .fifo_ready(fifo_ready[COH_SOURCE]),
+      .m_valid   (fifo_valid[COH_SOURCE]),
+      .m_ready   (fifo_pop[COH_SOURCE]),
+      .m_data    (fifo_out[COH_SOURCE*REC_W+:REC_W]),
+      .count     (coh_count)
+  );
 
   // Snapshots
   bw_dma_snap #(
@@ -247,7 +272,7 @@ module bw_dma #(
       .admit           (snap_admit),
       .drop            (snap_drop),
       .admit_entry     (snap_entry),
-      .fifo_pop        (fifo_pop[SOURCES-1:2] & fifo_valid[SOURCES-1:2]),
+      .fifo_pop        (fifo_pop[COH_SOURCE-1:SNAP_FIRST] & fifo_valid[COH_SOURCE-1:SNAP_FIRST]),
       .fifo_write      (snap_write),
       .fifo_data       (snap_data),
       .order_pop       (order_pop && order_valid),
@@ -258,8 +283,7 @@ module bw_dma #(
 
   assign admit[CH_SNAP] = snap_admit;
   assign drop[CH_SNAP] = snap_drop;
-  assign fifo_push[SOURCES-1:2] = snap_write;
-  assign fifo_in[SOURCES*REC_W-1:2*REC_W] = snap_data;
+  assign fifo_push[COH_SOURCE-1:SNAP_FIRST] = snap_write;
 
   // Record FIFOs
 
@@ -271,26 +295,11 @@ module bw_dma #(
       .rst    (rst),
       .s_valid(fifo_push[0]),
       .s_ready(fifo_ready[0]),
-      .s_data (fifo_in[0*REC_W+:REC_W]),
+      .s_data (path_data_reg),
       .m_valid(fifo_valid[0]),
       .m_ready(fifo_pop[0]),
       .m_data (fifo_out[0*REC_W+:REC_W]),
       .count  (path_count)
-  );
-
-  bw_fifo #(
-      .WIDTH(REC_W),
-      .DEPTH(DRAIN_DEPTH)
-  ) u_drain_fifo (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(fifo_push[1]),
-      .s_ready(fifo_ready[1]),
-      .s_data (fifo_in[1*REC_W+:REC_W]),
-      .m_valid(fifo_valid[1]),
-      .m_ready(fifo_pop[1]),
-      .m_data (fifo_out[1*REC_W+:REC_W]),
-      .count  (drain_count)
   );
 
   genvar index;
@@ -306,7 +315,7 @@ module bw_dma #(
           .rst    (rst),
           .s_valid(fifo_push[2+index]),
           .s_ready(fifo_ready[2+index]),
-          .s_data (fifo_in[(2+index)*REC_W+:REC_W]),
+          .s_data (snap_data[index*REC_W+:REC_W]),
           .m_valid(fifo_valid[2+index]),
           .m_ready(fifo_pop[2+index]),
           .m_data (fifo_out[(2+index)*REC_W+:REC_W]),
@@ -340,7 +349,11 @@ module bw_dma #(
   assign channel_empty[CH_PATH] = (path_count == {PATH_COUNT_W{1'b0}});
   assign channel_empty[CH_DRAIN] = (drain_count == {DRAIN_COUNT_W{1'b0}});
   assign channel_empty[CH_SNAP] = (&snap_empty) && (order_count == {ORDER_COUNT_W{1'b0}});
-  assign fifo_pop = bus_pop | {{ENTRIES{discard[CH_SNAP]}}, discard[CH_DRAIN], discard[CH_PATH]};
+  assign channel_empty[CH_COH] = (coh_count == {COH_COUNT_W{1'b0}});
+  assign discard_source = {
+    discard[CH_COH], {ENTRIES{discard[CH_SNAP]}}, discard[CH_DRAIN], discard[CH_PATH]
+  };
+  assign fifo_pop = bus_pop | discard_source;
 
   // Beats in each FIFO not yet given to a burst. A grant is taken off a clock
   // later, to keep the subtraction off the grant path, so the count reads
@@ -348,15 +361,19 @@ module bw_dma #(
   // only asks whether any beat is left, which it compares against them.
   always @(posedge clk) begin
     for (source = 0; source < SOURCES; source = source + 1) begin
-      if (rst || flush[(source<2)?source : CH_SNAP]) begin
+      if (rst || flush[owner(source)]) begin
         avail_reg[source] <= {AVAIL_W{1'b0}};
         taken_reg[source] <= 5'd0;
       end else begin
         avail_reg[source] <= avail_reg[source] + {{(AVAIL_W - 1) {1'b0}}, fifo_push[source]} -
             {{(AVAIL_W - 5) {1'b0}}, taken_reg[source]};
-        taken_reg[source] <= (grant[(source < 2) ? source : CH_SNAP] &&
-            (cand_source[((source < 2) ? source : CH_SNAP)*3+:3] == source[2:0])) ?
-            cand_len[((source < 2) ? source : CH_SNAP)*5+:5] : 5'd0;
+        taken_reg[source] <= (grant[owner(
+            source
+        )] && (cand_source[owner(
+            source
+        )*3+:3] == source[2:0])) ? cand_len[owner(
+            source
+        )*5+:5] : 5'd0;
       end
     end
   end
@@ -389,9 +406,14 @@ module bw_dma #(
       // Hold a snapshot until its window has ended
       if (index == CH_SNAP) begin : g_snap_source
         assign source_valid = order_valid && snap_final[order_entry];
-        assign source_avail = avail_reg[2+order_entry];
-        assign source_taken = taken_reg[2+order_entry];
+        assign source_avail = avail_reg[3'd2+{1'b0, order_entry}];
+        assign source_taken = taken_reg[3'd2+{1'b0, order_entry}];
         assign cand_source[index*3+:3] = 3'd2 + {1'b0, order_entry};
+      end else if (index == CH_COH) begin : g_coh_source
+        assign source_valid = 1'b1;
+        assign source_avail = avail_reg[COH_SOURCE];
+        assign source_taken = taken_reg[COH_SOURCE];
+        assign cand_source[index*3+:3] = COH_SOURCE;
       end else begin : g_source
         assign source_valid = 1'b1;
         assign source_avail = avail_reg[index];
@@ -425,8 +447,9 @@ module bw_dma #(
   // Set the short bit of a snapshot header as it leaves
   always @(*) begin
     bus_data = fifo_out;
-    for (source = 2; source < SOURCES; source = source + 1) begin
-      bus_data[source*REC_W+SNAP_SHORT] = fifo_out[source*REC_W+SNAP_SHORT] || snap_short[source-2];
+    for (source = SNAP_FIRST; source < COH_SOURCE; source = source + 1) begin
+      bus_data[source*REC_W+SNAP_SHORT] = fifo_out[source*REC_W+SNAP_SHORT] ||
+          snap_short[source-SNAP_FIRST];
     end
   end
 
@@ -478,23 +501,69 @@ module bw_dma #(
       .error_addr    (error_addr)
   );
 
+  // Count the open coherent records, admitted and not yet passed by the write
+  // pointer. They are lost at a stop, or at the end of a restart unless a stop
+  // has counted them already.
+  assign coh_commit = commit_valid[CH_COH] && (commit_records[CH_COH*5+:5] != 5'd0);
+  assign coh_stop = event_error && (error_channel == `BW_DMA_CH_COH);
+  assign coh_lost = (coh_stop || (flush[CH_COH] && !coh_counted_reg)) ? coh_open_reg :
+      {OPEN_W{1'b0}};
+
+  always @(posedge clk) begin
+    if (rst) begin
+      coh_open_reg    <= {OPEN_W{1'b0}};
+      coh_counted_reg <= 1'b0;
+      coh_written_reg <= 32'd0;
+    end else begin
+      if (flush[CH_COH]) begin
+        coh_open_reg    <= {OPEN_W{1'b0}};
+        coh_counted_reg <= 1'b0;
+      end else begin
+        coh_open_reg <= coh_open_reg + {{(OPEN_W - 1) {1'b0}}, admit[CH_COH]} -
+            {{(OPEN_W - 1) {1'b0}}, coh_commit};
+        if (coh_stop) begin
+          coh_counted_reg <= 1'b1;
+        end
+      end
+      if (coh_commit) begin
+        coh_written_reg <= coh_written_reg + 32'd1;
+      end
+    end
+  end
+
   // Count dropped records. The upper count steps at most once every 16
   // drops, so its increment is prepared a clock ahead and the late drop
   // decision only selects it.
   generate
     for (index = 0; index < CHANNELS; index = index + 1) begin : g_status
-      reg  [27:0] drops_high_next_reg;
-      wire [ 4:0] drops_low_sum;
+      if (index == CH_COH) begin : g_lost
+        wire [31:0] drops_lost;
 
-      assign drops_low_sum = {1'b0, drops_reg[index][3:0]} + {4'd0, drop[index]};
+        // The lost count comes from registers, so only the drop bit is late
+        assign drops_lost = drops_reg[index] + {{(32 - OPEN_W) {1'b0}}, coh_lost};
 
-      always @(posedge clk) begin
-        drops_high_next_reg <= drops_reg[index][31:4] + 28'd1;
-        if (rst) begin
-          drops_reg[index] <= 32'd0;
-        end else begin
-          drops_reg[index] <= {drops_low_sum[4] ? drops_high_next_reg : drops_reg[index][31:4],
-                               drops_low_sum[3:0]};
+        always @(posedge clk) begin
+          if (rst) begin
+            drops_reg[index] <= 32'd0;
+          end else begin
+            drops_reg[index] <= drops_lost + {31'd0, drop[index]};
+          end
+        end
+      end else begin : g_plain
+        reg  [27:0] drops_high_next_reg;
+        wire [ 4:0] drops_low_sum;
+
+        assign drops_low_sum = {1'b0, drops_reg[index][3:0]} + {4'd0, drop[index]};
+
+        always @(posedge clk) begin
+          drops_high_next_reg <= drops_reg[index][31:4] + 28'd1;
+          if (rst) begin
+            drops_reg[index] <= 32'd0;
+          end else begin
+            drops_reg[index] <= {
+              drops_low_sum[4] ? drops_high_next_reg : drops_reg[index][31:4], drops_low_sum[3:0]
+            };
+          end
         end
       end
 
@@ -505,5 +574,6 @@ module bw_dma #(
   assign ring_write   = write_ptr;
   assign ring_admit   = admit_ptr;
   assign ring_stopped = stopped;
+  assign coh_written  = coh_written_reg;
 
 endmodule

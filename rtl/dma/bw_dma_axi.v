@@ -1,18 +1,18 @@
 // Record writer AXI4 master
 
 module bw_dma_axi #(
-    parameter SOURCES = 6
+    parameter SOURCES = 7
 ) (
     input  wire                   clk,
     input  wire                   rst,
-    input  wire [            2:0] cmd_restart,
-    input  wire [            2:0] cand_valid,
-    input  wire [            2:0] cand_planning,
-    input  wire [       3*59-1:0] cand_addr,
-    input  wire [        3*5-1:0] cand_len,
-    input  wire [        3*5-1:0] cand_records,
-    input  wire [        3*3-1:0] cand_source,
-    output reg  [            2:0] grant,
+    input  wire [            3:0] cmd_restart,
+    input  wire [            3:0] cand_valid,
+    input  wire [            3:0] cand_planning,
+    input  wire [       4*59-1:0] cand_addr,
+    input  wire [        4*5-1:0] cand_len,
+    input  wire [        4*5-1:0] cand_records,
+    input  wire [        4*3-1:0] cand_source,
+    output reg  [            3:0] grant,
     input  wire [    SOURCES-1:0] src_valid,
     input  wire [SOURCES*256-1:0] src_data,
     output reg  [    SOURCES-1:0] src_ready,
@@ -34,21 +34,20 @@ module bw_dma_axi #(
     output wire                   m_axi_bready,
     input  wire [            3:0] m_axi_bid,
     input  wire [            1:0] m_axi_bresp,
-    output reg  [            2:0] commit_valid,
-    output wire [        3*5-1:0] commit_records,
-    output wire [            2:0] running,
-    output wire [            2:0] stopped,
-    input  wire [            2:0] channel_empty,
-    output wire [            2:0] discard,
-    output wire [            2:0] flush,
+    output reg  [            3:0] commit_valid,
+    output wire [        4*5-1:0] commit_records,
+    output wire [            3:0] running,
+    output wire [            3:0] stopped,
+    input  wire [            3:0] channel_empty,
+    output wire [            3:0] discard,
+    output wire [            3:0] flush,
     output wire                   event_error,
     output wire [            1:0] error_channel,
     output wire [            1:0] error_resp,
     output wire [           63:0] error_addr
 );
 
-  localparam CHANNELS = 3;
-  localparam CHANNEL_SLOTS = 4;
+  localparam CHANNELS = 4;
   localparam SOURCE_SLOTS = 8;
   localparam ADDR_W = 59;
   localparam OUTSTANDING = 8;
@@ -60,6 +59,8 @@ module bw_dma_axi #(
   localparam WQ_W = 3 + 4;
   localparam [COUNT_W-1:0] COUNT_FULL = OUTSTANDING;
   localparam [COUNT_W-1:0] WQ_FULL = WQ_DEPTH;
+  localparam [2:0] SNAP_FIRST = 3'd2;
+  localparam [2:0] COH_SOURCE = SOURCES - 1;
 
   // Fixed burst attributes
   localparam [2:0] AXI_SIZE_32 = 3'd5;
@@ -73,64 +74,64 @@ module bw_dma_axi #(
   localparam [1:0] MODE_FLUSH = 2'd2;
   localparam [1:0] MODE_RESUME = 2'd3;
 
-  integer                     channel;
+  integer                    channel;
 
-  reg     [              1:0] mode_reg            [     0:CHANNELS-1];
-  reg     [     CHANNELS-1:0] stopped_reg;
-  reg     [      COUNT_W-1:0] outstanding_reg     [     0:CHANNELS-1];
-  reg     [      COUNT_W-1:0] data_pending_reg    [     0:CHANNELS-1];
-  reg     [      TRACK_W-1:0] track_mem           [0:CHANNEL_SLOTS-1] [0:OUTSTANDING-1];
-  reg     [  TRACK_PTR_W-1:0] track_head_reg      [0:CHANNEL_SLOTS-1];
-  reg     [  TRACK_PTR_W-1:0] track_tail_reg      [0:CHANNEL_SLOTS-1];
+  reg     [             1:0] mode_reg            [    0:CHANNELS-1];
+  reg     [    CHANNELS-1:0] stopped_reg;
+  reg     [     COUNT_W-1:0] outstanding_reg     [    0:CHANNELS-1];
+  reg     [     COUNT_W-1:0] data_pending_reg    [    0:CHANNELS-1];
+  reg     [     TRACK_W-1:0] track_mem           [    0:CHANNELS-1] [0:OUTSTANDING-1];
+  reg     [ TRACK_PTR_W-1:0] track_head_reg      [    0:CHANNELS-1];
+  reg     [ TRACK_PTR_W-1:0] track_tail_reg      [    0:CHANNELS-1];
 
-  reg                         awvalid_reg;
-  reg     [       ADDR_W-1:0] awaddr_reg;
-  reg     [              3:0] awlen_reg;
-  reg     [              1:0] awid_reg;
+  reg                        awvalid_reg;
+  reg     [      ADDR_W-1:0] awaddr_reg;
+  reg     [             3:0] awlen_reg;
+  reg     [             1:0] awid_reg;
 
-  reg     [         WQ_W-1:0] wq_mem              [     0:WQ_DEPTH-1];
-  reg     [     WQ_PTR_W-1:0] wq_head_reg;
-  reg     [     WQ_PTR_W-1:0] wq_tail_reg;
-  reg     [      COUNT_W-1:0] wq_count_reg;
-  reg     [              3:0] beat_reg;
-  reg                         wvalid_reg;
-  reg     [            255:0] wdata_reg;
-  reg                         wlast_reg;
+  reg     [        WQ_W-1:0] wq_mem              [    0:WQ_DEPTH-1];
+  reg     [    WQ_PTR_W-1:0] wq_head_reg;
+  reg     [    WQ_PTR_W-1:0] wq_tail_reg;
+  reg     [     COUNT_W-1:0] wq_count_reg;
+  reg     [             3:0] beat_reg;
+  reg                        wvalid_reg;
+  reg     [           255:0] wdata_reg;
+  reg                        wlast_reg;
 
-  reg                         b_valid_reg;
-  reg     [              1:0] b_id_reg;
-  reg                         b_id_high_reg;
-  reg     [              1:0] b_resp_reg;
+  reg                        b_valid_reg;
+  reg     [             1:0] b_id_reg;
+  reg                        b_id_high_reg;
+  reg     [             1:0] b_resp_reg;
 
-  reg                         event_error_reg;
-  reg     [              1:0] error_channel_reg;
-  reg     [              1:0] error_resp_reg;
-  reg     [       ADDR_W-1:0] error_addr_reg;
+  reg                        event_error_reg;
+  reg     [             1:0] error_channel_reg;
+  reg     [             1:0] error_resp_reg;
+  reg     [      ADDR_W-1:0] error_addr_reg;
 
-  reg     [              1:0] grant_channel;
-  reg                         grant_any;
-  reg     [     CHANNELS-1:0] eligible;
-  reg     [     CHANNELS-1:0] pending;
-  reg     [          3*5-1:0] commit_records_next;
+  reg     [             1:0] grant_channel;
+  reg                        grant_any;
+  reg     [    CHANNELS-1:0] eligible;
+  reg     [    CHANNELS-1:0] pending;
+  reg     [  CHANNELS*5-1:0] commit_records_next;
 
-  wire    [       ADDR_W-1:0] channel_addr        [0:CHANNEL_SLOTS-1];
-  wire    [              4:0] channel_len         [0:CHANNEL_SLOTS-1];
-  wire    [              4:0] channel_records     [0:CHANNEL_SLOTS-1];
-  wire    [              2:0] channel_source      [0:CHANNEL_SLOTS-1];
-  wire    [            255:0] source_data         [ 0:SOURCE_SLOTS-1];
-  wire    [ SOURCE_SLOTS-1:0] source_valid;
-  wire    [CHANNEL_SLOTS-1:0] stopped_slot;
-  wire                        aw_free;
-  wire                        wq_free;
-  wire    [         WQ_W-1:0] wq_head;
-  wire    [              2:0] w_source;
-  wire    [              3:0] w_last_beat;
-  wire                        w_source_valid;
-  wire                        w_load;
-  wire                        w_done;
-  wire                        b_fire;
-  wire                        b_ok;
-  wire    [      TRACK_W-1:0] b_track;
+  wire    [      ADDR_W-1:0] channel_addr        [    0:CHANNELS-1];
+  wire    [             4:0] channel_len         [    0:CHANNELS-1];
+  wire    [             4:0] channel_records     [    0:CHANNELS-1];
+  wire    [             2:0] channel_source      [    0:CHANNELS-1];
+  wire    [           255:0] source_data         [0:SOURCE_SLOTS-1];
+  wire    [SOURCE_SLOTS-1:0] source_valid;
+  wire    [             1:0] w_channel;
+  wire                       aw_free;
+  wire                       wq_free;
+  wire    [        WQ_W-1:0] wq_head;
+  wire    [             2:0] w_source;
+  wire    [             3:0] w_last_beat;
+  wire                       w_source_valid;
+  wire                       w_load;
+  wire                       w_done;
+  wire                       b_fire;
+  wire                       b_ok;
+  wire    [     TRACK_W-1:0] b_track;
 
   // Channel status
   genvar index;
@@ -163,16 +164,9 @@ module bw_dma_axi #(
     end
   endgenerate
 
-  // Pad the channel vectors to a power of two
-  assign channel_addr[3]    = {ADDR_W{1'b0}};
-  assign channel_len[3]     = 5'd0;
-  assign channel_records[3] = 5'd0;
-  assign channel_source[3]  = 3'd0;
-  assign stopped_slot       = {1'b0, stopped_reg};
-
-  // Pick one burst, path first
-  assign aw_free            = !awvalid_reg || m_axi_awready;
-  assign wq_free            = (wq_count_reg != WQ_FULL);
+  // Pick one burst: path, drain, coherent, then snapshot
+  assign aw_free = !awvalid_reg || m_axi_awready;
+  assign wq_free = (wq_count_reg != WQ_FULL);
 
   // A channel that plans a burst for waiting beats holds off the lower ones,
   // so that its planning clocks do not let them in
@@ -183,9 +177,10 @@ module bw_dma_axi #(
     end
     eligible[0]   = cand_valid[0] && pending[0];
     eligible[1]   = cand_valid[1] && pending[1] && !pending[0];
-    eligible[2]   = cand_valid[2] && pending[2] && !pending[0] && !pending[1];
+    eligible[3]   = cand_valid[3] && pending[3] && !pending[0] && !pending[1];
+    eligible[2]   = cand_valid[2] && pending[2] && !pending[0] && !pending[1] && !pending[3];
     grant_any     = aw_free && wq_free && (eligible != {CHANNELS{1'b0}});
-    grant_channel = eligible[0] ? 2'd0 : (eligible[1] ? 2'd1 : 2'd2);
+    grant_channel = eligible[0] ? 2'd0 : (eligible[1] ? 2'd1 : (eligible[3] ? 2'd3 : 2'd2));
     grant         = {CHANNELS{1'b0}};
     if (grant_any) begin
       grant[grant_channel] = 1'b1;
@@ -217,6 +212,8 @@ module bw_dma_axi #(
   assign w_load = (wq_count_reg != {COUNT_W{1'b0}}) && w_source_valid &&
       (!wvalid_reg || m_axi_wready);
   assign w_done = w_load && (beat_reg == w_last_beat);
+  assign w_channel = (w_source < SNAP_FIRST) ? w_source[1:0] :
+      ((w_source == COH_SOURCE) ? 2'd3 : 2'd2);
 
   always @(posedge clk) begin
     if (grant_any) begin
@@ -283,7 +280,7 @@ module bw_dma_axi #(
     end else begin
       b_valid_reg   <= m_axi_bvalid;
       b_id_reg      <= m_axi_bid[1:0];
-      b_id_high_reg <= (m_axi_bid[3:2] != 2'b00) || (m_axi_bid[1:0] == 2'b11);
+      b_id_high_reg <= (m_axi_bid[3:2] != 2'b00);
       b_resp_reg    <= m_axi_bresp;
     end
   end
@@ -303,11 +300,11 @@ module bw_dma_axi #(
 
   always @(*) begin
     commit_valid        = {CHANNELS{1'b0}};
-    commit_records_next = {3 * 5{1'b0}};
+    commit_records_next = {CHANNELS * 5{1'b0}};
     for (channel = 0; channel < CHANNELS; channel = channel + 1) begin
       commit_records_next[channel*5+:5] = b_track[4:0];
     end
-    if (b_fire && b_ok && !stopped_slot[b_id_reg]) begin
+    if (b_fire && b_ok && !stopped_reg[b_id_reg]) begin
       commit_valid[b_id_reg] = 1'b1;
     end
   end
@@ -317,7 +314,7 @@ module bw_dma_axi #(
   // Outstanding bursts and channel modes
   always @(posedge clk) begin
     if (rst) begin
-      for (channel = 0; channel < CHANNEL_SLOTS; channel = channel + 1) begin
+      for (channel = 0; channel < CHANNELS; channel = channel + 1) begin
         track_head_reg[channel] <= {TRACK_PTR_W{1'b0}};
         track_tail_reg[channel] <= {TRACK_PTR_W{1'b0}};
       end
@@ -334,8 +331,7 @@ module bw_dma_axi #(
             {{(COUNT_W - 1) {1'b0}}, (b_fire && (b_id_reg == channel[1:0]))};
         data_pending_reg[channel] <= data_pending_reg[channel] +
             {{(COUNT_W - 1) {1'b0}}, grant[channel]} -
-            {{(COUNT_W - 1) {1'b0}}, (w_done && (w_source == channel[2:0]))} -
-            {{(COUNT_W - 1) {1'b0}}, (w_done && (channel == 2) && (w_source > 3'd2))};
+            {{(COUNT_W - 1) {1'b0}}, (w_done && (w_channel == channel[1:0]))};
         if (grant[channel]) begin
           track_tail_reg[channel] <= track_tail_reg[channel] + 1'b1;
         end
@@ -367,7 +363,7 @@ module bw_dma_axi #(
         endcase
       end
 
-      if (b_fire && !b_ok && !stopped_slot[b_id_reg]) begin
+      if (b_fire && !b_ok && !stopped_reg[b_id_reg]) begin
         stopped_reg[b_id_reg] <= 1'b1;
       end
     end
@@ -381,8 +377,8 @@ module bw_dma_axi #(
       error_resp_reg    <= 2'b00;
       error_addr_reg    <= {ADDR_W{1'b0}};
     end else begin
-      event_error_reg <= b_fire && !b_ok && !stopped_slot[b_id_reg];
-      if (b_fire && !b_ok && !stopped_slot[b_id_reg]) begin
+      event_error_reg <= b_fire && !b_ok && !stopped_reg[b_id_reg];
+      if (b_fire && !b_ok && !stopped_reg[b_id_reg]) begin
         error_channel_reg <= b_id_reg;
         error_resp_reg    <= b_resp_reg;
         error_addr_reg    <= b_track[TRACK_W-1:5];

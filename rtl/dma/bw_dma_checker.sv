@@ -6,26 +6,31 @@ module bw_dma_checker #(
 ) (
     input logic         clk,
     input logic         rst,
-    input logic [191:0] cfg_ring_base,
-    input logic [ 95:0] cfg_ring_size,
-    input logic [  2:0] admit,
-    input logic [  2:0] drop,
-    input logic [  2:0] flush,
-    input logic [  2:0] running,
-    input logic [  2:0] stopped,
-    input logic [  2:0] grant,
-    input logic [ 14:0] cand_len,
-    input logic [  8:0] cand_source,
+    input logic [255:0] cfg_ring_base,
+    input logic [127:0] cfg_ring_size,
+    input logic [  3:0] admit,
+    input logic [  3:0] drop,
+    input logic [  3:0] flush,
+    input logic [  3:0] running,
+    input logic [  3:0] stopped,
+    input logic [  3:0] grant,
+    input logic [ 19:0] cand_len,
+    input logic [ 11:0] cand_source,
     input logic         order_valid,
     input logic [  1:0] order_entry,
     input logic         s_path_valid,
-    input logic [  5:0] fifo_push,
-    input logic [  5:0] fifo_ready,
+    input logic [  6:0] fifo_push,
+    input logic [  6:0] fifo_ready,
     input logic         s_drain_valid,
     input logic         s_drain_ready,
     input logic         s_drain_first,
     input logic         s_drain_last,
     input logic [255:0] s_drain_data,
+    input logic         s_coh_valid,
+    input logic         s_coh_ready,
+    input logic         s_coh_first,
+    input logic         s_coh_last,
+    input logic [255:0] s_coh_data,
     input logic         s_win_done_valid,
     input logic         release_valid,
     input logic         m_axi_awvalid,
@@ -42,31 +47,36 @@ module bw_dma_checker #(
     input logic         m_axi_bready,
     input logic [  3:0] m_axi_bid,
     input logic [  1:0] m_axi_bresp,
-    input logic [ 95:0] ring_write,
-    input logic [ 95:0] ring_admit,
-    input logic [ 95:0] ring_drops,
-    input logic [ 95:0] ring_size_reg,
-    input logic [ 95:0] ring_admit_offset,
-    input logic [ 95:0] ring_admit_plus,
-    input logic [ 95:0] ring_write_offset,
-    input logic [ 63:0] ring_write_plus,
-    input logic [ 59:0] source_avail,
-    input logic [ 29:0] source_taken,
-    input logic [  5:0] plan_state,
-    input logic [ 95:0] plan_issue_offset,
-    input logic [ 26:0] plan_left,
-    input logic [ 14:0] plan_len,
-    input logic [176:0] plan_addr,
+    input logic [127:0] ring_write,
+    input logic [127:0] ring_admit,
+    input logic [127:0] ring_drops,
+    input logic [ 31:0] coh_written,
+    input logic [ 31:0] coh_open,
+    input logic         coh_counted_reg,
+    input logic         event_error,
+    input logic [  1:0] error_channel,
+    input logic [127:0] ring_size_reg,
+    input logic [127:0] ring_admit_offset,
+    input logic [127:0] ring_admit_plus,
+    input logic [127:0] ring_write_offset,
+    input logic [ 95:0] ring_write_plus,
+    input logic [ 69:0] source_avail,
+    input logic [ 34:0] source_taken,
+    input logic [  7:0] plan_state,
+    input logic [127:0] plan_issue_offset,
+    input logic [ 35:0] plan_left,
+    input logic [ 19:0] plan_len,
+    input logic [235:0] plan_addr,
     input logic         aw_valid_reg,
     input logic [  3:0] aw_len_reg,
     input logic [  1:0] aw_id_reg,
-    input logic [  5:0] mode,
-    input logic [ 11:0] outstanding,
-    input logic [ 11:0] data_pending,
-    input logic [  8:0] track_head,
-    input logic [  8:0] track_tail,
+    input logic [  7:0] mode,
+    input logic [ 15:0] outstanding,
+    input logic [ 15:0] data_pending,
+    input logic [ 11:0] track_head,
+    input logic [ 11:0] track_tail,
     input logic [511:0] track_path,
-    input logic [119:0] track_records,
+    input logic [159:0] track_records,
     input logic [ 55:0] wq_entries,
     input logic [  2:0] wq_head,
     input logic [  2:0] wq_tail,
@@ -80,58 +90,84 @@ module bw_dma_checker #(
     input logic [  1:0] b_resp_reg
 );
 
-  localparam CHANNELS = 3;
+  localparam CHANNELS = 4;
+  localparam COH = 3;
   localparam logic [31:0] BLOCK_BEATS = BODY_BEATS + 1;
   localparam QUEUE = 16;
 
   // Shadow state of each channel since reset or its last restart
-  logic [32:0] unissued   [CHANNELS];
-  logic [32:0] unanswered [CHANNELS];
-  logic [32:0] uncommitted[CHANNELS];
-  logic        failed      [CHANNELS];
-  logic [ 7:0] okay_place  [CHANNELS];
-  logic [30:0] issue_record[CHANNELS];
-  logic [ 7:0] issue_beat  [CHANNELS];
-  logic [31:0] last_write  [CHANNELS];
-  logic [31:0] last_admit  [CHANNELS];
-  logic [ 4:0] b_len       [CHANNELS] [QUEUE];
-  logic [ 3:0] b_head      [CHANNELS];
-  logic [ 3:0] b_tail      [CHANNELS];
-  logic [ 4:0] w_len       [   QUEUE];
+  logic [32:0] unissued         [CHANNELS];
+  logic [32:0] unanswered       [CHANNELS];
+  logic [32:0] uncommitted      [CHANNELS];
+  logic        failed           [CHANNELS];
+  logic [ 7:0] okay_place       [CHANNELS];
+  logic [30:0] issue_record     [CHANNELS];
+  logic [ 7:0] issue_beat       [CHANNELS];
+  logic [31:0] last_write       [CHANNELS];
+  logic [31:0] last_admit       [CHANNELS];
+  logic [ 4:0] b_len            [CHANNELS] [QUEUE];
+  logic [ 3:0] b_head           [CHANNELS];
+  logic [ 3:0] b_tail           [CHANNELS];
+  logic [ 4:0] w_len            [   QUEUE];
   logic [ 3:0] w_head;
   logic [ 3:0] w_tail;
   logic [ 4:0] w_beat;
   logic [ 7:0] burst_ok;
-  logic [ 2:0] address_ok;
-  logic [ 2:0] write_ok;
-  logic [ 2:0] admit_ok;
-  logic [ 2:0] commit_ok;
-  logic [ 2:0] issue_ok;
-  logic [ 2:0] answer_ok;
-  logic [ 2:0] grant_ok;
+  logic [ 3:0] address_ok;
+  logic [ 3:0] write_ok;
+  logic [ 3:0] admit_ok;
+  logic [ 3:0] commit_ok;
+  logic [ 3:0] issue_ok;
+  logic [ 3:0] answer_ok;
+  logic [ 3:0] grant_ok;
   logic        wlast_ok;
-  logic [ 2:0] admit_prev;
-  logic [ 2:0] flush_prev;
-  logic [ 2:0] drop_prev;
-  logic [ 2:0] stopped_prev;
-  logic [ 2:0] error_prev;
-  logic [ 2:0] error_seen;
+  logic [ 3:0] admit_prev;
+  logic [ 3:0] flush_prev;
+  logic [ 3:0] drop_prev;
+  logic [ 3:0] stopped_prev;
+  logic [ 3:0] error_prev;
+  logic [ 3:0] error_seen;
   logic        path_prev;
-  logic [31:0] last_drops  [CHANNELS];
-  logic [ 2:0] drops_ok;
+  logic [31:0] last_drops       [CHANNELS];
+  logic [ 3:0] drops_ok;
+  logic [31:0] lost_prev;
+  logic        coh_counted;
+  logic [31:0] last_coh_written;
+  logic        open_ok;
+  logic        written_ok;
+  logic        lost_ok;
+  logic        open_count_ok;
+  logic [31:0] open_records;
   logic        path_decided_ok;
-  logic [ 2:0] stop_ok;
+  logic [ 3:0] stop_ok;
 
   // Progress of each channel while the slave is ready
-  localparam SOURCES = 6;
+  localparam SOURCES = 7;
+  localparam COH_SOURCE = SOURCES - 1;
   logic [15:0] waiting     [ SOURCES];
   logic [ 7:0] stall       [CHANNELS];
-  logic [ 2:0] has_record;
-  logic [ 2:0] has_beats;
-  logic [ 2:0] excused;
-  logic [ 2:0] progress_ok;
+  logic [ 3:0] has_record;
+  logic [ 3:0] has_beats;
+  logic [ 3:0] excused;
+  logic [ 3:0] progress_ok;
   logic [ 3:0] in_flight;
   localparam logic [7:0] STALL_LIMIT = PROGRESS_LIMIT;
+
+  // Channel of each FIFO, and the arbitration rank of each channel
+  function automatic int owner(int source);
+    if (source < 2) return source;
+    if (source == COH_SOURCE) return COH;
+    return 2;
+  endfunction
+
+  function automatic int rank(int channel);
+    case (channel)
+      0: return 0;
+      1: return 1;
+      COH: return 2;
+      default: return 3;
+    endcase
+  endfunction
 
   function automatic logic [31:0] record_beats(int channel);
     return (channel == 0) ? 32'd1 : BLOCK_BEATS;
@@ -199,7 +235,7 @@ module bw_dma_checker #(
           {51'd0, issue_beat[channel], 5'd0};
       address_ok[channel] = !(m_axi_awvalid && (m_axi_awid == channel[3:0])) ||
           ((m_axi_awaddr == {expected[63:5], 5'd0}) &&
-           ({1'b0, issue_beat[channel]} + 9'(m_axi_awlen) + 9'd1 <= record_beats(channel)[8:0] ||
+           ({1'b0, issue_beat[channel]} + 9'(m_axi_awlen) + 9'd1 <= record_beats(channel) [8:0] ||
           channel == 0));
     end
 
@@ -209,14 +245,35 @@ module bw_dma_checker #(
       burst_ok[0] = (m_axi_awlen <= 8'd15);
       burst_ok[1] = (m_axi_awsize == 3'd5) && (m_axi_awburst == 2'b01);
       burst_ok[2] = ({1'b0, m_axi_awaddr[11:5]} + {1'b0, m_axi_awlen[6:0]} <= 8'd127);
-      burst_ok[3] = (m_axi_awaddr[4:0] == 5'd0) && (m_axi_awid <= 4'd2);
+      burst_ok[3] = (m_axi_awaddr[4:0] == 5'd0) && (m_axi_awid <= 4'd3);
     end
 
     wlast_ok = !m_axi_wvalid || ((w_head != w_tail) && (m_axi_wlast == (w_beat == w_len[w_head])));
 
-    // Each drop adds exactly one to the count
+    // Each drop adds exactly one to the count, and channel 3 also adds the
+    // open records that its stop or the end of its restart loses
     for (int channel = 0; channel < CHANNELS; channel++) begin
-      drops_ok[channel] = (ring_drops[channel*32+:32] == last_drops[channel] + 32'(drop_prev[channel]));
+      drops_ok[channel] = (ring_drops[channel*32+:32] == last_drops[channel] +
+                           32'(drop_prev[channel]) + ((channel == COH) ? lost_prev : 32'd0));
+    end
+
+    // The open coherent records are those from the write to the admit pointer,
+    // and every record that the write pointer passes is counted as written
+    open_ok = (64'(coh_open) * 64'(BLOCK_BEATS * 32) ==
+               64'(distance(COH, ring_write[COH*32+:32], ring_admit[COH*32+:32])));
+    // The unit counts the open records as the checker does, and until a
+    // failure they hold every beat not yet committed
+    open_count_ok = (coh_open + 32'(ring_write[COH*32+:32] != last_write[COH]) == open_records) &&
+        (failed[COH] || (64'(open_records) * 64'(BLOCK_BEATS) ==
+                         64'(unissued[COH]) + 64'(unanswered[COH]) + 64'(uncommitted[COH])));
+    written_ok = (coh_written == last_coh_written + 32'(ring_write[COH*32+:32] != last_write[COH]));
+
+    // A channel stops in the clock of its error event, and the unit knows
+    // whether the stop of channel 3 has counted its open records
+    lost_ok = (coh_counted_reg == coh_counted) && (!coh_counted || stopped[COH]);
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      lost_ok = lost_ok && ((stopped[channel] && !stopped_prev[channel]) ==
+                            (event_error && (int'(error_channel) == channel)));
     end
 
     // Every path record is admitted or dropped in the clock after it arrives
@@ -231,9 +288,11 @@ module bw_dma_checker #(
     has_beats[0] = (waiting[0] != 16'd0);
     has_beats[1] = (waiting[1] != 16'd0);
     has_beats[2] = 1'b0;
+    has_beats[COH] = (waiting[COH_SOURCE] != 16'd0);
     has_record[0] = has_beats[0];
     has_record[1] = (waiting[1] >= 16'(BLOCK_BEATS));
     has_record[2] = order_valid && (waiting[2+order_entry] >= 16'(BLOCK_BEATS));
+    has_record[COH] = (waiting[COH_SOURCE] >= 16'(BLOCK_BEATS));
 
     // Waits that the bound excuses: a slave that is not ready, a running
     // higher channel with beats of its own, or a channel with six or more
@@ -241,8 +300,10 @@ module bw_dma_checker #(
     for (int channel = 0; channel < CHANNELS; channel++) begin
       in_flight = b_tail[channel] - b_head[channel];
       excused[channel] = !m_axi_awready || !m_axi_wready || (in_flight >= 4'd6);
-      for (int higher = 0; higher < channel; higher++) begin
-        excused[channel] = excused[channel] || (running[higher] && has_beats[higher]);
+      for (int higher = 0; higher < CHANNELS; higher++) begin
+        if (rank(higher) < rank(channel)) begin
+          excused[channel] = excused[channel] || (running[higher] && has_beats[higher]);
+        end
       end
       progress_ok[channel] = (stall[channel] <= STALL_LIMIT);
     end
@@ -254,13 +315,13 @@ module bw_dma_checker #(
   localparam [1:0] PLAN_PLAN = 2'd1;
   localparam [1:0] PLAN_READY = 2'd2;
 
-  logic [2:0] ring_ok;
-  logic [2:0] plan_ok;
-  logic [2:0] position_ok;
-  logic [2:0] outstanding_ok;
+  logic [3:0] ring_ok;
+  logic [3:0] plan_ok;
+  logic [3:0] position_ok;
+  logic [3:0] outstanding_ok;
   logic       write_queue_ok;
   logic       path_track_ok;
-  logic [2:0] response_ok;
+  logic [3:0] response_ok;
 
   always_comb begin
     ring_ok        = '0;
@@ -289,10 +350,10 @@ module bw_dma_checker #(
       logic [ 3:0] queued;
 
       // Clear the temporaries, which not every branch sets
-      start         = '0;
-      sum           = '0;
-      next_record   = '0;
-      next_beat     = '0;
+      start = '0;
+      sum = '0;
+      next_record = '0;
+      next_beat = '0;
 
       // Ring pointers step by whole records inside the ring
       record_size = record_beats(channel) << 5;
@@ -352,11 +413,11 @@ module bw_dma_checker #(
         position_ok[channel] = (issue_beat[channel] == 8'd0) && (offset == next_record) &&
             (issue_record[channel][4:0] == 5'd0);
       end else begin
-        next_beat = {1'b0, issue_beat[channel]} + pending_beats;
+        next_beat   = {1'b0, issue_beat[channel]} + pending_beats;
         next_record = {1'b0, issue_record[channel]};
         if (next_beat == 9'(record_beats(channel))) begin
           next_record = step(channel, next_record) & 32'h7FFF_FFFF;
-          next_beat = 9'd0;
+          next_beat   = 9'd0;
         end
         position_ok[channel] = ({1'b0, issue_beat[channel]} < 9'(record_beats(channel))) &&
             ({1'b0, issue_beat[channel]} + pending_beats <= 9'(record_beats(channel))) &&
@@ -395,14 +456,13 @@ module bw_dma_checker #(
         logic [2:0] slot;
         logic [3:0] mirror;
         logic [2:0] source;
-        slot = wq_head + 3'(unsigned'(entry));
+        slot   = wq_head + 3'(unsigned'(entry));
         mirror = w_head + 4'(last_out) + 4'(unsigned'(entry));
         source = wq_entries[slot*7+4+:3];
         if (unsigned'(entry) < 32'(wq_count)) begin
           write_queue_ok = write_queue_ok && (w_len[mirror] == {1'b0, wq_entries[slot*7+:4]}) &&
-              (source <= 3'd5);
-          if (source < 3'd2) pending_data[source[1:0]] = pending_data[source[1:0]] + 4'd1;
-          else pending_data[2] = pending_data[2] + 4'd1;
+              (int'(source) <= COH_SOURCE);
+          pending_data[owner(int'(source))] = pending_data[owner(int'(source))] + 4'd1;
         end
       end
       for (int channel = 0; channel < CHANNELS; channel++) begin
@@ -428,7 +488,7 @@ module bw_dma_checker #(
       logic [58:0] expect_beat;
       logic [ 3:0] count;
       base_beat = cfg_ring_base[63:5];
-      size_beats = {33'd0, ring_size(0)[30:5]};
+      size_beats = {33'd0, ring_size(0) [30:5]};
       write_beat = {33'd0, ring_write_offset[30:5]};
       expect_beat = write_beat;
       count = outstanding[3:0];
@@ -465,34 +525,34 @@ module bw_dma_checker #(
   always_comb begin
     response_ok = '0;
     for (int channel = 0; channel < CHANNELS; channel++) begin
-      logic [7:0] beats;
-      logic [3:0] queued;
-      logic       answering;
-      logic [7:0] place;
-      logic [4:0] head_records;
-      logic [4:0] head_len;
-      logic       commit_pending;
-      logic       moved;
+      logic [ 7:0] beats;
+      logic [ 3:0] queued;
+      logic        answering;
+      logic [ 7:0] place;
+      logic [ 4:0] head_records;
+      logic [ 4:0] head_len;
+      logic        commit_pending;
+      logic        moved;
       logic [32:0] expected;
       logic [32:0] waiting_beats;
       logic [ 2:0] tail_slot;
       logic [ 4:0] tail_records;
 
       // Clear the temporaries, which not every branch sets
-      head_records   = '0;
-      head_len       = '0;
-      commit_pending = 1'b0;
-      moved          = 1'b0;
-      expected       = '0;
-      tail_slot      = '0;
-      tail_records   = '0;
+      head_records         = '0;
+      head_len             = '0;
+      commit_pending       = 1'b0;
+      moved                = 1'b0;
+      expected             = '0;
+      tail_slot            = '0;
+      tail_records         = '0;
 
-      beats = record_beats(channel)[7:0];
-      queued = b_tail[channel] - b_head[channel];
-      answering = b_valid_reg && !b_id_high_reg && (b_id_reg == channel[1:0]);
-      place = (channel == 0) ? 8'd0 : issue_beat[channel];
+      beats                = record_beats(channel) [7:0];
+      queued               = b_tail[channel] - b_head[channel];
+      answering            = b_valid_reg && !b_id_high_reg && (b_id_reg == channel[1:0]);
+      place                = (channel == 0) ? 8'd0 : issue_beat[channel];
       response_ok[channel] = 1'b1;
-      waiting_beats = '0;
+      waiting_beats        = '0;
       for (int entry = 7; entry >= 0; entry--) begin
         logic [4:0] len;
         logic [2:0] slot;
@@ -538,8 +598,7 @@ module bw_dma_checker #(
       if (!failed[channel]) begin
         response_ok[channel] = response_ok[channel] && (okay_place[channel] == place);
       end
-      commit_pending = answering && !b_resp_reg[1] && !stopped[channel] &&
-          (head_records != 5'd0);
+      commit_pending = answering && !b_resp_reg[1] && !stopped[channel] && (head_records != 5'd0);
       moved = (ring_write[channel*32+:32] != last_write[channel]);
       if (channel == 0) begin
         expected = (commit_pending ? 33'(head_records) : 33'd0) +
@@ -582,6 +641,10 @@ module bw_dma_checker #(
       error_prev <= '0;
       error_seen <= '0;
       path_prev <= 1'b0;
+      lost_prev <= '0;
+      coh_counted <= 1'b0;
+      last_coh_written <= '0;
+      open_records <= '0;
       for (int channel = 0; channel < CHANNELS; channel++) begin
         last_drops[channel] <= '0;
         stall[channel] <= '0;
@@ -596,6 +659,28 @@ module bw_dma_checker #(
       stopped_prev <= stopped;
       path_prev <= s_path_valid;
       error_seen <= error_prev;
+      last_coh_written <= coh_written;
+
+      // Open coherent records lost at a stop, or at the end of a restart
+      // that no stop has counted
+      if ((stopped[COH] && !stopped_prev[COH]) || (flush[COH] && !coh_counted)) begin
+        lost_prev <= coh_open;
+      end else begin
+        lost_prev <= '0;
+      end
+      // Records admitted and not yet passed by the write pointer
+      if (flush[COH]) begin
+        open_records <= '0;
+      end else begin
+        open_records <= open_records + 32'(admit[COH]) -
+            32'(ring_write[COH*32+:32] != last_write[COH]);
+      end
+
+      if (flush[COH]) begin
+        coh_counted <= 1'b0;
+      end else if (stopped[COH] && !stopped_prev[COH]) begin
+        coh_counted <= 1'b1;
+      end
       for (int channel = 0; channel < CHANNELS; channel++) begin
         last_drops[channel] <= ring_drops[channel*32+:32];
         error_prev[channel] <= m_axi_bvalid && m_axi_bready && (m_axi_bid == channel[3:0]) &&
@@ -612,7 +697,7 @@ module bw_dma_checker #(
       // Beats pushed into each FIFO and beats given to bursts
       for (int source = 0; source < SOURCES; source++) begin
         int channel;
-        channel = (source < 2) ? source : 2;
+        channel = owner(source);
         if (flush[channel]) begin
           waiting[source] <= '0;
         end else begin
@@ -647,9 +732,8 @@ module bw_dma_checker #(
           answered_beats = '0;
           committed_beats = '0;
           if (now_write != last_write[channel]) begin
-            committed_beats = (channel == 0) ?
-                33'(distance(channel, last_write[channel], now_write) >> 5) :
-                33'(record_beats(channel));
+            committed_beats = (channel == 0) ? 33'(distance(channel, last_write[channel], now_write)
+                                                   >> 5) : 33'(record_beats(channel));
           end
 
           // Advance the expected issue position
@@ -775,9 +859,24 @@ module bw_dma_checker #(
   commit_after_okay :
   assert property (@(posedge clk) rst || (&commit_ok));
 
-  // Drops are counted one by one
+  // Drops are counted one by one, and lost coherent records with them
   drop_count_exact :
-  assert property (@(posedge clk) rst || (&drops_ok));
+  assert property (@(posedge clk) rst || (&drops_ok[2:0]));
+
+  coh_drop_count_exact :
+  assert property (@(posedge clk) rst || drops_ok[COH]);
+
+  coh_open_matches_pointers :
+  assert property (@(posedge clk) rst || open_ok);
+
+  coh_written_counts_records :
+  assert property (@(posedge clk) rst || written_ok);
+
+  coh_lost_consistent :
+  assert property (@(posedge clk) rst || lost_ok);
+
+  coh_open_counted :
+  assert property (@(posedge clk) rst || open_count_ok);
 
   path_record_decided :
   assert property (@(posedge clk) rst || path_decided_ok);
@@ -788,7 +887,7 @@ module bw_dma_checker #(
 
   // A stopped or restarting channel issues no burst
   grant_only_running :
-  assert property (@(posedge clk) rst || ((grant & ~running) == 3'd0));
+  assert property (@(posedge clk) rst || ((grant & ~running) == 4'd0));
 
   // A waiting record gets a burst within the bound while the slave is ready
   path_progress :
@@ -824,7 +923,7 @@ module bw_dma_checker #(
 
   // FIFO writes land in reserved room
   fifo_write_has_room :
-  assert property (@(posedge clk) rst || ((fifo_push & ~fifo_ready) == 6'd0));
+  assert property (@(posedge clk) rst || ((fifo_push & ~fifo_ready) == 7'd0));
 
 `ifndef FORMAL
   // Every done event gets one release in the next clock
@@ -842,11 +941,19 @@ module bw_dma_checker #(
       {s_drain_first, s_drain_last, s_drain_data}
   ));
 
+  coh_source_holds :
+  assert property (@(posedge clk) disable iff (rst)
+                   s_coh_valid && !s_coh_ready |=> s_coh_valid &&
+                   $stable(
+      {s_coh_first, s_coh_last, s_coh_data}
+  ));
+
 `endif
 
   // Coverage
   covers_wrap :
-  cover property (@(posedge clk) disable iff (rst) ring_write[31] || ring_write[63] || ring_write[95]);
+  cover property (@(posedge clk) disable iff (rst)
+                  ring_write[31] || ring_write[63] || ring_write[95] || ring_write[127]);
 
   covers_error :
   cover property (@(posedge clk) disable iff (rst) m_axi_bvalid && m_axi_bresp[1]);
@@ -862,104 +969,224 @@ endmodule
 bind bw_dma bw_dma_checker #(
     .BODY_BEATS(BODY_BEATS)
 ) u_dma_checker (
-    .clk             (clk),
-    .rst             (rst),
-    .cfg_ring_base   (cfg_ring_base),
-    .cfg_ring_size   (cfg_ring_size),
-    .admit           (admit),
-    .drop            (drop),
-    .flush           (flush),
-    .running         (running),
-    .stopped         (stopped),
-    .grant           (grant),
-    .cand_len        (cand_len),
-    .cand_source     (cand_source),
-    .order_valid     (order_valid),
-    .order_entry     (order_entry),
-    .s_path_valid    (s_path_valid),
-    .fifo_push       (fifo_push),
-    .fifo_ready      (fifo_ready),
-    .s_drain_valid   (s_drain_valid),
-    .s_drain_ready   (s_drain_ready),
-    .s_drain_first   (s_drain_first),
-    .s_drain_last    (s_drain_last),
-    .s_drain_data    (s_drain_data),
+    .clk(clk),
+    .rst(rst),
+    .cfg_ring_base(cfg_ring_base),
+    .cfg_ring_size(cfg_ring_size),
+    .admit(admit),
+    .drop(drop),
+    .flush(flush),
+    .running(running),
+    .stopped(stopped),
+    .grant(grant),
+    .cand_len(cand_len),
+    .cand_source(cand_source),
+    .order_valid(order_valid),
+    .order_entry(order_entry),
+    .s_path_valid(s_path_valid),
+    .fifo_push(fifo_push),
+    .fifo_ready(fifo_ready),
+    .s_drain_valid(s_drain_valid),
+    .s_drain_ready(s_drain_ready),
+    .s_drain_first(s_drain_first),
+    .s_drain_last(s_drain_last),
+    .s_drain_data(s_drain_data),
+    .s_coh_valid(s_coh_valid),
+    .s_coh_ready(s_coh_ready),
+    .s_coh_first(s_coh_first),
+    .s_coh_last(s_coh_last),
+    .s_coh_data(s_coh_data),
     .s_win_done_valid(s_win_done_valid),
-    .release_valid   (release_valid),
-    .m_axi_awvalid   (m_axi_awvalid),
-    .m_axi_awready   (m_axi_awready),
-    .m_axi_awid      (m_axi_awid),
-    .m_axi_awaddr    (m_axi_awaddr),
-    .m_axi_awlen     (m_axi_awlen),
-    .m_axi_awsize    (m_axi_awsize),
-    .m_axi_awburst   (m_axi_awburst),
-    .m_axi_wvalid    (m_axi_wvalid),
-    .m_axi_wready    (m_axi_wready),
-    .m_axi_wlast     (m_axi_wlast),
-    .m_axi_bvalid    (m_axi_bvalid),
-    .m_axi_bready    (m_axi_bready),
-    .m_axi_bid       (m_axi_bid),
-    .m_axi_bresp     (m_axi_bresp),
-    .ring_write      (ring_write),
-    .ring_admit      (ring_admit),
-    .ring_drops      (ring_drops),
-    .ring_size_reg   ({g_channel[2].u_ring.size_reg, g_channel[1].u_ring.size_reg,
-                       g_channel[0].u_ring.size_reg}),
-    .ring_admit_offset({g_channel[2].u_ring.admit_offset_reg, g_channel[1].u_ring.admit_offset_reg,
-                        g_channel[0].u_ring.admit_offset_reg}),
-    .ring_admit_plus ({g_channel[2].u_ring.admit_plus_reg, g_channel[1].u_ring.admit_plus_reg,
-                       g_channel[0].u_ring.admit_plus_reg}),
-    .ring_write_offset({g_channel[2].u_ring.write_offset_reg, g_channel[1].u_ring.write_offset_reg,
-                        g_channel[0].u_ring.write_offset_reg}),
-    .ring_write_plus ({g_channel[2].u_ring.g_block.write_plus_reg,
-                       g_channel[1].u_ring.g_block.write_plus_reg}),
-    .source_avail    ({avail_reg[5], avail_reg[4], avail_reg[3], avail_reg[2], avail_reg[1],
-                       avail_reg[0]}),
-    .source_taken    ({taken_reg[5], taken_reg[4], taken_reg[3], taken_reg[2], taken_reg[1],
-                       taken_reg[0]}),
-    .plan_state      ({g_channel[2].u_plan.state_reg, g_channel[1].u_plan.state_reg,
-                       g_channel[0].u_plan.state_reg}),
-    .plan_issue_offset({g_channel[2].u_plan.issue_offset_reg, g_channel[1].u_plan.issue_offset_reg,
-                        g_channel[0].u_plan.issue_offset_reg}),
-    .plan_left       ({g_channel[2].u_plan.left_reg, g_channel[1].u_plan.left_reg,
-                       g_channel[0].u_plan.left_reg}),
-    .plan_len        ({g_channel[2].u_plan.len_reg, g_channel[1].u_plan.len_reg,
-                       g_channel[0].u_plan.len_reg}),
-    .plan_addr       ({g_channel[2].u_plan.addr_reg, g_channel[1].u_plan.addr_reg,
-                       g_channel[0].u_plan.addr_reg}),
-    .aw_valid_reg    (u_axi.awvalid_reg),
-    .aw_len_reg      (u_axi.awlen_reg),
-    .aw_id_reg       (u_axi.awid_reg),
-    .mode            ({u_axi.mode_reg[2], u_axi.mode_reg[1], u_axi.mode_reg[0]}),
-    .outstanding     ({u_axi.outstanding_reg[2], u_axi.outstanding_reg[1],
-                       u_axi.outstanding_reg[0]}),
-    .data_pending    ({u_axi.data_pending_reg[2], u_axi.data_pending_reg[1],
-                       u_axi.data_pending_reg[0]}),
-    .track_head      ({u_axi.track_head_reg[2], u_axi.track_head_reg[1],
-                       u_axi.track_head_reg[0]}),
-    .track_tail      ({u_axi.track_tail_reg[2], u_axi.track_tail_reg[1],
-                       u_axi.track_tail_reg[0]}),
-    .track_path      ({u_axi.track_mem[0][7], u_axi.track_mem[0][6], u_axi.track_mem[0][5],
-                       u_axi.track_mem[0][4], u_axi.track_mem[0][3], u_axi.track_mem[0][2],
-                       u_axi.track_mem[0][1], u_axi.track_mem[0][0]}),
-    .track_records   ({u_axi.track_mem[2][7][4:0], u_axi.track_mem[2][6][4:0], u_axi.track_mem[2][5][4:0],
-                       u_axi.track_mem[2][4][4:0], u_axi.track_mem[2][3][4:0], u_axi.track_mem[2][2][4:0],
-                       u_axi.track_mem[2][1][4:0], u_axi.track_mem[2][0][4:0], u_axi.track_mem[1][7][4:0],
-                       u_axi.track_mem[1][6][4:0], u_axi.track_mem[1][5][4:0], u_axi.track_mem[1][4][4:0],
-                       u_axi.track_mem[1][3][4:0], u_axi.track_mem[1][2][4:0], u_axi.track_mem[1][1][4:0],
-                       u_axi.track_mem[1][0][4:0], u_axi.track_mem[0][7][4:0], u_axi.track_mem[0][6][4:0],
-                       u_axi.track_mem[0][5][4:0], u_axi.track_mem[0][4][4:0], u_axi.track_mem[0][3][4:0],
-                       u_axi.track_mem[0][2][4:0], u_axi.track_mem[0][1][4:0], u_axi.track_mem[0][0][4:0]}),
-    .wq_entries      ({u_axi.wq_mem[7], u_axi.wq_mem[6], u_axi.wq_mem[5], u_axi.wq_mem[4],
-                       u_axi.wq_mem[3], u_axi.wq_mem[2], u_axi.wq_mem[1], u_axi.wq_mem[0]}),
-    .wq_head         (u_axi.wq_head_reg),
-    .wq_tail         (u_axi.wq_tail_reg),
-    .wq_count        (u_axi.wq_count_reg),
-    .w_loaded        (u_axi.beat_reg),
-    .w_valid_reg     (u_axi.wvalid_reg),
-    .w_last_reg      (u_axi.wlast_reg),
-    .b_valid_reg     (u_axi.b_valid_reg),
-    .b_id_reg        (u_axi.b_id_reg),
-    .b_id_high_reg   (u_axi.b_id_high_reg),
-    .b_resp_reg      (u_axi.b_resp_reg)
+    .release_valid(release_valid),
+    .m_axi_awvalid(m_axi_awvalid),
+    .m_axi_awready(m_axi_awready),
+    .m_axi_awid(m_axi_awid),
+    .m_axi_awaddr(m_axi_awaddr),
+    .m_axi_awlen(m_axi_awlen),
+    .m_axi_awsize(m_axi_awsize),
+    .m_axi_awburst(m_axi_awburst),
+    .m_axi_wvalid(m_axi_wvalid),
+    .m_axi_wready(m_axi_wready),
+    .m_axi_wlast(m_axi_wlast),
+    .m_axi_bvalid(m_axi_bvalid),
+    .m_axi_bready(m_axi_bready),
+    .m_axi_bid(m_axi_bid),
+    .m_axi_bresp(m_axi_bresp),
+    .ring_write(ring_write),
+    .ring_admit(ring_admit),
+    .ring_drops(ring_drops),
+    .coh_written(coh_written),
+    .coh_open(32'(coh_open_reg)),
+    .coh_counted_reg(coh_counted_reg),
+    .event_error(event_error),
+    .error_channel(error_channel),
+    .ring_size_reg({
+      g_channel[3].u_ring.size_reg,
+      g_channel[2].u_ring.size_reg,
+      g_channel[1].u_ring.size_reg,
+      g_channel[0].u_ring.size_reg
+    }),
+    .ring_admit_offset({
+      g_channel[3].u_ring.admit_offset_reg,
+      g_channel[2].u_ring.admit_offset_reg,
+      g_channel[1].u_ring.admit_offset_reg,
+      g_channel[0].u_ring.admit_offset_reg
+    }),
+    .ring_admit_plus({
+      g_channel[3].u_ring.admit_plus_reg,
+      g_channel[2].u_ring.admit_plus_reg,
+      g_channel[1].u_ring.admit_plus_reg,
+      g_channel[0].u_ring.admit_plus_reg
+    }),
+    .ring_write_offset({
+      g_channel[3].u_ring.write_offset_reg,
+      g_channel[2].u_ring.write_offset_reg,
+      g_channel[1].u_ring.write_offset_reg,
+      g_channel[0].u_ring.write_offset_reg
+    }),
+    .ring_write_plus({
+      g_channel[3].u_ring.g_block.write_plus_reg,
+      g_channel[2].u_ring.g_block.write_plus_reg,
+      g_channel[1].u_ring.g_block.write_plus_reg
+    }),
+    .source_avail({
+      avail_reg[6],
+      avail_reg[5],
+      avail_reg[4],
+      avail_reg[3],
+      avail_reg[2],
+      avail_reg[1],
+      avail_reg[0]
+    }),
+    .source_taken({
+      taken_reg[6],
+      taken_reg[5],
+      taken_reg[4],
+      taken_reg[3],
+      taken_reg[2],
+      taken_reg[1],
+      taken_reg[0]
+    }),
+    .plan_state({
+      g_channel[3].u_plan.state_reg,
+      g_channel[2].u_plan.state_reg,
+      g_channel[1].u_plan.state_reg,
+      g_channel[0].u_plan.state_reg
+    }),
+    .plan_issue_offset({
+      g_channel[3].u_plan.issue_offset_reg,
+      g_channel[2].u_plan.issue_offset_reg,
+      g_channel[1].u_plan.issue_offset_reg,
+      g_channel[0].u_plan.issue_offset_reg
+    }),
+    .plan_left({
+      g_channel[3].u_plan.left_reg,
+      g_channel[2].u_plan.left_reg,
+      g_channel[1].u_plan.left_reg,
+      g_channel[0].u_plan.left_reg
+    }),
+    .plan_len({
+      g_channel[3].u_plan.len_reg,
+      g_channel[2].u_plan.len_reg,
+      g_channel[1].u_plan.len_reg,
+      g_channel[0].u_plan.len_reg
+    }),
+    .plan_addr({
+      g_channel[3].u_plan.addr_reg,
+      g_channel[2].u_plan.addr_reg,
+      g_channel[1].u_plan.addr_reg,
+      g_channel[0].u_plan.addr_reg
+    }),
+    .aw_valid_reg(u_axi.awvalid_reg),
+    .aw_len_reg(u_axi.awlen_reg),
+    .aw_id_reg(u_axi.awid_reg),
+    .mode({u_axi.mode_reg[3], u_axi.mode_reg[2], u_axi.mode_reg[1], u_axi.mode_reg[0]}),
+    .outstanding({
+      u_axi.outstanding_reg[3],
+      u_axi.outstanding_reg[2],
+      u_axi.outstanding_reg[1],
+      u_axi.outstanding_reg[0]
+    }),
+    .data_pending({
+      u_axi.data_pending_reg[3],
+      u_axi.data_pending_reg[2],
+      u_axi.data_pending_reg[1],
+      u_axi.data_pending_reg[0]
+    }),
+    .track_head({
+      u_axi.track_head_reg[3],
+      u_axi.track_head_reg[2],
+      u_axi.track_head_reg[1],
+      u_axi.track_head_reg[0]
+    }),
+    .track_tail({
+      u_axi.track_tail_reg[3],
+      u_axi.track_tail_reg[2],
+      u_axi.track_tail_reg[1],
+      u_axi.track_tail_reg[0]
+    }),
+    .track_path({
+      u_axi.track_mem[0][7],
+      u_axi.track_mem[0][6],
+      u_axi.track_mem[0][5],
+      u_axi.track_mem[0][4],
+      u_axi.track_mem[0][3],
+      u_axi.track_mem[0][2],
+      u_axi.track_mem[0][1],
+      u_axi.track_mem[0][0]
+    }),
+    .track_records({
+      u_axi.track_mem[3][7][4:0],
+      u_axi.track_mem[3][6][4:0],
+      u_axi.track_mem[3][5][4:0],
+      u_axi.track_mem[3][4][4:0],
+      u_axi.track_mem[3][3][4:0],
+      u_axi.track_mem[3][2][4:0],
+      u_axi.track_mem[3][1][4:0],
+      u_axi.track_mem[3][0][4:0],
+      u_axi.track_mem[2][7][4:0],
+      u_axi.track_mem[2][6][4:0],
+      u_axi.track_mem[2][5][4:0],
+      u_axi.track_mem[2][4][4:0],
+      u_axi.track_mem[2][3][4:0],
+      u_axi.track_mem[2][2][4:0],
+      u_axi.track_mem[2][1][4:0],
+      u_axi.track_mem[2][0][4:0],
+      u_axi.track_mem[1][7][4:0],
+      u_axi.track_mem[1][6][4:0],
+      u_axi.track_mem[1][5][4:0],
+      u_axi.track_mem[1][4][4:0],
+      u_axi.track_mem[1][3][4:0],
+      u_axi.track_mem[1][2][4:0],
+      u_axi.track_mem[1][1][4:0],
+      u_axi.track_mem[1][0][4:0],
+      u_axi.track_mem[0][7][4:0],
+      u_axi.track_mem[0][6][4:0],
+      u_axi.track_mem[0][5][4:0],
+      u_axi.track_mem[0][4][4:0],
+      u_axi.track_mem[0][3][4:0],
+      u_axi.track_mem[0][2][4:0],
+      u_axi.track_mem[0][1][4:0],
+      u_axi.track_mem[0][0][4:0]
+    }),
+    .wq_entries({
+      u_axi.wq_mem[7],
+      u_axi.wq_mem[6],
+      u_axi.wq_mem[5],
+      u_axi.wq_mem[4],
+      u_axi.wq_mem[3],
+      u_axi.wq_mem[2],
+      u_axi.wq_mem[1],
+      u_axi.wq_mem[0]
+    }),
+    .wq_head(u_axi.wq_head_reg),
+    .wq_tail(u_axi.wq_tail_reg),
+    .wq_count(u_axi.wq_count_reg),
+    .w_loaded(u_axi.beat_reg),
+    .w_valid_reg(u_axi.wvalid_reg),
+    .w_last_reg(u_axi.wlast_reg),
+    .b_valid_reg(u_axi.b_valid_reg),
+    .b_id_reg(u_axi.b_id_reg),
+    .b_id_high_reg(u_axi.b_id_high_reg),
+    .b_resp_reg(u_axi.b_resp_reg)
 );

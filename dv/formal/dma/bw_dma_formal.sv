@@ -25,6 +25,10 @@ module bw_dma_formal #(
     input logic s_drain_first,
     input logic s_drain_last,
     input logic [255:0] s_drain_data,
+    input logic s_coh_valid,
+    input logic s_coh_first,
+    input logic s_coh_last,
+    input logic [255:0] s_coh_data,
     input logic s_win_valid,
     input logic s_win_sop,
     input logic [2:0] s_win_tag,
@@ -48,6 +52,8 @@ module bw_dma_formal #(
   logic             record_offered;
 
   logic             s_drain_ready;
+  logic             s_coh_ready;
+  logic [     31:0] coh_written;
   logic             release_valid;
   logic [      2:0] release_tag;
   logic             awvalid;
@@ -79,13 +85,15 @@ module bw_dma_formal #(
   localparam logic [63:0] BASE_PATH = 64'h0000_0010_0000_0FC0;
   localparam logic [63:0] BASE_DRAIN = 64'h0000_0020_0000_0F80;
   localparam logic [63:0] BASE_SNAP = 64'h0000_0030_0000_0F80;
+  localparam logic [63:0] BASE_COH = 64'h0000_0040_0000_0FC0;
 
-  // Small rings: four path records, two drain and two snapshot records
+  // Small rings: four path records and two records on every other channel
   localparam logic [31:0] PATH_SIZE = 4 * 32;
   localparam logic [31:0] BLOCK_SIZE = 2 * RECORD_BEATS * 32;
 
   logic [CH*32-1:0] ring_size;
   assign ring_size = {
+    ring_open[3] ? BLOCK_SIZE : 32'd0,
     ring_open[2] ? BLOCK_SIZE : 32'd0,
     ring_open[1] ? BLOCK_SIZE : 32'd0,
     ring_open[0] ? PATH_SIZE : 32'd0
@@ -96,11 +104,12 @@ module bw_dma_formal #(
       .PATH_DEPTH (4),
       .DRAIN_DEPTH(8),
       .SNAP_DEPTH (8),
+      .COH_DEPTH  (8),
       .BODY_BEATS (BODY_BEATS)
   ) dut (
       .clk                (clk),
       .rst                (rst),
-      .cfg_ring_base      ({BASE_SNAP, BASE_DRAIN, BASE_PATH}),
+      .cfg_ring_base      ({BASE_COH, BASE_SNAP, BASE_DRAIN, BASE_PATH}),
       .cfg_ring_size      (ring_size),
       .cfg_ring_read      (host_read),
       .cmd_ring_restart   (cmd_ring_restart),
@@ -116,6 +125,11 @@ module bw_dma_formal #(
       .s_drain_first      (s_drain_first),
       .s_drain_last       (s_drain_last),
       .s_drain_data       (s_drain_data),
+      .s_coh_valid        (s_coh_valid),
+      .s_coh_ready        (s_coh_ready),
+      .s_coh_first        (s_coh_first),
+      .s_coh_last         (s_coh_last),
+      .s_coh_data         (s_coh_data),
       .s_win_valid        (s_win_valid),
       .s_win_sop          (s_win_sop),
       .s_win_tag          (s_win_tag),
@@ -148,6 +162,7 @@ module bw_dma_formal #(
       .ring_admit         (ring_admit),
       .ring_drops         (ring_drops),
       .ring_stopped       (ring_stopped),
+      .coh_written        (coh_written),
       .event_error        (event_error),
       .error_channel      (error_channel),
       .error_resp         (error_resp),
@@ -158,7 +173,7 @@ module bw_dma_formal #(
   logic started = 1'b0;
   always_ff @(posedge clk) started <= 1'b1;
 
-  assign record_offered = s_path_valid || s_drain_valid || s_win_valid;
+  assign record_offered = s_path_valid || s_drain_valid || s_coh_valid || s_win_valid;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -191,7 +206,7 @@ module bw_dma_formal #(
   // used here.
   always_comb begin
     if (bvalid) begin
-      assume (bid < 4'd3);
+      assume (bid < 4'd4);
       assume (dut.u_dma_checker.b_tail[bid[1:0]] != dut.u_dma_checker.b_head[bid[1:0]]);
     end
   end
@@ -223,6 +238,35 @@ module bw_dma_formal #(
     if (drain_waiting && !rst) begin
       assume (s_drain_valid && s_drain_first == drain_first_held &&
               s_drain_last == drain_last_held);
+    end
+  end
+
+  // The coherent source follows the same rules
+  logic [7:0] coh_beat;
+  logic       coh_waiting;
+  logic       coh_first_held;
+  logic       coh_last_held;
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      coh_beat    <= '0;
+      coh_waiting <= 1'b0;
+    end else begin
+      if (s_coh_valid && s_coh_ready) begin
+        coh_beat <= s_coh_last ? 8'd0 : coh_beat + 8'd1;
+      end
+      coh_waiting    <= s_coh_valid && !s_coh_ready;
+      coh_first_held <= s_coh_first;
+      coh_last_held  <= s_coh_last;
+    end
+  end
+
+  always_comb begin
+    if (s_coh_valid) begin
+      assume (s_coh_first == (coh_beat == 8'd0));
+      assume (s_coh_last == (coh_beat == 8'(RECORD_BEATS - 1)));
+    end
+    if (coh_waiting && !rst) begin
+      assume (s_coh_valid && s_coh_first == coh_first_held && s_coh_last == coh_last_held);
     end
   end
 
@@ -258,13 +302,13 @@ module bw_dma_formal #(
   // Keep the other channels, restarts and the slave quiet, which keeps the
   // deep cover of a whole window fast
   always_comb begin
-    assume (!s_path_valid && !s_drain_valid && (cmd_ring_restart == '0));
+    assume (!s_path_valid && !s_drain_valid && !s_coh_valid && (cmd_ring_restart == '0));
     assume (awready && wready && (bresp == 2'b00));
     if (started) assume (!rst);
   end
 `endif
 
-  // Reach a committed record on each channel, and on all three at once
+  // Reach a committed record on each channel, and on all four at once
   path_record_written :
   cover property (@(posedge clk) !rst && (ring_write[31:0] != 32'd0));
 
@@ -274,9 +318,18 @@ module bw_dma_formal #(
   snap_record_written :
   cover property (@(posedge clk) !rst && (ring_write[95:64] != 32'd0));
 
+  coh_record_written :
+  cover property (@(posedge clk) !rst && (ring_write[127:96] != 32'd0));
+
   every_record_written :
   cover property (@(posedge clk) !rst && (ring_write[31:0] != 32'd0) &&
-                  (ring_write[63:32] != 32'd0) && (ring_write[95:64] != 32'd0));
+                  (ring_write[63:32] != 32'd0) && (ring_write[95:64] != 32'd0) &&
+                  (ring_write[127:96] != 32'd0));
+
+  // Every open coherent record is counted once the channel stops
+  coh_lost_on_stop :
+  cover property (@(posedge clk) !rst && ring_stopped[3] && (ring_drops[127:96] != 32'd0) &&
+                  (ring_admit[127:96] != ring_write[127:96]));
 
   // Reach a snapshot record of a whole window
   snap_whole_record_written :

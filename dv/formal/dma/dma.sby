@@ -10,7 +10,7 @@ prove: depth 3
 bmc: mode bmc
 bmc: depth 15
 cover: mode cover
-cover: depth 15
+cover: depth 16
 cover_whole: mode cover
 cover_whole: depth 40
 
@@ -21,15 +21,15 @@ cover: smtbmc yices
 cover_whole: smtbmc yices
 
 [script]
-~cover_whole: read_slang -DFORMAL --top bw_dma_formal -I. bw_dma_formal.sv bw_dma.v bw_dma_ring.v bw_dma_plan.v bw_dma_axi.v bw_dma_snap.v bw_dma_checker.sv bw_fifo.v bw_fifo_flop.v bw_fifo_ram.v bw_ram_sp.v bw_ram_macro.v
-cover_whole: read_slang -DFORMAL -DCOVER_WHOLE_SNAPSHOT --top bw_dma_formal -I. bw_dma_formal.sv bw_dma.v bw_dma_ring.v bw_dma_plan.v bw_dma_axi.v bw_dma_snap.v bw_dma_checker.sv bw_fifo.v bw_fifo_flop.v bw_fifo_ram.v bw_ram_sp.v bw_ram_macro.v
+~cover_whole: read_slang -DFORMAL --top bw_dma_formal -I. bw_dma_formal.sv bw_dma.v bw_dma_ring.v bw_dma_plan.v bw_dma_axi.v bw_dma_snap.v bw_dma_stream.v bw_dma_checker.sv bw_fifo.v bw_fifo_flop.v bw_fifo_ram.v bw_ram_sp.v bw_ram_macro.v
+cover_whole: read_slang -DFORMAL -DCOVER_WHOLE_SNAPSHOT --top bw_dma_formal -I. bw_dma_formal.sv bw_dma.v bw_dma_ring.v bw_dma_plan.v bw_dma_axi.v bw_dma_snap.v bw_dma_stream.v bw_dma_checker.sv bw_fifo.v bw_fifo_flop.v bw_fifo_ram.v bw_ram_sp.v bw_ram_macro.v
 prep -top bw_dma_formal
 flatten
 memory_map
 opt -full
 opt_clean -purge
 setundef -anyseq
-select -set bounded */n:*issue_within_admitted */n:*_progress */n:*fifo_write_has_room
+select -set bounded */n:*issue_within_admitted */n:*_progress */n:*fifo_write_has_room */n:*coh_open_matches_pointers */n:*coh_open_counted
 prove: chformal -assert -remove @bounded
 bmc: chformal -assert -remove */t:$check @bounded %d
 cover: chformal -cover -remove */n:*snap_whole_record_written
@@ -44,6 +44,7 @@ bw_dma_formal.sv
 ../../../rtl/dma/bw_dma_plan.v
 ../../../rtl/dma/bw_dma_axi.v
 ../../../rtl/dma/bw_dma_snap.v
+../../../rtl/dma/bw_dma_stream.v
 ../../../rtl/dma/bw_dma_checker.sv
 ../../../rtl/common/bw_fifo.v
 ../../../rtl/common/bw_fifo_flop.v

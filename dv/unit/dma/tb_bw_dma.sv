@@ -8,6 +8,8 @@ module tb_bw_dma;
   parameter SLOTS = 4;
 
   localparam CH = `BW_DMA_CHANNELS;
+  localparam COH = 3;
+  localparam FIRST_CHANNELS = 3;
   localparam DEPTH = `BW_TABLE_DEPTH;
   localparam CFG_W = `BW_CFG_W;
   localparam REC_BYTES = 4128;
@@ -48,6 +50,12 @@ module tb_bw_dma;
   logic                    s_drain_first;
   logic                    s_drain_last;
   beat_t                   s_drain_data;
+  logic                    s_coh_valid;
+  logic                    s_coh_ready;
+  logic                    s_coh_first;
+  logic                    s_coh_last;
+  beat_t                   s_coh_data;
+  logic  [           31:0] coh_written;
   logic                    s_win_valid;
   logic                    s_win_sop;
   logic  [            2:0] s_win_tag;
@@ -106,6 +114,11 @@ module tb_bw_dma;
       .s_drain_first      (s_drain_first),
       .s_drain_last       (s_drain_last),
       .s_drain_data       (s_drain_data),
+      .s_coh_valid        (s_coh_valid),
+      .s_coh_ready        (s_coh_ready),
+      .s_coh_first        (s_coh_first),
+      .s_coh_last         (s_coh_last),
+      .s_coh_data         (s_coh_data),
       .s_win_valid        (s_win_valid),
       .s_win_sop          (s_win_sop),
       .s_win_tag          (s_win_tag),
@@ -138,6 +151,7 @@ module tb_bw_dma;
       .ring_admit         (ring_admit),
       .ring_drops         (ring_drops),
       .ring_stopped       (ring_stopped),
+      .coh_written        (coh_written),
       .event_error        (event_error),
       .error_channel      (error_channel),
       .error_resp         (error_resp),
@@ -164,6 +178,12 @@ module tb_bw_dma;
       return {~ptr[31], 31'd0};
     end
     return {ptr[31], ptr[30:0] + 31'(r)};
+  endfunction
+
+  // Bytes from one pointer to a later one
+  function automatic int ring_distance(int channel, logic [31:0] from, logic [31:0] to);
+    if (from[31] == to[31]) return int'(to[30:0]) - int'(from[30:0]);
+    return size_of(channel) - int'(from[30:0]) + int'(to[30:0]);
   endfunction
 
   // Payload of source records, identified by word 7
@@ -209,6 +229,7 @@ module tb_bw_dma;
   snap_record_t snap_expected [ $];
   int           path_expected [ $];
   int           drain_expected[ $];
+  int           coh_expected  [ $];
 
   int           sent          [CH];
   int           written       [CH];
@@ -250,12 +271,14 @@ module tb_bw_dma;
   aw_t          aw_queue               [$];
   beat_t        w_queue                [$];
   bit           w_last_queue           [$];
-  b_t           b_queue                [3] [$];
-  int           bursts_seen            [3];
-  int           inject_burst           [3];
-  int           inject_resp            [3];
+  b_t           b_queue                [CH] [$];
+  int           bursts_seen            [CH];
+  int           inject_burst           [CH];
+  int           inject_resp            [CH];
   logic  [63:0] inject_addr;
   int           aw_order               [$];
+  int           aw_full_mask           [$];
+  int           channel_outstanding    [CH];
   int           max_outstanding = 0;
   int           outstanding = 0;
 
@@ -263,12 +286,13 @@ module tb_bw_dma;
     aw_queue.delete();
     w_queue.delete();
     w_last_queue.delete();
-    for (int c = 0; c < 3; c++) begin
+    for (int c = 0; c < CH; c++) begin
       b_queue[c].delete();
       bursts_seen[c]  = 0;
       inject_burst[c] = -1;
     end
     outstanding = 0;
+    for (int c = 0; c < CH; c++) channel_outstanding[c] = 0;
   endtask
 
   // Unread region of a ring, from the host's read pointer to the write pointer
@@ -321,7 +345,7 @@ module tb_bw_dma;
         aw.id    = awid;
         aw.addr  = awaddr;
         aw.beats = awlen + 1;
-        if (awid > 2) fail($sformatf("awid %0d", awid));
+        if (awid >= CH) fail($sformatf("awid %0d", awid));
         if (awlen > 15) fail($sformatf("burst of %0d beats", awlen + 1));
         if (awsize != 3'd5 || awburst != 2'b01) fail("awsize or awburst");
         if (awcache != 4'b0010 || awprot != 3'b010) fail("awcache or awprot");
@@ -329,7 +353,7 @@ module tb_bw_dma;
         if ((awaddr >> 12) != ((awaddr + 64'((awlen + 1) * 32) - 1) >> 12)) begin
           fail($sformatf("burst at %h crosses 4 KB", awaddr));
         end
-        if (channel < 3 && (awaddr < base_of(
+        if (channel < CH && (awaddr < base_of(
                 channel
             ) || awaddr + (awlen + 1) * 32 > base_of(
                 channel
@@ -340,6 +364,16 @@ module tb_bw_dma;
         end
         aw_queue.push_back(aw);
         aw_order.push_back(channel);
+
+        // Channels near their limit of 8 bursts waiting for responses. The
+        // design counts a response a clock after its handshake, so 6 here
+        // can be 8 at the grant.
+        begin
+          automatic int mask = 0;
+          for (int c = 0; c < CH; c++) if (channel_outstanding[c] >= 6) mask |= 1 << c;
+          aw_full_mask.push_back(mask);
+        end
+        channel_outstanding[channel]++;
         outstanding++;
         if (outstanding > max_outstanding) max_outstanding = outstanding;
       end
@@ -358,13 +392,14 @@ module tb_bw_dma;
         if (bvalid && bready) begin
           void'(b_queue[bid].pop_front());
           outstanding--;
+          channel_outstanding[bid]--;
           presenting = 0;
         end
         if (!presenting) begin
           automatic int choice = -1;
-          automatic int start = $urandom_range(2, 0);
-          for (int step = 0; step < 3; step++) begin
-            automatic int c = (start + step) % 3;
+          automatic int start = $urandom_range(CH - 1, 0);
+          for (int step = 0; step < CH; step++) begin
+            automatic int c = (start + step) % CH;
             if (choice < 0 && b_queue[c].size() > 0 && b_queue[c][0].due <= cycle) choice = c;
           end
           bvalid <= (choice >= 0);
@@ -441,6 +476,31 @@ module tb_bw_dma;
     end
   endtask
 
+  task automatic check_coh(logic [63:0] addr);
+    beat_t first = memory.exists(addr >> 5) ? memory[addr>>5] : 'x;
+    int    seq = first[232+:20];
+    while (coh_expected.size() > 0 && coh_expected[0] != seq) begin
+      void'(coh_expected.pop_front());
+      skipped[COH]++;
+    end
+    if (coh_expected.size() == 0) begin
+      fail($sformatf("coherent record %0d out of order or unknown", seq));
+      return;
+    end
+    void'(coh_expected.pop_front());
+    for (int beat = 0; beat <= BODY; beat++) begin
+      logic [63:0] beat_addr = addr + 64'(beat * 32);
+      if (!memory.exists(
+              beat_addr >> 5
+          ) || memory[beat_addr>>5] !== source_beat(
+              COH, seq, beat
+          )) begin
+        fail($sformatf("coherent record %0d beat %0d", seq, beat));
+        break;
+      end
+    end
+  endtask
+
   task automatic check_snap(logic [63:0] addr);
     beat_t header = memory.exists(addr >> 5) ? memory[addr>>5] : 'x;
     int    period = header[`BW_SNAP_PERIOD];
@@ -484,6 +544,7 @@ module tb_bw_dma;
       case (channel)
         0: check_path(memory.exists(addr >> 5) ? memory[addr>>5] : 'x);
         1: check_drain(addr);
+        COH: check_coh(addr);
         default: check_snap(addr);
       endcase
       for (int beat = 0; beat < record_bytes(channel) / 32; beat++) begin
@@ -567,6 +628,106 @@ module tb_bw_dma;
     end
     s_drain_valid <= 1'b0;
   endtask
+
+  int coh_seq = 0;
+  int coh_waits = 0;
+
+  task automatic send_coh(int count, int gap_percent);
+    for (int index = 0; index < count; index++) begin
+      coh_expected.push_back(coh_seq);
+      sent[COH]++;
+      for (int beat = 0; beat <= BODY; beat++) begin
+        while ($urandom_range(
+            99, 0
+        ) < gap_percent) begin
+          s_coh_valid <= 1'b0;
+          @(posedge clk);
+        end
+        s_coh_valid <= 1'b1;
+        s_coh_first <= (beat == 0);
+        s_coh_last  <= (beat == BODY);
+        s_coh_data  <= source_beat(COH, coh_seq, beat);
+        @(posedge clk);
+        while (!s_coh_ready) begin
+          coh_waits++;
+          @(posedge clk);
+        end
+      end
+      coh_seq++;
+    end
+    s_coh_valid <= 1'b0;
+  endtask
+
+  // Reference of the coherent channel's counts, from the ports alone. The
+  // values of each clock are checked against those of the clock before: a
+  // first beat that did not move the admit pointer is one drop, and the open
+  // records between the write and admit pointers are lost at a stop, or at
+  // the end of a restart unless a stop counted them.
+  logic [31:0] coh_last_write;
+  logic [31:0] coh_last_admit;
+  logic [31:0] coh_last_drops;
+  logic [31:0] coh_last_written;
+  bit          coh_last_first;
+  bit          coh_last_stopped;
+  bit          coh_last_stop_rise;
+  bit          coh_counted;
+  bit          coh_monitor_live = 0;
+  int          coh_stop_open = -1;
+  longint      coh_stop_issued = 0;
+  int          coh_restart_lost = 0;
+  longint      coh_issued_beats = 0;
+
+  always @(posedge clk) begin
+    automatic logic [31:0] write = ring_write[COH*32+:32];
+    automatic logic [31:0] admit = ring_admit[COH*32+:32];
+    automatic logic [31:0] drops = ring_drops[COH*32+:32];
+    automatic bit stopped = ring_stopped[COH];
+    if (rst) begin
+      coh_monitor_live <= 0;
+      coh_counted      <= 0;
+      coh_issued_beats <= 0;
+    end else begin
+      if (coh_monitor_live) begin
+        automatic bit admitted = (admit == ptr_next(COH, coh_last_admit));
+        automatic bit restart_end = (admit == coh_last_write) && (coh_last_admit != coh_last_write);
+        automatic int open = ring_distance(COH, coh_last_write, coh_last_admit) / REC_BYTES;
+        automatic int lost = 0;
+        automatic logic [31:0] expected;
+        if (coh_last_stop_rise || (restart_end && !coh_counted)) lost = open;
+        expected = coh_last_drops + 32'(coh_last_first && !admitted) + 32'(lost);
+        if (drops !== expected) begin
+          fail($sformatf("coherent drops %0d, expected %0d (lost %0d, stop %0b, restart end %0b)",
+                         drops, expected, lost, coh_last_stop_rise, restart_end));
+        end
+        if (restart_end && !coh_counted) coh_restart_lost <= coh_restart_lost + lost;
+        if (coh_written !== coh_last_written + 32'(write != coh_last_write)) begin
+          fail($sformatf("coh_written %0d after %0d with the write pointer at %h, was %h",
+                         coh_written, coh_last_written, write, coh_last_write));
+        end
+        if (coh_last_stop_rise) begin
+          coh_counted <= 1;
+        end else if (coh_last_stopped && !stopped) begin
+          coh_counted <= 0;
+        end
+      end
+      if (stopped && !coh_last_stopped) begin
+        coh_stop_open <= ring_distance(COH, write, admit) / REC_BYTES;
+        coh_stop_issued <= coh_issued_beats - longint'(coh_written) * (BODY + 1);
+        $display("tb_bw_dma: channel 3 stopped with %0d open records, %0d beats issued past the write pointer",
+                 ring_distance(COH, write, admit) / REC_BYTES,
+                 coh_issued_beats - longint'(coh_written) * (BODY + 1));
+      end
+      if (awvalid && awready && (awid == COH)) coh_issued_beats <= coh_issued_beats + awlen + 1;
+      coh_monitor_live <= 1;
+    end
+    coh_last_write     <= write;
+    coh_last_admit     <= admit;
+    coh_last_drops     <= drops;
+    coh_last_written   <= coh_written;
+    coh_last_first     <= !rst && s_coh_valid && s_coh_ready && s_coh_first;
+    coh_last_stop_rise <= !rst && stopped && !coh_last_stopped;
+    coh_last_stopped   <= stopped;
+  end
 
   int period_number = 1;
   bit window_follows = 0;
@@ -707,10 +868,14 @@ module tb_bw_dma;
 
   task automatic setup_rings(int path_records, int drain_records, int snap_records,
                              logic [63:0] path_base, logic [63:0] drain_base,
-                             logic [63:0] snap_base);
-    cfg_ring_base = {snap_base, drain_base, path_base};
+                             logic [63:0] snap_base, int coh_records = 4,
+                             logic [63:0] coh_base = 64'h0000_0004_0000_0FC0);
+    cfg_ring_base = {coh_base, snap_base, drain_base, path_base};
     cfg_ring_size = {
-      32'(snap_records * REC_BYTES), 32'(drain_records * REC_BYTES), 32'(path_records * 32)
+      32'(coh_records * REC_BYTES),
+      32'(snap_records * REC_BYTES),
+      32'(drain_records * REC_BYTES),
+      32'(path_records * 32)
     };
     cfg_ring_read = '0;
   endtask
@@ -721,6 +886,9 @@ module tb_bw_dma;
     s_drain_valid <= 1'b0;
     s_drain_first <= 1'b0;
     s_drain_last <= 1'b0;
+    s_coh_valid <= 1'b0;
+    s_coh_first <= 1'b0;
+    s_coh_last <= 1'b0;
     s_win_valid <= 1'b0;
     s_win_sop <= 1'b0;
     s_win_done_valid <= 1'b0;
@@ -732,6 +900,9 @@ module tb_bw_dma;
     path_expected.delete();
     drain_expected.delete();
     snap_expected.delete();
+    coh_expected.delete();
+    coh_restart_lost = 0;
+    coh_stop_open = -1;
     cfg_ring_read = '0;
     done_count = 0;
     release_count = 0;
@@ -821,20 +992,20 @@ module tb_bw_dma;
   // Host stops reading: records are dropped whole, then flow again
   task automatic test_full_ring();
     $display("tb_bw_dma: full ring");
-    host_enable = '{0, 0, 0};
+    host_enable = '{0, 0, 0, 1};
     fork
       send_path(40, 1);
       send_drain(4, 0);
       repeat (2) send_window(all_entries(), WIN, 0, 0, 10, 0);
     join
     wait_idle();
-    for (int channel = 0; channel < CH; channel++) begin
+    for (int channel = 0; channel < FIRST_CHANNELS; channel++) begin
       if (ring_drops[channel*32+:32] == 0) fail($sformatf("no drops on full ring %0d", channel));
       if (ring_write[channel*32+:32] != {1'b1, 31'd0}) begin
         fail($sformatf("ring %0d not exactly full: %h", channel, ring_write[channel*32+:32]));
       end
     end
-    host_enable = '{1, 1, 1};
+    host_enable = '{1, 1, 1, 1};
     wait_idle();
     fork
       send_path(20, 2);
@@ -895,7 +1066,7 @@ module tb_bw_dma;
       send_windows(6, 300, 0);
     join
     wait_idle();
-    for (int channel = 0; channel < CH; channel++) begin
+    for (int channel = 0; channel < FIRST_CHANNELS; channel++) begin
       if (written[channel] * record_bytes(channel) <= size_of(channel)) begin
         fail($sformatf("ring %0d never wrapped", channel));
       end
@@ -932,9 +1103,9 @@ module tb_bw_dma;
     drops_before = ring_drops[32+:32];
 
     // Restart and drain again
-    cmd_ring_restart <= 3'b010;
+    cmd_ring_restart <= 4'b0010;
     @(posedge clk);
-    cmd_ring_restart <= 3'b000;
+    cmd_ring_restart <= 4'b0000;
     repeat (20) @(posedge clk);
     if (ring_stopped[1]) fail("restart did not clear the stop");
     if (ring_admit[32+:32] != ring_write[32+:32]) fail("restart left admit ahead of write");
@@ -968,9 +1139,9 @@ module tb_bw_dma;
     if (written[1] + ring_drops[32+:32] != sent[1] || written[2] + ring_drops[64+:32] != sent[2]) begin
       fail("other channels affected by the path error");
     end
-    cmd_ring_restart <= 3'b001;
+    cmd_ring_restart <= 4'b0001;
     @(posedge clk);
-    cmd_ring_restart <= 3'b000;
+    cmd_ring_restart <= 4'b0000;
     repeat (30) @(posedge clk);
     if (ring_stopped[0]) fail("restart did not clear the stop");
     send_path(40, 2);
@@ -1021,9 +1192,9 @@ module tb_bw_dma;
       begin
         // Snapshot bursts start once the first window has ended
         repeat (1200) @(posedge clk);
-        cmd_ring_restart <= 3'b100;
+        cmd_ring_restart <= 4'b0100;
         @(posedge clk);
-        cmd_ring_restart <= 3'b000;
+        cmd_ring_restart <= 4'b0000;
         if (outstanding == 0) fail("no burst in flight at the restart");
       end
     join
@@ -1113,7 +1284,7 @@ module tb_bw_dma;
     join
     wait_idle();
     check_counts("late rings", 1);
-    for (int channel = 0; channel < CH; channel++) begin
+    for (int channel = 0; channel < FIRST_CHANNELS; channel++) begin
       if (written[channel] == 0) fail($sformatf("nothing written on ring %0d", channel));
     end
   endtask
@@ -1153,6 +1324,188 @@ module tb_bw_dma;
     if (written[2] != 4) fail("four snapshot records were not written");
   endtask
 
+  // Coherent records alone, under backpressure, around a small ring
+  task automatic test_coh();
+    $display("tb_bw_dma: coherent records");
+    aw_ready_percent = 70;
+    w_ready_percent  = 75;
+    b_latency_min    = 2;
+    b_latency_max    = 30;
+    host_period      = 4;
+    send_coh(12, 10);
+    wait_idle();
+    check_counts("coherent", 1);
+    if (written[COH] != 12 || ring_drops[COH*32+:32] != 0) fail("coherent records lost");
+    if (coh_written != 32'(written[COH])) begin
+      fail($sformatf("coh_written %0d, %0d records read", coh_written, written[COH]));
+    end
+    if (written[COH] * REC_BYTES <= size_of(COH)) fail("coherent ring never wrapped");
+    host_period = 16;
+  endtask
+
+  // A full coherent ring admits exactly the records that fit, and the beats
+  // of the dropped ones are taken at one beat per clock
+  task automatic test_coh_full_ring();
+    int waits;
+    $display("tb_bw_dma: full coherent ring");
+    host_enable = '{1, 1, 1, 0};
+    send_coh(3, 0);
+    waits = coh_waits;
+    send_coh(5, 0);
+    if (coh_waits != waits) fail($sformatf("%0d waits on dropped records", coh_waits - waits));
+    wait_idle();
+    if (ring_write[COH*32+:32] != {1'b1, 31'd0}) begin
+      fail($sformatf("coherent ring not exactly full: %h", ring_write[COH*32+:32]));
+    end
+    if (ring_drops[COH*32+:32] != 5) fail($sformatf("%0d drops, expected 5", ring_drops[COH*32+:32]));
+    if (coh_written != 3) fail($sformatf("coh_written %0d, expected 3", coh_written));
+    host_enable = '{1, 1, 1, 1};
+    wait_idle();
+    send_coh(2, 0);
+    wait_idle();
+    check_counts("full coherent ring", 1);
+    if (coh_written != 5) fail($sformatf("coh_written %0d, expected 5", coh_written));
+  endtask
+
+  // SLVERR on channel 3 with records issued and in the FIFO. Every one of
+  // them, and every record that follows, ends up counted as a drop.
+  task automatic test_coh_error();
+    logic [63:0] failing;
+    int drops_before;
+    $display("tb_bw_dma: error on a coherent burst");
+    inject_burst[COH] = 3;
+    inject_resp[COH]  = `BW_RESP_SLVERR;
+    b_latency_min     = 150;
+    b_latency_max     = 250;
+    fork
+      send_coh(7, 0);
+      send_path(100, 8);
+      begin
+        while (!event_error) @(posedge clk);
+        if (error_channel != 2'd3 || error_resp != `BW_RESP_SLVERR) fail("error report fields");
+        failing = error_addr;
+      end
+    join
+    b_latency_min = 1;
+    b_latency_max = 8;
+    wait_idle();
+    if (!ring_stopped[COH]) fail("coherent channel not stopped");
+    if (ring_stopped[0] || ring_stopped[1] || ring_stopped[2]) fail("other channel stopped");
+    if (failing != inject_addr) fail($sformatf("error address %h, failing burst at %h", failing, inject_addr));
+    if (coh_stop_open < 3) fail($sformatf("only %0d open records at the stop", coh_stop_open));
+    if (coh_stop_issued == 0 || coh_stop_issued >= coh_stop_open * (BODY + 1)) begin
+      fail("the stop did not find records both issued and still in the FIFO");
+    end
+    check_counts("coherent error", 1);
+    drops_before = ring_drops[COH*32+:32];
+
+    // Restart, which empties the FIFO at one beat per clock and counts
+    // nothing more, and write again
+    cmd_ring_restart <= 4'b1000;
+    @(posedge clk);
+    cmd_ring_restart <= 4'b0000;
+    repeat (300) @(posedge clk);
+    if (ring_stopped[COH]) fail("restart did not clear the stop");
+    if (ring_admit[COH*32+:32] != ring_write[COH*32+:32]) fail("restart left admit ahead of write");
+    if (ring_drops[COH*32+:32] != drops_before) fail("restart of a stopped channel counted drops");
+    send_coh(3, 0);
+    wait_idle();
+    if (ring_drops[COH*32+:32] != drops_before) fail("coherent records dropped after restart");
+    check_counts("coherent error and restart", 1);
+  endtask
+
+  // A restart of a running channel 3 with bursts in flight and records in
+  // its FIFO counts the records that it loses
+  task automatic test_coh_restart();
+    $display("tb_bw_dma: restart of a running coherent channel");
+    b_latency_min = 150;
+    b_latency_max = 250;
+    fork
+      send_coh(6, 0);
+      begin
+        while (coh_issued_beats < 40) @(posedge clk);
+        cmd_ring_restart <= 4'b1000;
+        @(posedge clk);
+        cmd_ring_restart <= 4'b0000;
+        if (outstanding == 0) fail("no burst in flight at the restart");
+      end
+    join
+    b_latency_min = 1;
+    b_latency_max = 8;
+    wait_idle();
+    $display("tb_bw_dma: the restart lost %0d records", coh_restart_lost);
+    if (coh_restart_lost == 0) fail("the restart lost no open record");
+    if (ring_stopped[COH]) fail("channel 3 stopped");
+    check_counts("coherent restart", 1);
+    send_coh(2, 0);
+    wait_idle();
+    check_counts("coherent after restart", 1);
+  endtask
+
+  // Burst order against the other three channels
+  task automatic test_coh_priority();
+    int first[CH];
+    int last[CH];
+    int rank[CH] = '{0, 1, 3, 2};
+    $display("tb_bw_dma: coherent priority order");
+    aw_hold = 1;
+    fork
+      send_drain(1, 0);
+      send_coh(1, 0);
+      send_window(all_entries(), WIN, 0, 0, 0, 0);
+    join
+    send_path(60, 0);
+    repeat (50) @(posedge clk);
+    aw_order.delete();
+    aw_full_mask.delete();
+    aw_hold = 0;
+    wait_idle();
+    for (int channel = 0; channel < CH; channel++) begin
+      first[channel] = -1;
+      last[channel]  = -1;
+    end
+
+    // The burst held before the release is left out. A burst may pass a
+    // channel of higher priority only while that one has its 8 bursts out.
+    for (int index = 1; index < aw_order.size(); index++) begin
+      if (first[aw_order[index]] < 0) first[aw_order[index]] = index;
+      last[aw_order[index]] = index;
+    end
+    $display("tb_bw_dma: burst order %p", aw_order);
+    for (int channel = 1; channel < CH; channel++) begin
+      if (first[channel] < 0) fail($sformatf("no burst of channel %0d", channel));
+    end
+    for (int index = 1; index < aw_order.size(); index++) begin
+      automatic int lower = aw_order[index];
+      for (int higher = 0; higher < CH; higher++) begin
+        if (rank[higher] < rank[lower] && last[higher] > index &&
+            !aw_full_mask[index][higher]) begin
+          fail($sformatf("burst %0d of channel %0d passed waiting channel %0d", index, lower,
+                         higher));
+        end
+      end
+    end
+    check_counts("coherent priority", 1);
+  endtask
+
+  // Random traffic on all four channels
+  task automatic test_coh_random(int rounds);
+    $display("tb_bw_dma: random traffic on four channels, %0d rounds", rounds);
+    aw_ready_percent = 70;
+    w_ready_percent  = 75;
+    b_latency_min    = 2;
+    b_latency_max    = 40;
+    fork
+      send_path(rounds * 60, 6);
+      send_drain(rounds, 10);
+      send_coh(rounds, 10);
+      send_windows(rounds, 40, 1);
+    join
+    wait_idle();
+    check_counts("four channels", 1);
+    if (coh_written != 32'(written[COH])) fail("coh_written differs from the records read");
+  endtask
+
   // ---------------------------------------------------------------------
 
   initial begin
@@ -1170,6 +1523,7 @@ module tb_bw_dma;
     table_paused = '0;
     s_path_data = '0;
     s_drain_data = '0;
+    s_coh_data = '0;
     s_win_data = '0;
     s_win_tag = '0;
     s_win_index = '0;
@@ -1177,8 +1531,8 @@ module tb_bw_dma;
     s_win_done_complete = 1'b0;
     bid = '0;
     bresp = '0;
-    host_enable = '{1, 1, 1};
-    for (int c = 0; c < 3; c++) inject_burst[c] = -1;
+    host_enable = '{1, 1, 1, 1};
+    for (int c = 0; c < CH; c++) inject_burst[c] = -1;
 
     case (test)
       "full_ring":
@@ -1193,6 +1547,12 @@ module tb_bw_dma;
       "snap_fifo":
       setup_rings(64, 4, 8, 64'h0000_0001_0000_0000, 64'h0000_0002_0000_0FE0,
                   64'h0000_0003_0000_0F80);
+      "coh_full_ring":
+      setup_rings(64, 4, 8, 64'h0000_0001_0000_0000, 64'h0000_0002_0000_0FE0,
+                  64'h0000_0003_0000_0040, 3, 64'h0000_0004_0000_0FE0);
+      "coh_error", "coh_restart":
+      setup_rings(64, 4, 8, 64'h0000_0001_0000_0000, 64'h0000_0002_0000_0FE0,
+                  64'h0000_0003_0000_0040, 8, 64'h0000_0004_0000_0FC0);
       "late_rings": begin
         cfg_ring_base = '0;
         cfg_ring_size = '0;
@@ -1219,11 +1579,20 @@ module tb_bw_dma;
       "late_rings":  test_late_rings();
       "path_fifo":   test_path_fifo();
       "snap_fifo":   test_snap_fifo();
+      "coh":         test_coh();
+      "coh_full_ring": test_coh_full_ring();
+      "coh_error":   test_coh_error();
+      "coh_restart": test_coh_restart();
+      "coh_priority": test_coh_priority();
+      "coh_random":  test_coh_random(6);
       default:       fail($sformatf("unknown test %s", test));
     endcase
 
     if (release_count != done_count) begin
       fail($sformatf("%0d releases for %0d done events", release_count, done_count));
+    end
+    if (coh_written != 32'(written[COH])) begin
+      fail($sformatf("coh_written %0d, %0d coherent records read", coh_written, written[COH]));
     end
     $display("tb_bw_dma: at most %0d bursts outstanding", max_outstanding);
     if (errors == 0) begin
