@@ -132,6 +132,8 @@ module tb_bw_coherent;
   longint                     watchdog_limit;
   int                         errors;
   bit                         trace;
+  longint                     show_from;
+  longint                     show_to;
 
   // Period table as driven
   entry_t                     entries           [      DEPTH];
@@ -842,6 +844,17 @@ module tb_bw_coherent;
     bit counted;
     bit moved;
     if (m_coh_valid !== 1'b0 && m_coh_valid !== 1'b1) fail("m_coh_valid unknown");
+    if (cycle >= show_from && cycle <= show_to)
+      $display(
+          "  clock %0d: valid %b ready %b first %b last %b beat %0d of direction %0d",
+          cycle,
+          m_coh_valid,
+          m_coh_ready,
+          m_coh_first,
+          m_coh_last,
+          beat_index,
+          record_direction
+      );
 
     // A waiting beat stays unchanged
     if (hold_check && (!valid || m_coh_data !== held_data || m_coh_first !== held_first ||
@@ -964,6 +977,8 @@ module tb_bw_coherent;
     if (!$value$plusargs("test=%s", test)) test = "random";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     trace = $test$plusargs("trace");
+    if (!$value$plusargs("show_from=%d", show_from)) show_from = -1;
+    if (!$value$plusargs("show_to=%d", show_to)) show_to = -1;
     void'($urandom(seed));
     model = new(SLOTS);
     win_i = new[SLOTS];

@@ -190,6 +190,12 @@
     run_periods(12, GAP_4096);
     expect_true(model.contributions - earlier == 11,
                 "every window after the commit's has an error");
+
+    $display("scenario: k changed without a break, so the stored sum has the previous k");
+    earlier = model.contributions;
+    settings.k_field = 1;
+    run_periods(6, GAP_4096);
+    expect_true(model.contributions - earlier == 6, "the first block of the new k compares");
     check_invariants("K = 1 tracking");
   endtask
 
@@ -385,6 +391,12 @@
     run_periods(8);
     check_invariants("reset in mid-window");
 
+    $display("scenario: reset over a window start");
+    run_periods(1);
+    run_window_reset(open_period(), 0, 3);
+    run_periods(8);
+    check_invariants("reset over a window start");
+
     $display("scenario: reset in mid-record");
     settings.k_field = 0;
     commit();
@@ -451,6 +463,10 @@
           lane_mask = 16'($urandom) & ((17'd1 << LANES) - 1);
         end else if (event_kind < 15) begin
           set_lock($urandom_range(0, 3000), $urandom_range(0, 6));
+        end else if (event_kind < 18) begin
+          settings.k_field = $urandom_range(0, 3);
+          settings.mode = $urandom_range(0, 3);
+          settings.seed = $urandom;
         end
         if (event_kind >= 90) begin
           run_window(open_period(1), $urandom_range(1, BINS - 1), $urandom_range(0, 40));

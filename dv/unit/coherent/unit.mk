@@ -17,7 +17,7 @@ test-coherent: $(COH_TESTS)
 # Reduced build, one case each, from a random start state
 define coherent_case
 test-coherent-$(1):
-	$$(call run_test,coherent_$(1),$$(COH_SIM) -G SLOTS=4 -G LANES=4 --seed 5 +test=$(1) +seed=5 \
+	$$(call run_test,coherent_$(1),$$(COH_SIM) -G SLOTS=4 -G LANES=4 --seed 5 +test=$(1) +seed=5 +episodes=150 \
 		$$(call SIM_RANDOM_INIT,bw_coherent,5))
 endef
 $(foreach case,$(COH_CASES),$(eval $(call coherent_case,$(case))))
@@ -30,3 +30,12 @@ test-coherent-full-throughput:
 test-coherent-full-random:
 	$(call run_test,coherent_full_random,$(COH_SIM) -G SLOTS=16 -G LANES=16 --seed 7 +test=random +seed=7 \
 		$(call SIM_RANDOM_INIT,bw_coherent,7))
+
+# Coverage of every case on the reduced build, which shares one build
+COV_TESTS += $(foreach case,$(COH_CASES),coherent_$(case))
+define coherent_coverage
+COV_SOURCES_coherent_$(1) := $$(COH_SOURCES) $$(COH_CHECKERS) $$(COH_TB) -G SLOTS=4 -G LANES=4
+COV_PLUSARGS_coherent_$(1) := +test=$(1) +seed=5 +episodes=150
+COV_SEED_coherent_$(1) := 5
+endef
+$(foreach case,$(COH_CASES),$(eval $(call coherent_coverage,$(case))))
