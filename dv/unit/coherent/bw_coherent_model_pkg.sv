@@ -154,6 +154,8 @@ package bw_coherent_model_pkg;
     // Results of the latest window start
     int                     window_mode;
     bit                     window_has_error;
+    longint                 window_sum_i;
+    longint                 window_sum_q;
     int                     window_error;
     int                     added_directions    [         $];
     int                     completed_directions[         $];
@@ -391,6 +393,8 @@ package bw_coherent_model_pkg;
 
       // Phase error of the window, applied two window starts later
       window_has_error = contributed;
+      window_sum_i = sum_i;
+      window_sum_q = sum_q;
       if (contributed) begin
         window_error = cordic_angle(sum_i, sum_q);
         scheduled_valid[1] = 1;

@@ -579,6 +579,15 @@ module tb_bw_coherent;
       );
     window_added = model.added_directions;
     window_done  = model.completed_directions;
+    // The CORDIC's angle against the arctangent of the sums
+    if (model.window_has_error && (model.window_sum_i != 0 || model.window_sum_q != 0)) begin
+      real angle = $atan2(real'(model.window_sum_q), real'(model.window_sum_i));
+      int  ideal = int'(angle * 32768.0 / 3.14159265358979);
+      int  difference = (model.window_error - ideal) & 16'hffff;
+      if (difference > 32768) difference = 65536 - difference;
+      if (difference > 16)
+        fail($sformatf("model error %0d, arctangent %0d", model.window_error, ideal));
+    end
     if (model.window_has_error) pending.push_back('{NEVER, model.window_error, mode == MODE_TRACK});
   endtask
 
