@@ -1,6 +1,6 @@
 # Coherent averaging
 
-COH_SOURCES := -f rtl/common.f -f rtl/macros.f -f rtl/coherent.f
+COH_SOURCES := -f rtl/common.f -f rtl/macros.f rtl/zc/bw_zc_sincos.v -f rtl/coherent.f
 COH_CHECKERS := -f rtl/common_sva.f -f rtl/coherent_sva.f
 COH_TB := +incdir+dv/unit/coherent dv/unit/coherent/bw_coherent_model_pkg.sv dv/unit/coherent/tb_bw_coherent.sv \
 	--top tb_bw_coherent
