@@ -428,6 +428,7 @@ module tb_bw_coherent;
   // Drive the inputs of this clock
   task automatic drive_clock();
     for (int t = 0; t < DEPTH; t++) if (scramble_at[t] <= cycle) scramble(t);
+    if (trace && reset_request && rst !== 1'b1) $display("  reset at %0d", cycle);
     rst = reset_request;
     if (reset_request) reset_state();
     if (request_sop) fill_window();
