@@ -8,7 +8,7 @@ COH_SIM = $(SIM_RUN) $(COH_SOURCES) $(COH_CHECKERS) $(COH_TB)
 
 COH_CASES := blocks saturation modes track_k1 commit_k aborts skips reset random
 COH_TESTS := $(foreach case,$(COH_CASES),test-coherent-$(case)) test-coherent-full-throughput \
-	test-coherent-full-random
+	test-coherent-full-commit_k test-coherent-full-random
 
 UNIT_TESTS += test-coherent
 .PHONY: test-coherent $(COH_TESTS)
@@ -22,10 +22,15 @@ test-coherent-$(1):
 endef
 $(foreach case,$(COH_CASES),$(eval $(call coherent_case,$(case))))
 
-# Full build: 16 blocks ending in one period at N = 4,096, then random traffic
+# Full build: 16 blocks ending in one period at N = 4,096
 test-coherent-full-throughput:
 	$(call run_test,coherent_full_throughput,$(COH_SIM) -G SLOTS=16 -G LANES=16 --seed 6 +test=throughput \
 		+seed=6 $(call SIM_RANDOM_INIT,bw_coherent,6))
+
+# Sixteen blocks of k = 2 waiting while a commit of k = 6 applies
+test-coherent-full-commit_k:
+	$(call run_test,coherent_full_commit_k,$(COH_SIM) -G SLOTS=16 -G LANES=16 --seed 8 +test=commit_k \
+		+seed=8 $(call SIM_RANDOM_INIT,bw_coherent,8))
 
 test-coherent-full-random:
 	$(call run_test,coherent_full_random,$(COH_SIM) -G SLOTS=16 -G LANES=16 --seed 7 +test=random +seed=7 \
