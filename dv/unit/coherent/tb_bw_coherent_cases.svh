@@ -409,6 +409,24 @@
     ready_percent = 100;
     check_invariants("reset in mid-record");
 
+    $display("scenario: round-robin order from direction 0 after reset");
+    settings.k_field = 0;
+    settings.mode = MODE_FIXED;
+    set_step(0, 0);
+    for (int s = 0; s < TABLE_SLOTS; s++) settings.sweep_enable[0][s] = (s == 2);
+    commit();
+    run_periods(1, 200);
+    wait_records();
+    reset_dut(2);
+    for (int s = 0; s < TABLE_SLOTS; s++) settings.sweep_enable[0][s] = (s == 1 || s == 3);
+    run_periods(1, 200);
+    wait_records();
+    expect_true(
+        record_order[record_order.size()-2] == 1 && record_order[record_order.size()-1] == 3,
+        "direction 1 sent ahead of direction 3");
+    set_step(0, 0);
+    settings.mode = MODE_TRACK;
+
     $display("scenario: reset while an error is pending");
     settings.k_field = 1;
     commit();
