@@ -109,7 +109,7 @@ TOP_CORNER_NAMES := dropout_last trigger_early trigger_early_slip swap_root tone
 	disable_dc disable_tone \
 	commit_edge trigger_edges drain_error_restart path_error_drain irq_clear reset_drain bank_refused \
 	dropout_masked ring_full enable_edges errors_all epoch_commands commit_every table_full_commit \
-	enable_trigger restart_error write_edges recip_edge
+	enable_trigger restart_error write_edges recip_edge bank_swap_disabled
 TOP_CORNERS := $(addprefix test-top-corner-,$(TOP_CORNER_NAMES))
 
 $(TOP_CORNERS): test-top-corner-%:
