@@ -3,6 +3,7 @@
 #include "bw_random.h"
 
 #include <algorithm>
+#include <cmath>
 #include <cstdio>
 #include <string>
 #include <vector>
@@ -15,6 +16,7 @@ namespace {
 
 constexpr uint64_t kRingBase[3] = {0x100000000ull, 0x200000000ull, 0x300000000ull};
 constexpr uint32_t kRingSize[3] = {0x10000, 4128 * 64, 4128 * 256};
+constexpr uint64_t kCoherentBase = 0x400000000ull;
 
 std::string hex(uint64_t value) {
   char text[24];
@@ -52,6 +54,7 @@ class Drawer {
     triggers();
     memory();
     commits();
+    if (scn_.integer("random_coherent", 0)) coherent();
     finish_events();
   }
 
@@ -338,6 +341,44 @@ class Drawer {
         write(period, offset, 0x0d0 + 8 * between(0, 3) + 4 * half, step_half(int(8 * half)));
         break;
       }
+    }
+  }
+
+  // Draw coherent averaging on top, after every other key, so that the draws above stay as they were.
+  // The seed is the channel's offset, a near miss or zero.
+  void coherent() {
+    const double offset = scn_.real("cfo", 0.0);
+    const long k = between(0, 3);
+    const long mode = between(0, 2);
+    set("coh_ctrl", hex(1u | uint32_t(k) << 4 | uint32_t(mode) << 8));
+    long seed = std::lround(offset * 4294967296.0);
+    if (chance(0.3)) seed += between(-40000000, 40000000);
+    else if (chance(0.3)) seed = 0;
+    set("coh_seed", number(seed));
+    if (chance(0.3)) set("coh_loop", hex(uint32_t(between(1, 4)) | uint32_t(between(2, 6)) << 8));
+
+    // Give channel 3 a small ring now and then, after the other three
+    if (chance(0.2)) {
+      if (scn_.all("ring").empty())
+        for (int channel = 0; channel < 3; ++channel)
+          add("ring", number(channel) + " " + hex(kRingBase[channel] >> 4) + " " + hex(kRingSize[channel]));
+      add("ring", "3 " + hex(kCoherentBase >> 4) + " " + hex(4128 * uint32_t(between(1, 4))));
+    }
+
+    // Change k or the mode in mid-run, which aborts the blocks in progress
+    if (chance(0.4)) {
+      const long period = between(2, periods_ - 1);
+      const long offset_in_period = between(0, size_ - 400);
+      write(period, offset_in_period,
+            0x180, 1u | uint32_t(between(0, 3)) << 4 | uint32_t(between(0, 2)) << 8);
+      event(period, offset_in_period + 10, "commit");
+    }
+
+    // An occasional error on a coherent burst
+    if (chance(0.1)) {
+      const uint64_t address = kCoherentBase + 32ull * uint64_t(between(0, 128));
+      add("dram_error", std::string("SLVERR ") + hex(address) + " " + hex(address + 32) + " 1");
+      add("error_channel", "3");
     }
   }
 
