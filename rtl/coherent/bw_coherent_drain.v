@@ -87,6 +87,7 @@ module bw_coherent_drain #(
   // Record sequencer. A record runs from its start until its last beat is
   // accepted, and only then may the next one start.
   reg active_reg;
+  reg header_wait_reg;
   reg header_now_reg;
   reg [ENTRY_W-1:0] entry_reg;
   reg [SLOTS-1:0] slot_select_reg;
@@ -112,7 +113,7 @@ module bw_coherent_drain #(
   // flight and the bank port is free
   wire [FIFO_COUNT_W-1:0] claimed = fifo_count + {{(FIFO_COUNT_W - 1) {1'b0}}, body1_reg} +
                                     {{(FIFO_COUNT_W - 1) {1'b0}}, body2_reg} +
-                                    {{(FIFO_COUNT_W - 1) {1'b0}}, header_now_reg};
+                                    {{(FIFO_COUNT_W - 1) {1'b0}}, header_wait_reg || header_now_reg};
   wire credit = fifo_ready && (claimed < FIFO_LIMIT);
   wire body_left = active_reg && (beat_reg != {BEAT_W{1'b0}}) && (beat_reg <= BEAT_LAST);
   wire [SLOTS-1:0] read_now = (body_left && credit) ? (slot_select_reg & port_free) : {SLOTS{1'b0}};
@@ -124,12 +125,14 @@ module bw_coherent_drain #(
     if (rst) begin
       last_number_reg <= {NUMBER_W{1'b1}};
       active_reg      <= 1'b0;
+      header_wait_reg <= 1'b0;
       header_now_reg  <= 1'b0;
       entry_reg       <= {ENTRY_W{1'b0}};
       slot_select_reg <= {SLOTS{1'b0}};
       beat_reg        <= {BEAT_W{1'b0}};
     end else begin
-      header_now_reg <= start;
+      header_wait_reg <= start;
+      header_now_reg  <= header_wait_reg;
 
       if (start) begin
         last_number_reg <= pick;
@@ -150,7 +153,8 @@ module bw_coherent_drain #(
     end
   end
 
-  // Header of the record and its k
+  // Header of the record and its k. The header goes out one clock after the
+  // first body read, so that the body follows it without a gap.
   wire [REC_W-1:0] header_of[0:(1<<ENTRY_W)-1];
 
   genvar entry;
@@ -167,7 +171,7 @@ module bw_coherent_drain #(
   wire [REC_W-1:0] header_word = header_of[entry_reg];
 
   always @(posedge clk) begin
-    if (header_now_reg) begin
+    if (header_wait_reg) begin
       k_reg <= header_word[`BW_COH_K];
     end
   end
