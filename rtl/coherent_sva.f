@@ -1,0 +1,3 @@
+rtl/coherent/bw_coherent_tracker_checker.sv
+rtl/coherent/bw_coherent_slot_checker.sv
+rtl/coherent/bw_coherent_checker.sv
