@@ -11,5 +11,6 @@
 -f rtl/ifft.f
 -f rtl/detect.f
 -f rtl/pdap.f
+-f rtl/coherent.f
 -f rtl/dma.f
 rtl/bw_top.v

@@ -106,6 +106,8 @@ module bw_top #(
   wire [              31:0] cfg_tone_release_level;
   wire [               3:0] cfg_tone_release_periods;
   wire [              15:0] cfg_epoch_len;
+  wire [              15:0] cfg_coh_lock_threshold;
+  wire [               7:0] cfg_coh_lock_count;
   wire                      cmd_epoch_end;
   wire [         LANES-1:0] cmd_unmask;
   wire [         CH*64-1:0] cfg_ring_base;
@@ -161,6 +163,17 @@ module bw_top #(
   wire [               1:0] dma_error_channel;
   wire [               1:0] dma_error_resp;
   wire [              63:0] dma_error_addr;
+  wire [              31:0] coh_written;
+
+  wire [              31:0] coh_phase;
+  wire [              31:0] coh_frequency;
+  wire [              15:0] coh_error;
+  wire                      coh_locked;
+  wire                      event_coh_unlock;
+  wire [              31:0] coh_blocks;
+  wire [              31:0] coh_observed;
+  wire [              31:0] coh_skipped;
+  wire [              31:0] coh_aborted;
 
   // Period table
   wire [             DEPTH-1:0] table_open;
@@ -170,6 +183,7 @@ module bw_top #(
   wire [DEPTH*`BW_PERIOD_W-1:0] table_period;
   wire [             DEPTH-1:0] table_invalid;
   wire [             DEPTH-1:0] table_paused;
+  wire [             DEPTH-1:0] table_break;
 
   // Unit posts to the period table
   wire                 mask_post_valid;
@@ -264,6 +278,11 @@ module bw_top #(
   wire                 drain_first;
   wire                 drain_last;
   wire [`BW_REC_W-1:0] drain_data;
+  wire                 coh_valid;
+  wire                 coh_ready;
+  wire                 coh_first;
+  wire                 coh_last;
+  wire [`BW_REC_W-1:0] coh_data;
 
   // Registers, shadowing, counters and interrupt
   bw_csr #(
@@ -309,6 +328,8 @@ module bw_top #(
       .cfg_tone_release_level  (cfg_tone_release_level),
       .cfg_tone_release_periods(cfg_tone_release_periods),
       .cfg_epoch_len           (cfg_epoch_len),
+      .cfg_coh_lock_threshold  (cfg_coh_lock_threshold),
+      .cfg_coh_lock_count      (cfg_coh_lock_count),
       .cmd_epoch_end           (cmd_epoch_end),
       .cmd_unmask              (cmd_unmask),
       .cfg_ring_base           (cfg_ring_base),
@@ -357,7 +378,17 @@ module bw_top #(
       .event_dma_error         (event_dma_error),
       .dma_error_channel       (dma_error_channel),
       .dma_error_resp          (dma_error_resp),
-      .dma_error_addr          (dma_error_addr)
+      .dma_error_addr          (dma_error_addr),
+      .coh_frequency           (coh_frequency),
+      .coh_phase               (coh_phase),
+      .coh_error               (coh_error),
+      .coh_locked              (coh_locked),
+      .event_coh_unlock        (event_coh_unlock),
+      .coh_blocks              (coh_blocks),
+      .coh_observed            (coh_observed),
+      .coh_skipped             (coh_skipped),
+      .coh_aborted             (coh_aborted),
+      .coh_written             (coh_written)
   );
 
   // Period counting, trigger tolerance and the period table
@@ -395,6 +426,7 @@ module bw_top #(
       .table_period         (table_period),
       .table_invalid        (table_invalid),
       .table_paused         (table_paused),
+      .table_break          (table_break),
       .mask_post_valid      (mask_post_valid),
       .mask_post_tag        (mask_post_tag),
       .mask_post_lanes      (mask_post_lanes),
@@ -689,6 +721,42 @@ module bw_top #(
       .event_drained    (event_epoch_drained)
   );
 
+  // Coherent averaging and carrier-offset tracking
+  bw_coherent #(
+      .LANES(LANES),
+      .SLOTS(SLOTS)
+  ) u_coherent (
+      .clk               (clk),
+      .rst               (rst),
+      .table_cfg         (table_cfg),
+      .table_mask        (table_mask),
+      .table_timestamp   (table_timestamp),
+      .table_period      (table_period),
+      .table_invalid     (table_invalid),
+      .table_break       (table_break),
+      .s_valid           (win_valid),
+      .s_sop             (win_sop),
+      .s_tag             (win_tag),
+      .s_index           (win_index),
+      .s_data            (win_data),
+      .cfg_lock_threshold(cfg_coh_lock_threshold),
+      .cfg_lock_count    (cfg_coh_lock_count),
+      .m_coh_valid       (coh_valid),
+      .m_coh_ready       (coh_ready),
+      .m_coh_first       (coh_first),
+      .m_coh_last        (coh_last),
+      .m_coh_data        (coh_data),
+      .tracker_phase     (coh_phase),
+      .tracker_frequency (coh_frequency),
+      .tracker_error     (coh_error),
+      .tracker_locked    (coh_locked),
+      .event_unlock      (event_coh_unlock),
+      .count_blocks      (coh_blocks),
+      .count_observed    (coh_observed),
+      .count_skipped     (coh_skipped),
+      .count_aborted     (coh_aborted)
+  );
+
   // Record writer
   bw_dma #(
       .SLOTS(SLOTS)
@@ -711,6 +779,11 @@ module bw_top #(
       .s_drain_first    (drain_first),
       .s_drain_last     (drain_last),
       .s_drain_data     (drain_data),
+      .s_coh_valid      (coh_valid),
+      .s_coh_ready      (coh_ready),
+      .s_coh_first      (coh_first),
+      .s_coh_last       (coh_last),
+      .s_coh_data       (coh_data),
       .s_win_valid      (win_valid),
       .s_win_sop        (win_sop),
       .s_win_tag        (win_tag),
@@ -743,6 +816,7 @@ module bw_top #(
       .ring_admit       (ring_admit),
       .ring_drops       (ring_drops),
       .ring_stopped     (ring_stopped),
+      .coh_written      (coh_written),
       .event_error      (event_dma_error),
       .error_channel    (dma_error_channel),
       .error_resp       (dma_error_resp),
