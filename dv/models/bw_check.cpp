@@ -21,7 +21,11 @@ namespace {
 std::map<uint32_t, uint32_t> final_registers;
 
 constexpr uint32_t kRing = 0x200;
-constexpr uint32_t kRecordBytes[3] = {32, 4128, 4128};
+constexpr int kChannels = 4;
+constexpr uint32_t kRecordBytes[kChannels] = {32, 4128, 4128, 4128};
+
+// Register block of a ring, with channel 3 past the record error registers
+uint32_t ring_block(int channel) { return channel == 3 ? 0x280 : kRing + 0x20 * uint32_t(channel); }
 
 struct Ring {
   uint64_t base = 0;
@@ -33,7 +37,7 @@ struct Ring {
 // Ring geometry from the accesses that configured it
 Ring ring_of(int channel) {
   Ring ring;
-  const uint32_t block = kRing + 0x20 * uint32_t(channel);
+  const uint32_t block = ring_block(channel);
   for (const auto &access : world().accesses) {
     if (!access.write || access.response != 0) continue;
     if (access.address == block) ring.base = (ring.base & ~0xffffffffull) | access.data;
@@ -144,7 +148,9 @@ const char *register_name(uint32_t address) {
       {0x300, "TRIGGERS"},   {0x304, "VALID"},       {0x308, "INVALID"},     {0x30c, "PAUSED"},
       {0x310, "SLIPS"},      {0x314, "CANCELLED"},   {0x318, "TABLE_FULL"},  {0x31c, "LAST_PERIOD"},
       {0x154, "PATH_COUNT"}, {0x158, "EPOCH_COUNT"}, {0x15c, "PDAP_SAT_COUNT"}, {0x060, "LANE_MASK"},
-      {0x088, "EXCISE_STAT"}, {0x058, "TONE_STATUS"}, {0x05c, "TONE_FREQ"}};
+      {0x088, "EXCISE_STAT"}, {0x058, "TONE_STATUS"}, {0x05c, "TONE_FREQ"}, {0x190, "COH_FREQ"},
+      {0x194, "COH_PHASE"},  {0x198, "COH_ERROR"},   {0x19c, "COH_STATUS"},  {0x1a0, "COH_BLOCKS"},
+      {0x1a4, "COH_OBSERVED"}, {0x1a8, "COH_SKIPPED"}, {0x1ac, "COH_ABORTED"}, {0x1b0, "COH_WRITTEN"}};
   const auto found = names.find(address);
   if (found != names.end()) return found->second;
   if (address >= 0x500 && address < 0x540) return "SLOT_FLOOR";
@@ -187,10 +193,12 @@ int check_expected_paths(const Model &model) {
 struct Arrival {
   std::array<uint32_t, 2> head;  // low words of the record's first beat
   long cycle;                    // clock of the OKAY response
+  long data_cycle;               // clock in which the host memory took the record's last beat
 };
 
 struct Walk {
   std::vector<Arrival> arrivals;
+  std::vector<long> stops;  // response clocks of the errors that stopped the channel
   bool stopped_seen = false;
   long stop_cycle = -1;
   uint32_t stop_response = 0;
@@ -223,6 +231,7 @@ Walk walk_channel(int channel) {
     if (burst.response_cycle < 0) break;
     if (burst.response >= 2) {
       if (!stopped) {
+        walk.stops.push_back(burst.response_cycle);
         walk.stopped_seen = true;
         walk.stop_cycle = burst.response_cycle;
         walk.stop_response = burst.response;
@@ -235,7 +244,7 @@ Walk walk_channel(int channel) {
     for (const auto &beat : burst.heads) {
       if (partial == 0) head = beat;
       if (++partial == record_beats) {
-        walk.arrivals.push_back({head, burst.response_cycle});
+        walk.arrivals.push_back({head, burst.response_cycle, burst.data_cycle});
         partial = 0;
       }
     }
@@ -261,9 +270,9 @@ int check_pointers(const std::vector<Walk> &walks) {
   long last_stop = -1;
   uint32_t error = 0;
   uint64_t error_address = 0;
-  for (int channel = 0; channel < 3; ++channel) {
+  for (int channel = 0; channel < kChannels; ++channel) {
     const Ring ring = ring_of(channel);
-    const uint32_t block = kRing + 0x20 * uint32_t(channel);
+    const uint32_t block = ring_block(channel);
     const uint32_t expected = pointer_after(long(walks[channel].arrivals.size()), ring.size, kRecordBytes[channel]);
     if (final_registers.count(block + 0x10) && final_registers[block + 0x10] != expected) {
       std::printf("[check] MISMATCH ring %d write pointer 0x%08x, the OKAY responses give 0x%08x\n", channel,
@@ -466,89 +475,299 @@ int diagnose_snapshots(const Model &model) {
   return differing;
 }
 
-// Interrupt bits that the counters, the error register and the commits decide. A bit that the
-// host clears is only predicted for COMMIT_APPLIED, whose set clocks the model knows. An event in
-// the clock of a clear sets the bit again.
-int check_interrupts(const Model &model) {
-  const World &w = world();
+// Coherent records of ring 3 against the model's, each found by its direction and first period, since the
+// order of records from different windows depends on when the record writer takes them. Every record
+// that the block handed over is written or dropped, also across an error stop or a restart, so the
+// counts balance exactly.
+int compare_coherent(const Model &model, const Walk &walk) {
+  const auto &expected = model.expected().coherent;
+  const auto &masks = model.expected().coherent_mask;
+  const Ring ring = ring_of(3);
+  const int written = int(walk.arrivals.size());
   int mismatches = 0;
-  auto final_of = [](uint32_t address) {
+  std::printf("[check] coherent ring: %d records written, %zu expected, %u dropped\n", written, expected.size(),
+              ring.drops);
+  if (uint32_t(written) + ring.drops != uint32_t(expected.size())) {
+    std::printf("[check] MISMATCH coherent: %d written + %u dropped, the model hands over %zu records\n", written,
+                ring.drops, expected.size());
+    ++mismatches;
+  }
+  std::map<std::pair<uint64_t, uint64_t>, size_t> by_key;
+  for (size_t i = 0; i < expected.size(); ++i)
+    by_key[{beat_get(expected[i][0], 13, 8), beat_get(expected[i][0], 63, 32)}] = i;
+  if (ring.size < kRecordBytes[3]) return mismatches;
+  const uint32_t per_lap = ring.size / kRecordBytes[3];
+  int reported = 0;
+  std::vector<bool> used(expected.size(), false);
+  for (int i = std::max(0, written - int(per_lap)); i < written; ++i) {
+    const uint64_t address = ring.base + uint64_t(i % per_lap) * kRecordBytes[3];
+    std::vector<Beat> seen(129);
+    for (int beat = 0; beat < 129; ++beat) seen[beat] = read_beat(address + 32ull * uint64_t(beat));
+    const auto found = by_key.find({beat_get(seen[0], 13, 8), beat_get(seen[0], 63, 32)});
+    int differing = -1;
+    if (found == by_key.end() || used[found->second]) {
+      differing = 0;
+    } else {
+      used[found->second] = true;
+      const auto &record = expected[found->second];
+      for (int beat = 0; beat < 129 && differing < 0; ++beat) {
+        const Beat &mask = beat == 0 ? masks[found->second] : Beat{};
+        for (int word = 0; word < 8; ++word)
+          if ((record[beat][word] ^ seen[beat][word]) & ~mask[word]) differing = beat;
+      }
+    }
+    if (differing < 0) continue;
+    ++mismatches;
+    if (reported++ >= 6) continue;
+    const bool known = found != by_key.end();
+    std::printf("[check] MISMATCH coherent record %d at 0x%llx (direction %llu, first period %llu), beat %d\n"
+                "  expected %s\n  seen     %s\n",
+                i, (unsigned long long)(address + 32ull * uint64_t(differing)),
+                (unsigned long long)beat_get(seen[0], 13, 8), (unsigned long long)beat_get(seen[0], 63, 32), differing,
+                known ? hex(expected[found->second][differing]).c_str() : "no block of the model",
+                hex(seen[differing]).c_str());
+  }
+  if (reported > 6) std::printf("[check] %d further coherent mismatches not shown\n", reported - 6);
+  return mismatches;
+}
+
+// The block counts of the coherent unit against the model's and against each other
+int check_coherent_counts(const Model &model, const Walk &walk) {
+  const auto &counts = model.coherent_counts;
+  auto final_of = [](uint32_t address, bool &present) {
     const auto found = final_registers.find(address);
+    present = present && found != final_registers.end();
     return found == final_registers.end() ? 0u : found->second;
   };
-  struct Rule {
-    int bit;
-    const char *name;
-    bool set;
-  };
-  const Rule rules[] = {{0, "SLIP", final_of(0x310) != 0},
-                        {1, "CANCEL", final_of(0x314) != 0},
-                        {2, "TABLE_FULL", final_of(0x318) != 0},
-                        {5, "EPOCH_DRAINED", final_of(0x158) != 0},
-                        {6, "DMA_ERROR", ((final_of(0x260) >> 4) & 3) != 0}};
+  bool present = true;
+  const uint32_t blocks = final_of(0x1a0, present), observed = final_of(0x1a4, present);
+  const uint32_t skipped = final_of(0x1a8, present), aborted = final_of(0x1ac, present);
+  const uint32_t written = final_of(0x1b0, present), drops = final_of(0x280 + 0x18, present);
+  std::printf("[check] coherent: %u observations, %u blocks, %u added, %u skipped, %u aborted, %u records, %u open, "
+              "%d skip decisions left to the model's clocks\n", counts.observations, counts.blocks, counts.observed,
+              counts.skipped, counts.aborted, counts.records, counts.open, counts.guesses);
+  if (!present) {
+    if (counts.observations != 0) {
+      std::printf("[check] MISMATCH the coherent counters were not read, so the invariants can't be checked\n");
+      return 1;
+    }
+    return 0;
+  }
+  int mismatches = 0;
+  if (written != uint32_t(walk.arrivals.size())) {
+    std::printf("[check] MISMATCH COH_WRITTEN %u, the write responses give %zu\n", written, walk.arrivals.size());
+    ++mismatches;
+  }
+  if (observed + skipped != counts.observations) {
+    std::printf("[check] MISMATCH COH_OBSERVED %u + COH_SKIPPED %u, the model counts %u observations\n", observed,
+                skipped, counts.observations);
+    ++mismatches;
+  }
+  if (blocks != written + drops + aborted + counts.open) {
+    std::printf("[check] MISMATCH COH_BLOCKS %u, COH_WRITTEN %u + RING_DROPS %u + COH_ABORTED %u + %u open\n", blocks,
+                written, drops, aborted, counts.open);
+    ++mismatches;
+  }
+  return mismatches;
+}
 
-  // Clears and reads of IRQ_STATUS since reset
-  std::vector<std::pair<long, uint32_t>> clears;
-  std::vector<std::pair<long, uint32_t>> reads;
+// A change of one IRQ_STATUS bit. A set event can take effect at the end of any clock of its window,
+// a clear at the end of exactly one clock, and an event in the clock of a clear sets the bit again.
+struct Happening {
+  long lo, first_hi, last_lo, hi;
+  bool set, certain;
+};
+
+// Values that a sticky bit can hold at the end of clock x, 1 for 0, 2 for 1 and 3 for either. The bit
+// holds what the last change before x left. A change can be the last when it can have happened by x
+// and no certain change surely follows every effect of it that can come by x.
+int possible_values(const std::vector<Happening> &changes, long x) {
+  int values = 0;
+  bool touched = false;
+  for (const auto &change : changes)
+    if (change.certain && change.first_hi <= x) touched = true;
+  if (!touched) values |= 1;
+  for (size_t i = 0; i < changes.size() && values != 3; ++i) {
+    const Happening &e = changes[i];
+    if (e.lo > x) continue;
+    const long latest = std::min(e.hi, x);
+    bool overtaken = false;
+    for (size_t j = 0; j < changes.size() && !overtaken; ++j) {
+      const Happening &f = changes[j];
+      if (j == i || !f.certain || f.hi > x) continue;
+      overtaken = f.last_lo > latest || (f.last_lo == latest && f.set && !e.set);
+    }
+    if (!overtaken) values |= e.set ? 2 : 1;
+  }
+  return values;
+}
+
+constexpr int kIrqBits = 11;
+const char *const kIrqNames[kIrqBits] = {"SLIP", "CANCEL", "TABLE_FULL", "LANE_MASKED", "IFFT_SATURATION",
+                                         "EPOCH_DRAINED", "DMA_ERROR", "COMMIT_APPLIED", "WINDOW_REFUSED",
+                                         "EXCISE_OVER", "COH_UNLOCK"};
+
+// IRQ_STATUS at every read and irq in every clock since reset, against the events of the model and of
+// the host memory and the host's own clears and enables
+int check_interrupts(const Model &model, const std::vector<Walk> &walks) {
+  const World &w = world();
+  const long start = w.reset_cycle + 1;
+  const long run_end = std::max(w.irq_last_cycle, w.accesses.empty() ? 0l : w.accesses.back().cycle);
+  int mismatches = 0;
+  std::vector<std::vector<Happening>> bits(kIrqBits);
+  for (const auto &event : model.irq_events)
+    if (event.hi >= start) bits[event.bit].push_back({event.lo, event.first_hi, event.last_lo, event.hi, true,
+                                                      event.certain});
+
+  // An error response stops its channel and raises the event in the second clock after the handshake
+  for (const auto &walk : walks)
+    for (long response : walk.stops) {
+      const long event = response + 2;
+      bits[6].push_back({event, event + latency::kIrqSlack, event, event + latency::kIrqSlack, true, true});
+    }
+
+  // A drain's completion waits on the record writer. Before each clock in which the drain source is held,
+  // the drain FIFO is full and a beat of it leaves later, unless the channel stops, after which beats flow
+  // freely. So the last beat is taken within 129 D clocks of the later of the unstalled start, the last
+  // drain data and the stop. That needs the write data to flow, so with a host memory that holds its data
+  // or address channel, or with a restart of the drain channel, the bound is the next drain's decision.
+  std::vector<long> drain_restarts;
+  for (const auto &access : w.accesses)
+    if (access.write && access.response == 0 && access.address == 0x008 && access.cycle > w.reset_cycle &&
+        ((access.data >> 5) & 1))
+      drain_restarts.push_back(w.write_clock(access) + 1);
+  const bool held = w.scenario.has("dram_stall") || w.scenario.has("dram_blackout") ||
+                    w.scenario.has("dram_aw_hold");
+  const auto &spans = model.drain_spans;
+  for (size_t i = 0; i < spans.size(); ++i) {
+    const DrainSpan &span = spans[i];
+    const long next = i + 1 < spans.size() ? spans[i + 1].decided : run_end;
+    long latest = next;
+    bool restarted = false;
+    for (long clock : drain_restarts) restarted = restarted || (clock >= span.decided && clock <= next);
+    if (!held && !restarted) {
+      long base = span.unstalled - 129l * span.directions;
+      for (const auto &burst : w.dram.bursts())
+        if (burst.id == 1 && burst.data_cycle >= span.decided && burst.data_cycle < next + 256)
+          base = std::max(base, burst.data_cycle);
+      for (long response : walks[1].stops)
+        if (response >= span.decided && response < next) base = std::max(base, response + 2);
+      latest = std::min(next, base + 129l * span.directions + 3);
+    }
+    if (span.earliest < start) continue;
+    bits[5].push_back({span.earliest, latest + latency::kIrqSlack, span.earliest, latest + latency::kIrqSlack, true,
+                       true});
+  }
+
+  // Clears and enables from the host's writes, and the reads to check
+  std::vector<std::pair<long, uint32_t>> enables = {{start - 1, 0}};
+  std::vector<const RegisterAccess *> reads;
   for (const auto &access : w.accesses) {
-    if (access.cycle <= w.reset_cycle || access.address != 0x010 || access.response != 0) continue;
-    if (access.write) clears.push_back({w.write_clock(access), access.data});
-    else reads.push_back({access.cycle, access.data});
+    if (access.cycle <= w.reset_cycle || access.response != 0) continue;
+    if (access.address == 0x010 && !access.write) reads.push_back(&access);
+    if (!access.write) continue;
+    const long written = w.write_clock(access);
+    if (access.address == 0x014) enables.push_back({written, access.data & ((1u << kIrqBits) - 1)});
+    if (access.address != 0x010) continue;
+    for (int bit = 0; bit < kIrqBits; ++bit)
+      if ((access.data >> bit) & 1) bits[bit].push_back({written, written, written, written, false, true});
   }
-  if (reads.empty()) {
-    std::printf("[check] MISMATCH IRQ_STATUS was never read\n");
-    return 1;
+  auto enable_at = [&](long clock) {
+    uint32_t value = 0;
+    for (const auto &change : enables)
+      if (change.first <= clock) value = change.second;
+    return value;
+  };
+
+  // A read returns the value at the end of its handshake clock, two clocks before it is noted, and a
+  // write to the register in that clock comes after the read
+  int checked = 0, undecided = 0;
+  std::string undecided_names;
+  for (const RegisterAccess *read : reads) {
+    const long handshake = read->cycle - 2;
+    if (read->data >> kIrqBits) {
+      std::printf("[check] MISMATCH IRQ_STATUS read in clock %ld sets bits above %d: 0x%03x\n", read->cycle,
+                  kIrqBits - 1, read->data);
+      ++mismatches;
+    }
+    for (int bit = 0; bit < kIrqBits; ++bit) {
+      std::vector<Happening> changes;
+      for (const auto &change : bits[bit])
+        if (change.set || change.lo != handshake) changes.push_back(change);
+      const int values = possible_values(changes, handshake);
+      const uint32_t seen = (read->data >> bit) & 1;
+      if (values == 3) {
+        ++undecided;
+        if (undecided_names.find(kIrqNames[bit]) == std::string::npos)
+          undecided_names += std::string(undecided_names.empty() ? "" : ", ") + kIrqNames[bit];
+        if (bit == 7 && w.scenario.integer("check_irq", 0)) {
+          std::printf("[check] MISMATCH IRQ_STATUS read in clock %ld is too close to a commit or a clear to "
+                      "decide COMMIT_APPLIED, move the read\n", read->cycle);
+          ++mismatches;
+        }
+        continue;
+      }
+      ++checked;
+      if (values != (seen ? 2 : 1)) {
+        std::printf("[check] MISMATCH IRQ_STATUS read in clock %ld: %s is %u, the model gives %u\n", read->cycle,
+                    kIrqNames[bit], seen, seen ^ 1);
+        ++mismatches;
+      }
+    }
   }
 
-  // COMMIT_APPLIED at every read, away from the clocks that decide it. A read is noted in
-  // the clock of its data, which holds the value of two clocks before.
-  constexpr long kReadMargin = 4;
-  int checked = 0;
-  for (const auto &read : reads) {
-    const long edge = read.first - kReadMargin;
-    long last_clear = -1;
-    bool near = false;
-    for (const auto &clear : clears) {
-      if (!((clear.second >> 7) & 1)) continue;
-      if (clear.first <= edge) last_clear = std::max(last_clear, clear.first);
-      else if (clear.first < read.first) near = true;
-    }
-    bool set = false;
-    for (long clock : model.commit_clocks) {
-      if (clock <= edge && clock >= last_clear) set = true;
-      if (clock > edge && clock < read.first) near = true;
-    }
-    if (near) {
-      std::printf("[check] MISMATCH IRQ_STATUS read in clock %ld is too close to a commit or a clear to decide "
-                  "COMMIT_APPLIED, move the read\n", read.first);
-      ++mismatches;
-      continue;
-    }
-    ++checked;
-    if (((read.second >> 7) & 1) != uint32_t(set)) {
-      std::printf("[check] MISMATCH IRQ_STATUS read in clock %ld: COMMIT_APPLIED %u, expected %d (last clear in "
-                  "clock %ld)\n", read.first, (read.second >> 7) & 1, int(set), last_clear);
-      ++mismatches;
-    }
+  if (w.irq_levels.empty() || w.irq_last_cycle < start) {
+    std::printf("[check] MISMATCH the testbench noted no level of irq after reset\n");
+    ++mismatches;
   }
 
-  // Bits that only the counters decide, in the final read, unless the host cleared them
-  const uint32_t final_status = reads.back().second;
-  for (const auto &rule : rules) {
-    bool cleared = false;
-    for (const auto &clear : clears) cleared = cleared || ((clear.second >> rule.bit) & 1);
-    if (cleared) {
-      std::printf("[check] IRQ_STATUS.%s is cleared by the host and not predicted\n", rule.name);
-      continue;
+  // The level that irq can have in a clock, 1 for low, 2 for high and 3 for either
+  auto irq_values = [&](long clock) {
+    const uint32_t enable = enable_at(clock);
+    bool surely = false, maybe = false;
+    for (int bit = 0; bit < kIrqBits; ++bit) {
+      if (!((enable >> bit) & 1)) continue;
+      const int values = possible_values(bits[bit], clock);
+      surely = surely || values == 2;
+      maybe = maybe || (values & 2);
     }
-    if (((final_status >> rule.bit) & 1) != uint32_t(rule.set)) {
-      std::printf("[check] MISMATCH IRQ_STATUS.%s reads %u, the counters give %d\n", rule.name,
-                  (final_status >> rule.bit) & 1, int(rule.set));
-      ++mismatches;
-    }
+    return surely ? 2 : (maybe ? 3 : 1);
+  };
+
+  // irq follows the registers within one to three clocks, so it is compared in every clock with the
+  // values of the three clocks before. Both sides only change at the clocks collected here.
+  constexpr long kIrqLag[] = {1, 2, 3};
+  std::vector<long> points = {start};
+  for (const auto &list : bits)
+    for (const auto &change : list)
+      for (long clock : {change.lo, change.first_hi, change.last_lo, change.hi})
+        for (long lag : kIrqLag) points.push_back(clock + lag);
+  for (const auto &change : enables)
+    for (long lag : kIrqLag) points.push_back(change.first + lag);
+  for (const auto &level : w.irq_levels) points.push_back(level.first);
+  std::sort(points.begin(), points.end());
+  points.erase(std::unique(points.begin(), points.end()), points.end());
+  int irq_checked = 0, irq_reported = 0;
+  size_t level_index = 0;
+  int level = -1;
+  for (long clock : points) {
+    if (clock < start || clock > w.irq_last_cycle) continue;
+    while (level_index < w.irq_levels.size() && w.irq_levels[level_index].first <= clock)
+      level = w.irq_levels[level_index++].second;
+    if (level < 0) continue;
+    int allowed = 0;
+    for (long lag : kIrqLag) allowed |= irq_values(clock - lag);
+    ++irq_checked;
+    if (level <= 1 && (allowed >> level) & 1) continue;
+    ++mismatches;
+    if (irq_reported++ < 6)
+      std::printf("[check] MISMATCH irq is %s from clock %ld, IRQ_STATUS and IRQ_ENABLE give %s\n",
+                  level == 2 ? "unknown" : (level ? "high" : "low"), clock,
+                  allowed == 3 ? "either" : (allowed == 2 ? "high" : "low"));
   }
-  std::printf("[check] interrupts: %d reads of COMMIT_APPLIED checked against %zu commits, final IRQ_STATUS 0x%03x\n",
-              checked, model.commit_clocks.size(), final_status);
+  std::printf("[check] interrupts: %d bits of %zu IRQ_STATUS reads checked, %d left undecided by event clocks%s%s%s, "
+              "irq checked at %d clocks\n", checked, reads.size(), undecided, undecided ? " (" : "",
+              undecided_names.c_str(), undecided ? ")" : "", irq_checked);
   return mismatches;
 }
 
@@ -635,7 +854,7 @@ int bw_check_run(const char *test) {
   Model model(world());
 
   std::vector<Walk> walks;
-  for (int channel = 0; channel < 3; ++channel) walks.push_back(walk_channel(channel));
+  for (int channel = 0; channel < kChannels; ++channel) walks.push_back(walk_channel(channel));
 
   // Take the class of periods that end near a drain from their own records
   std::map<uint32_t, bool> observed;
@@ -649,6 +868,13 @@ int bw_check_run(const char *test) {
     }
   }
   model.set_observed_paused(observed);
+
+  // Coherent records by direction and first period, to tell when a ready direction was handed over
+  std::map<std::pair<int, uint32_t>, long> coherent_seen;
+  for (const auto &arrival : walks[3].arrivals)
+    if ((arrival.head[0] & 15) == 4)
+      coherent_seen[{int((arrival.head[0] >> 8) & 63), arrival.head[1]}] = arrival.data_cycle;
+  model.set_observed_coherent(coherent_seen);
   model.run();
   if (!model.notes.empty()) std::printf("[check] notes:\n%s", model.notes.c_str());
   const auto &expected = model.expected();
@@ -663,7 +889,9 @@ int bw_check_run(const char *test) {
   for (const auto &entry : expected.registers) {
     const auto seen = final_registers.find(entry.first);
     if (seen == final_registers.end()) continue;
-    if (seen->second != entry.second) {
+    const auto masked = expected.register_mask.find(entry.first);
+    const uint32_t mask = masked == expected.register_mask.end() ? 0xffffffffu : masked->second;
+    if ((seen->second ^ entry.second) & mask) {
       std::printf("[check] MISMATCH %s (0x%03x): expected 0x%08x, seen 0x%08x\n", register_name(entry.first),
                   entry.first, entry.second, seen->second);
       ++mismatches;
@@ -705,6 +933,8 @@ int bw_check_run(const char *test) {
   mismatches += compare_records("path", 0, path, int(walks[0].arrivals.size()));
   mismatches += compare_records("drain", 1, expected.drain, int(walks[1].arrivals.size()));
   mismatches += compare_records("snapshot", 2, expected.snap, int(walks[2].arrivals.size()));
+  mismatches += compare_coherent(model, walks[3]);
+  mismatches += check_coherent_counts(model, walks[3]);
 
   // Bounds that the scenario states on a register
   for (const char *kind : {"expect_min", "expect_max"}) {
@@ -740,7 +970,7 @@ int bw_check_run(const char *test) {
   mismatches += check_expected_paths(model);
   mismatches += check_pointers(walks);
   mismatches += check_latency(model, walks[0]);
-  if (world().scenario.integer("check_irq", 0)) mismatches += check_interrupts(model);
+  mismatches += check_interrupts(model, walks);
   report_drains(model);
   if (world().scenario.integer("show_edges", 0)) {
     for (const auto &access : world().accesses) {

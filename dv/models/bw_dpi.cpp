@@ -110,6 +110,13 @@ void bw_stim_step(long long cycle, svBitVecVal *data, svBitVecVal *valid, svBit 
 
 void bw_note_reset(long long cycle) { world().reset_cycle = long(cycle); }
 
+// Keep the interrupt level of every clock as a list of changes
+void bw_note_irq(long long cycle, int level) {
+  auto &w = world();
+  if (w.irq_levels.empty() || w.irq_levels.back().second != level) w.irq_levels.push_back({long(cycle), level});
+  w.irq_last_cycle = long(cycle);
+}
+
 void bw_note_access(long long cycle, int write, int address, int data, int response) {
   world().accesses.push_back({long(cycle), write != 0, uint32_t(address), uint32_t(data), uint32_t(response)});
 }

@@ -67,7 +67,8 @@ void fft_frame(std::vector<Sample> &x, int log2n, uint32_t scale, bool &overflow
   }
 }
 
-void ifft_frame(const std::vector<Sample> &in, int log2n, std::vector<Sample> &out, bool &saturated) {
+void ifft_frame(const std::vector<Sample> &in, int log2n, std::vector<Sample> &out, bool &saturated,
+                std::vector<bool> *clipped) {
   const long size = 1l << log2n;
   std::vector<int64_t> xi(size), xq(size);
   for (long p = 0; p < size; ++p) {
@@ -110,11 +111,14 @@ void ifft_frame(const std::vector<Sample> &in, int log2n, std::vector<Sample> &o
   // Round the guard bits away at the window
   out.resize(size);
   saturated = false;
+  if (clipped) clipped->assign(size, false);
   for (long p = 0; p < size; ++p) {
     const int64_t ri = (xi[p] + 4) >> 3;
     const int64_t rq = (xq[p] + 4) >> 3;
     out[p] = {sat16(ri), sat16(rq)};
-    if (out[p].i != ri || out[p].q != rq) saturated = true;
+    if (out[p].i == ri && out[p].q == rq) continue;
+    saturated = true;
+    if (clipped) (*clipped)[p] = true;
   }
 }
 
@@ -181,6 +185,86 @@ int32_t ingress_sine(int a) {
     case 2: return -table(r);
     default: return -table(256 - r);
   }
+}
+
+void coherent_phasor(uint32_t theta, int32_t &c, int32_t &sn) {
+  const uint32_t a = ((uint64_t(theta) + (1u << 19)) >> 20) & 4095;
+  const int r = int(a & 1023);
+  const int32_t table_c = zc_table_cos(r), table_s = zc_table_sin(r);
+  switch (a >> 10) {
+    case 0: c = table_c; sn = table_s; break;
+    case 1: c = -table_s; sn = table_c; break;
+    case 2: c = -table_c; sn = -table_s; break;
+    default: c = table_s; sn = -table_c; break;
+  }
+}
+
+Sample coherent_rotate(const Sample &x, int32_t c, int32_t sn) {
+  const int64_t r_i = (int64_t(x.i) * c + int64_t(x.q) * sn + (1 << 14)) >> 15;
+  const int64_t r_q = (int64_t(x.q) * c - int64_t(x.i) * sn + (1 << 14)) >> 15;
+  return {int32_t(r_i), int32_t(r_q)};
+}
+
+void coherent_detect(const Sample &r, int32_t w_i, int32_t w_q, uint32_t m, int64_t &sum_i, int64_t &sum_q) {
+  int q = 0;
+  while ((m >> (q + 1)) != 0) ++q;
+  const int64_t a_i = r.i >> 1, a_q = r.q >> 1;
+  const int64_t b_i = w_i >> (q + 2), b_q = w_q >> (q + 2);
+  sum_i += a_i * b_i + a_q * b_q;
+  sum_q += a_q * b_i - a_i * b_q;
+}
+
+int16_t coherent_cordic(int64_t sum_i, int64_t sum_q) {
+  static const int64_t angles[16] = {8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1, 1, 0};
+  const int64_t high = (int64_t(1) << 22) - 1, low = -(int64_t(1) << 22);
+  int n = 0;
+  while ((sum_i >> n) > high || (sum_i >> n) < low || (sum_q >> n) > high || (sum_q >> n) < low) ++n;
+  int64_t x = sum_i >> n, y = sum_q >> n, z = 0;
+  if (x < 0) {
+    x = -x;
+    y = -y;
+    z = 32768;
+  }
+  for (int i = 0; i < 16; ++i) {
+    const int64_t next_x = y >= 0 ? x + (y >> i) : x - (y >> i);
+    const int64_t next_y = y >= 0 ? y - (x >> i) : y + (x >> i);
+    z += y >= 0 ? angles[i] : -angles[i];
+    x = next_x;
+    y = next_y;
+  }
+  return int16_t(uint16_t(uint64_t(z) & 0xffff));
+}
+
+int32_t coherent_round(int32_t value, int k, bool &limited) {
+  const int64_t y = k == 0 ? int64_t(value) : (int64_t(value) + (int64_t(1) << (k - 1))) >> k;
+  const int32_t out = sat16(y);
+  limited = out != y;
+  return out;
+}
+
+void coherent_advance(CoherentTracker &tracker, int mode, bool first_tracking, bool apply, int16_t error,
+                      uint32_t seed, int kp, int ki) {
+  if (mode == 1) {
+    tracker.frequency = seed;
+    tracker.theta += tracker.frequency;
+    return;
+  }
+  if (mode != 2) {
+    tracker.theta = 0;
+    return;
+  }
+  if (first_tracking) {
+    tracker.frequency = seed;
+    tracker.theta += tracker.frequency;
+    return;
+  }
+  if (apply) {
+    const int32_t scaled = int32_t(uint32_t(uint16_t(error)) << 16);
+    tracker.frequency += uint32_t(scaled >> ki);
+    tracker.theta += tracker.frequency + uint32_t(scaled >> kp);
+    return;
+  }
+  tracker.theta += tracker.frequency;
 }
 
 }  // namespace bw

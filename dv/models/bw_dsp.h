@@ -33,8 +33,10 @@ const Twiddle &twiddle(int exponent);
 // Forward transform of one lane frame, positions in, positions out (bins bit-reversed)
 void fft_frame(std::vector<Sample> &x, int log2n, uint32_t scale, bool &overflow);
 
-// Inverse transform of one slot frame, bit-reversed bins in, time samples out, and the window rounding
-void ifft_frame(const std::vector<Sample> &in, int log2n, std::vector<Sample> &out, bool &saturated);
+// Inverse transform of one slot frame, bit-reversed bins in, time samples out, and the window rounding.
+// With clipped given, it flags every position whose rounding saturated.
+void ifft_frame(const std::vector<Sample> &in, int log2n, std::vector<Sample> &out, bool &saturated,
+                std::vector<bool> *clipped = nullptr);
 
 // ZC reference of bin k
 struct ZcSetting {
@@ -54,6 +56,29 @@ Sample beam_sum(const Sample *lanes, const uint32_t *weights, int lane_count, ui
 
 // Ingress NCO quarter-wave table
 int32_t ingress_sine(int a);
+
+// Coherent averaging. The phasor of a tracker phase, from the reference's sine and cosine table.
+void coherent_phasor(uint32_t theta, int32_t &c, int32_t &sn);
+
+// De-rotate a window bin by the phasor, to 17 bits
+Sample coherent_rotate(const Sample &x, int32_t c, int32_t sn);
+
+// Phase detector product of a rotated bin and the accumulator of m observations, added to the sums
+void coherent_detect(const Sample &r, int32_t w_i, int32_t w_q, uint32_t m, int64_t &sum_i, int64_t &sum_q);
+
+// Angle of the detector sums by the vectoring CORDIC, in 2^-16 turn
+int16_t coherent_cordic(int64_t sum_i, int64_t sum_q);
+
+// Average of one accumulator component at k, rounded half up and limited to 16 bits
+int32_t coherent_round(int32_t value, int k, bool &limited);
+
+// Tracker state and its advance at one window start
+struct CoherentTracker {
+  uint32_t theta = 0;
+  uint32_t frequency = 0;
+};
+void coherent_advance(CoherentTracker &tracker, int mode, bool first_tracking, bool apply, int16_t error,
+                      uint32_t seed, int kp, int ki);
 
 }  // namespace bw
 

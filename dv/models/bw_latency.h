@@ -62,6 +62,10 @@ constexpr long kPdap = kPowerStream;
 constexpr long kReleaseFirst = kPowerStream + 1;
 constexpr long kReleaseLast = kPowerStream + 200 + 1;
 
+// A unit event reaches IRQ_STATUS at the end of its own clock or of one of the next kIrqSlack clocks,
+// because the interrupt subsection gives no clock for it
+constexpr long kIrqSlack = 3;
+
 }  // namespace latency
 }  // namespace bw
 

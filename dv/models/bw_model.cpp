@@ -21,6 +21,8 @@ constexpr uint32_t kZcRoot = 0x100, kZcPrime = 0x104, kZcK0 = 0x108, kZcLen = 0x
 constexpr uint32_t kZcAmp = 0x114;
 constexpr uint32_t kWinStart = 0x140, kDetCtrl = 0x144, kDetThresh = 0x148, kSnapSel = 0x14c, kEpochLen = 0x150;
 constexpr uint32_t kPathCount = 0x154, kEpochCount = 0x158, kPdapSat = 0x15c;
+constexpr uint32_t kCohCtrl = 0x180, kCohSeed = 0x184, kCohLoop = 0x188, kCohLock = 0x18c, kCohFreq = 0x190;
+constexpr uint32_t kCohPhase = 0x194, kCohError = 0x198, kCohStatus = 0x19c, kCohBlocks = 0x1a0;
 constexpr uint32_t kTriggers = 0x300, kLastPeriod = 0x31c;
 constexpr uint32_t kLanePower = 0x400, kSlotFloor = 0x500, kCodebook = 0x8000;
 }  // namespace reg
@@ -70,6 +72,15 @@ int Model::window_bins_seen(size_t index) const {
     break;
   }
   return int(bins);
+}
+
+void Model::irq_at(int bit, long clock, long early, bool certain) {
+  irq_events.push_back({bit, clock - early, clock + latency::kIrqSlack, clock - early, clock + latency::kIrqSlack,
+                        certain});
+}
+
+void Model::irq_run(int bit, long first, long last, bool certain) {
+  irq_events.push_back({bit, first, first + latency::kIrqSlack, last, last + latency::kIrqSlack, certain});
 }
 
 // The held copy of bw_ingress equals the applied settings in every input clock, because a commit
@@ -132,13 +143,22 @@ void Model::frame_periods() {
     period.triggered = triggered;
     period.timestamp = triggered ? stamp : 0;
     period.slip_mark = slip;
+    period.break_flag = slip || !locked;
     if (commit_cycle >= 0 && commit_cycle < clock && clock >= reciprocal_ready) {
       const uint32_t old_window = applied.win_start;
       applied = shadow;
-      if (applied.win_start + 1024 > (1u << log2n)) applied.win_start = old_window;
+      if (applied.win_start + 1024 > (1u << log2n)) {
+        applied.win_start = old_window;
+        irq_events.push_back({8, clock, clock, clock, clock, true});
+      }
       commit_cycle = -1;
       step = 0;
       commit_clocks.push_back(clock);
+      period.break_flag = true;
+      coherent_locks_.push_back({clock, applied.coh_lock});
+
+      // bw_csr applies the commit and sets its bits itself, with no unit latency
+      irq_events.push_back({7, clock, clock, clock, clock, true});
       epoch_lengths_.push_back({clock, applied.epoch_len});
       tone_controls_.push_back({clock + 1, applied.tone_ctrl});
     } else if (!periods_.empty()) {
@@ -199,6 +219,7 @@ void Model::frame_periods() {
   auto refuse = [&](long clock) {
     ++counters_[2];
     ++counters_[6];
+    irq_at(2, clock);
     locked = false;
     relock_is_slip = true;
     if (show_table) notes += "table: trigger refused in clock " + std::to_string(clock) + "\n";
@@ -215,6 +236,7 @@ void Model::frame_periods() {
       return;
     }
     ++counters_[4];
+    irq_at(0, clock);
     for (auto &period : periods_)
       if (fft_post(period) > clock - 1) period.slip_mark = true;
     open_period(clock, true, stamp, true);
@@ -276,6 +298,10 @@ void Model::frame_periods() {
         case reg::kDetThresh: shadow.det_thresh = d & 0xffff; break;
         case reg::kSnapSel: shadow.snap_sel = d & 0xfffff; break;
         case reg::kEpochLen: shadow.epoch_len = d & 0xffff; break;
+        case reg::kCohCtrl: shadow.coh_ctrl = d & 0x3f1; break;
+        case reg::kCohSeed: shadow.coh_seed = d; break;
+        case reg::kCohLoop: shadow.coh_loop = d & 0x1f1f; break;
+        case reg::kCohLock: shadow.coh_lock = d & 0xffffff; break;
         default:
           if (a >= reg::kSched && a < reg::kSched + 32) {
             // Entries of slots beyond the build read as zero
@@ -292,9 +318,14 @@ void Model::frame_periods() {
     if (!enabled && commit_cycle >= 0 && t >= reciprocal_ready) {
       const uint32_t old_window = applied.win_start;
       applied = shadow;
-      if (applied.win_start + 1024 > (1u << log2n)) applied.win_start = old_window;
+      if (applied.win_start + 1024 > (1u << log2n)) {
+        applied.win_start = old_window;
+        irq_events.push_back({8, t, t, t, t, true});
+      }
       commit_cycle = -1;
       commit_clocks.push_back(t);
+      coherent_locks_.push_back({t, applied.coh_lock});
+      irq_events.push_back({7, t, t, t, t, true});
       epoch_lengths_.push_back({t, applied.epoch_len});
       tone_controls_.push_back({t, applied.tone_ctrl});
       dc_shifts_.push_back({t, applied.dc_shift});
@@ -315,6 +346,7 @@ void Model::frame_periods() {
           if (!periods_[running].triggered) {
             periods_[running].cancelled = true;
             ++counters_[5];
+            irq_at(1, t);
           }
         }
         if (early_pending) ++counters_[2];
@@ -357,6 +389,7 @@ void Model::frame_periods() {
         // The cancel comes first, and a trigger in its clock relocks as a slip
         periods_[running].cancelled = true;
         ++counters_[5];
+        irq_at(1, t);
         running = -1;
         locked = false;
         relock_is_slip = true;
@@ -755,6 +788,7 @@ void Model::excise(Period &period, bool complete) {
     if (zeroed[j])
       for (int lane = 0; lane < lanes; ++lane) period.lanes[lane][j] = {0, 0};
   if (!complete) return;
+  if (over) irq_at(9, latency::excise_input(period.open, period.log2n) + size - 1 + latency::kExcise, 1);
   std::stable_sort(candidates.begin(), candidates.end(),
                    [](const Candidate &a, const Candidate &b) { return a.power > b.power; });
   prior_list_.clear();
@@ -801,14 +835,24 @@ void Model::beams(Period &period) {
   const uint32_t w0 = period.cfg.win_start;
   period.window.assign(slots, std::vector<Sample>(1024));
   std::vector<Sample> time;
+  std::vector<bool> clipped;
+  int first_clipped = -1, last_clipped = -1;
   for (int slot = 0; slot < slots; ++slot) {
     bool saturated = false;
-    ifft_frame(beam[slot], period.log2n, time, saturated);
+    ifft_frame(beam[slot], period.log2n, time, saturated, &clipped);
     for (int j = 0; j < 1024 && w0 + j < uint32_t(size); ++j) {
       period.window[slot][j] = time[w0 + j];
+      if (!clipped[w0 + j]) continue;
+      first_clipped = first_clipped < 0 ? j : std::min(first_clipped, j);
+      last_clipped = std::max(last_clipped, j);
     }
     if (saturated) period.ifft_saturation = true;
   }
+
+  // Only the window rounding raises the saturation event, in the clock of the bin
+  if (first_clipped >= 0)
+    irq_run(4, latency::window_bin(period.open, period.log2n, lanes, w0 + first_clipped),
+            latency::window_bin(period.open, period.log2n, lanes, w0 + last_clipped), true);
   period.first_window_bin = latency::window_bin(period.open, period.log2n, lanes, w0) + latency::kPdap;
   for (auto &lane : period.lanes) std::vector<Sample>().swap(lane);
 }
@@ -873,6 +917,8 @@ void Model::detect_and_accumulate() {
     draining_from = decided + 1;
     const long start = std::max(decided + 1, window_end + 1);
     draining_until = start + 129l * directions;
+    const long unstalled = std::max(decided, window_end) + 10 + 129l * directions + 2;
+    drain_spans.push_back({decided, start + 129l * directions - 1, unstalled, directions});
     draining_slack = 16 + (stalls ? 129l * directions * 4 + 2000 : 0);
     if (show)
       notes += "epoch end decided at " + std::to_string(decided) + ", " + std::to_string(directions) +
@@ -1034,6 +1080,290 @@ void Model::detect_and_accumulate() {
   }
 }
 
+// Coherent averaging, the carrier-offset tracker and the coherent records
+void Model::coherent() {
+  struct Direction {
+    int state = 0;  // 0 empty, 1 accumulating, 2 ready
+    uint32_t count = 0;
+    int k = 0;
+    int sum_k = 0;  // k of the block whose sums the accumulators hold
+    bool reference = false;
+    uint32_t first_number = 0, last_number = 0;
+    uint64_t first_stamp = 0, last_stamp = 0;
+    uint32_t frequency = 0;
+    int mode = 0;
+    bool locked = false;
+    bool lock_doubt = false;
+    long ready_clock = 0;     // the record can start from this clock
+    bool scheduled = false;
+    long handover_earliest = 0, handover_latest = 0;
+    std::vector<int32_t> sum_i, sum_q;
+  };
+  struct PendingError {
+    size_t window;
+    long final_lo, final_hi;
+    int16_t value;
+    bool tracking;
+    bool discarded;
+  };
+  std::vector<Direction> directions(64);
+  for (auto &direction : directions) {
+    direction.sum_i.assign(1024, 0);
+    direction.sum_q.assign(1024, 0);
+  }
+  CoherentCounts &counts = coherent_counts;
+  CoherentTracker tracker;
+  int previous_mode = -1;
+  uint32_t previous_mask = 0;
+  std::vector<PendingError> errors;
+  size_t next_final = 0;
+  int16_t last_error = 0;
+  bool locked = false;
+  uint32_t below_run = 0, above_run = 0;
+  long engine_earliest = 0, engine_latest = 0;
+  int round_robin = 63;
+  const bool show = world_.scenario.integer("show_periods", 0) != 0;
+
+  // Hand the ready records to bw_dma in round-robin order, one at a time, for records that start before a
+  // clock. The earliest chain moves one beat per clock from the first clock the record can start, and the
+  // latest chain starts 16 clocks late and moves three beats in four clocks, with no wait on the writer.
+  auto schedule_until = [&](long limit) {
+    for (;;) {
+      long first_ready = -1;
+      for (const auto &direction : directions)
+        if (direction.state == 2 && !direction.scheduled &&
+            (first_ready < 0 || direction.ready_clock < first_ready))
+          first_ready = direction.ready_clock;
+      if (first_ready < 0) return;
+      const long start = std::max(engine_earliest, first_ready);
+      if (start >= limit) return;
+      int chosen = -1;
+      for (int step = 1; step <= 64 && chosen < 0; ++step) {
+        const int d = (round_robin + step) % 64;
+        if (directions[d].state == 2 && !directions[d].scheduled && directions[d].ready_clock <= start) chosen = d;
+      }
+      Direction &direction = directions[chosen];
+      direction.scheduled = true;
+      direction.handover_earliest = start + 128;
+      direction.handover_latest = std::max(engine_latest, direction.ready_clock) + 16 + 172;
+      engine_earliest = direction.handover_earliest + 1;
+      engine_latest = direction.handover_latest + 1;
+      round_robin = chosen;
+
+      // Build the record as the drain rounds it
+      std::vector<Beat> record(129, Beat{});
+      Beat mask{};
+      uint32_t limited_bins = 0;
+      for (int j = 0; j < 1024; ++j) {
+        bool limited_i = false, limited_q = false;
+        const Sample out{coherent_round(direction.sum_i[j], direction.k, limited_i),
+                         coherent_round(direction.sum_q[j], direction.k, limited_q)};
+        if (limited_i || limited_q) ++limited_bins;
+        record[1 + j / 8][j % 8] = pack(out);
+      }
+      Beat &header = record[0];
+      beat_set(header, 3, 0, 4);
+      beat_set(header, 7, 4, uint64_t(chosen % 16));
+      beat_set(header, 13, 8, uint64_t(chosen));
+      beat_set(header, 15, 14, uint64_t(direction.mode));
+      beat_set(header, 19, 16, uint64_t(direction.k));
+      beat_set(header, 20, 20, direction.locked);
+      beat_set(header, 31, 21, limited_bins);
+      beat_set(header, 63, 32, direction.first_number);
+      beat_set(header, 95, 64, direction.last_number);
+      beat_set(header, 159, 96, direction.first_stamp);
+      beat_set(header, 223, 160, direction.last_stamp);
+      beat_set(header, 255, 224, direction.frequency);
+      if (direction.lock_doubt) beat_set(mask, 20, 20, 1);
+      expected_.coherent.push_back(record);
+      expected_.coherent_mask.push_back(mask);
+      ++counts.records;
+    }
+  };
+
+  // Land the errors that are final by a clock, with the lock rules of COH_LOCK as applied then
+  auto finish_errors = [&](long clock) {
+    for (; next_final < errors.size() && errors[next_final].final_lo < clock; ++next_final) {
+      const PendingError &error = errors[next_final];
+      last_error = error.value;
+      if (!error.tracking) continue;
+      uint32_t lock = 546 | (8 << 16);
+      for (const auto &change : coherent_locks_)
+        if (change.first <= error.final_lo) lock = change.second;
+      const uint32_t threshold = lock & 0xffff;
+      const uint32_t needed = std::max(1u, (lock >> 16) & 0xff);
+      const uint32_t magnitude = uint32_t(std::abs(int32_t(error.value)));
+      if (magnitude < threshold) {
+        ++below_run;
+        above_run = 0;
+        if (below_run >= needed) locked = true;
+      } else {
+        ++above_run;
+        below_run = 0;
+        if (above_run >= needed && locked) {
+          locked = false;
+          irq_events.push_back({10, error.final_lo, error.final_hi + latency::kIrqSlack, error.final_lo,
+                                error.final_hi + latency::kIrqSlack, true});
+        }
+      }
+    }
+  };
+
+  size_t window_index = 0;
+  for (size_t index = 0; index < periods_.size(); ++index) {
+    Period &period = periods_[index];
+    const long w0 = period.cfg.win_start;
+    if (period.samples <= long(w0)) continue;
+    const long start = latency::window_bin(period.open, period.log2n, world_.lanes, w0);
+    const long last_bin = start + 1023;
+    const uint32_t ctrl = period.cfg.coh_ctrl;
+    const int mode = ((ctrl >> 8) & 3) == 3 ? 0 : int((ctrl >> 8) & 3);
+
+    // An error whose final clock can fall on either side of this window start leaves the lock in doubt
+    for (size_t e = next_final; e < errors.size(); ++e)
+      if (errors[e].tracking && errors[e].final_lo < start && errors[e].final_hi >= start) counts.lock_doubt = true;
+    finish_errors(start);
+    schedule_until(start);
+
+    // Tracker, with the error of the window two window starts back
+    if (period.break_flag)
+      for (auto &error : errors) error.discarded = true;
+    const PendingError *due = nullptr;
+    for (const auto &error : errors)
+      if (error.window + 2 == window_index && !error.discarded) due = &error;
+    const bool first_tracking = mode == 2 && previous_mode != 2;
+    const uint32_t loop = period.cfg.coh_loop;
+    coherent_advance(tracker, mode, first_tracking, due != nullptr, due ? due->value : 0, period.cfg.coh_seed,
+                     int(loop & 31), int((loop >> 8) & 31));
+    previous_mode = mode;
+    if (mode != 2) {
+      locked = false;
+      below_run = above_run = 0;
+    }
+    int32_t c = 0, sn = 0;
+    coherent_phasor(tracker.theta, c, sn);
+
+    // Abort on a break or a change of the lane mask, before the observations
+    if (period.break_flag || period.mask != previous_mask) {
+      for (auto &direction : directions) {
+        direction.reference = false;
+        if (direction.state != 1) continue;
+        direction.state = 0;
+        ++counts.aborted;
+      }
+    }
+    previous_mask = period.mask;
+
+    const bool invalid = period.invalid() || !period.triggered;
+    int64_t detect_i = 0, detect_q = 0;
+    bool contribution = false;
+    if ((ctrl & 1) && !invalid && !period.window.empty()) {
+      for (int slot = 0; slot < world_.slots; ++slot) {
+        const uint8_t entry = period.sweep[slot];
+        if (!(entry & 4)) continue;
+        const int d = 16 * (entry & 3) + slot;
+        Direction &direction = directions[d];
+        ++counts.observations;
+
+        // A ready direction is empty once its record's last beat has been taken before this clock. The
+        // earliest chain rules out an earlier handover. The ring decides the rest: a record of this direction
+        // that starts with this period, or the block's own record written before this clock. Without either,
+        // the latest chain decides, which assumes that the record writer never held the record, and the
+        // decision is noted as a guess.
+        if (direction.state == 2) {
+          bool empty = false;
+          if (direction.scheduled && direction.handover_earliest < start) {
+            const auto own = observed_coherent_.find({d, direction.first_number});
+            if (observed_coherent_.count({d, period.number})) {
+              empty = true;
+            } else if (own != observed_coherent_.end() && own->second < start) {
+              empty = true;
+            } else {
+              empty = direction.handover_latest < start;
+              ++counts.guesses;
+              notes += "coherent: direction " + std::to_string(d) + " in period " + std::to_string(period.number) +
+                       (empty ? " taken as empty" : " taken as still ready") + ", which the ring does not decide\n";
+            }
+          }
+          if (!empty) {
+            ++counts.skipped;
+            continue;
+          }
+          direction.state = 0;
+        }
+
+        // Start a block, latching k
+        const bool reference = direction.reference;
+        const uint32_t held = direction.state == 1 ? direction.count : (1u << direction.sum_k);
+        if (direction.state == 0) {
+          direction.state = 1;
+          direction.count = 0;
+          direction.k = int(std::min(8u, (ctrl >> 4) & 15));
+          direction.first_number = period.number;
+          direction.first_stamp = period.timestamp;
+          direction.scheduled = false;
+          ++counts.blocks;
+        }
+
+        // De-rotate, detect against the sums before the add, and accumulate
+        const bool first = direction.count == 0;
+        for (int j = 0; j < 1024; ++j) {
+          const Sample r = coherent_rotate(period.window[slot][j], c, sn);
+          if (reference) coherent_detect(r, direction.sum_i[j], direction.sum_q[j], held, detect_i, detect_q);
+          direction.sum_i[j] = int32_t(sign_extend(uint64_t(int64_t(first ? 0 : direction.sum_i[j]) + r.i), 25));
+          direction.sum_q[j] = int32_t(sign_extend(uint64_t(int64_t(first ? 0 : direction.sum_q[j]) + r.q), 25));
+        }
+        contribution = contribution || reference;
+        direction.reference = true;
+        ++counts.observed;
+        if (++direction.count < (1u << direction.k)) continue;
+
+        // The block is complete
+        direction.state = 2;
+        direction.sum_k = direction.k;
+        direction.last_number = period.number;
+        direction.last_stamp = period.timestamp;
+        direction.frequency = tracker.frequency;
+        direction.mode = mode;
+        direction.locked = locked;
+        direction.lock_doubt = counts.lock_doubt;
+        direction.ready_clock = last_bin + 1;
+      }
+    }
+    if (contribution) {
+      errors.push_back({window_index, last_bin + 2, last_bin + 160, coherent_cordic(detect_i, detect_q), mode == 2,
+                        false});
+    }
+    if (show)
+      notes += "coherent: period " + std::to_string(period.number) + " window start " + std::to_string(start) +
+               ", mode " + std::to_string(mode) + ", theta 0x" + std::to_string(tracker.theta) + ", f " +
+               std::to_string(int32_t(tracker.frequency)) + (contribution ? ", error " +
+               std::to_string(errors.back().value) : std::string()) + (locked ? ", locked" : "") + "\n";
+    ++window_index;
+  }
+
+  // Every ready direction is handed over by the end of the run
+  finish_errors(1l << 60);
+  schedule_until(1l << 60);
+  for (const auto &direction : directions) counts.open += direction.state == 1;
+
+  auto &r = expected_.registers;
+  r[reg::kCohFreq] = tracker.frequency;
+  r[reg::kCohPhase] = tracker.theta;
+  r[reg::kCohError] = uint32_t(int32_t(last_error));
+  r[reg::kCohBlocks] = counts.blocks;
+  r[reg::kCohBlocks + 4] = counts.observed;
+  r[reg::kCohBlocks + 8] = counts.skipped;
+  r[reg::kCohBlocks + 12] = counts.aborted;
+  expected_.register_mask[reg::kCohStatus] = counts.lock_doubt ? 0xfffffffeu : 0xffffffffu;
+  r[reg::kCohStatus] = locked;
+  if (counts.guesses) {
+    expected_.register_mask[reg::kCohBlocks] = 0;
+    expected_.register_mask[reg::kCohBlocks + 4] = 0;
+    expected_.register_mask[reg::kCohBlocks + 8] = 0;
+  }
+}
+
 void Model::finish_registers() {
   auto &r = expected_.registers;
   for (const auto &period : periods_) {
@@ -1076,6 +1406,15 @@ void Model::run() {
     condition(period);
     if (!period.complete()) {
       for (auto &lane : period.lanes) std::vector<Sample>().swap(lane);
+
+      // The bins of a cut window are undefined, so they may raise the saturation event
+      const long w0 = period.cfg.win_start;
+      if (period.samples > w0) {
+        const long last = std::min<long>(period.samples, w0 + 1024) - 1;
+        irq_run(4, latency::window_bin(period.open, period.log2n, world_.lanes, w0),
+                latency::window_bin(period.open, period.log2n, world_.lanes, last), false);
+        irq_events.back().last_lo = irq_events.back().lo;
+      }
       continue;
     }
     transform(period);
@@ -1085,7 +1424,12 @@ void Model::run() {
   sets.clear();
   for (const auto &event : mask_events_) sets.push_back({event.cycle, event.set});
   lane_mask_final_ = mask_at(unmask_cycles_, unmask_lanes_, sets, 1l << 60);
+
+  // The masked event needs a lane that was clear in the clock before
+  for (const auto &event : mask_events_)
+    if (event.set & ~mask_at(unmask_cycles_, unmask_lanes_, sets, event.cycle - 1)) irq_at(3, event.cycle);
   detect_and_accumulate();
+  coherent();
   finish_registers();
 }
 

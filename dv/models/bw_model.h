@@ -7,6 +7,7 @@
 #include <cstdint>
 #include <map>
 #include <string>
+#include <utility>
 #include <vector>
 
 #include "bw_dsp.h"
@@ -41,6 +42,10 @@ struct PeriodConfig {
   uint32_t det_thresh = 0;
   uint32_t snap_sel = 0;
   uint32_t epoch_len = 0;
+  uint32_t coh_ctrl = 0;
+  uint32_t coh_seed = 0;
+  uint32_t coh_loop = 2 | (3 << 8);
+  uint32_t coh_lock = 546 | (8 << 16);
 };
 
 enum PeriodClass { kValid, kInvalid, kPaused, kUncounted };
@@ -59,6 +64,7 @@ struct Period {
   bool triggered = false;
   uint64_t timestamp = 0;
   bool slip_mark = false;
+  bool break_flag = false;    // opened with a lock, a slip or a commit
   bool cut = false;
   bool cancelled = false;
   bool fft_exact = true;
@@ -80,12 +86,31 @@ struct Period {
   bool invalid() const;
 };
 
+// An event that sets an IRQ_STATUS bit. Its first effect falls at the end of a clock from lo to
+// first_hi and its last effect in a clock from last_lo to hi, which is one clock for a single event
+// and two for a run of events. An event that is not certain may not happen at all.
+struct IrqEvent {
+  int bit = 0;
+  long lo = 0, first_hi = 0, last_lo = 0, hi = 0;
+  bool certain = true;
+};
+
+// An epoch drain as the model places it, for the clock of its completion
+struct DrainSpan {
+  long decided = 0;
+  long earliest = 0;   // completion with no wait on the record writer
+  long unstalled = 0;  // latest completion with no wait on the record writer
+  int directions = 0;
+};
+
 struct Expected {
   std::vector<Beat> path;              // one beat a record
   std::vector<long> path_period_end;   // clock of the period's last sample
   std::vector<std::vector<Beat>> drain;
   std::vector<std::vector<Beat>> snap;
   std::vector<int> snap_period_index;
+  std::vector<std::vector<Beat>> coherent;
+  std::vector<Beat> coherent_mask;     // header bits that the model can't decide
   std::map<uint32_t, uint32_t> registers;
   std::map<uint32_t, uint32_t> register_mask;  // bits that the model predicts
 };
@@ -137,9 +162,23 @@ class Model {
   const std::vector<uint32_t> &codebook(int bank) const { return codebook_[bank]; }
   int triggers() const { return triggers_; }
   void set_observed_paused(const std::map<uint32_t, bool> &observed) { observed_paused_ = observed; }
+
+  // Coherent records in ring 3 by direction and first period, with the clock of the data of their last burst
+  void set_observed_coherent(const std::map<std::pair<int, uint32_t>, long> &observed) {
+    observed_coherent_ = observed;
+  }
   std::string notes;
   int undecided = 0;  // table decisions that fall within a release spread
   std::vector<long> commit_clocks;  // clocks in which a commit applied
+  std::vector<IrqEvent> irq_events;
+  std::vector<DrainSpan> drain_spans;
+
+  // Coherent averaging results beyond the registers
+  struct CoherentCounts {
+    uint32_t observations = 0, blocks = 0, observed = 0, skipped = 0, aborted = 0, records = 0, open = 0;
+    int guesses = 0;       // skip decisions that neither the ring nor the clocks decide
+    bool lock_doubt = false;
+  } coherent_counts;
 
  private:
   void frame_periods();
@@ -160,7 +199,10 @@ class Model {
   void excise(Period &period, bool complete);
   void beams(Period &period);
   void detect_and_accumulate();
+  void coherent();
   void finish_registers();
+  void irq_at(int bit, long clock, long early = 0, bool certain = true);
+  void irq_run(int bit, long first, long last, bool certain);
 
   const World &world_;
   long start_cycle_ = 0;
@@ -168,6 +210,8 @@ class Model {
   Expected expected_;
   std::vector<uint32_t> codebook_[2];
   std::map<uint32_t, bool> observed_paused_;
+  std::map<std::pair<int, uint32_t>, long> observed_coherent_;
+  std::vector<std::pair<long, uint32_t>> coherent_locks_;  // applied COH_LOCK from a clock on
   int triggers_ = 0;
   uint32_t counters_[8] = {0};
   std::vector<uint32_t> prior_list_;

@@ -173,6 +173,120 @@ static void test_barrett() {
   check(errors == 0, "barrett reduction");
 }
 
+// Coherent arithmetic against values worked out independently from the specification's equations
+static void test_coherent() {
+  int errors = 0;
+  auto expect = [&](long long seen, long long expected, const char *what) {
+    if (seen == expected) return;
+    ++errors;
+    std::printf("[selftest] coherent %s: %lld, expected %lld\n", what, seen, expected);
+  };
+
+  // Phasor, with the rounding of the phase index at its edges
+  const struct {
+    uint32_t theta;
+    int32_t c, sn;
+  } phasors[] = {{0x00000000u, 32767, 0},  {0x40000000u, 0, 32767},     {0x0007ffffu, 32767, 0},
+                 {0x00080000u, 32767, 50}, {0xfff80000u, 32767, 0},     {0x20000000u, 23170, 23170},
+                 {0x9abcdef0u, -25955, -20000}};
+  for (const auto &row : phasors) {
+    int32_t c = 0, sn = 0;
+    coherent_phasor(row.theta, c, sn);
+    expect(c, row.c, "phasor cosine");
+    expect(sn, row.sn, "phasor sine");
+  }
+
+  // De-rotation, and the full-scale value turned onto the axis at K = 256, which must saturate at the drain
+  int32_t c = 0, sn = 0;
+  coherent_phasor(0x20000000u, c, sn);
+  const Sample axis = coherent_rotate({30000, 30000}, c, sn);
+  expect(axis.i, 42426, "rotation onto the axis, I");
+  expect(axis.q, 0, "rotation onto the axis, Q");
+  coherent_phasor(0x9abcdef0u, c, sn);
+  const Sample turned = coherent_rotate({-32768, 32767}, c, sn);
+  expect(turned.i, 5956, "rotation, I");
+  expect(turned.q, -45954, "rotation, Q");
+  int64_t sum = 0;
+  for (int observation = 0; observation < 256; ++observation) sum += axis.i;
+  expect(sum, 10861056, "sum of 256 observations");
+  expect(sign_extend(uint64_t(sum), 25), 10861056, "sum within 25 bits");
+  bool limited = false;
+  expect(coherent_round(int32_t(sum), 8, limited), 32767, "drain of the full-scale sum");
+  expect(limited, 1, "drain of the full-scale sum limited");
+
+  // Drain rounding, half up, and saturation
+  const struct {
+    int32_t value;
+    int k;
+    int32_t out;
+    bool limited;
+  } rounds[] = {{-3, 1, -1, false},        {3, 1, 2, false},         {-1, 1, 0, false},
+                {-131074, 2, -32768, false}, {-131075, 2, -32768, true}, {131070, 2, 32767, true},
+                {131069, 2, 32767, false},  {40000, 0, 32767, true},   {-40000, 0, -32768, true},
+                {-8388608, 8, -32768, false}, {8388607, 8, 32767, true}, {-8388480, 8, -32767, false}};
+  for (const auto &row : rounds) {
+    expect(coherent_round(row.value, row.k, limited), row.out, "drain rounding");
+    expect(limited, row.limited, "drain rounding limit");
+  }
+
+  // Phase detector products, with the shift of the accumulator by its observation count
+  int64_t detect_i = 0, detect_q = 0;
+  coherent_detect({1000, -2000}, 4000, 8000, 3, detect_i, detect_q);
+  expect(detect_i, -750000, "detector I");
+  expect(detect_q, -1000000, "detector Q");
+  detect_i = detect_q = 0;
+  coherent_detect({-3, 5}, -7, 9, 1, detect_i, detect_q);
+  expect(detect_i, 8, "detector I of small values");
+  expect(detect_q, 0, "detector Q of small values");
+  detect_i = detect_q = 0;
+  coherent_detect({46342, -46342}, -11863552, 11863552, 256, detect_i, detect_q);
+  expect(detect_i, -536895241, "detector I at K = 256");
+  expect(detect_q, 23171, "detector Q at K = 256");
+
+  // CORDIC, including the half-turn start, the normalization and the precision of tiny sums
+  const struct {
+    int64_t sum_i, sum_q;
+    int16_t angle;
+  } angles[] = {{1000, 0, 12},
+                {0, 1000, 16392},
+                {-1000, 0, -32756},
+                {0, -1000, -16372},
+                {1000, 1000, 8188},
+                {int64_t(1) << 40, -(int64_t(1) << 40), -8194},
+                {-3, 4, 22290},
+                {123456789012ll, 98765432109ll, 7038},
+                {-5000000, -1, -32768},
+                {7, -100000000000ll, -16384}};
+  for (const auto &row : angles) expect(coherent_cordic(row.sum_i, row.sum_q), row.angle, "CORDIC angle");
+
+  // Tracker updates in every mode
+  const struct {
+    int mode;
+    bool first, apply;
+    int16_t error;
+    uint32_t seed;
+    int kp, ki;
+    uint32_t theta, frequency;
+  } steps[] = {{2, false, true, 1000, 0, 2, 3, 0x11870000u, 0x008d0000u},
+               {2, false, true, -1000, 0, 2, 3, 0x0e990000u, 0xff930000u},
+               {2, false, true, -32768, 0, 0, 0, 0x10100000u, 0x80100000u},
+               {2, false, true, 1, 0, 31, 31, 0x10100000u, 0x00100000u},
+               {2, false, false, 0, 0, 2, 3, 0x10100000u, 0x00100000u},
+               {2, true, true, 1000, 0x123, 2, 3, 0x10000123u, 0x00000123u},
+               {1, false, true, 1000, 0x123, 2, 3, 0x10000123u, 0x00000123u},
+               {0, false, true, 1000, 0x123, 2, 3, 0x00000000u, 0x00100000u}};
+  for (const auto &row : steps) {
+    CoherentTracker tracker;
+    tracker.theta = 0x10000000u;
+    tracker.frequency = 0x00100000u;
+    coherent_advance(tracker, row.mode, row.first, row.apply, row.error, row.seed, row.kp, row.ki);
+    expect(tracker.theta, row.theta, "tracker phase");
+    expect(tracker.frequency, row.frequency, "tracker frequency");
+  }
+  std::printf("[selftest] coherent arithmetic: %d disagreements\n", errors);
+  check(errors == 0, "coherent arithmetic");
+}
+
 int main() {
   for (int log2n = 10; log2n <= 12; ++log2n) {
     test_fft(log2n, 0xfff, 4000.0, 11 + log2n);
@@ -185,6 +299,7 @@ int main() {
   test_fft_scaled_limit();
   test_twiddle_limits();
   test_barrett();
+  test_coherent();
   if (failures) {
     std::printf("FAIL: model self-test, %d failures\n", failures);
     return 1;

@@ -5,6 +5,7 @@
 
 #include <cstdint>
 #include <string>
+#include <utility>
 #include <vector>
 
 #include "bw_channel.h"
@@ -46,6 +47,8 @@ struct World {
   long random_seed = 0;
   std::vector<StreamClock> stream;
   std::vector<RegisterAccess> accesses;
+  std::vector<std::pair<long, int>> irq_levels;  // irq from each clock on: 0, 1, or 2 for unknown
+  long irq_last_cycle = -1;
   std::string output_dir = ".";
 
   // Clock W at whose end a write takes effect. Scenarios without exact_write_clock note the

@@ -39,6 +39,11 @@ module bw_tb #(
     output bit [1:0] bresp
   );
 
+  import "DPI-C" function void bw_note_irq(
+    input longint cycle,
+    input int level
+  );
+
   // 425 MHz
   bit clk;
   always #1.176 clk = ~clk;
@@ -205,6 +210,9 @@ module bw_tb #(
     m_bid <= bid_next;
     m_bresp <= bresp_next;
   end
+
+  // Note the interrupt level of every clock, 2 for an unknown level
+  always @(posedge clk) bw_note_irq(cycle, irq === 1'b1 ? 1 : (irq === 1'b0 ? 0 : 2));
 
   // Watchdog
   longint watchdog_limit;
