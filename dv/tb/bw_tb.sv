@@ -39,6 +39,7 @@ module bw_tb #(
     output bit [1:0] bresp
   );
 
+  import "DPI-C" function int bw_coherent_dump(input int write_pointer);
   import "DPI-C" function void bw_note_irq(
     input longint cycle,
     input int level
@@ -238,7 +239,7 @@ module bw_tb #(
     repeat (2) @(posedge clk);
     if (irq !== 1'b0) host.fail("irq stays high with every interrupt disabled");
     host.write(IRQ_ENABLE, enable);
-    host.write(IRQ_STATUS, 32'h3ff);
+    host.write(IRQ_STATUS, 32'h7ff);
     host.read(IRQ_STATUS, status);
     if (status != 0) host.fail($sformatf("IRQ_STATUS reads 0x%03h after every bit was cleared", status));
     repeat (2) @(posedge clk);
@@ -256,6 +257,25 @@ module bw_tb #(
   // Wait for a stream clock, keeping the control bus idle
   task automatic wait_stream(int time_point);
     while (bw_stim_time() < time_point) @(posedge clk);
+  endtask
+
+  // Read the tracker once a period, at a set offset after the period starts
+  task automatic watch_tracker(int offset, int periods, string path);
+    int file;
+    file = $fopen(path, "w");
+    if (file == 0) $fatal(1, "FAIL: cannot write %s", path);
+    for (int period = 1; period <= periods; period++) begin
+      bit [31:0] error, status, frequency;
+      wait_stream(bw_period_start(period) + offset);
+      host.read(COH_ERROR, error);
+      host.read(COH_STATUS, status);
+      host.read(COH_FREQ, frequency);
+      $fdisplay(file, "%0d %0d %0d %0d", period, $signed(error), status[0], $signed(frequency));
+      if (period % 8 == 0)
+        $display("[coh] period %0d: error %0d, locked %0d, frequency %0d", period, $signed(error), status[0],
+                 $signed(frequency));
+    end
+    $fclose(file);
   endtask
 
   // Run the scenario's host actions at their stream times
@@ -302,6 +322,8 @@ module bw_tb #(
           bit [31:0] data;
           host.read(16'(argument), data);
           $display("[tb] register 0x%03h reads 0x%08h at cycle %0d", argument, data, cycle);
+          if (value != 0 && data != value)
+            host.fail($sformatf("read of 0x%04h gave 0x%08h, the scenario expects 0x%08h", argument, data, value));
         end
         9: host.check_burst(16'(argument), value);
         10: host.write(16'(argument), value, RESP_SLVERR);
@@ -384,6 +406,11 @@ module bw_tb #(
     fork
       run_events();
     join_none
+    if (bw_scn_count("coh_watch") != 0) begin
+      fork
+        watch_tracker(bw_scn_int("coh_watch", 0, 512), bw_scn_int("periods", 0, 4), {output_dir, "/coh_watch.txt"});
+      join_none
+    end
     stream_end = bw_period_start(bw_scn_int("periods", 0, 4) + bw_scn_int("flush_periods", 0, 4));
     for (int period = 1; bw_stim_time() < stream_end; period++) begin
       wait_stream(bw_period_start(period));
@@ -396,6 +423,11 @@ module bw_tb #(
     $display("[tb] record writer idle at cycle %0d", cycle);
     host.collect_final();
     host.check_period_sum(triggers);
+    if (host.channels == 4) begin
+      int unsigned coherent_pointer;
+      host.check_coherent(coherent_pointer);
+      void'(bw_coherent_dump(int'(coherent_pointer)));
+    end
     mismatches = bw_check_run(test_name);
     if (check_irq) check_interrupt();
     if (bw_dram_violations(-1) != 0) host.fail($sformatf("%0d AXI rule violations", bw_dram_violations(-1)));

@@ -668,7 +668,8 @@ package bw_tb_pkg;
         addresses.push_back(LANE_COUNTS + 16'(lane) * LANE_STRIDE);
       end
       for (int slot = 0; slot < slots; slot++) addresses.push_back(SLOT_FLOOR + 16'(4 * slot));
-      if (channels == 4) for (bit [15:0] address = COH_FREQ; address <= COH_WRITTEN; address += 4) addresses.push_back(address);
+      if (channels == 4)
+        for (bit [15:0] address = COH_FREQ; address <= COH_WRITTEN; address += 4) addresses.push_back(address);
       foreach (addresses[i]) begin
         read(addresses[i], data);
         bw_note_final(int'(addresses[i]), int'(data));
@@ -718,8 +719,8 @@ package bw_tb_pkg;
 
       // Open blocks can only be held by directions that the schedule reaches
       open = longint'(blocks) - written - dropped - aborted;
-      $display("[coh] blocks %0d = written %0d + dropped %0d + aborted %0d + open %0d", blocks, written, dropped, aborted,
-               open);
+      $display("[coh] blocks %0d = written %0d + dropped %0d + aborted %0d + open %0d", blocks, written, dropped,
+               aborted, open);
       if (open < 0 || open > 4 * slots)
         fail($sformatf("%0d open blocks left by the block counts, at most %0d directions", open, 4 * slots));
       if (bw_scn_count("coh_open") != 0 && open != bw_scn_int("coh_open", 0, 0))
