@@ -24,9 +24,12 @@ module bw_coherent_tracker_checker #(
 
   localparam CORDIC_CLOCKS = 43;
 
-  // The phasor and the tracker state move only at their window start's latency
+  // The phasor and the tracker state move only at their window start's
+  // latency, apart from the reset values in the clock after a reset
   phasor_stable :
   assert property (@(posedge clk) disable iff (rst) !$past(
+      rst
+  ) && !$past(
       window_start, PHASOR_LATENCY
   ) |-> $stable(
       {phasor_cos, phasor_sin, phase, frequency}
