@@ -367,11 +367,9 @@ module bw_coherent #(
       if (leaf < SLOTS) begin : g_slot_sum
         wire [PD_W-1:0] slot_i = slot_pd_i[leaf*PD_W+:PD_W];
         wire [PD_W-1:0] slot_q = slot_pd_q[leaf*PD_W+:PD_W];
-        wire            used = slot_pd_valid[leaf];
 
-        // A slot without a contribution in this window adds zero
-        assign leaf_i[leaf] = used ? {{(SUM_W - PD_W) {slot_i[PD_W-1]}}, slot_i} : {SUM_W{1'b0}};
-        assign leaf_q[leaf] = used ? {{(SUM_W - PD_W) {slot_q[PD_W-1]}}, slot_q} : {SUM_W{1'b0}};
+        assign leaf_i[leaf] = {{(SUM_W - PD_W) {slot_i[PD_W-1]}}, slot_i};
+        assign leaf_q[leaf] = {{(SUM_W - PD_W) {slot_q[PD_W-1]}}, slot_q};
       end else begin : g_pad
         assign leaf_i[leaf] = {SUM_W{1'b0}};
         assign leaf_q[leaf] = {SUM_W{1'b0}};

@@ -537,7 +537,8 @@ module bw_coherent_slot #(
     end
   end
 
-  // Final sums of the window
+  // Final sums of the window, zero in every other clock so that the unit
+  // adds them without a select
   reg            pd_valid_reg;
   reg [PD_W-1:0] pd_sum_i_reg;
   reg [PD_W-1:0] pd_sum_q_reg;
@@ -554,6 +555,9 @@ module bw_coherent_slot #(
     if (pd4_done_reg) begin
       pd_sum_i_reg <= {high_i_reg + {{(HIGH_W - 1) {1'b0}}, carry_i_reg}, low_i_reg};
       pd_sum_q_reg <= {high_q_reg + {{(HIGH_W - 1) {1'b0}}, carry_q_reg}, low_q_reg};
+    end else begin
+      pd_sum_i_reg <= {PD_W{1'b0}};
+      pd_sum_q_reg <= {PD_W{1'b0}};
     end
   end
 
