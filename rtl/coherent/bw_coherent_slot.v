@@ -83,6 +83,13 @@ module bw_coherent_slot #(
 
   // Window setup: add, direction, first, contributes, q, final, k
   localparam SETUP_W = 1 + DIR_W + 1 + 1 + Q_W + 1 + 4;
+  localparam SETUP_ADD = SETUP_W - 1;
+  localparam SETUP_DIR = SETUP_ADD - DIR_W;
+  localparam SETUP_FIRST = SETUP_DIR - 1;
+  localparam SETUP_CONTRIB = SETUP_FIRST - 1;
+  localparam SETUP_Q = SETUP_CONTRIB - Q_W;
+  localparam SETUP_FINAL = SETUP_Q - 1;
+  localparam SETUP_K = 0;
 
   function [Q_W-1:0] floor_log2;
     input [COUNT_W-1:0] value;
@@ -204,7 +211,7 @@ module bw_coherent_slot #(
       end else begin : g_later
         assign stage_setup = line_setup_reg[(stage-1)*SETUP_W+:SETUP_W];
       end
-      assign line_read[stage] = line_ctl_reg[2*stage+1] && stage_setup[SETUP_W-1] &&
+      assign line_read[stage] = line_ctl_reg[2*stage+1] && stage_setup[SETUP_ADD] &&
                                 (line_index_reg[stage*INDEX_W+:3] == 3'd0);
     end
   endgenerate
@@ -215,9 +222,9 @@ module bw_coherent_slot #(
   wire        [   INDEX_W-1:0] mul_index = line_index_reg[INDEX_W*(DELAY-1)+:INDEX_W];
   wire        [`BW_CPLX_W-1:0] mul_data = line_data_reg[`BW_CPLX_W*(DELAY-1)+:`BW_CPLX_W];
   wire        [   SETUP_W-1:0] mul_setup = line_setup_reg[SETUP_W*(DELAY-2)+:SETUP_W];
-  wire                         mul_add = mul_valid && mul_setup[SETUP_W-1];
-  wire        [     DIR_W-1:0] mul_dir = mul_setup[SETUP_W-2-:DIR_W];
-  wire                         mul_final = mul_setup[4];
+  wire                         mul_add = mul_valid && mul_setup[SETUP_ADD];
+  wire        [     DIR_W-1:0] mul_dir = mul_setup[SETUP_DIR+:DIR_W];
+  wire                         mul_final = mul_setup[SETUP_FINAL];
   wire signed [          15:0] mul_x_i = $signed(mul_data[15:0]);
   wire signed [          15:0] mul_x_q = $signed(mul_data[31:16]);
   wire signed [          15:0] mul_cos = $signed(phasor_cos);
@@ -255,7 +262,7 @@ module bw_coherent_slot #(
   wire signed [ PROD_W-1:0] rot_sum_i = prod_ic_reg + prod_qs_reg + ROUND;
   wire signed [ PROD_W-1:0] rot_sum_q = prod_qc_reg - prod_is_reg + ROUND;
   // verilator lint_on UNUSEDSIGNAL
-  wire                      rnd_add = rnd_valid_reg && rnd_setup_reg[SETUP_W-1];
+  wire                      rnd_add = rnd_valid_reg && rnd_setup_reg[SETUP_ADD];
   wire                      rnd_load = rnd_add && (rnd_index_reg[2:0] == 3'd0);
 
   reg signed  [  ROT_W-1:0] rot_i_reg;
@@ -285,13 +292,13 @@ module bw_coherent_slot #(
   end
 
   // Accumulate stage fields
-  wire              acc_add = acc_valid_reg && acc_setup_reg[SETUP_W-1];
-  wire [ DIR_W-1:0] acc_dir = acc_setup_reg[SETUP_W-2-:DIR_W];
-  wire              acc_first = acc_setup_reg[SETUP_W-2-DIR_W];
-  wire              acc_contrib = acc_setup_reg[SETUP_W-3-DIR_W];
-  wire [   Q_W-1:0] acc_q = acc_setup_reg[SETUP_W-4-DIR_W-:Q_W];
-  wire              acc_final = acc_setup_reg[4];
-  wire [       3:0] acc_k = acc_setup_reg[3:0];
+  wire              acc_add = acc_valid_reg && acc_setup_reg[SETUP_ADD];
+  wire [ DIR_W-1:0] acc_dir = acc_setup_reg[SETUP_DIR+:DIR_W];
+  wire              acc_first = acc_setup_reg[SETUP_FIRST];
+  wire              acc_contrib = acc_setup_reg[SETUP_CONTRIB];
+  wire [   Q_W-1:0] acc_q = acc_setup_reg[SETUP_Q+:Q_W];
+  wire              acc_final = acc_setup_reg[SETUP_FINAL];
+  wire [       3:0] acc_k = acc_setup_reg[SETUP_K+:4];
   wire [       2:0] acc_lane = acc_index_reg[2:0];
   wire              acc_last = acc_index_reg == INDEX_LAST;
   wire [ADDR_W-1:0] acc_addr = {acc_dir, acc_index_reg[INDEX_W-1:3]};
