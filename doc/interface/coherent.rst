@@ -271,7 +271,12 @@ row at or above it. When the tracker goes from locked to unlocked,
 ``IRQ_STATUS.COH_UNLOCK`` is set. A window without an error changes nothing.
 At every window start whose mode is not tracking, the tracker is unlocked,
 both runs are cleared and no interrupt is raised. The lock state changes when
-the error becomes final.
+the error becomes final. An error that becomes final after a window start
+whose mode is not tracking is ignored by the lock, so leaving tracking mode
+never raises the interrupt through an error that is still in flight. At
+N = 1,024 the error of a window always becomes final after the next window
+start, and at N = 2,048 and 4,096 before it, because the gap between windows
+is then N - 1,024 clocks.
 
 Counters and invariants
 ~~~~~~~~~~~~~~~~~~~~~~~

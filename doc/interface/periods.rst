@@ -120,8 +120,9 @@ included.
 
 The entry's break flag (``table_break``) is set when the period opens with a
 lock or a slip, or when a commit applies in the clock in which it opens. It is
-written with the other fields at the end of clock t, and bw_coherent aborts
-its blocks at such a period (see Coherent averaging, Aborts).
+written at the end of clock t for a lock or a slip, and with the period
+settings at the end of clock t+1 for a commit. bw_coherent aborts its blocks
+at such a period (see Coherent averaging, Aborts).
 
 The sweep step advances by one for every opened period and wraps at
 ``SCHED_LEN`` steps (0 is taken as 1, and values over 4 as 4). The period in
