@@ -5,6 +5,10 @@ include tools/tools.mk
 JOBS ?= $(shell nproc)
 BUILD := build
 
+# A sub-make joins the job queue of the make that started it, if that one
+# runs in parallel, and takes $(JOBS) jobs of its own otherwise
+SUB_JOBS = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(JOBS))
+
 # Design and file lists
 TOP := bw_top
 TOP_LIST := rtl/bw_top.f
@@ -36,7 +40,11 @@ all: lint elab test
 LINT_VERILATOR := $(addprefix lint-verilator-,$(BUILDS))
 LINT_SLANG := $(addprefix lint-slang-,$(BUILDS))
 .PHONY: $(LINT_VERILATOR) $(LINT_SLANG)
-lint: $(LINT_VERILATOR) $(LINT_SLANG)
+lint:
+	@start=$$(date +%s); status=0; \
+	$(MAKE) --no-print-directory -k $(SUB_JOBS) $(LINT_VERILATOR) $(LINT_SLANG) || status=$$?; \
+	echo "lint: took $$(( $$(date +%s) - start )) s"; \
+	exit $$status
 
 $(LINT_VERILATOR): lint-verilator-%:
 	@echo "lint: Verilator, $* build"
@@ -53,7 +61,11 @@ $(LINT_SLANG): lint-slang-%:
 # Synthesis lint of every shipped build
 ELAB_TARGETS := $(foreach build,$(BUILDS),elab-$(build))
 .PHONY: $(ELAB_TARGETS)
-elab: $(ELAB_TARGETS)
+elab:
+	@start=$$(date +%s); status=0; \
+	$(MAKE) --no-print-directory -k $(SUB_JOBS) $(ELAB_TARGETS) || status=$$?; \
+	echo "elab: took $$(( $$(date +%s) - start )) s"; \
+	exit $$status
 
 $(ELAB_TARGETS): elab-%:
 	@echo "elab: synthesis lint, $* build"
@@ -61,38 +73,50 @@ $(ELAB_TARGETS): elab-%:
 
 # Tests. Each dv/unit/<unit>/unit.mk adds its targets to UNIT_TESTS, and
 # dv/top.mk defines test-top. Every test runs through run_test, which records
-# its result for the summary. The command is one program with its arguments,
-# run from the project root under a time limit, and $(TEST_DIR)/<name>/ is
-# the test's own folder for the files that it writes.
+# its result and time for the summary. The command is one program with its
+# arguments, run from the project root under a time limit, and
+# $(TEST_DIR)/<name>/ is the test's own folder for the files that it writes.
 TEST_DIR := $(BUILD)/test
 TEST_TIMEOUT ?= 900
 UNIT_TESTS :=
+
+# The simulator builds the C and C++ models of a test once into this folder,
+# and every test and mutant tree with the same models loads that build
+export SIM_LIB_DIR ?= $(CURDIR)/$(BUILD)/sim-models
 
 # $(call run_test,name,command)
 define run_test
 	@mkdir -p $(TEST_DIR)/$(1)
 	@echo "test: $(1) started"
-	@timeout $(TEST_TIMEOUT) $(2) > $(TEST_DIR)/$(1).log 2>&1; \
+	@start=$$(date +%s); \
+	timeout $(TEST_TIMEOUT) $(2) > $(TEST_DIR)/$(1).log 2>&1; \
 	status=$$?; \
+	took=$$(( $$(date +%s) - start )); \
+	echo $$took > $(TEST_DIR)/$(1).time; \
 	if [ $$status -eq 0 ]; then \
 	  echo pass > $(TEST_DIR)/$(1).result; \
-	  echo "test: $(1) passed"; \
+	  echo "test: $(1) passed in $$took s"; \
 	else \
 	  echo fail > $(TEST_DIR)/$(1).result; \
 	  if [ $$status -eq 124 ]; then echo "timed out" >> $(TEST_DIR)/$(1).log; fi; \
-	  echo "test: $(1) FAILED (status $$status), log in $(TEST_DIR)/$(1).log"; \
+	  echo "test: $(1) FAILED (status $$status) in $$took s, log in $(TEST_DIR)/$(1).log"; \
 	fi
 endef
 
 -include dv/unit/*/unit.mk
 -include dv/top.mk
 
+.PHONY: test-jobs
+test-jobs: $(UNIT_TESTS) test-top
+
 test:
 	@rm -rf $(TEST_DIR)
 	@mkdir -p $(TEST_DIR)
-	@status=0; \
-	$(MAKE) --no-print-directory -k -j$(JOBS) $(UNIT_TESTS) test-top || status=$$?; \
-	scripts/test_summary.sh $(TEST_DIR) dv/known_failures.txt $$status
+	@start=$$(date +%s); status=0; \
+	$(MAKE) --no-print-directory -k $(SUB_JOBS) $(call longest_first,$(TEST_LEAVES)) test-jobs || status=$$?; \
+	scripts/test_summary.sh $(TEST_DIR) dv/known_failures.txt $$status; status=$$?; \
+	echo "test: took $$(( $$(date +%s) - start )) s"; \
+	exit $$status
 
 # Synthesis, by default of the full design. A unit alone takes
 # SYNTH_TOP=<module> SYNTH_PARAMS="<name>=<value> ..." SYNTH_RESET=rst.
@@ -269,21 +293,29 @@ COV_VERILATOR = verilator --binary --timing --assert \
 	--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
 	--build-jobs $(COV_BUILD_JOBS) -CFLAGS -I$(CURDIR)/dv/models
 
-.PHONY: coverage $(COV_RUNS)
-coverage:
-	@rm -rf $(COV_DIR)
-	@mkdir -p $(COV_DIR)
-	@echo "coverage: $(words $(COV_TESTS)) runs on $(JOBS) jobs"
-	@start=$$(date +%s); status=0; \
+# Clear the folder, run every build and run, then merge and report
+define coverage_prepare
+	rm -rf $(COV_DIR); \
+	mkdir -p $(COV_DIR); \
+	echo "coverage: $(words $(COV_TESTS)) runs"; \
 	if [ -z "$(strip $(COV_TESTS))" ]; then \
 	  echo "coverage: no test lists COV_TESTS"; \
 	  exit 1; \
-	fi; \
-	$(MAKE) --no-print-directory -k -j$(JOBS) $(COV_RUNS) || status=$$?; \
+	fi
+endef
+define coverage_report
 	scripts/coverage/merge.sh $(COV_DIR) || status=1; \
 	python3 scripts/coverage/report.py --dir $(COV_DIR) --design $(TOP_LIST) \
 	  --exclusions dv/coverage/exclusions --goal $(COV_GOAL) \
-	  --tests "$(COV_TESTS)" --checkers "$(COV_CHECKERS)" || status=1; \
+	  --tests "$(COV_TESTS)" --checkers "$(COV_CHECKERS)" || status=1
+endef
+
+.PHONY: coverage $(COV_RUNS)
+coverage:
+	@start=$$(date +%s); status=0; \
+	$(coverage_prepare); \
+	$(MAKE) --no-print-directory -k $(SUB_JOBS) $(call longest_first,$(COV_RUNS)) || status=$$?; \
+	$(coverage_report); \
 	echo "coverage: took $$(( $$(date +%s) - start )) s"; \
 	exit $$status
 
@@ -292,7 +324,7 @@ cov_sources = $(foreach word,$(subst -I ,-I,$(subst -G ,-G,$(strip $(COV_SOURCES
 
 # One build for every set of sources, named by a hash of them. The hashes are
 # only worked out when a coverage target runs.
-ifneq ($(filter coverage coverage-%,$(MAKECMDGOALS)),)
+ifneq ($(filter ci coverage coverage-%,$(MAKECMDGOALS)),)
 $(foreach test,$(COV_TESTS),$(eval COV_KEY_$(test) := $(shell echo '$(call cov_sources,$(test))' | md5sum | cut -c1-12)))
 COV_KEYS := $(sort $(foreach test,$(COV_TESTS),$(COV_KEY_$(test))))
 $(foreach test,$(COV_ORDERED),$(if $(COV_FIRST_$(COV_KEY_$(test))),,$(eval COV_FIRST_$(COV_KEY_$(test)) := $(test))))
@@ -361,7 +393,8 @@ define formal_rule
 .PHONY: formal-run-$(call formal_name,$(1))
 formal-run-$(call formal_name,$(1)):
 	@echo "formal: $(call formal_name,$(1)) started"
-	@name=$(call formal_name,$(1)); \
+	@start=$$$$(date +%s); \
+	name=$(call formal_name,$(1)); \
 	file=$(call formal_file,$(1)); \
 	task=$(call formal_task,$(1)); \
 	if [ ! -f $$$$file ]; then \
@@ -373,6 +406,8 @@ formal-run-$(call formal_name,$(1)):
 	  -d $(CURDIR)/$(FORMAL_DIR)/$$$$name $$$$(basename $$$$file) $$$$task) \
 	  > $(FORMAL_DIR)/$$$$name.log 2>&1; \
 	status=$$$$?; \
+	took=$$$$(( $$$$(date +%s) - start )); \
+	echo $$$$took > $(FORMAL_DIR)/$$$$name.time; \
 	mode=$$$$(sed -n -E "s/^($$$${task:-none}:)? *mode +([a-z]+).*/\2/p" $$$$file | tail -1); \
 	depth=$$$$(sed -n -E "s/^($$$${task:-none}:)? *depth +([0-9]+).*/\2/p" $$$$file | tail -1); \
 	case $$$$mode in \
@@ -382,46 +417,123 @@ formal-run-$(call formal_name,$(1)):
 	esac; \
 	if [ $$$$status -eq 0 ] && grep -q "DONE (PASS" $(FORMAL_DIR)/$$$$name.log; then \
 	  echo pass > $(FORMAL_DIR)/$$$$name.result; \
-	  echo "formal: $$$$name passed ($$$$kind)"; \
+	  echo "formal: $$$$name passed ($$$$kind) in $$$$took s"; \
 	else \
 	  echo fail > $(FORMAL_DIR)/$$$$name.result; \
 	  if [ $$$$status -eq 124 ]; then verdict="timed out after $(FORMAL_TIMEOUT) s"; \
 	  else verdict=$$$$(grep -o "DONE ([A-Z]*" $(FORMAL_DIR)/$$$$name.log | tail -1 | cut -c7-); fi; \
-	  echo "formal: $$$$name FAILED ($$$$kind, $$$${verdict:-no verdict}, status $$$$status), log in $(FORMAL_DIR)/$$$$name.log"; \
+	  echo "formal: $$$$name FAILED ($$$$kind, $$$${verdict:-no verdict}, status $$$$status) in $$$$took s, log in $(FORMAL_DIR)/$$$$name.log"; \
 	fi
 endef
 $(foreach entry,$(FORMAL_TARGETS),$(eval $(call formal_rule,$(entry))))
 
-.PHONY: formal
-formal:
-	@rm -rf $(FORMAL_DIR)
-	@mkdir -p $(FORMAL_DIR)
-	@status=0; \
+define formal_prepare
+	rm -rf $(FORMAL_DIR); \
+	mkdir -p $(FORMAL_DIR); \
 	if [ -z "$(strip $(FORMAL_TARGETS))" ]; then \
 	  echo "formal: no dv/formal/*/formal.mk lists a proof"; \
 	  exit 1; \
-	fi; \
-	$(MAKE) --no-print-directory -k -j$(JOBS) $(FORMAL_RUNS) || status=$$?; \
-	scripts/test_summary.sh $(FORMAL_DIR) dv/known_failures.txt $$status
+	fi
+endef
+
+.PHONY: formal
+formal:
+	@start=$$(date +%s); status=0; \
+	$(formal_prepare); \
+	$(MAKE) --no-print-directory -k $(SUB_JOBS) $(call longest_first,$(FORMAL_RUNS)) || status=$$?; \
+	scripts/test_summary.sh $(FORMAL_DIR) dv/known_failures.txt $$status; status=$$?; \
+	echo "formal: took $$(( $$(date +%s) - start )) s"; \
+	exit $$status
 
 # Mutants
 #
 # dv/mutants/mutants.tsv holds deliberate test bugs: one-line faults that
-# scripts/mutants/draw.py drew across the units' RTL. For every unit listed in
-# dv/mutants/active_units.txt, scripts/mutants/run.sh first runs the unit's
-# test on an unchanged copy, then applies each mutant to its own copy of the
-# tree in $(BUILD)/mutants/<id>/ and runs the mutant's catching test there.
-# A mutant is killed only when that test fails on its own checks or cycle
-# watchdog. A survivor fails the target unless dv/mutants/waivers.txt gives
-# its reason (two at most), and so does a mutant that does not build, times
-# out or whose line is gone.
+# scripts/mutants/draw.py drew across the units' RTL, each with the test that
+# catches it. For every unit listed in dv/mutants/active_units.txt, each
+# catching test first runs on an unchanged copy of the tree, and then each
+# mutant is applied to its own copy in $(BUILD)/mutants/<id>/ and its catching
+# test runs there, one make job per test and per mutant. A mutant is killed
+# only when that test fails on its own checks or cycle watchdog. A survivor
+# fails the target unless dv/mutants/waivers.txt gives its reason (two at
+# most), and so does a mutant that does not build, times out or whose line is
+# gone.
 MUTANT_DIR := $(BUILD)/mutants
 MUTANT_TIMEOUT ?= 600
-MUTANT_JOBS ?= 4
+MUTANT_OPTIONS = --table dv/mutants/mutants.tsv --active dv/mutants/active_units.txt \
+	--waivers dv/mutants/waivers.txt --dir $(MUTANT_DIR) --timeout $(MUTANT_TIMEOUT)
 
-.PHONY: mutants
+# Rows as <id>=<catching test>, read only when a mutant target runs
+ifneq ($(filter ci mutants mutant-%,$(MAKECMDGOALS)),)
+MUTANT_ROWS := $(shell scripts/mutants/run.sh list $(MUTANT_OPTIONS))
+endif
+mutant_id = $(word 1,$(subst =, ,$(1)))
+mutant_test = $(word 2,$(subst =, ,$(1)))
+MUTANT_RUNS := $(foreach row,$(MUTANT_ROWS),mutant-run-$(call mutant_id,$(row)))
+MUTANT_BASELINES := $(sort $(foreach row,$(MUTANT_ROWS),mutant-baseline-$(call mutant_test,$(row))))
+$(foreach row,$(MUTANT_ROWS),$(eval mutant-run-$(call mutant_id,$(row)): mutant-baseline-$(call mutant_test,$(row))))
+
+define mutants_prepare
+	rm -rf $(MUTANT_DIR); \
+	mkdir -p $(MUTANT_DIR); \
+	scripts/mutants/run.sh check $(MUTANT_OPTIONS) || exit 1
+endef
+mutants_report = scripts/mutants/run.sh summary $(MUTANT_OPTIONS) || status=1
+
+.PHONY: mutants $(MUTANT_RUNS) $(MUTANT_BASELINES)
 mutants:
-	@MAKE="$(MAKE)" SIM_CHECK="$(SIM_CHECK)" scripts/mutants/run.sh \
-	  --table dv/mutants/mutants.tsv --active dv/mutants/active_units.txt \
-	  --waivers dv/mutants/waivers.txt --dir $(MUTANT_DIR) \
-	  --timeout $(MUTANT_TIMEOUT) --jobs $(MUTANT_JOBS)
+	@start=$$(date +%s); status=0; \
+	$(mutants_prepare); \
+	$(MAKE) --no-print-directory -k $(SUB_JOBS) $(call longest_first,$(MUTANT_RUNS)) || status=$$?; \
+	$(mutants_report); \
+	echo "mutants: took $$(( $$(date +%s) - start )) s"; \
+	exit $$status
+
+$(MUTANT_BASELINES): mutant-baseline-%:
+	@MAKE="$(MAKE)" scripts/mutants/run.sh baseline $(MUTANT_OPTIONS) $*
+
+$(MUTANT_RUNS): mutant-run-%:
+	@MAKE="$(MAKE)" SIM_CHECK="$(SIM_CHECK)" scripts/mutants/run.sh mutant $(MUTANT_OPTIONS) $*
+
+# Every check in one job queue
+#
+# make ci runs lint, elab, test, formal, mutants and coverage as one sub-make,
+# so that the jobs of all six share the $(JOBS) jobs, and a job that is known
+# to take long starts first. CI_FIRST lists those jobs, longest first, as
+# patterns. Each check then reports as it does alone, and a job that stopped
+# with an error fails the run too.
+CI_FIRST := formal-run-%_prove test-ifft-full test-fft-full coverage-run-ifft_sizes coverage-run-fft_sizes \
+	test-top-accuracy-4k test-top-coh-accuracy-4k test-top-coh-lock-% test-top-coh-latency-4k \
+	test-top-throughput-4k test-top-coh-throughput_4k test-top-exact-full-4k test-top-drain-4k \
+	test-top-coh-exact_full test-top-coh-c%_commit_k test-top-coh-c3_epoch_drain test-top-exact-full-% \
+	test-top-drain-% test-top-random-full-% test-top-corner-window_2k formal-run-% test-ifft-sizes \
+	test-fft-sizes coverage-run-top_% test-ingress-full
+longest_first = $(foreach pattern,$(CI_FIRST),$(filter $(pattern),$(1))) \
+	$(filter-out $(CI_FIRST),$(1))
+TEST_LEAVES = $(sort $(foreach variable,$(filter %_TESTS,$(.VARIABLES)),$(filter test-%,$($(variable)))))
+
+.PHONY: ci
+ci:
+	@start=$$(date +%s); status=0; \
+	$(coverage_prepare); \
+	$(formal_prepare); \
+	$(mutants_prepare); \
+	rm -rf $(TEST_DIR); \
+	mkdir -p $(TEST_DIR); \
+	$(MAKE) --no-print-directory -k $(SUB_JOBS) $(call longest_first,$(COV_RUNS) $(FORMAL_RUNS) \
+	  $(MUTANT_RUNS) $(TEST_LEAVES) $(LINT_VERILATOR) $(LINT_SLANG) $(ELAB_TARGETS)) test-jobs; \
+	make_status=$$?; \
+	echo "ci: all jobs ended after $$(( $$(date +%s) - start )) s"; \
+	echo "ci: test"; \
+	scripts/test_summary.sh $(TEST_DIR) dv/known_failures.txt 0 || status=1; \
+	echo "ci: formal"; \
+	scripts/test_summary.sh $(FORMAL_DIR) dv/known_failures.txt 0 || status=1; \
+	echo "ci: mutants"; \
+	$(mutants_report); \
+	echo "ci: coverage"; \
+	$(coverage_report); \
+	if [ $$make_status -ne 0 ]; then \
+	  echo "ci: a job stopped with an error (make status $$make_status)"; \
+	  status=1; \
+	fi; \
+	echo "ci: took $$(( $$(date +%s) - start )) s"; \
+	exit $$status

@@ -48,5 +48,15 @@ fi
 if [ "$known" -gt 0 ]; then
   echo "summary: known failures not counted: $known"
 fi
+
+# Add up the time of the jobs, and name the longest
+times=("$results"/*.time)
+if [ -e "${times[0]}" ]; then
+  for time in "${times[@]}"; do
+    echo "$(cat "$time") $(basename "$time" .time)"
+  done | sort -rn | awk '
+    { total += $1; if (NR <= 3) longest = longest (NR > 1 ? ", " : "") $2 " " $1 " s" }
+    END { printf "summary: %d s of job time in %d jobs, longest %s\n", total, NR, longest }'
+fi
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]

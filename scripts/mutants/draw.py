@@ -15,7 +15,7 @@ HEADER = [
     "# They are applied to copies of the tree by scripts/mutants/run.sh, never to the design.",
 ]
 
-UNITS = ["ingress", "framer", "fft", "excise", "beam", "zc", "ifft", "detect", "pdap", "dma", "csr"]
+UNITS = ["ingress", "framer", "fft", "excise", "beam", "zc", "ifft", "detect", "pdap", "dma", "csr", "coherent"]
 
 # Shared folders and the tests that exercise them
 SHARED = {"xform": "test-fft test-ifft"}
@@ -314,6 +314,21 @@ def eligible(root):
     return lines
 
 
+def changed_lines(root, path, revision):
+    """Line numbers of a file that were added or changed since a revision, or None for a new file."""
+    known = subprocess.run(["git", "-C", root, "cat-file", "-e", f"{revision}:{path}"], capture_output=True)
+    if known.returncode != 0:
+        return None
+    diff = subprocess.run(["git", "-C", root, "diff", "-U0", revision, "--", path],
+                          capture_output=True, text=True, check=True).stdout
+    lines = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, flags=re.M):
+        first = int(match.group(1))
+        count = 1 if match.group(2) is None else int(match.group(2))
+        lines.update(range(first, first + count))
+    return lines
+
+
 def read_table(path):
     rows = []
     if not os.path.exists(path):
@@ -359,6 +374,12 @@ def main():
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--drop", action="append", default=[], metavar="ID",
                         help="remove a row that does not build")
+    parser.add_argument("--add", type=int, default=0,
+                        help="draw this many new rows, half in control, instead of filling the table to --count")
+    parser.add_argument("--unit", action="append", default=[],
+                        help="draw only from the RTL of this unit")
+    parser.add_argument("--changed-since", metavar="REVISION",
+                        help="draw only lines added or changed since the revision, and every line of a new file")
     options = parser.parse_args()
 
     # Keep the rows that still build and whose line is there
@@ -381,16 +402,24 @@ def main():
     pool = eligible(options.root)
     used = {(row["file"], row["old"]) for row in kept}
     pool = [entry for entry in pool if (entry[2], entry[4].strip()) not in used]
+    if options.unit:
+        pool = [entry for entry in pool if entry[0] in options.unit]
+    if options.changed_since:
+        changed = {path: changed_lines(options.root, path, options.changed_since) for path in {entry[2] for entry in pool}}
+        pool = [entry for entry in pool if changed[entry[2]] is None or entry[3] in changed[entry[2]]]
     print(f"draw: {len(pool)} lines can take a fault")
     index = max([int(row["id"][1:]) for row in rows] + [0])
     added = []
     for kind in ("control", "datapath"):
-        want = options.count // 2 if kind == "control" else options.count - options.count // 2
-        have = sum(1 for row in kept if row["class"] == kind)
+        if options.add:
+            need = options.add // 2 if kind == "control" else options.add - options.add // 2
+        else:
+            want = options.count // 2 if kind == "control" else options.count - options.count // 2
+            need = want - sum(1 for row in kept if row["class"] == kind)
         keys = [f"{entry[2]}:{entry[3]}" for entry in pool if entry[1] == kind]
-        picked = run_shuf(keys, want - have)
-        if len(picked) < want - have:
-            raise SystemExit(f"draw: only {len(keys)} {kind} lines to draw {want - have} from")
+        picked = run_shuf(keys, need)
+        if len(picked) < need:
+            raise SystemExit(f"draw: only {len(keys)} {kind} lines to draw {need} from")
         for key in picked:
             entry = next(entry for entry in pool if f"{entry[2]}:{entry[3]}" == key)
             added.append(entry)
