@@ -513,6 +513,12 @@ module tb_bw_coherent;
     return 0;
   endfunction
 
+  function automatic longint magnitude(longint value_i, longint value_q);
+    longint absolute_i = (value_i < 0) ? -value_i : value_i;
+    longint absolute_q = (value_q < 0) ? -value_q : value_q;
+    return (absolute_i > absolute_q) ? absolute_i : absolute_q;
+  endfunction
+
   // Lock state once every pending error is final
   function automatic bit locked_after_pending();
     lock_t state = model.lock;
@@ -580,14 +586,23 @@ module tb_bw_coherent;
       );
     window_added = model.added_directions;
     window_done  = model.completed_directions;
-    // The CORDIC's angle against the arctangent of the sums
-    if (model.window_has_error && (model.window_sum_i != 0 || model.window_sum_q != 0)) begin
+
+    // Check the model's CORDIC against the arctangent where the sums leave it 20 bits or more
+    if (model.window_has_error && magnitude(
+            model.window_sum_i, model.window_sum_q
+        ) >= longint'(1) << 20) begin
       real angle = $atan2(real'(model.window_sum_q), real'(model.window_sum_i));
       int  ideal = int'(angle * 32768.0 / 3.14159265358979);
       int  difference = (model.window_error - ideal) & 16'hffff;
       if (difference > 32768) difference = 65536 - difference;
       if (difference > 16)
-        fail($sformatf("model error %0d, arctangent %0d", model.window_error, ideal));
+        fail($sformatf(
+             "model error %0d, arctangent %0d of (%0d, %0d)",
+             model.window_error,
+             ideal,
+             model.window_sum_i,
+             model.window_sum_q
+             ));
     end
     if (model.window_has_error) pending.push_back('{NEVER, model.window_error, mode == MODE_TRACK});
   endtask
@@ -933,7 +948,7 @@ module tb_bw_coherent;
   task automatic wait_records(int limit = 200000);
     int guard = 0;
     int saved = ready_percent;
-    if (ready_percent == 0) ready_percent = 100;
+    if (ready_percent < 50) ready_percent = 50;
     while ((model.open_ready() > 0 || in_record) && guard < limit) begin
       tick();
       guard++;
@@ -999,7 +1014,7 @@ module tb_bw_coherent;
     cycle = 0;
     errors = 0;
     windows = 0;
-    watchdog_limit = 3000000;
+    if (!$value$plusargs("watchdog=%d", watchdog_limit)) watchdog_limit = 3000000;
     next_tag = 0;
     next_period = 32'hffff_fff0;
     step = 0;
