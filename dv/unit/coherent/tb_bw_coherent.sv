@@ -508,8 +508,10 @@ module tb_bw_coherent;
 
   // Window start
 
+  // An error whose order against the next window start is open: its window
+  // ended before the previous clock and it is not final yet
   function automatic bit tracking_pending();
-    foreach (pending[i]) if (pending[i].tracking) return 1;
+    foreach (pending[i]) if (pending[i].tracking && pending[i].last_bin != cycle - 1) return 1;
     return 0;
   endfunction
 
@@ -535,8 +537,14 @@ module tb_bw_coherent;
     bit     locked_before = model.lock.locked;
     start_t start;
 
-    if (mode != MODE_TRACK && tracking_pending())
-      fail("bench: a window start that is not in tracking mode meets a pending tracking error");
+    // Errors still in flight at a window start out of tracking mode are ignored by the lock
+    if (mode != MODE_TRACK) begin
+      foreach (pending[i]) begin
+        if (pending[i].tracking && pending[i].last_bin != cycle - 1)
+          fail("bench: a window start out of tracking mode too close to a tracking error");
+        pending[i].tracking = 0;
+      end
+    end
     if (entry.enable && !entry.invalid) begin
       for (int s = 0; s < SLOTS; s++) observations += entry.slot_enable[s];
     end

@@ -153,12 +153,17 @@
     run_periods(3);
     expect_true(!model.lock.locked, "unlocked by every error with a threshold of 0");
 
-    $display("scenario: fixed mode after tracking");
+    $display("scenario: fixed mode right after tracking, with an error in flight");
     set_lock(65535, 1);
     run_periods(3);
+    expect_true(model.lock.locked && pending.size() == 1 && pending[0].tracking,
+                "locked, with the last window's error in flight");
     settings.mode = MODE_FIXED;
     commit();
-    run_periods(4, GAP_4096);
+    run_window(open_period(), BINS, GAP_4096);
+    expect_true(!model.lock.locked && tracker_locked === 1'b0,
+                "the error in flight ignored by the lock");
+    run_periods(3, GAP_4096);
     check_invariants("modes");
   endtask
 
