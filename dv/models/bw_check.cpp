@@ -796,7 +796,12 @@ int bw_regmap_check(const char *name, int address) {
       {"RING_WRITE", BW_RING_WRITE(0) - BW_RING(0)}, {"RING_DROPS", BW_RING_DROPS(0) - BW_RING(0)},
       {"DMA_ERROR", BW_DMA_ERROR},   {"TRIGGERS", BW_TRIGGERS},     {"LAST_PERIOD", BW_LAST_PERIOD},
       {"LANE_POWER", BW_LANE_POWER(0)}, {"LANE_STRIDE", BW_LANE_POWER(1) - BW_LANE_POWER(0)},
-      {"SLOT_FLOOR", BW_SLOT_FLOOR(0)}, {"CODEBOOK", BW_CODEBOOK}, {"ID_VALUE", BW_ID_VALUE}};
+      {"SLOT_FLOOR", BW_SLOT_FLOOR(0)}, {"CODEBOOK", BW_CODEBOOK}, {"ID_VALUE", BW_ID_VALUE},
+      {"COH_CTRL", BW_COH_CTRL},     {"COH_SEED", BW_COH_SEED},     {"COH_LOOP", BW_COH_LOOP},
+      {"COH_LOCK", BW_COH_LOCK},     {"COH_FREQ", BW_COH_FREQ},     {"COH_PHASE", BW_COH_PHASE},
+      {"COH_ERROR", BW_COH_ERROR},   {"COH_STATUS", BW_COH_STATUS}, {"COH_BLOCKS", BW_COH_BLOCKS},
+      {"COH_OBSERVED", BW_COH_OBSERVED}, {"COH_SKIPPED", BW_COH_SKIPPED}, {"COH_ABORTED", BW_COH_ABORTED},
+      {"COH_WRITTEN", BW_COH_WRITTEN}, {"COH_RING", BW_RING(BW_CH_COH)}};
   const auto found = header.find(name);
   if (found == header.end()) {
     std::printf("[harness] register %s is not in the header\n", name);
@@ -874,7 +879,12 @@ int bw_check_run(const char *test) {
   for (const auto &arrival : walks[3].arrivals)
     if ((arrival.head[0] & 15) == 4)
       coherent_seen[{int((arrival.head[0] >> 8) & 63), arrival.head[1]}] = arrival.data_cycle;
-  model.set_observed_coherent(coherent_seen);
+  bool coherent_stopped = !walks[3].stops.empty();
+  for (const auto &access : world().accesses)
+    if (access.write && access.response == 0 && access.address == 0x008 && access.cycle > world().reset_cycle &&
+        ((access.data >> 7) & 1))
+      coherent_stopped = true;
+  model.set_observed_coherent(coherent_seen, coherent_stopped);
   model.run();
   if (!model.notes.empty()) std::printf("[check] notes:\n%s", model.notes.c_str());
   const auto &expected = model.expected();

@@ -1145,7 +1145,12 @@ void Model::coherent() {
       Direction &direction = directions[chosen];
       direction.scheduled = true;
       direction.handover_earliest = start + 128;
-      direction.handover_latest = std::max(engine_latest, direction.ready_clock) + 16 + 172;
+
+      // A written record was taken before the host memory took its last beat. A dropped one never waits.
+      const auto written = observed_coherent_.find({chosen, direction.first_number});
+      direction.handover_latest = written != observed_coherent_.end()
+                                      ? written->second
+                                      : std::max(engine_latest, direction.ready_clock) + 16 + 172;
       engine_earliest = direction.handover_earliest + 1;
       engine_latest = direction.handover_latest + 1;
       round_robin = chosen;
@@ -1266,23 +1271,24 @@ void Model::coherent() {
         ++counts.observations;
 
         // A ready direction is empty once its record's last beat has been taken before this clock. The
-        // earliest chain rules out an earlier handover. The ring decides the rest: a record of this direction
-        // that starts with this period, or the block's own record written before this clock. Without either,
-        // the latest chain decides, which assumes that the record writer never held the record, and the
-        // decision is noted as a guess.
+        // earliest chain rules out an earlier handover. A record of this direction that starts with this
+        // period shows the handover, and the latest chain rules it in: the clock in which the host memory took
+        // the last beat of a written record, or, for a record that was dropped, the chain of records at three
+        // beats in four clocks, each starting 16 clocks after the one before. A record lost to a stop or a
+        // restart of channel 3 may have waited, so a decision that needs it is noted as a guess.
         if (direction.state == 2) {
           bool empty = false;
           if (direction.scheduled && direction.handover_earliest < start) {
-            const auto own = observed_coherent_.find({d, direction.first_number});
+            const bool written = observed_coherent_.count({d, direction.first_number}) != 0;
             if (observed_coherent_.count({d, period.number})) {
-              empty = true;
-            } else if (own != observed_coherent_.end() && own->second < start) {
               empty = true;
             } else {
               empty = direction.handover_latest < start;
-              ++counts.guesses;
-              notes += "coherent: direction " + std::to_string(d) + " in period " + std::to_string(period.number) +
-                       (empty ? " taken as empty" : " taken as still ready") + ", which the ring does not decide\n";
+              if (!empty || (!written && coherent_stopped_)) {
+                ++counts.guesses;
+                notes += "coherent: direction " + std::to_string(d) + " in period " + std::to_string(period.number) +
+                         (empty ? " taken as empty" : " taken as still ready") + ", which the ring does not decide\n";
+              }
             }
           }
           if (!empty) {
