@@ -56,6 +56,12 @@ def decode_records(path):
     return records
 
 
+def observes(period, record):
+    """A valid period whose sweep entry runs the record's direction in its slot."""
+    entry = period["sweep"][record["slot"]]
+    return bool(period["valid"]) and bool(entry & 4) and 16 * (entry & 3) + record["slot"] == record["direction"]
+
+
 def peak_to_tail(window):
     power = np.abs(window) ** 2
     return float(np.max(power)), float(np.mean(power[-TAIL_BINS:]))
@@ -91,9 +97,7 @@ def check_accuracy(run, meta, records, cfo, min_db):
             if number not in index_of:
                 continue
             i = index_of[number]
-            period = meta["periods"][i]
-            entry = period["sweep"][slot]
-            if not period["valid"] or not entry & 4 or 16 * (entry & 3) + slot != direction:
+            if not observes(meta["periods"][i], record):
                 continue
             total += windows[i][slot] * np.exp(-2j * math.pi * cfo * (i + 1))
             count += 1
@@ -140,7 +144,7 @@ def ratio_db(pairs):
     return 10 * math.log10(np.mean([peak for peak, _tail in pairs]) / np.mean([tail for _peak, tail in pairs]))
 
 
-def check_gain(run, meta, records, min_gain_db):
+def check_gain(run, meta, records, min_gain_db, cfo=None):
     """Strongest path over the tail noise in the locked records of the strongest direction, against the same
     ratio in that direction's single-period snapshots. Peaks and tails are each averaged before the ratio."""
     locked = [r for r in records if r["locked"] and r["type"] == 4]
@@ -168,6 +172,19 @@ def check_gain(run, meta, records, min_gain_db):
     print(f"[coh-chain] coherent gain {gain:.2f} dB in direction {strongest} (target {min_gain_db} dB, ideal "
           f"{10 * math.log10(1 << k):.2f} dB), strongest path {single:.2f} dB over the tail noise in one period "
           f"and {averaged:.2f} dB in the records")
+
+    # The float64 average of the same observations shows what the channel itself allows
+    if cfo is not None:
+        windows = windows_of_run(run, meta)
+        index_of = {period["number"]: i for i, period in enumerate(meta["periods"])}
+        pairs = []
+        for record in (r for r in locked if r["direction"] == strongest):
+            chosen = [index_of[n] for n in range(record["first"], record["last"] + 1)
+                      if n in index_of and observes(meta["periods"][index_of[n]], record)]
+            total = sum(windows[i][record["slot"]] * np.exp(-2j * math.pi * cfo * (i + 1)) for i in chosen)
+            pairs.append(peak_to_tail(total / max(len(chosen), 1)))
+        print(f"[coh-chain] float64 average of the same observations: {ratio_db(pairs) - single:.2f} dB over the "
+              f"block's single periods")
     if gain < min_gain_db:
         print(f"[coh-chain] FAIL coherent gain {gain:.2f} dB < {min_gain_db} dB")
         return 1, {"coh_gain_db": gain}
@@ -258,7 +275,7 @@ def main():
         failures += count
         figures.update(found)
     if args.gain is not None:
-        count, found = check_gain(run, meta, records, args.gain)
+        count, found = check_gain(run, meta, records, args.gain, scenario_real(keys, "cfo", 0.0))
         failures += count
         figures.update(found)
     if args.lock is not None:
