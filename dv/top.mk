@@ -191,7 +191,14 @@ test-top-coh-lock-2k-1k test-top-coh-c5-k1: test-top-coh-%:
 		"$(call top_sim,coh_$(subst -,_,$*),reduced,coh_$(subst -,_,$*),37)" \
 		"$(call coh_chain,coh_$(subst -,_,$*),coh_$(subst -,_,$*),--lock 32 3)")
 
+# Drawn scenarios with coherent averaging on top, reduced build
+TOP_RANDOM_COH_SEEDS := 1 2 3 4 5 6
+TOP_RANDOM_COH := $(addprefix test-top-random-coh-,$(TOP_RANDOM_COH_SEEDS))
+
+$(TOP_RANDOM_COH): test-top-random-coh-%:
+	$(call run_test,top_random_coh_$*,sh -c "$(call top_sim,random_coh_$*,reduced,random_coh,$*,+RANDOM=$*)")
+
 TOP_TESTS := $(TOP_SELFTESTS) $(TOP_MAIN) $(TOP_TARGETS) $(TOP_CORNERS) $(TOP_CORNERS_FULL) $(TOP_RANDOM) \
-	$(TOP_COH) $(TOP_COH_FULL) $(TOP_COH_TARGETS)
+	$(TOP_COH) $(TOP_COH_FULL) $(TOP_COH_TARGETS) $(TOP_RANDOM_COH)
 .PHONY: test-top $(TOP_TESTS)
 test-top: $(TOP_TESTS)
