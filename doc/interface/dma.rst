@@ -290,15 +290,16 @@ Progress
 ~~~~~~~~
 
 A channel waits for a burst while it is running and its FIFO holds a whole
-record that is not yet in a burst (one beat for path records). Clocks in which
-``m_axi_awready`` or ``m_axi_wready`` is low do not count, and neither do
-clocks in which a running channel of higher priority has beats waiting in its
-FIFO or six or more of the channel's own bursts wait for their responses. A
-waiting channel is granted a burst before 33 such clocks have passed in a row.
-A record of 129 beats takes at most 10 bursts, so all of its beats are issued
-within 330 counted clocks. This holds for each of the four channels. A stopped
-channel does not count as a waiting higher channel, so a write error on one
-channel never holds up the other three.
+record that is not yet in a burst (one beat for path records, and for snapshots
+a record whose window has ended). Clocks in which ``m_axi_awready`` or
+``m_axi_wready`` is low do not count, and neither do clocks in which a running
+channel of higher priority has beats waiting in its FIFO or six or more of the
+channel's own bursts wait for their responses. A waiting channel is granted a
+burst before 33 such clocks have passed in a row. A record of 129 beats takes
+at most 10 bursts, so when none of those conditions arises while it waits, all
+of its beats are issued within 330 clocks. This holds for each of the four
+channels. A stopped channel does not count as a waiting higher channel, so a
+write error on one channel never holds up the other three.
 
 Snapshots
 ~~~~~~~~~

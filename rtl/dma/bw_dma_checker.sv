@@ -2,6 +2,10 @@
 
 module bw_dma_checker #(
     parameter BODY_BEATS     = 128,
+    parameter PATH_DEPTH     = 128,
+    parameter DRAIN_DEPTH    = 256,
+    parameter SNAP_DEPTH     = 512,
+    parameter COH_DEPTH      = 256,
     parameter PROGRESS_LIMIT = 32
 ) (
     input logic         clk,
@@ -56,6 +60,18 @@ module bw_dma_checker #(
     input logic         event_error,
     input logic [  1:0] error_channel,
     input logic [127:0] ring_size_reg,
+    input logic [  3:0] ring_usable,
+    input logic [111:0] fifo_count,
+    input logic [  3:0] record_final,
+    input logic [  3:0] snap_admitted,
+    input logic         snap_hold_valid,
+    input logic [  3:0] snap_hold_mask,
+    input logic         snap_pad_active,
+    input logic [  3:0] snap_pad_mask,
+    input logic [ 43:0] snap_reserved,
+    input logic [  4:0] order_count,
+    input logic [  1:0] drain_state,
+    input logic [  1:0] coh_state,
     input logic [127:0] ring_admit_offset,
     input logic [127:0] ring_admit_plus,
     input logic [127:0] ring_write_offset,
@@ -130,6 +146,7 @@ module bw_dma_checker #(
   logic        path_prev;
   logic [31:0] last_drops       [CHANNELS];
   logic [ 3:0] drops_ok;
+  logic [31:0] last_size        [CHANNELS];
   logic [31:0] lost_prev;
   logic        coh_counted;
   logic [31:0] last_coh_written;
@@ -158,6 +175,13 @@ module bw_dma_checker #(
     if (source < 2) return source;
     if (source == COH_SOURCE) return COH;
     return 2;
+  endfunction
+
+  function automatic logic [15:0] fifo_depth(int source);
+    if (source == 0) return 16'(PATH_DEPTH);
+    if (source == 1) return 16'(DRAIN_DEPTH);
+    if (source == COH_SOURCE) return 16'(COH_DEPTH);
+    return 16'(SNAP_DEPTH);
   endfunction
 
   function automatic int rank(int channel);
@@ -291,7 +315,8 @@ module bw_dma_checker #(
     has_beats[COH] = (waiting[COH_SOURCE] != 16'd0);
     has_record[0] = has_beats[0];
     has_record[1] = (waiting[1] >= 16'(BLOCK_BEATS));
-    has_record[2] = order_valid && (waiting[2+order_entry] >= 16'(BLOCK_BEATS));
+    has_record[2] = order_valid && record_final[order_entry] &&
+        (waiting[2+order_entry] >= 16'(BLOCK_BEATS));
     has_record[COH] = (waiting[COH_SOURCE] >= 16'(BLOCK_BEATS));
 
     // Waits that the bound excuses: a slave that is not ready, a running
@@ -314,6 +339,7 @@ module bw_dma_checker #(
   localparam [1:0] PLAN_START = 2'd0;
   localparam [1:0] PLAN_PLAN = 2'd1;
   localparam [1:0] PLAN_READY = 2'd2;
+  localparam [1:0] STREAM_PASS = 2'd1;
 
   logic [3:0] ring_ok;
   logic [3:0] plan_ok;
@@ -360,7 +386,10 @@ module bw_dma_checker #(
       size = ring_size_reg[channel*32+:32];
       admit_offset = ring_admit_offset[channel*32+:32];
       write_offset = ring_write_offset[channel*32+:32];
-      ring_ok[channel] = (ring_admit_plus[channel*32+:32] == admit_offset + record_size) &&
+      ring_ok[channel] = (size == {1'b0, last_size[channel][30:5], 5'd0}) &&
+          (ring_usable[channel] == ((last_size[channel][30:0] >= record_size[30:0]) &&
+                                    !last_size[channel][31])) &&
+          (ring_admit_plus[channel*32+:32] == admit_offset + record_size) &&
           ((admit_offset == 32'd0) || (admit_offset < size)) &&
           ((write_offset == 32'd0) || (write_offset < size)) &&
           (admit_offset[4:0] == 5'd0) && (write_offset[4:0] == 5'd0);
@@ -397,11 +426,33 @@ module bw_dma_checker #(
             ({4'd0, len} <= left) && ({1'b0, addr[6:0]} + {3'd0, len} <= 8'd128);
       end
 
-      // A path ring too small for a record has taken nothing since reset
-      if ((channel == 0) && (ring_size(channel) < record_size)) begin
+      // A ring too small for a record has taken nothing since reset, so it
+      // can open later with every count at zero
+      if (ring_size(channel) < record_size) begin
         plan_ok[channel] = plan_ok[channel] && (state == PLAN_START) && (offset == 32'd0) &&
-            (outstanding[3:0] == 4'd0) && (source_avail[9:0] == 10'd0) &&
-            (source_taken[4:0] == 5'd0);
+            (outstanding[channel*4+:4] == 4'd0) && (data_pending[channel*4+:4] == 4'd0) &&
+            (issue_record[channel] == 31'd0) &&
+            (issue_beat[channel] == 8'd0) && (unissued[channel] == 33'd0) &&
+            (ring_admit[channel*32+:32] == ring_write[channel*32+:32]);
+        for (int source = 0; source < SOURCES; source++) begin
+          if (owner(source) == channel) begin
+            plan_ok[channel] = plan_ok[channel] && (source_avail[source*10+:10] == 10'd0) &&
+                (source_taken[source*5+:5] == 5'd0) && (waiting[source] == 16'd0) &&
+                (fifo_count[source*16+:16] == 16'd0);
+          end
+        end
+        if (channel == 1) begin
+          plan_ok[channel] = plan_ok[channel] && (drain_state != STREAM_PASS);
+        end
+        if (channel == COH) begin
+          plan_ok[channel] = plan_ok[channel] && (coh_state != STREAM_PASS);
+        end
+        if (channel == 2) begin
+          plan_ok[channel] = plan_ok[channel] && (snap_admitted == 4'd0) &&
+              (!snap_hold_valid || (snap_hold_mask == 4'd0)) &&
+              (!snap_pad_active || (snap_pad_mask == 4'd0)) && (snap_reserved == 44'd0) &&
+              (order_count == 5'd0);
+        end
       end
 
       // The planner continues where the last issued burst ends
@@ -612,6 +663,78 @@ module bw_dma_checker #(
           (unanswered[channel] == waiting_beats) && (queued <= 4'd8) &&
           (!failed[channel] || stopped[channel] || (answering && b_resp_reg[1])) &&
           (!stopped[channel] || failed[channel]);
+    end
+  end
+
+  // Beats not yet granted agree between the unit and the checker, and each
+  // FIFO holds them and the beats of granted bursts not yet sent, except
+  // while a restart empties it. A waiting channel then moves a planner stage
+  // or sends a beat of the full write queue in every clock that counts, so
+  // its stall and the clocks still needed stay within the bound.
+  localparam [1:0] MODE_FLUSH = 2'd2;
+
+  logic       source_ok;
+  logic [3:0] rank_ok;
+  logic       reset_ended;
+
+  // The FIFOs take their first beat a clock after reset ends
+  always_ff @(posedge clk) begin
+    reset_ended <= rst;
+  end
+
+  always_comb begin
+    source_ok = 1'b1;
+    for (int source = 0; source < SOURCES; source++) begin
+      logic [15:0] queued_beats;
+      queued_beats = '0;
+      for (int entry = 0; entry < 8; entry++) begin
+        logic [2:0] slot;
+        slot = wq_head + 3'(unsigned'(entry));
+        if ((unsigned'(entry) < 32'(wq_count)) && (int'(wq_entries[slot*7+4+:3]) == source)) begin
+          queued_beats = queued_beats + 16'(wq_entries[slot*7+:4]) + 16'd1 -
+              ((entry == 0) ? 16'(w_loaded) : 16'd0);
+        end
+      end
+      source_ok = source_ok &&
+          (16'(source_avail[source*10+:10]) - 16'(source_taken[source*5+:5]) == waiting[source]) &&
+          (fifo_count[source*16+:16] <= fifo_depth(source)) &&
+          (reset_ended ? ((fifo_ready[source] == 1'b0) && (fifo_count[source*16+:16] == 16'd0)) :
+           (fifo_ready[source] == (fifo_count[source*16+:16] != fifo_depth(source))));
+      if (mode[owner(source)*2+:2] != MODE_FLUSH) begin
+        source_ok = source_ok && (fifo_count[source*16+:16] == waiting[source] + queued_beats);
+      end else begin
+        source_ok = source_ok && (fifo_count[source*16+:16] <= waiting[source]) &&
+            (waiting[source] <= fifo_depth(source));
+      end
+    end
+
+    // A restart abandons every snapshot still being built
+    if (mode[5:4] != 2'd0) begin
+      source_ok = source_ok && (snap_admitted == 4'd0) &&
+          (!snap_hold_valid || (snap_hold_mask == 4'd0)) &&
+          (!snap_pad_active || (snap_pad_mask == 4'd0));
+    end
+
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      logic [1:0] state;
+      logic [7:0] stage;
+      logic [7:0] drain;
+      state = plan_state[channel*2+:2];
+      stage = (state == PLAN_START) ? 8'd2 : ((state == PLAN_PLAN) ? 8'd1 : 8'd0);
+      drain = (wq_count == 4'd8) ? 8'(wq_entries[wq_head*7+:4]) + 8'd1 - 8'(w_loaded) : 8'd0;
+      rank_ok[channel] = (16'(stall[channel]) + 16'(stage) + 16'(drain) <= 16'(STALL_LIMIT));
+      for (int source = 0; source < SOURCES; source++) begin
+        if ((owner(source) == channel) && (state == PLAN_READY)) begin
+          rank_ok[channel] = rank_ok[channel] && (source_taken[source*5+:5] == 5'd0);
+        end
+      end
+    end
+  end
+
+  // The unit registers the ring sizes in reset too
+  always_ff @(posedge clk) begin
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      last_size[channel] <= cfg_ring_size[channel*32+:32];
     end
   end
 
@@ -899,6 +1022,15 @@ module bw_dma_checker #(
   snap_progress :
   assert property (@(posedge clk) rst || progress_ok[2]);
 
+  coh_progress :
+  assert property (@(posedge clk) rst || progress_ok[COH]);
+
+  sources_consistent :
+  assert property (@(posedge clk) rst || source_ok);
+
+  progress_ranked :
+  assert property (@(posedge clk) rst || (&rank_ok));
+
   // Invariants
   ring_pointers_in_ring :
   assert property (@(posedge clk) rst || (&ring_ok));
@@ -967,7 +1099,11 @@ module bw_dma_checker #(
 endmodule
 
 bind bw_dma bw_dma_checker #(
-    .BODY_BEATS(BODY_BEATS)
+    .BODY_BEATS (BODY_BEATS),
+    .PATH_DEPTH (PATH_DEPTH),
+    .DRAIN_DEPTH(DRAIN_DEPTH),
+    .SNAP_DEPTH (SNAP_DEPTH),
+    .COH_DEPTH  (COH_DEPTH)
 ) u_dma_checker (
     .clk(clk),
     .rst(rst),
@@ -1026,6 +1162,33 @@ bind bw_dma bw_dma_checker #(
       g_channel[1].u_ring.size_reg,
       g_channel[0].u_ring.size_reg
     }),
+    .ring_usable({
+      g_channel[3].u_ring.usable_reg,
+      g_channel[2].u_ring.usable_reg,
+      g_channel[1].u_ring.usable_reg,
+      g_channel[0].u_ring.usable_reg
+    }),
+    .fifo_count({
+      16'(coh_count),
+      16'(g_snap_fifo[3].count),
+      16'(g_snap_fifo[2].count),
+      16'(g_snap_fifo[1].count),
+      16'(g_snap_fifo[0].count),
+      16'(drain_count),
+      16'(path_count)
+    }),
+    .record_final(snap_final),
+    .snap_admitted(u_snap.admitted_reg),
+    .snap_hold_valid(u_snap.hold_valid_reg),
+    .snap_hold_mask(u_snap.hold_mask_reg),
+    .snap_pad_active(u_snap.pad_active_reg),
+    .snap_pad_mask(u_snap.pad_mask_reg),
+    .snap_reserved({
+      u_snap.reserved_reg[3], u_snap.reserved_reg[2], u_snap.reserved_reg[1], u_snap.reserved_reg[0]
+    }),
+    .order_count(order_count),
+    .drain_state(u_drain.state_reg),
+    .coh_state(u_coh.state_reg),
     .ring_admit_offset({
       g_channel[3].u_ring.admit_offset_reg,
       g_channel[2].u_ring.admit_offset_reg,

@@ -12,6 +12,7 @@ module bw_dma_formal #(
     input logic clk,
     input logic rst,
     input logic [CH-1:0] ring_open_in,
+    input logic [CH-1:0] ring_open_late,
     input logic [CH-1:0] cmd_ring_restart,
     input logic [CH-1:0] host_catch_up,
     input logic [DEPTH*`BW_CFG_W-1:0] table_cfg,
@@ -44,9 +45,11 @@ module bw_dma_formal #(
     input logic [1:0] bresp
 );
 
-  // Every input is free and constrained below. The host opens the rings
-  // while reset is asserted, and a ring that is not open has size 0. The size
-  // is registered inside, so no record comes in the clock after a change.
+  // Every input is free and constrained below. The host opens any ring while
+  // reset is asserted or later, and a ring that is not open has size 0. A
+  // closed ring admits nothing, so its pointers are still at 0 when it opens.
+  // The size is registered inside, so no record comes in the clock after a
+  // change.
   logic [   CH-1:0] ring_open;
   logic             rings_changed;
   logic             record_offered;
@@ -178,8 +181,11 @@ module bw_dma_formal #(
   always_ff @(posedge clk) begin
     if (rst) begin
       ring_open <= ring_open_in;
+    end else begin
+      ring_open <= ring_open | ring_open_late;
     end
-    rings_changed <= !started || (rst && (ring_open_in != ring_open));
+    rings_changed <= !started || (rst ? (ring_open_in != ring_open) :
+                                  ((ring_open | ring_open_late) != ring_open));
   end
 
   always_comb begin

@@ -1,5 +1,6 @@
 [tasks]
 prove
+progress
 bmc
 cover
 cover_whole
@@ -7,6 +8,8 @@ cover_whole
 [options]
 prove: mode prove
 prove: depth 3
+progress: mode prove
+progress: depth 3
 bmc: mode bmc
 bmc: depth 15
 cover: mode cover
@@ -16,6 +19,7 @@ cover_whole: depth 40
 
 [engines]
 prove: smtbmc bitwuzla
+progress: smtbmc bitwuzla
 bmc: smtbmc yices
 cover: smtbmc yices
 cover_whole: smtbmc yices
@@ -29,8 +33,12 @@ memory_map
 opt -full
 opt_clean -purge
 setundef -anyseq
-select -set bounded */n:*issue_within_admitted */n:*_progress */n:*fifo_write_has_room */n:*coh_open_matches_pointers */n:*coh_open_counted
-prove: chformal -assert -remove @bounded
+select -set bounded */n:*issue_within_admitted */n:*fifo_write_has_room */n:*coh_open_matches_pointers */n:*coh_open_counted
+select -set progress */n:*_progress */n:*sources_consistent */n:*progress_ranked
+prove: chformal -assert -remove @bounded @progress
+progress: select -set premise */n:*fifo_write_has_room
+progress: chformal -assert -remove @bounded @premise %d
+progress: chformal -assert2assume */t:$check @progress %d
 bmc: chformal -assert -remove */t:$check @bounded %d
 cover: chformal -cover -remove */n:*snap_whole_record_written
 cover_whole: select -set whole */n:*snap_whole_record_written
