@@ -199,6 +199,7 @@ module tb_bw_coherent;
   longint                     record_start;
   longint                     last_handover;
   int unsigned                records_done;
+  int unsigned records_total;
   int                         record_mismatches;
   bit                         hold_check;
   logic           [    255:0] held_data;
@@ -868,6 +869,7 @@ module tb_bw_coherent;
       last_sent = record_direction;
     end
     records_done++;
+    records_total++;
     last_handover = cycle;
     in_record = 0;
   endtask
@@ -1022,6 +1024,7 @@ module tb_bw_coherent;
     cycle = 0;
     errors = 0;
     windows = 0;
+    records_total = 0;
     if (!$value$plusargs("watchdog=%d", watchdog_limit)) watchdog_limit = 3000000;
     next_tag = 0;
     next_period = 32'hffff_fff0;
@@ -1057,7 +1060,7 @@ module tb_bw_coherent;
     run_case(test);
 
     check_invariants("end");
-    $display("tb_bw_coherent: %0d windows, %0d records, %0d clocks", windows, records_done, cycle);
+    $display("tb_bw_coherent: %0d windows, %0d records, %0d clocks", windows, records_total, cycle);
     if (errors == 0) begin
       $display("PASS");
       $finish;

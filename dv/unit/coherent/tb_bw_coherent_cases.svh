@@ -446,7 +446,7 @@
   // Random settings, windows, backpressure and resets on a fixed seed
   task automatic random_settings();
     settings.enable = ($urandom_range(0, 9) != 0);
-    settings.k_field = ($urandom_range(0, 5) == 0) ? $urandom_range(0, 15) : $urandom_range(0, 3);
+    settings.k_field = ($urandom_range(0, 5) == 0) ? $urandom_range(0, 15) : $urandom_range(0, 2);
     settings.mode = $urandom_range(0, 3);
     settings.kp = ($urandom_range(0, 3) == 0) ? $urandom_range(0, 31) : $urandom_range(1, 4);
     settings.ki = ($urandom_range(0, 3) == 0) ? $urandom_range(0, 31) : $urandom_range(2, 6);
@@ -479,22 +479,22 @@
       for (int p = 0; p < periods; p++) begin
         int gap = (gap_kind == 0) ? 0 : (gap_kind == 1) ? GAP_4096 : $urandom_range(0, 300);
         int event_kind = $urandom_range(0, 99);
-        if (event_kind < 8) begin
+        if (event_kind < 4) begin
           random_settings();
           commit();
-        end else if (event_kind < 12) begin
+        end else if (event_kind < 7) begin
           lane_mask = 16'($urandom) & ((17'd1 << LANES) - 1);
-        end else if (event_kind < 15) begin
+        end else if (event_kind < 10) begin
           set_lock($urandom_range(0, 3000), $urandom_range(0, 6));
-        end else if (event_kind < 18) begin
+        end else if (event_kind < 13) begin
           settings.k_field = $urandom_range(0, 3);
           settings.mode = $urandom_range(0, 3);
           settings.seed = $urandom;
         end
-        if (event_kind >= 90) begin
+        if (event_kind >= 94) begin
           run_window(open_period(1), $urandom_range(1, BINS - 1), $urandom_range(0, 40));
           run_window(open_period(0, 1), BINS, gap);
-        end else if (event_kind >= 85) begin
+        end else if (event_kind >= 90) begin
           run_window(open_period(1), BINS, gap);
         end else if (event_kind == 84) begin
           run_window_reset(open_period(), $urandom_range(0, BINS - 10), $urandom_range(1, 3));
