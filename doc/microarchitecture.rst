@@ -188,6 +188,12 @@ after the window start. The phasor is looked up once per window and fanned
 out to the slots through registered copies, one per group of four slots.
 
 The bank word of a slot packs 8 bins as ``{Q[24:0], I[24:0]}`` per bin, 400
-bits. The word is read one word ahead of its first bin and written once after
-its eighth bin, as in the PDAP banks, so the read-modify-write takes two of
-every eight bank clocks. The drain engine reads in the other six.
+bits. The word is read two clocks before its first bin is added and written
+once after its eighth bin, so the read-modify-write takes two of every eight
+bank clocks, and a write waits until no other access of the bank lies within
+four clocks of it. The drain engine reads in the clocks left free, at least
+three in every four. Unlike the PDAP bank, the coherent bank needs no
+forwarding path. A direction takes at most one observation per window, so the
+read of a word comes at least 1,024 clocks after the write of the same word
+by the previous observation, and the bank checker asserts that a read never
+meets a pending write.

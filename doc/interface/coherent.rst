@@ -120,8 +120,9 @@ for I and Q separately. The header counts the bins in which I, Q or both were
 limited. The accumulators keep their sums after the drain, because the next
 block's first observation compares with them (see Phase detector).
 
-When several directions are ready, the engine takes them in round-robin order
-of direction number, starting after the direction whose record it sent last
+When several directions are ready and their last observations have been
+written, the engine takes them in round-robin order of direction number,
+starting after the direction whose record it sent last
 (after direction 63 it goes on with 0, and after reset it starts with 0). A
 record is started only when the previous one has been handed over. The engine
 waits for ``m_coh_ready`` and never drops a beat. bw_dma decides whether the
