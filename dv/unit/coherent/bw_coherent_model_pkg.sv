@@ -147,19 +147,16 @@ package bw_coherent_model_pkg;
     int unsigned            observed;
     int unsigned            skipped;
     int unsigned            aborted;
-    int unsigned            handed_over;
     int unsigned            errors_applied;
     int unsigned            contributions;
 
     // Results of the latest window start
-    int                     window_mode;
     bit                     window_has_error;
     longint                 window_sum_i;
     longint                 window_sum_q;
     int                     window_error;
     int                     added_directions    [         $];
     int                     completed_directions[         $];
-    int                     aborted_now;
 
     function new(int slots);
       this.slots = slots;
@@ -197,7 +194,6 @@ package bw_coherent_model_pkg;
       observed = 0;
       skipped = 0;
       aborted = 0;
-      handed_over = 0;
     endfunction
 
     // Cosine and sine of a phase index, from the quarter table
@@ -264,8 +260,6 @@ package bw_coherent_model_pkg;
 
       added_directions.delete();
       completed_directions.delete();
-      aborted_now = 0;
-      window_mode = mode;
 
       // Abort on a break or a lane mask change
       if (entry.brk || entry.mask != previous_mask) begin
@@ -273,7 +267,6 @@ package bw_coherent_model_pkg;
           if (state[d] == ACCUMULATING) begin
             state[d] = EMPTY;
             aborted++;
-            aborted_now++;
           end
           reference[d] = 0;
         end
@@ -461,7 +454,6 @@ package bw_coherent_model_pkg;
     // The record's last beat was accepted
     function void handover(int d);
       state[d] = EMPTY;
-      handed_over++;
     endfunction
 
     function int open_ready();

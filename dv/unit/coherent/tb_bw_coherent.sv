@@ -23,9 +23,8 @@ module tb_bw_coherent;
   localparam int STEPS = 4;
 
   localparam int GEN_RANDOM = 0;
-  localparam int GEN_CONSTANT = 1;
-  localparam int GEN_FULL_SCALE = 2;
-  localparam int GEN_CHANNEL = 3;
+  localparam int GEN_FULL_SCALE = 1;
+  localparam int GEN_CHANNEL = 2;
 
   typedef struct {
     bit        enable;
@@ -151,8 +150,6 @@ module tb_bw_coherent;
   int                         win_q             [          ]  [BINS];
   int                         generator;
   int                         amplitude;
-  int                         constant_i;
-  int                         constant_q;
   real                        channel_phase;
   real                        channel_step;
   int                         channel_bin       [          ]  [   4];
@@ -199,7 +196,7 @@ module tb_bw_coherent;
   longint                     record_start;
   longint                     last_handover;
   int unsigned                records_done;
-  int unsigned records_total;
+  int unsigned                records_total;
   int                         record_mismatches;
   bit                         hold_check;
   logic           [    255:0] held_data;
@@ -356,10 +353,6 @@ module tb_bw_coherent;
     for (int s = 0; s < SLOTS; s++) begin
       for (int j = 0; j < BINS; j++) begin
         case (generator)
-          GEN_CONSTANT: begin
-            win_i[s][j] = constant_i;
-            win_q[s][j] = constant_q;
-          end
           GEN_FULL_SCALE: begin
             case (j % 4)
               0: begin
