@@ -52,6 +52,29 @@ period's last sample at the lane inputs to that clock. It also checks that
 each ring's final write pointer and the ``DMA_ERROR`` registers agree with the
 responses.
 
+Coherent averaging
+~~~~~~~~~~~~~~~~~~
+
+The model gives every coherent record, the tracker registers and the coherent
+counters, and they are compared like the other records. Every coherent test
+also checks the two block counts of Coherent averaging, Counters and
+invariants, from the registers alone: the observations, which are the valid
+and paused periods times the enabled slots of a step, against ``COH_OBSERVED``
++ ``COH_SKIPPED``, and the blocks started against the records written, the
+drops of channel 3 and the aborted blocks, with at most one open block per
+direction in use.
+
+A second float64 script, ``dv/models/bw_coherent_chain.py``, takes the same
+lane codes and the records of ring 3. For each record it averages the float
+windows of the record's observations, each de-rotated by the exact phase of
+the channel's carrier offset at its window start (m turns of the offset at the
+m-th window start since reset), and reports the record's error energy against
+its energy. It also measures the coherent gain against single-period
+snapshots of the same direction, takes the lock period and the residual phase
+error from reads of ``COH_STATUS`` and ``COH_ERROR`` once a period, and
+measures the latency of each coherent record from its last observation's last
+sample to the OKAY response that completes it.
+
 Running the tests
 -----------------
 
@@ -134,6 +157,40 @@ it stands. A target that is not met leaves its test failing.
      - at most two (missed, see below)
      - 9
      - ``test-top-drain-1k``
+   * - Coherent record error energy below record energy, worst of 16
+       records, fixed mode at a 2 kHz offset, K = 16, -12 dBFS, N = 4,096
+     - at least 45 dB
+     - 48.8 dB
+     - ``test-top-coh-accuracy-4k``
+   * - Coherent gain of the strongest path over the tail-window noise,
+       tracking at 2 kHz, K = 16, after lock
+     - at least 11 dB (12.0 ideal)
+     - 11.82 dB (float64 average of the same observations 11.83 dB)
+     - ``test-top-coh-gain``
+   * - Lock from a zero seed and residual phase error after it, -5 and
+       +5 kHz at N = 4,096, 2 kHz at N = 1,024, SNR 10 dB per element
+     - within 32 periods, below 3 degrees rms
+     - periods 22, 22 and 15, residual 0.14, 0.11 and 0.28 degrees
+     - ``test-top-coh-lock-5k-neg``, ``-lock-5k-pos``, ``-lock-2k-1k``
+   * - Lock and residual phase error at K = 1, 2 kHz, N = 1,024
+     - within 32 periods, below 3 degrees rms
+     - period 21, 0.32 degrees
+     - ``test-top-coh-c5-k1``
+   * - Observations skipped over 32 clean periods, N = 4,096, 16 beams, one
+       step, K = 4, with path records
+     - none, every block written
+     - none, 128 of 128 blocks written
+     - ``test-top-coh-throughput-4k``
+   * - Coherent record latency to the OKAY response after the last
+       observation's last sample, N = 4,096, w0 = 3,072
+     - at most three periods
+     - 2.57 periods (10,538 clocks)
+     - ``test-top-coh-latency-4k``
+   * - An epoch drain of 64 directions meeting the end of 16 blocks, N =
+       4,096, K = 4
+     - drain pauses at most two periods, skips measured
+     - 2 periods paused, 17 observations skipped
+     - ``test-top-coh-c3_epoch_drain``
    * - Drawn scenarios bit-exact with the model
      - every seed
      - 9 of 9 seeds in the suite
@@ -143,7 +200,9 @@ it stands. A target that is not met leaves its test failing.
      - equal in every run
      - ``test-top``
 
-The figures above come from one run of ``make test`` on this version of the
+The coherent figures come from runs of their own targets, one each, on the
+first RTL of coherent averaging, and not from a run of the whole suite. The
+other figures above come from one run of ``make test`` on the version 1.0
 RTL, in which all 117 tests passed, 64 of them top-level tests. Earlier, on
 the RTL before its timing restructuring, reduced-build seeds 1 to 40 and
 full-build seeds 1 to 8 of the random test were run once beyond the suite,
@@ -199,6 +258,30 @@ can apply.
 The interrupt output and ``IRQ_STATUS`` are checked only by the scenarios
 that set ``check_irq``, and ``LANE_MASKED``, ``IFFT_SATURATION``,
 ``WINDOW_REFUSED`` and ``EXCISE_OVER`` are not predicted by the model.
+
+The lock tests read the SNR of 10 dB as the channel's SNR per element.
+A single period's window then holds the path about 58 dB above its noise at
+N = 4,096 and 46 dB at N = 1,024, so the residual error stays far below the
+target. The phase detector sums its products over every bin of every slot, so
+at a window SNR of 10 dB its own noise would stand far above any path, and no
+test runs there.
+
+Before a valid period's window can pass about 31,000 in magnitude the beams
+saturate, which makes the period invalid. ``test-top-coh-c1_k256`` therefore
+turns a value of about (21,900, 21,900) onto the axis, and its sums reach
+7.9 million, inside 24 bits. The 25-bit range is left to the unit testbench
+of bw_coherent, which drives windows of (30,000, 30,000).
+
+The model keeps one codebook state for the whole run, so a write to a bank
+that an earlier period read would change that period's expected records.
+``test-top-corner-bank_swap_disabled`` writes the old weight back after its
+accepted write for that reason.
+
+Whether a coherent direction is still ready at a window start depends on the
+clock at which bw_dma accepted its record's last beat, which host memory does
+not show. The model takes such a decision from its own bound, and the drawn
+scenarios on seeds 1 and 2 of ``test-top-random-coh`` meet a case where that
+guess differs from the block.
 
 Tests that fail on the RTL as it stands are listed with their reasons in
 ``dv/known_failures.txt``.
