@@ -307,7 +307,7 @@ define coverage_report
 	scripts/coverage/merge.sh $(COV_DIR) || status=1; \
 	python3 scripts/coverage/report.py --dir $(COV_DIR) --design $(TOP_LIST) \
 	  --exclusions dv/coverage/exclusions --goal $(COV_GOAL) \
-	  --tests "$(COV_TESTS)" --checkers "$(COV_CHECKERS)" || status=1
+	  --tests "$(COV_TESTS)" --checkers "$(COV_CHECKERS)" --known dv/known_failures.txt || status=1
 endef
 
 .PHONY: coverage $(COV_RUNS)

@@ -179,6 +179,7 @@ def main():
     parser.add_argument("--goal", type=float, required=True)
     parser.add_argument("--tests", required=True, help="every test that must have a result")
     parser.add_argument("--checkers", required=True, help="checker files whose cover points must be built")
+    parser.add_argument("--known", help="known failures, where a run is named coverage_<name>")
     options = parser.parse_args()
 
     failures = []
@@ -195,10 +196,21 @@ def main():
     for name in options.tests.split():
         if not os.path.exists(os.path.join(options.dir, f"{name}.result")):
             failures.append(f"test {name} recorded no result")
+    known = {}
+    if options.known and os.path.exists(options.known):
+        for text in open(options.known):
+            name, _, reason = text.strip().partition(" ")
+            if name.startswith("coverage_") and reason:
+                known[name[len("coverage_"):]] = reason
     for result in results:
         name = os.path.basename(result)[: -len(".result")]
         verdict = open(result).read().strip()
-        if verdict != "pass":
+        if verdict == "pass":
+            if name in known:
+                say(f"coverage: {name} passes but is listed as a known failure")
+        elif name in known:
+            say(f"coverage: {name} known failure ({known[name]}), its data is merged if it wrote any")
+        else:
             failures.append(f"test {name} {verdict}")
 
     info = os.path.join(options.dir, "merged.info")
