@@ -184,12 +184,13 @@ it stands. A target that is not met leaves its test failing.
    * - Coherent record latency to the OKAY response after the last
        observation's last sample, N = 4,096, w0 = 3,072
      - at most three periods
-     - 2.57 periods (10,538 clocks)
-     - ``test-top-coh-latency-4k``
+     - 2.57 periods (10,538 clocks), 1.85 with w0 = 0
+     - ``test-top-coh-latency-4k``, ``test-top-coh-throughput-4k``
    * - An epoch drain of 64 directions meeting the end of 16 blocks, N =
        4,096, K = 4
      - drain pauses at most two periods, skips measured
-     - 2 periods paused, 17 observations skipped
+     - 2 periods paused, 17 observations skipped, coherent records
+       3.90 periods after their last sample
      - ``test-top-coh-c3_epoch_drain``
    * - Drawn scenarios bit-exact with the model
      - every seed

@@ -157,18 +157,24 @@ $(TOP_COH): test-top-coh-%:
 $(foreach name,$(filter-out c1_k256,$(TOP_COH_NAMES)),$(eval $(call top_cov,coh_$(name),reduced,coh_$(name),31)))
 
 # Bit-exact records and corner cases that need 16 beams or N = 4,096, full build
-TOP_COH_FULL_NAMES := exact_full c2_commit_k c3_epoch_drain
-TOP_COH_FULL := $(addprefix test-top-coh-,$(TOP_COH_FULL_NAMES))
+TOP_COH_FULL_NAMES := exact_full c2_commit_k
+TOP_COH_FULL := $(addprefix test-top-coh-,$(TOP_COH_FULL_NAMES)) test-top-coh-c3_epoch_drain
 
-$(TOP_COH_FULL): test-top-coh-%:
+$(filter-out test-top-coh-c3_epoch_drain,$(TOP_COH_FULL)): test-top-coh-%:
 	$(call run_test,top_coh_$*,sh -c "$(call top_sim,coh_$*,full,coh_$*,32)")
+
+# The coherent records that wait behind the drain are measured without a limit
+test-top-coh-c3_epoch_drain:
+	$(call run_test,top_coh_c3_epoch_drain,$(TOP_STEPS) "$(call top_sim,coh_c3_epoch_drain,full,coh_c3_epoch_drain,32)" \
+		"$(call coh_chain,coh_c3_epoch_drain,coh_c3_epoch_drain,--latency 0)")
 
 # Targets measured by the coherent float chain and the tracker reads
 TOP_COH_TARGETS := test-top-coh-throughput-4k test-top-coh-accuracy-4k test-top-coh-latency-4k test-top-coh-gain test-top-coh-lock-5k-neg \
 	test-top-coh-lock-5k-pos test-top-coh-lock-2k-1k test-top-coh-c5-k1
 
 test-top-coh-throughput-4k:
-	$(call run_test,top_coh_throughput_4k,sh -c "$(call top_sim,coh_throughput_4k,full,coh_throughput_4k,32)")
+	$(call run_test,top_coh_throughput_4k,$(TOP_STEPS) "$(call top_sim,coh_throughput_4k,full,coh_throughput_4k,32)" \
+		"$(call coh_chain,coh_throughput_4k,coh_throughput_4k,--latency 3)")
 
 test-top-coh-accuracy-4k:
 	$(call run_test,top_coh_accuracy_4k,$(TOP_STEPS) "$(call top_sim,coh_accuracy_4k,full,coh_accuracy_4k,33)" \

@@ -243,9 +243,10 @@ def check_latency(run, meta, limit):
         print("[coh-chain] FAIL no coherent record reached memory")
         return 1, {}
     periods = worst / size
+    shown = f"limit {limit}" if limit > 0 else "no limit"
     print(f"[coh-chain] coherent record latency to the OKAY response: worst {worst} clocks after the last "
-          f"observation's last sample ({periods:.2f} periods, {measured} records, limit {limit})")
-    if periods > limit:
+          f"observation's last sample ({periods:.2f} periods, {measured} records, {shown})")
+    if limit > 0 and periods > limit:
         print(f"[coh-chain] FAIL coherent records later than {limit} periods")
         return 1, {"coh_latency_periods": periods}
     return 0, {"coh_latency_periods": periods}
@@ -259,7 +260,7 @@ def main():
     parser.add_argument("--gain", type=float, help="least coherent gain in dB")
     parser.add_argument("--lock", nargs=2, type=float, metavar=("PERIODS", "DEGREES"),
                         help="latest lock period and largest residual phase error in degrees rms")
-    parser.add_argument("--latency", type=float, help="largest record latency in periods")
+    parser.add_argument("--latency", type=float, help="largest record latency in periods, 0 to report it only")
     parser.add_argument("--report", help="file that receives the measured figures")
     args = parser.parse_args()
 
