@@ -470,15 +470,21 @@
     commit();
     for (int e = 0; e < episodes; e++) begin
       int periods = $urandom_range(1, 8);
-      int gap_kind = $urandom_range(0, 2);
+      int gap_kind = $urandom_range(0, 3);
       $display("scenario: random episode %0d, %0d periods, K_LOG2 %0d, mode %0d, %0d steps", e,
                periods, settings.k_field, settings.mode, settings.steps);
       generator = ($urandom_range(0, 1) == 0) ? GEN_RANDOM : GEN_CHANNEL;
       amplitude = ($urandom_range(0, 1) == 0) ? 32767 : $urandom_range(1, 3000);
       ready_percent = $urandom_range(0, 3) == 0 ? $urandom_range(0, 10) : $urandom_range(40, 100);
       for (int p = 0; p < periods; p++) begin
-        int gap = (gap_kind == 0) ? 0 : (gap_kind == 1) ? GAP_4096 : $urandom_range(0, 300);
+        int gap;
         int event_kind = $urandom_range(0, 99);
+        case (gap_kind)
+          0: gap = 0;
+          1: gap = GAP_4096;
+          2: gap = 2048 - BINS;
+          default: gap = $urandom_range(0, 300);
+        endcase
         if (event_kind < 4) begin
           random_settings();
           commit();
