@@ -321,7 +321,14 @@ package bw_tb_pkg;
           bw_regmap_check("TRIGGERS", TRIGGERS) + bw_regmap_check("LAST_PERIOD", LAST_PERIOD) +
           bw_regmap_check("LANE_POWER", LANE_POWER) + bw_regmap_check("LANE_STRIDE", LANE_STRIDE) +
           bw_regmap_check("SLOT_FLOOR", SLOT_FLOOR) + bw_regmap_check("CODEBOOK", CODEBOOK) +
-          bw_regmap_check("ID_VALUE", ID_VALUE);
+          bw_regmap_check("ID_VALUE", ID_VALUE) + bw_regmap_check("COH_CTRL", COH_CTRL) +
+          bw_regmap_check("COH_SEED", COH_SEED) + bw_regmap_check("COH_LOOP", COH_LOOP) +
+          bw_regmap_check("COH_LOCK", COH_LOCK) + bw_regmap_check("COH_FREQ", COH_FREQ) +
+          bw_regmap_check("COH_PHASE", COH_PHASE) + bw_regmap_check("COH_ERROR", COH_ERROR) +
+          bw_regmap_check("COH_STATUS", COH_STATUS) + bw_regmap_check("COH_BLOCKS", COH_BLOCKS) +
+          bw_regmap_check("COH_OBSERVED", COH_OBSERVED) + bw_regmap_check("COH_SKIPPED", COH_SKIPPED) +
+          bw_regmap_check("COH_ABORTED", COH_ABORTED) + bw_regmap_check("COH_WRITTEN", COH_WRITTEN) +
+          bw_regmap_check("COH_RING", COH_RING);
       if (errors != 0) fail($sformatf("%0d testbench register addresses differ from the header", errors));
     endfunction
 
@@ -367,7 +374,7 @@ package bw_tb_pkg;
       expect_value(EPOCH_LEN, 0, "EPOCH_LEN");
       expect_value(PATH_COUNT, 0, "PATH_COUNT");
       expect_value(EPOCH_COUNT, 0, "EPOCH_COUNT");
-      for (int channel = 0; channel < channels; channel++) begin
+      for (int channel = 0; channel < 4; channel++) begin
         expect_value(ring_register(channel, RING_WRITE), 0, "RING_WRITE");
         expect_value(ring_register(channel, RING_ADMIT), 0, "RING_ADMIT");
         expect_value(ring_register(channel, RING_DROPS), 0, "RING_DROPS");
@@ -375,16 +382,14 @@ package bw_tb_pkg;
       for (int counter = 0; counter < 8; counter++)
         expect_value(TRIGGERS + 16'(4 * counter), 0, "period counter");
       expect_value(DMA_ERROR, 0, "DMA_ERROR");
-      if (channels == 4) begin
-        expect_value(COH_CTRL, 0, "COH_CTRL");
-        expect_value(COH_SEED, 0, "COH_SEED");
-        expect_value(COH_LOOP, COH_LOOP_RESET, "COH_LOOP");
-        expect_value(COH_LOCK, COH_LOCK_RESET, "COH_LOCK");
-        for (bit [15:0] address = COH_FREQ; address <= COH_WRITTEN; address += 4)
-          expect_value(address, 0, "coherent status or counter");
-        expect_value(ring_register(CHANNEL_COHERENT, RING_BASE_LO), 0, "RING_BASE_LO of channel 3");
-        expect_value(ring_register(CHANNEL_COHERENT, RING_SIZE), 0, "RING_SIZE of channel 3");
-      end
+      expect_value(COH_CTRL, 0, "COH_CTRL");
+      expect_value(COH_SEED, 0, "COH_SEED");
+      expect_value(COH_LOOP, COH_LOOP_RESET, "COH_LOOP");
+      expect_value(COH_LOCK, COH_LOCK_RESET, "COH_LOCK");
+      for (bit [15:0] address = COH_FREQ; address <= COH_WRITTEN; address += 4)
+        expect_value(address, 0, "coherent status or counter");
+      expect_value(ring_register(CHANNEL_COHERENT, RING_BASE_LO), 0, "RING_BASE_LO of channel 3");
+      expect_value(ring_register(CHANNEL_COHERENT, RING_SIZE), 0, "RING_SIZE of channel 3");
 
       // Refused writes answer SLVERR and change nothing
       write(ID, 32'h0, RESP_SLVERR);
