@@ -280,8 +280,12 @@
     run_periods(1);
     run_window(open_period(1), 600, 50);
     run_window(open_period(0, 1), BINS);
+    run_periods(2);
+    for (int p = 0; p < 5; p++) run_window(open_period(1, 1), 1);
+    run_window(open_period(0, 1), BINS);
+    run_periods(1);
     check_invariants("cut windows");
-    expect_true(model.aborted - earlier == 3 * SLOTS, "each break after a cut window aborted");
+    expect_true(model.aborted - earlier == 4 * SLOTS, "each break after a cut window aborted");
 
     $display("scenario: break and mask change meet a block end");
     settings.k_field = 1;
@@ -309,6 +313,15 @@
     expect_true(model.contributions == earlier, "no error after the break");
     run_periods(2, GAP_4096);
     check_invariants("break without blocks");
+
+    $display("scenario: one-bin windows of slip periods in tracking mode, errors in flight");
+    settings.k_field = 1;
+    commit();
+    run_periods(3);
+    for (int p = 0; p < 5; p++) run_window(open_period(1, 1), 1);
+    run_window(open_period(0, 1), BINS);
+    run_periods(3);
+    check_invariants("one-bin windows");
   endtask
 
   // Skips under backpressure, round-robin order, handover against a window start
