@@ -502,6 +502,7 @@ $(MUTANT_RUNS): mutant-run-%:
 # patterns. Each check then reports as it does alone, and a job that stopped
 # with an error fails the run too.
 CI_FIRST := formal-run-%_prove test-ifft-full test-fft-full coverage-run-ifft_sizes coverage-run-fft_sizes \
+	coverage-run-coherent_random test-coherent-full-% \
 	test-top-accuracy-4k test-top-coh-accuracy-4k test-top-coh-lock-% test-top-coh-latency-4k \
 	test-top-throughput-4k test-top-coh-throughput_4k test-top-exact-full-4k test-top-drain-4k \
 	test-top-coh-exact_full test-top-coh-c%_commit_k test-top-coh-c3_epoch_drain test-top-exact-full-% \
