@@ -169,8 +169,8 @@ test-top-coh-c3_epoch_drain:
 		"$(call coh_chain,coh_c3_epoch_drain,coh_c3_epoch_drain,--latency 0)")
 
 # Targets measured by the coherent float chain and the tracker reads
-TOP_COH_TARGETS := test-top-coh-throughput-4k test-top-coh-accuracy-4k test-top-coh-latency-4k test-top-coh-gain test-top-coh-lock-5k-neg \
-	test-top-coh-lock-5k-pos test-top-coh-lock-2k-1k test-top-coh-c5-k1
+TOP_COH_TARGETS := test-top-coh-throughput-4k test-top-coh-accuracy-4k test-top-coh-latency-4k test-top-coh-gain \
+	test-top-coh-lock-5k-neg test-top-coh-lock-5k-pos test-top-coh-lock-2k-1k test-top-coh-c5-k1
 
 test-top-coh-throughput-4k:
 	$(call run_test,top_coh_throughput_4k,$(TOP_STEPS) "$(call top_sim,coh_throughput_4k,full,coh_throughput_4k,32)" \
