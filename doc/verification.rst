@@ -62,7 +62,7 @@ invariants, from the registers alone: the observations, which are the valid
 and paused periods times the enabled slots of a step, against ``COH_OBSERVED``
 + ``COH_SKIPPED``, and the blocks started against the records written, the
 drops of channel 3 and the aborted blocks, with at most one open block per
-direction in use.
+direction of the build (4 x ``SLOTS``).
 
 A second float64 script, ``dv/models/bw_coherent_chain.py``, takes the same
 lane codes and the records of ring 3. For each record it averages the float
