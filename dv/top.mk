@@ -198,7 +198,7 @@ test-top-coh-lock-2k-1k test-top-coh-c5-k1: test-top-coh-%:
 		"$(call coh_chain,coh_$(subst -,_,$*),coh_$(subst -,_,$*),--lock 32 3)")
 
 # Drawn scenarios with coherent averaging on top, reduced build
-TOP_RANDOM_COH_SEEDS := 1 2 3 4 5 6
+TOP_RANDOM_COH_SEEDS := 1 2 3 4 5 6 8 9 10 12
 TOP_RANDOM_COH := $(addprefix test-top-random-coh-,$(TOP_RANDOM_COH_SEEDS))
 
 $(TOP_RANDOM_COH): test-top-random-coh-%:
