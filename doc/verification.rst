@@ -264,8 +264,10 @@ The lock tests read the SNR of 10 dB as the channel's SNR per element.
 A single period's window then holds the path about 58 dB above its noise at
 N = 4,096 and 46 dB at N = 1,024, so the residual error stays far below the
 target. The phase detector sums its products over every bin of every slot, so
-at a window SNR of 10 dB its own noise would stand far above any path, and no
-test runs there.
+its own noise grows with the window's noise. One run outside the suite, with
+the path 20 dB above the noise of a single period (N = 1,024, -16 dB per
+element), did not lock in 44 periods, and its errors were 10.8 degrees rms. No
+test runs at a window SNR of 10 dB.
 
 Before a valid period's window can pass about 31,000 in magnitude the beams
 saturate, which makes the period invalid. ``test-top-coh-c1_k256`` therefore
