@@ -307,7 +307,8 @@ define coverage_report
 	scripts/coverage/merge.sh $(COV_DIR) || status=1; \
 	python3 scripts/coverage/report.py --dir $(COV_DIR) --design $(TOP_LIST) \
 	  --exclusions dv/coverage/exclusions --goal $(COV_GOAL) \
-	  --tests "$(COV_TESTS)" --checkers "$(COV_CHECKERS)" --known dv/known_failures.txt || status=1
+	  --tests "$(COV_TESTS)" --checkers "$(COV_CHECKERS)" --known dv/known_failures.txt || status=1; \
+	$(call job_time,coverage,$(COV_DIR))
 endef
 
 .PHONY: coverage $(COV_RUNS)
@@ -340,7 +341,9 @@ $(COV_DIR)/build-%.done:
 	timeout $(COV_TIMEOUT) $(COV_VERILATOR) $(call cov_sources,$(COV_FIRST_$*)) \
 	  $(if $(COV_OPTIMIZE_$(COV_FIRST_$*)),,-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0") \
 	  --Mdir $(COV_DIR)/build-$* -o sim > $(COV_DIR)/build-$*.log 2>&1 || touch $(COV_DIR)/build-$*.failed; \
-	echo "coverage: build $* took $$(( $$(date +%s) - start )) s"; \
+	took=$$(( $$(date +%s) - start )); \
+	echo $$took > $(COV_DIR)/build-$*.time; \
+	echo "coverage: build $* took $$took s"; \
 	touch $@
 
 # Run one test on its build
@@ -359,6 +362,7 @@ $(COV_RUNS): coverage-run-%: $$(COV_DIR)/build-$$(COV_KEY_$$*).done
 	    $(COV_PLUSARGS_$*) > $(COV_DIR)/$*/run.log 2>&1; \
 	  status=$$?; \
 	  took=$$(( $$(date +%s) - start )); \
+	  echo $$took > $(COV_DIR)/$*.time; \
 	  if [ $$status -eq 0 ] && [ -s $(COV_DIR)/$*/coverage.dat ]; then \
 	    echo pass > $(COV_DIR)/$*.result; \
 	    echo "coverage: $* passed in $$took s"; \
@@ -477,7 +481,8 @@ define mutants_prepare
 	mkdir -p $(MUTANT_DIR); \
 	scripts/mutants/run.sh check $(MUTANT_OPTIONS) || exit 1
 endef
-mutants_report = scripts/mutants/run.sh summary $(MUTANT_OPTIONS) || status=1
+mutants_report = scripts/mutants/run.sh summary $(MUTANT_OPTIONS) || status=1; \
+	$(call job_time,mutants,$(MUTANT_DIR))
 
 .PHONY: mutants $(MUTANT_RUNS) $(MUTANT_BASELINES)
 mutants:
@@ -493,6 +498,10 @@ $(MUTANT_BASELINES): mutant-baseline-%:
 
 $(MUTANT_RUNS): mutant-run-%:
 	@MAKE="$(MAKE)" SIM_CHECK="$(SIM_CHECK)" scripts/mutants/run.sh mutant $(MUTANT_OPTIONS) $*
+
+# $(call job_time,check,folder) adds up the seconds of the jobs' .time files
+job_time = cat $(2)/*.time 2> /dev/null | awk '{ total += $$1 } \
+	END { printf "$(1): %d s of job time in %d jobs\n", total, NR }'
 
 # Every check in one job queue
 #

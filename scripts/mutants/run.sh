@@ -166,7 +166,8 @@ step_baseline() {
   read -r verdict failing <<< "$(run_tests "$dir/$name/tree" "$dir/$name/test.log" "${targets[@]}")"
   keep_logs "$dir/$name/tree" "$dir/$name/logs"
   echo "$verdict" > "$dir/$name.status"
-  echo "mutants: ${targets[*]} on the unchanged tree: $verdict in $(( $(date +%s) - start )) s"
+  echo $(( $(date +%s) - start )) > "$dir/$name.time"
+  echo "mutants: ${targets[*]} on the unchanged tree: $verdict in $(cat "$dir/$name.time") s"
 }
 
 # Run one mutant: apply, build, test
@@ -213,7 +214,8 @@ step_mutant() {
   fi
   keep_logs "$work/tree" "$work/logs"
   printf '%s\t%s\t%s\n' "$id" "$status" "$detail" > "$work.status"
-  echo "mutants: $id ($unit, $file:$line) $status in $(( $(date +%s) - start )) s"
+  echo $(( $(date +%s) - start )) > "$work.time"
+  echo "mutants: $id ($unit, $file:$line) $status in $(cat "$work.time") s"
 }
 
 # Summarize every row of the table
