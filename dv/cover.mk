@@ -46,16 +46,3 @@ COV_DROPPED += top_exact_full_1k ingress_full
 # of fft_sizes and ifft_sizes grew from 85 and 95 s to 433 and 377 s.
 COV_OPTIMIZE_fft_sizes := 1
 COV_OPTIMIZE_ifft_sizes := 1
-
-# Coherent averaging unit, every case on the reduced build, which shares one
-# build. The unit's own fragment may list them instead, and then this adds
-# nothing.
-ifeq ($(filter coherent_%,$(COV_TESTS)),)
-COV_TESTS += $(foreach case,$(COH_CASES),coherent_$(case))
-define coherent_coverage
-COV_SOURCES_coherent_$(1) := $$(COH_SOURCES) $$(COH_CHECKERS) $$(COH_TB) -G SLOTS=4 -G LANES=4
-COV_PLUSARGS_coherent_$(1) := +test=$(1) +seed=5 +episodes=150
-COV_SEED_coherent_$(1) := 5
-endef
-$(foreach case,$(COH_CASES),$(eval $(call coherent_coverage,$(case))))
-endif
