@@ -884,7 +884,10 @@ int bw_check_run(const char *test) {
     if (access.write && access.response == 0 && access.address == 0x008 && access.cycle > world().reset_cycle &&
         ((access.data >> 7) & 1))
       coherent_stopped = true;
-  model.set_observed_coherent(coherent_seen, coherent_stopped);
+  const auto coherent_drops = final_registers.find(0x280 + 0x18);
+  const bool coherent_all_written =
+      !coherent_stopped && coherent_drops != final_registers.end() && coherent_drops->second == 0;
+  model.set_observed_coherent(coherent_seen, coherent_stopped, coherent_all_written);
   model.run();
   if (!model.notes.empty()) std::printf("[check] notes:\n%s", model.notes.c_str());
   const auto &expected = model.expected();

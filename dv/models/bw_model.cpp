@@ -1214,6 +1214,33 @@ void Model::coherent() {
     }
   };
 
+  // Window starts in order, and the ones that abort the blocks in progress
+  std::vector<size_t> seen;
+  std::vector<bool> aborts;
+  uint32_t mask_before = 0;
+  for (size_t index = 0; index < periods_.size(); ++index) {
+    const Period &period = periods_[index];
+    if (period.samples <= long(period.cfg.win_start)) continue;
+    seen.push_back(index);
+    aborts.push_back(period.break_flag || period.mask != mask_before);
+    mask_before = period.mask;
+  }
+
+  // Whether a block of direction d that started at window start w would reach its 2^k-th observation
+  auto would_finish = [&](size_t w, int d, int k) {
+    uint32_t count = 0;
+    for (size_t next = w; next < seen.size(); ++next) {
+      if (next > w && aborts[next]) return false;
+      const Period &period = periods_[seen[next]];
+      const int slot = d % 16;
+      const uint8_t entry = slot < world_.slots ? period.sweep[slot] : 0;
+      const bool observes = (period.cfg.coh_ctrl & 1) && !(period.invalid() || !period.triggered) &&
+                            (entry & 4) && 16 * (entry & 3) + slot == d;
+      if (observes && ++count == (1u << k)) return true;
+    }
+    return false;
+  };
+
   size_t window_index = 0;
   for (size_t index = 0; index < periods_.size(); ++index) {
     Period &period = periods_[index];
@@ -1284,7 +1311,11 @@ void Model::coherent() {
               empty = true;
             } else {
               empty = direction.handover_latest < start;
-              if (!empty || (!written && coherent_stopped_)) {
+
+              // A block that started here would have been written, so the observation was skipped
+              const int k = int(std::min(8u, (ctrl >> 4) & 15));
+              const bool decided_ready = !empty && coherent_all_written_ && would_finish(window_index, d, k);
+              if ((!empty && !decided_ready) || (empty && !written && coherent_stopped_)) {
                 ++counts.guesses;
                 notes += "coherent: direction " + std::to_string(d) + " in period " + std::to_string(period.number) +
                          (empty ? " taken as empty" : " taken as still ready") + ", which the ring does not decide\n";

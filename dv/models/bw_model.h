@@ -164,9 +164,11 @@ class Model {
   void set_observed_paused(const std::map<uint32_t, bool> &observed) { observed_paused_ = observed; }
 
   // Coherent records in ring 3 by direction and first period, with the clock of the data of their last burst
-  void set_observed_coherent(const std::map<std::pair<int, uint32_t>, long> &observed, bool stopped) {
+  void set_observed_coherent(const std::map<std::pair<int, uint32_t>, long> &observed, bool stopped,
+                             bool all_written) {
     observed_coherent_ = observed;
     coherent_stopped_ = stopped;
+    coherent_all_written_ = all_written;
   }
   std::string notes;
   int undecided = 0;  // table decisions that fall within a release spread
@@ -213,6 +215,7 @@ class Model {
   std::map<uint32_t, bool> observed_paused_;
   std::map<std::pair<int, uint32_t>, long> observed_coherent_;
   bool coherent_stopped_ = false;  // channel 3 stopped or restarted during the run
+  bool coherent_all_written_ = false;  // channel 3 wrote every record that it took
   std::vector<std::pair<long, uint32_t>> coherent_locks_;  // applied COH_LOCK from a clock on
   int triggers_ = 0;
   uint32_t counters_[8] = {0};
