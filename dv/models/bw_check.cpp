@@ -563,9 +563,13 @@ int check_coherent_counts(const Model &model, const Walk &walk) {
                 skipped, counts.observations);
     ++mismatches;
   }
-  if (blocks != written + drops + aborted + counts.open) {
-    std::printf("[check] MISMATCH COH_BLOCKS %u, COH_WRITTEN %u + RING_DROPS %u + COH_ABORTED %u + %u open\n", blocks,
-                written, drops, aborted, counts.open);
+
+  // Each guessed skip can leave one more or one fewer block open at the end
+  const int64_t balance = int64_t(blocks) - int64_t(written) - int64_t(drops) - int64_t(aborted) - int64_t(counts.open);
+  if (std::llabs(balance) > counts.guesses) {
+    std::printf("[check] MISMATCH COH_BLOCKS %u, COH_WRITTEN %u + RING_DROPS %u + COH_ABORTED %u + %u open%s\n",
+                blocks, written, drops, aborted, counts.open,
+                counts.guesses ? ", beyond what the guessed skips allow" : "");
     ++mismatches;
   }
   return mismatches;

@@ -1394,11 +1394,13 @@ void Model::coherent() {
   r[reg::kCohBlocks + 12] = counts.aborted;
   expected_.register_mask[reg::kCohStatus] = counts.lock_doubt ? 0xfffffffeu : 0xffffffffu;
   r[reg::kCohStatus] = locked;
-  if (counts.guesses) {
-    expected_.register_mask[reg::kCohBlocks] = 0;
-    expected_.register_mask[reg::kCohBlocks + 4] = 0;
-    expected_.register_mask[reg::kCohBlocks + 8] = 0;
-  }
+
+  // A guessed skip can hide a block and its phase detector contribution, so the counts and the tracker
+  // are not compared then
+  if (counts.guesses)
+    for (uint32_t address : {reg::kCohBlocks, reg::kCohBlocks + 4, reg::kCohBlocks + 8, reg::kCohFreq,
+                             reg::kCohPhase, reg::kCohError, reg::kCohStatus})
+      expected_.register_mask[address] = 0;
 }
 
 void Model::finish_registers() {
