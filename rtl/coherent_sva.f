@@ -1,3 +1,4 @@
 rtl/coherent/bw_coherent_tracker_checker.sv
 rtl/coherent/bw_coherent_slot_checker.sv
 rtl/coherent/bw_coherent_checker.sv
+rtl/coherent/bw_coherent_slot_proof_checker.sv
