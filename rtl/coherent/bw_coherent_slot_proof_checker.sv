@@ -420,9 +420,9 @@ module bw_coherent_slot_proof_checker #(
 `else
   assign compared = '1;
 
-  // Move to another word once the watched one has been written, when
-  // neither direction has an observation in flight and the new one is
-  // empty, so that its next observation needs no old sum
+  // Move to another word once the watched one has been written and its
+  // block has ended, when neither direction has an observation in flight
+  // and the new one is empty, so that its next observation needs no old sum
   logic [ADDR_W-1:0] probe_target;
   logic [DIR_W-1:0] target_dir;
   int stay;
@@ -430,6 +430,7 @@ module bw_coherent_slot_proof_checker #(
   assign probe_target = probe + ADDR_W'(unsigned'(PROBE_STRIDE));
   assign target_dir = probe_target[ADDR_W-1:WORD_AW];
   assign probe_move = !start && (written_known || stay >= PROBE_STAY) &&
+                      (state[probe_dir] != ACC || stay >= PROBE_STAY) &&
                       idle_clocks[probe_dir] == IDLE_LIMIT &&
                       idle_clocks[target_dir] == IDLE_LIMIT &&
                       state[target_dir] == EMPTY && !held[target_dir];
