@@ -46,7 +46,7 @@ module bw_coherent_slot_proof_checker #(
   localparam [1:0] ACC = 2'd1;
   localparam [1:0] READY = 2'd2;
 
-  // Spacing of the first words that the checkers of neighbouring slots watch
+  // Spacing of the first words that the checkers of neighboring slots watch
   localparam int PROBE_START = (SLOT_ID * 67 + 5) % DEPTH;
   localparam int PROBE_STRIDE = 37 % DEPTH;
   localparam int QUIET_LIMIT = DELAY + WRITE_WAIT + 2;
