@@ -72,6 +72,31 @@ module bw_dma_checker #(
     input logic [  4:0] order_count,
     input logic [  1:0] drain_state,
     input logic [  1:0] coh_state,
+    input logic [  1:0] snap_entry,
+    input logic         snap_abandon,
+    input logic         snap_in_window,
+    input logic         snap_header_done,
+    input logic [  7:0] snap_written,
+    input logic         snap_hold_current,
+    input logic [  2:0] snap_hold_age,
+    input logic         snap_capture,
+    input logic         snap_pad_header,
+    input logic [  7:0] snap_pad_left,
+    input logic         snap_new_window,
+    input logic         snap_window_bin,
+    input logic         snap_cut,
+    input logic [  2:0] snap_step,
+    input logic         s_win_valid,
+    input logic         s_win_sop,
+    input logic         snap_in_valid,
+    input logic         snap_in_sop,
+    input logic [  9:0] snap_in_index,
+    input logic [  2:0] snap_in_tag,
+    input logic [  2:0] snap_cur_tag,
+    input logic         snap_in_done,
+    input logic [  2:0] snap_in_done_tag,
+    input logic [  2:0] s_win_tag,
+    input logic [  2:0] s_win_done_tag,
     input logic [127:0] ring_admit_offset,
     input logic [127:0] ring_admit_plus,
     input logic [127:0] ring_write_offset,
@@ -695,9 +720,13 @@ module bw_dma_checker #(
               ((entry == 0) ? 16'(w_loaded) : 16'd0);
         end
       end
+      source_ok = source_ok && (source_taken[source*5+:5] <= 5'd16) &&
+          ((plan_state[owner(source)*2+:2] != PLAN_READY) || (source_taken[source*5+:5] == 5'd0));
       source_ok = source_ok &&
           (16'(source_avail[source*10+:10]) - 16'(source_taken[source*5+:5]) == waiting[source]) &&
           (fifo_count[source*16+:16] <= fifo_depth(source)) &&
+          (waiting[source] <= fifo_depth(source)) &&
+          (16'(source_avail[source*10+:10]) >= 16'(source_taken[source*5+:5])) &&
           (reset_ended ? ((fifo_ready[source] == 1'b0) && (fifo_count[source*16+:16] == 16'd0)) :
            (fifo_ready[source] == (fifo_count[source*16+:16] != fifo_depth(source))));
       if (mode[owner(source)*2+:2] != MODE_FLUSH) begin
@@ -727,6 +756,191 @@ module bw_dma_checker #(
         if ((owner(source) == channel) && (state == PLAN_READY)) begin
           rank_ok[channel] = rank_ok[channel] && (source_taken[source*5+:5] == 5'd0);
         end
+      end
+    end
+  end
+
+  // Writes that the snapshot builder still owes its admitted records: the
+  // header and body beats of the window being received, a last beat of an
+  // earlier window in the hold register, and the padding of a cut window.
+  // The checker counts them from the admissions and the FIFO writes, and
+  // follows the window's bins and whether it was cut.
+  localparam logic [11:0] WINDOW_BINS = 12'(BODY_BEATS * 8);
+  localparam logic [11:0] HEADER_BINS = 12'd16;
+  localparam logic [7:0] BODY_COUNT = 8'(BODY_BEATS);
+  localparam logic [15:0] SNAP_ROOM = 16'(SNAP_DEPTH);
+
+  logic        window_cut;
+  logic [11:0] window_bins;
+  logic [11:0] port_next;
+  logic [ 2:0] port_tag;
+  logic [15:0] unwritten    [4];
+  logic [ 8:0] position     [2];
+  logic        snap_ok;
+  logic        issue_ok_all;
+
+  always_comb begin
+    logic        hold_now;
+    logic [11:0] groups;
+    snap_ok = (!snap_in_window || !window_cut) &&
+        (!window_cut || (snap_header_done && !snap_in_window)) &&
+        (snap_written <= BODY_COUNT) && (window_bins <= WINDOW_BINS) &&
+        (!snap_in_window || (window_bins < WINDOW_BINS)) &&
+        (window_cut || (snap_header_done == (window_bins >= HEADER_BINS)));
+    hold_now = snap_hold_valid && snap_hold_current && (snap_hold_mask != 4'd0);
+
+    // Bins arrive in order, so the input register holds the next bin of the
+    // window at the port
+    if (snap_in_valid && snap_in_sop) begin
+      snap_ok = snap_ok && (snap_in_index == 10'd0) && (port_next == 12'd1) &&
+          (snap_in_tag == port_tag);
+    end else if (snap_in_window) begin
+      snap_ok = snap_ok && (window_bins + 12'(snap_in_valid) == port_next) &&
+          (!snap_in_valid || (snap_in_index == window_bins[9:0])) &&
+          (!snap_in_valid || (snap_in_tag == snap_cur_tag)) && (snap_cur_tag == port_tag);
+    end
+    snap_ok = snap_ok && (port_next <= WINDOW_BINS);
+    groups = window_bins >> 3;
+
+    // Beats of the window being received, captured, held or written. The
+    // entries are decided in the first clocks of a window, before any beat
+    // is captured.
+    // A cut window holds no beat of its own, because its done event never
+    // comes with one of its bins
+    snap_ok = snap_ok && !(window_cut && snap_hold_valid && snap_hold_current) &&
+        !(snap_in_done && snap_in_valid && !snap_in_sop && (snap_in_done_tag == snap_in_tag));
+    if (!window_cut) begin
+      snap_ok = snap_ok && (12'(snap_written) + 12'(snap_hold_valid && snap_hold_current) +
+                            12'(snap_capture) <= groups);
+    end
+    snap_ok = snap_ok && (snap_step <= 3'd4) && (port_next != 12'd0) &&
+        (!snap_in_window || (window_bins != 12'd0));
+    if (snap_step != 3'd4) begin
+      snap_ok = snap_ok && snap_in_window && (window_bins <= 12'(snap_step) + 12'd1) &&
+          ((snap_admitted >> snap_step) == 4'd0);
+    end
+    if (!window_cut && (snap_admitted != 4'd0)) begin
+      snap_ok = snap_ok && (12'(snap_written) + 12'(hold_now) + 12'(snap_capture) == groups) &&
+          (snap_in_window || (window_bins == WINDOW_BINS));
+    end
+    if (snap_capture) begin
+      snap_ok = snap_ok && !window_cut && (window_bins[2:0] == 3'd0) && (window_bins >= 12'd8);
+    end
+    if (hold_now) begin
+      snap_ok = snap_ok && !window_cut && (snap_hold_mask == snap_admitted) &&
+          (window_bins >= 12'(snap_written) * 12'd8 + 12'd8) &&
+          (12'(snap_hold_age) + 12'd1 >=
+           ((window_bins - 12'(snap_written) * 12'd8 - 12'd8 > 12'd8) ?
+            12'd8 : window_bins - 12'(snap_written) * 12'd8 - 12'd8));
+      if (snap_capture) begin
+        snap_ok = snap_ok && (snap_hold_age == 3'd7) && snap_header_done;
+      end
+    end
+    if (snap_hold_valid && !snap_hold_current && (snap_hold_mask != 4'd0)) begin
+      snap_ok = snap_ok && (window_bins <= 12'(snap_hold_age) + 12'd1);
+    end
+    if (snap_pad_active) begin
+      snap_ok = snap_ok && (snap_pad_left != 8'd0) && (snap_pad_mask != 4'd0) &&
+          (snap_pad_left <= BODY_COUNT) && !hold_now &&
+          (window_cut || (snap_admitted == 4'd0));
+    end
+
+    for (int entry = 0; entry < 4; entry++) begin
+      logic [15:0] owed;
+      owed = 16'(snap_hold_valid && !snap_hold_current && snap_hold_mask[entry]);
+      if (snap_admitted[entry] && !window_cut) begin
+        owed = owed + 16'(!snap_header_done) + 16'(BODY_COUNT) - 16'(snap_written);
+      end
+      if (snap_pad_active && snap_pad_mask[entry]) begin
+        owed = owed + 16'(snap_pad_header) + 16'(snap_pad_left);
+      end
+      snap_ok = snap_ok && (unwritten[entry] == owed) &&
+          (16'(snap_reserved[entry*11+:11]) >= fifo_count[(2+entry)*16+:16] + owed) &&
+          (16'(snap_reserved[entry*11+:11]) <= SNAP_ROOM);
+    end
+  end
+
+  // Beats of admitted records not yet issued: those waiting in a FIFO, those
+  // on the address channel, those that a source still sends, and those that
+  // a stream source will no longer send because its channel stopped or
+  // restarts in the middle of a record
+  always_comb begin
+    issue_ok_all = 1'b1;
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      logic [32:0] expected;
+      logic [32:0] spare;
+      expected = (m_axi_awvalid && (32'(m_axi_awid) == unsigned'(channel))) ? 33'(m_axi_awlen) + 33'd1 : 33'd0;
+      for (int source = 0; source < SOURCES; source++) begin
+        if (owner(source) == channel) expected = expected + 33'(waiting[source]);
+      end
+      if (channel == 2) begin
+        for (int entry = 0; entry < 4; entry++) expected = expected + 33'(unwritten[entry]);
+      end
+      spare = unissued[channel] - expected;
+      issue_ok_all = issue_ok_all && (unissued[channel] >= expected) &&
+          ((mode[channel*2+:2] != 2'd3) || (unissued[channel] == 33'd0));
+      if (channel == 0) begin
+        issue_ok_all = issue_ok_all && (spare == 33'd0);
+      end else if (channel == 2) begin
+        // Only a restart abandons snapshot writes, and it ends by emptying
+        issue_ok_all = issue_ok_all && (spare <= 33'(SNAP_ROOM) * 33'd4) &&
+            ((spare == 33'd0) || (mode[5:4] != 2'd0));
+      end else begin
+        logic [1:0] state;
+        logic [8:0] place;
+        state = (channel == 1) ? drain_state : coh_state;
+        place = position[(channel==1)?0 : 1];
+        if (state == STREAM_PASS) begin
+          issue_ok_all = issue_ok_all && (place != 9'd0) && (place < 9'(BLOCK_BEATS)) &&
+              (spare == 33'(BLOCK_BEATS) - 33'(place));
+        end else begin
+          issue_ok_all = issue_ok_all && (spare < 33'(BLOCK_BEATS)) &&
+              ((spare == 33'd0) || !running[channel]);
+        end
+        issue_ok_all = issue_ok_all && (place < 9'(BLOCK_BEATS)) &&
+            ((place == 9'd0) == (state == 2'd0));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      window_cut  <= 1'b0;
+      window_bins <= '0;
+      port_next   <= WINDOW_BINS;
+      port_tag    <= '0;
+      unwritten   <= '{default: '0};
+      position    <= '{default: '0};
+    end else begin
+      if (s_win_valid) begin
+        port_next <= s_win_sop ? 12'd1 : port_next + 12'd1;
+      end
+      if (s_win_valid && s_win_sop) begin
+        port_tag <= s_win_tag;
+      end
+      if (snap_new_window) begin
+        window_cut  <= 1'b0;
+        window_bins <= 12'd1;
+      end else begin
+        if (snap_cut) window_cut <= 1'b1;
+        if (snap_window_bin) window_bins <= window_bins + 12'd1;
+      end
+      for (int entry = 0; entry < 4; entry++) begin
+        if (flush[2] || snap_abandon) begin
+          unwritten[entry] <= '0;
+        end else begin
+          unwritten[entry] <= unwritten[entry] +
+              ((admit[2] && (32'(snap_entry) == unsigned'(entry))) ? 16'(BLOCK_BEATS) : 16'd0) -
+              16'(fifo_push[2+entry]);
+        end
+      end
+
+      // Beats of the record that each stream source is sending
+      if (s_drain_valid && s_drain_ready) begin
+        position[0] <= s_drain_last ? 9'd0 : position[0] + 9'd1;
+      end
+      if (s_coh_valid && s_coh_ready) begin
+        position[1] <= s_coh_last ? 9'd0 : position[1] + 9'd1;
       end
     end
   end
@@ -973,6 +1187,12 @@ module bw_dma_checker #(
   issue_within_admitted :
   assert property (@(posedge clk) rst || (&issue_ok));
 
+  issue_accounted :
+  assert property (@(posedge clk) rst || issue_ok_all);
+
+  snapshot_writes_accounted :
+  assert property (@(posedge clk) rst || snap_ok);
+
   answer_within_issued :
   assert property (@(posedge clk) rst || (&answer_ok));
 
@@ -1072,6 +1292,15 @@ module bw_dma_checker #(
                    $stable(
       {s_drain_first, s_drain_last, s_drain_data}
   ));
+
+  // Every bin of a window carries its first bin's tag
+  window_keeps_tag :
+  assert property (@(posedge clk) rst || !(s_win_valid && !s_win_sop && (s_win_tag != port_tag)));
+
+  // A done event follows the last bin of its window
+  done_after_window :
+  assert property (@(posedge clk) rst || !(s_win_done_valid && s_win_valid && !s_win_sop &&
+                                           (s_win_done_tag == s_win_tag)));
 
   coh_source_holds :
   assert property (@(posedge clk) disable iff (rst)
@@ -1189,6 +1418,31 @@ bind bw_dma bw_dma_checker #(
     .order_count(order_count),
     .drain_state(u_drain.state_reg),
     .coh_state(u_coh.state_reg),
+    .snap_entry(snap_entry),
+    .snap_abandon(cmd_ring_restart[2]),
+    .snap_in_window(u_snap.in_window_reg),
+    .snap_header_done(u_snap.header_done_reg),
+    .snap_written(u_snap.written_reg),
+    .snap_hold_current(u_snap.hold_current_reg),
+    .snap_hold_age(u_snap.hold_age_reg),
+    .snap_capture(u_snap.capture_reg),
+    .snap_pad_header(u_snap.pad_header_reg),
+    .snap_pad_left(u_snap.pad_left_reg),
+    .snap_new_window(u_snap.new_window),
+    .snap_window_bin(u_snap.window_bin),
+    .snap_cut(u_snap.cut),
+    .snap_step(u_snap.step_reg),
+    .s_win_valid(s_win_valid),
+    .s_win_sop(s_win_sop),
+    .snap_in_valid(u_snap.in_valid_reg),
+    .snap_in_sop(u_snap.in_sop_reg),
+    .snap_in_index(u_snap.in_index_reg),
+    .snap_in_tag(u_snap.in_tag_reg),
+    .snap_cur_tag(u_snap.cur_tag_reg),
+    .snap_in_done(u_snap.in_done_valid_reg),
+    .snap_in_done_tag(u_snap.in_done_tag_reg),
+    .s_win_tag(s_win_tag),
+    .s_win_done_tag(s_win_done_tag),
     .ring_admit_offset({
       g_channel[3].u_ring.admit_offset_reg,
       g_channel[2].u_ring.admit_offset_reg,

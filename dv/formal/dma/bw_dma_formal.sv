@@ -217,19 +217,17 @@ module bw_dma_formal #(
     end
   end
 
-  // The drain source sends whole records and holds a waiting beat
+  // The drain source sends whole records and holds a waiting beat. The
+  // checker counts the beats of each stream's record, so its count is used.
   logic [7:0] drain_beat;
   logic       drain_waiting;
   logic       drain_first_held;
   logic       drain_last_held;
+  assign drain_beat = 8'(dut.u_dma_checker.position[0]);
   always_ff @(posedge clk) begin
     if (rst) begin
-      drain_beat    <= '0;
       drain_waiting <= 1'b0;
     end else begin
-      if (s_drain_valid && s_drain_ready) begin
-        drain_beat <= s_drain_last ? 8'd0 : drain_beat + 8'd1;
-      end
       drain_waiting    <= s_drain_valid && !s_drain_ready;
       drain_first_held <= s_drain_first;
       drain_last_held  <= s_drain_last;
@@ -252,14 +250,11 @@ module bw_dma_formal #(
   logic       coh_waiting;
   logic       coh_first_held;
   logic       coh_last_held;
+  assign coh_beat = 8'(dut.u_dma_checker.position[1]);
   always_ff @(posedge clk) begin
     if (rst) begin
-      coh_beat    <= '0;
       coh_waiting <= 1'b0;
     end else begin
-      if (s_coh_valid && s_coh_ready) begin
-        coh_beat <= s_coh_last ? 8'd0 : coh_beat + 8'd1;
-      end
       coh_waiting    <= s_coh_valid && !s_coh_ready;
       coh_first_held <= s_coh_first;
       coh_last_held  <= s_coh_last;
@@ -276,15 +271,10 @@ module bw_dma_formal #(
     end
   end
 
-  // Window bins arrive in order, 16 to a window here
+  // Window bins arrive in order, 16 to a window here. The checker counts
+  // the bins of the window at the port, so its count is used.
   logic [4:0] window_next;
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      window_next <= 5'd16;
-    end else if (s_win_valid) begin
-      window_next <= s_win_sop ? 5'd1 : window_next + 5'd1;
-    end
-  end
+  assign window_next = 5'(dut.u_dma_checker.port_next);
 
   always_comb begin
     if (s_win_valid && s_win_sop) assume (s_win_index == 10'd0);
@@ -292,6 +282,13 @@ module bw_dma_formal #(
       assume (window_next < 5'd16);
       assume (s_win_index == {5'd0, window_next});
     end
+  end
+
+  // Every bin of a window carries the tag of its first bin, and a done event
+  // follows the last bin of its window, never with it
+  always_comb begin
+    if (s_win_valid && !s_win_sop) assume (s_win_tag == dut.u_dma_checker.port_tag);
+    if (s_win_done_valid && s_win_valid && !s_win_sop) assume (s_win_done_tag != s_win_tag);
   end
 
   // Mark every window that was cut by the next first bin or a done event

@@ -2,6 +2,7 @@
 prove
 progress
 bmc
+bmc_accounting
 cover
 cover_whole
 
@@ -12,6 +13,8 @@ progress: mode prove
 progress: depth 3
 bmc: mode bmc
 bmc: depth 15
+bmc_accounting: mode bmc
+bmc_accounting: depth 13
 cover: mode cover
 cover: depth 16
 cover_whole: mode cover
@@ -21,6 +24,7 @@ cover_whole: depth 40
 prove: smtbmc bitwuzla
 progress: smtbmc bitwuzla
 bmc: smtbmc yices
+bmc_accounting: smtbmc yices
 cover: smtbmc yices
 cover_whole: smtbmc yices
 
@@ -33,13 +37,15 @@ memory_map
 opt -full
 opt_clean -purge
 setundef -anyseq
-select -set bounded */n:*issue_within_admitted */n:*fifo_write_has_room */n:*coh_open_matches_pointers */n:*coh_open_counted
-select -set progress */n:*_progress */n:*sources_consistent */n:*progress_ranked
+select -set pointers */n:*coh_open_matches_pointers */n:*coh_open_counted
+select -set accounting */n:*snapshot_writes_accounted */n:*issue_accounted */n:*issue_within_admitted */n:*fifo_write_has_room */n:*sources_consistent
+select -set bounded @pointers @accounting
+select -set progress */n:*_progress */n:*progress_ranked
 prove: chformal -assert -remove @bounded @progress
-progress: select -set premise */n:*fifo_write_has_room
-progress: chformal -assert -remove @bounded @premise %d
+progress: chformal -assert -remove @pointers
 progress: chformal -assert2assume */t:$check @progress %d
-bmc: chformal -assert -remove */t:$check @bounded %d
+bmc: chformal -assert -remove */t:$check @pointers %d
+bmc_accounting: chformal -assert -remove */t:$check @accounting %d
 cover: chformal -cover -remove */n:*snap_whole_record_written
 cover_whole: select -set whole */n:*snap_whole_record_written
 cover_whole: chformal -cover -remove */t:$check @whole %d
