@@ -657,7 +657,6 @@ module bw_coherent_slot #(
       reg [REC_W-1:0] header_word;
 
       always @(*) begin
-        header_word                       = {REC_W{1'b0}};
         header_word[`BW_REC_TYPE]         = `BW_REC_TYPE_COH;
         header_word[`BW_REC_SLOT]         = SLOT_FIELD;
         header_word[`BW_REC_DIR]          = DIRECTION;
