@@ -149,6 +149,10 @@ PNR_PARAMS_reduced := $(PARAMS_reduced)
 PNR_RESET_reduced := rst_n
 PNR_UTILIZATION_reduced := 40
 
+# The reduced build's hold repair aims 20 ps above zero, because detailed
+# routing took back up to 11 ps of hold slack at the fast corner
+PNR_HOLD_MARGIN_reduced := 20
+
 # The reduced build stops at LOG2N_MAX=10, so its delay lines never reach the
 # banked RAMs of the full transforms. Two inverse lanes at LOG2N_MAX=12 are
 # the smallest transform whose longest line is four banks of the 256 x 256
@@ -194,6 +198,7 @@ $(addprefix pnr-,$(PNR_ALL_RUNS)): pnr-%:
 	@echo "pnr: $* layout, log in $(PNR_DIR)/$*/flow.log"
 	@$(PNR_FLOW) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(PNR_DIR)/$* \
 	  DESIGN_NAME=$(PNR_TOP_$*) FLOW_VARIANT=$* NUM_CORES=$(PNR_CORES) CORE_UTILIZATION=$(PNR_UTILIZATION_$*) \
+	  $(if $(PNR_HOLD_MARGIN_$*),HOLD_SLACK_MARGIN=$(PNR_HOLD_MARGIN_$*)) \
 	  SYNTH_NETLIST_FILES=$(call pnr_results,$*)/1_2_yosys.v \
 	  -o $(call pnr_results,$*)/1_2_yosys.v -o $(call pnr_results,$*)/1_2_yosys.sdc finish \
 	  > $(PNR_DIR)/$*/flow.log 2>&1; \
