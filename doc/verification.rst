@@ -75,6 +75,22 @@ error from reads of ``COH_STATUS`` and ``COH_ERROR`` once a period, and
 measures the latency of each coherent record from its last observation's last
 sample to the OKAY response that completes it.
 
+bw_coherent also has a testbench of its own, ``dv/unit/coherent``, with a
+model written from the specification. It drives the period table and the
+window stream directly, with back-to-back, spaced and cut windows and random
+backpressure, and compares every record beat, the tracker outputs and the
+counters, with the timing bounds of the specification checked as bounds. Its
+cases are named after what they stress (``blocks``, ``saturation`` for the
+25-bit range at K = 256, ``modes``, ``track_k1``, ``commit_k``, ``aborts``,
+``skips``, ``reset`` and ``random``), and three run the 16-slot build. The
+proof of one coherent bank in ``dv/formal/coherent`` shows that a ready
+direction is never written by an observation and that every word of an added
+observation is read once and written once, with the read never meeting a
+pending write. Both are unbounded. That each write holds the old sum plus the
+eight rotated bins is proved only to 32 steps, which does not reach a
+block's second observation, so the addition to an old sum is checked in
+simulation by the same checker.
+
 Running the tests
 -----------------
 
