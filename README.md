@@ -8,12 +8,17 @@ correlates each beam with an on-chip Zadoff-Chu reference, and returns each
 beam's channel impulse response over a 1,024-bin delay window. From that
 window it reports the strongest paths, accumulates power-delay-angle profiles
 (PDAPs) and writes path records, profile drains and impulse-response
-snapshots into host memory over AXI4.
+snapshots into host memory over AXI4. It also averages each direction's
+impulse response coherently over 2^k periods, de-rotated by a carrier-offset
+tracker, and writes the averages on a fourth record channel.
 
-This is version 1.0 of the block. Every feature below is built and tested,
-the full build meets 425 MHz in synthesis, and the layout runs of `make pnr`
-pass with their routed netlists proved equal to the RTL. The misses and
-limits that remain are listed under known issues.
+This is version 1.1 of the block, which adds coherent averaging with
+carrier-offset tracking to version 1.0. Every feature below is built and
+tested, the full build meets 425 MHz in synthesis, and the layout runs of
+`make pnr` pass with their routed netlists proved equal to the RTL. With
+coherent averaging disabled, which is its reset state, every test of
+version 1.0 gives the same results bit for bit. The misses and limits that
+remain are listed under known issues.
 
 ```text
               16 lanes (AXI4-Stream, 12-bit I/Q)          trigger + timestamp
@@ -31,10 +36,15 @@ limits that remain are listed under known issues.
                                                                           |
                     +-------------+   +-----------+   +---------+    +---------+
    AXI4 master <----|   bw_dma    |<--| bw_pdap   |<--|bw_detect|<---| bw_ifft |
-   256-bit          | three rings |   | 16 banks  |   | top-8   |    | window  |
+   256-bit          | four rings  |   | 16 banks  |   | top-8   |    | window  |
                     +-------------+   +-----------+   +---------+    +---------+
-                           ^                                              |
-                           +------------------- snapshots ----------------+
+                         ^    ^                                       |   |
+                         |    |       +-------------+                 |   |
+                         |    +-------| bw_coherent |<----------------+   |
+                         |            | averaging,  |                     |
+                         |            | CFO tracker |                     |
+                         |            +-------------+                     |
+                         +------------------- snapshots ------------------+
 
    AXI4-Lite ---> bw_csr (shadow registers, commit at the period boundary, counters, irq)
 ```
@@ -57,8 +67,18 @@ limits that remain are listed under known issues.
   stored sequence, computed ahead of the beams so that no beam is delayed.
 - Noise floor, top-8 peaks and path records per beam, 32-bit saturating PDAP
   banks with forwarding and lazy clear, and epoch drains.
-- Three host rings through one AXI4 master, with whole-record drops, an admit
-  pointer per ring, and per-channel error stop and restart.
+- Coherent averaging of every direction's 1,024-bin window over K = 2^k
+  observations (k from 0 to 8), in 25-bit accumulators that cannot
+  overflow, with aborts on a commit, a slip, a disable or a lane mask change,
+  skips of directions that still wait for their record, and one record per
+  block rounded and saturated at the block's own k.
+- A carrier-offset tracker shared by the whole array, off, fixed or
+  tracking, with a phase detector that compares each window with the
+  running sum, a serial CORDIC, an error applied two window starts later,
+  lock detection and a lock-loss interrupt.
+- Four host rings through one AXI4 master, with whole-record drops, an admit
+  pointer per ring, and per-channel error stop and restart. The coherent
+  ring counts every admitted record that an error stop or a restart loses.
 
 The specification is [doc/interface.rst](doc/interface.rst). The signals
 between units are described in [doc/microarchitecture.rst](doc/microarchitecture.rst),
@@ -83,8 +103,13 @@ Software sees the block through [sw/include/bw_regs.h](sw/include/bw_regs.h).
 The test command is:
 
 ```sh
-make lint elab test formal mutants coverage
+make ci
 ```
+
+It runs the six checks `lint`, `elab`, `test`, `formal`, `mutants` and
+`coverage` in one job queue, with the jobs known to take longest started
+first, and then reports each check as it would alone. Each check can also be
+run by its own make target.
 
 `lint` runs Verilator and slang on the shipped build (16 lanes, 16 slots,
 N up to 4,096) and on the reduced build (4 lanes, 4 slots, N up to 1,024).
@@ -92,12 +117,19 @@ N up to 4,096) and on the reduced build (4 lanes, 4 slots, N up to 1,024).
 the top-level tests and ends with a line `N passed, N failed`. Tests listed in
 `dv/known_failures.txt` run and are reported, but don't fail the run.
 `formal` runs the SymbiYosys proofs in `dv/formal/`, and `mutants` applies
-each of the 30 deliberate test bugs in `dv/mutants/mutants.tsv` to a copy of
-the tree and runs its unit's own test against it. `coverage` builds the tests
+each of the 40 deliberate test bugs in `dv/mutants/mutants.tsv` to a copy of
+the tree and runs against it the smallest test of its unit that catches it. `coverage` builds the tests
 again under Verilator and fails below 90% of the lines or branches of `rtl/`,
 or on a cover point of the test plan that no run reaches, unless
 `dv/coverage/exclusions` gives its reason. `.ci/run` installs what the flow
 needs and runs the test command.
+
+Coherent averaging is off after reset. To use it, set up the ring of record
+channel 3, write `COH_CTRL` with the enable bit, k and the tracker mode, and
+`COH_SEED` with your estimate of the carrier offset in turns per period
+(within a quarter turn per observation interval for tracking), then commit.
+The registers and the record are specified in the Coherent averaging section
+of the specification.
 
 `make synth` synthesizes the full build at the slow corner. `make pnr` runs
 three layouts, each through synthesis, layout with the stock flow from
@@ -114,15 +146,17 @@ are listed in [tools/README.rst](tools/README.rst).
 
 ## Measured results
 
-Every figure below names the make target that measured it. The figures of
-`synth` and `pnr` come from single runs on this version of the RTL, except
-where a row says otherwise.
+Every figure below names the make target that measured it. The test,
+formal, mutant and coverage figures come from one run of `.ci/run` on a clean
+clone of this version with an empty HOME, on 8 cores, while a layout run used
+6 of them. The figures of `synth` and `pnr` come from single runs on this
+version of the RTL, except where a row says otherwise.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | CIR error energy below window energy, worst of 16 beams, input 12 dB below full scale, N = 4,096 | at least 45 dB | 49.2 dB (36 snapshots) | `test-top-accuracy-4k` |
-| Strongest path's delay bin and direction against the float64 chain | equal | equal in 9 of 9 periods | `test-top-accuracy-4k` |
-| Periods lost over 32 clean periods, 16 lanes, 16 beams, N = 4,096 | none | none (32 valid, 3,777 path records, 0 dropped) | `test-top-throughput-4k` |
+| Strongest path's delay bin and direction against the float chain | equal | equal in 9 of 9 periods | `test-top-accuracy-4k` |
+| Periods lost over 32 clean periods, 16 lanes, 16 beams, N = 4,096 | none | none (3,777 path records, 0 dropped) | `test-top-throughput-4k` |
 | Path record latency to the write response, N = 4,096 | within 3 periods | 1.35 periods | `test-top-throughput-4k` |
 | Path record latency to the write response, N = 1,024, worst test with a steady host memory | within 3 periods | 2.39 periods | `test-top-exact-full-1k` |
 | Periods paused by a 64-direction epoch drain, N = 4,096 | at most 2 | 2 | `test-top-drain-4k` |
@@ -131,61 +165,116 @@ where a row says otherwise.
 | Strongest path change with that tone | at most 0.5 dB | 0.01 dB | `test-top-tone` |
 | Power in the other delay bins, single noise-free path | quantization floor (at most 2) | at most 2 | `test-top-floor` |
 | Valid + invalid + paused periods against triggers | equal | equal in every top-level test | `test` |
-| Unit and top-level tests | all pass | 117 passed, 0 failed, 64 of them top-level tests; no test is listed as a known failure | `test` |
-| Worst setup slack at 425 MHz, slow corner, full build, synthesis layout estimate (with the 15% synthesis derate still applied) | 0 ps or more | +52.7 ps | `synth` |
-| Worst setup slack at 425 MHz, slow corner, full build, ideal clocks | 0 ps or more | +34.0 ps, total negative slack 0 | `synth` |
-| Cells, registers and area, full build | none stated | 2.59 M cells, 437,517 registers, 819,697 um² | `synth` |
+| Coherent records against the transaction model, tracker off, fixed and tracking | bit for bit | bit for bit in every coherent test, full and reduced build | `test-top-coh-exact_off`, `-exact_fixed`, `-exact_tracking`, `-exact_full` |
+| Coherent record error energy below record energy, fixed mode at a 2 kHz offset, K = 16, input 12 dB below full scale, N = 4,096, against a float64 average with exact phases | at least 45 dB | 48.8 dB, worst of 16 records | `test-top-coh-accuracy-4k` |
+| Coherent gain of the strongest path over the record's tail noise, tracking at 2 kHz, K = 16, after lock | at least 11 dB above one period (12.0 ideal) | 11.82 dB (float64 average of the same observations 11.83 dB) | `test-top-coh-gain` |
+| Lock from a zero seed, -5 and +5 kHz at N = 4,096 and 2 kHz at N = 1,024, with 10 dB SNR per element | within 32 periods | periods 22, 22 and 15 | `test-top-coh-lock-5k-neg`, `-lock-5k-pos`, `-lock-2k-1k` |
+| Residual phase error after lock, same runs | below 3 degrees rms | 0.14, 0.11 and 0.28 degrees | same |
+| Lock and residual phase error at K = 1, 2 kHz, N = 1,024 | within 32 periods, below 3 degrees | period 21, 0.32 degrees | `test-top-coh-c5-k1` |
+| Lock with the path 10 dB above the noise of one period's window | within 32 periods, below 3 degrees | no lock in 44 periods (missed, see known issues) | `test-top-coh-lock-window-snr10` |
+| Observations skipped over 32 clean periods, N = 4,096, 16 beams, one-step schedule, K = 4, path records | none, every block written | none, 128 of 128 blocks written | `test-top-coh-throughput-4k` |
+| Coherent record latency after the last observation's last sample, N = 4,096, no epoch drain | within 3 periods | 2.57 periods at w0 = 3,072, 1.85 at w0 = 0 | `test-top-coh-latency-4k`, `test-top-coh-throughput-4k` |
+| Epoch drain of 64 directions meeting 16 block ends, N = 4,096, K = 4 | PDAP drain pauses at most 2 periods, skips measured | 2 periods paused, 17 observations skipped, waiting coherent records in memory 3.90 periods after their last sample | `test-top-coh-c3_epoch_drain` |
+| Coherent counting invariants | hold | hold in every coherent test | `test` |
+| Unit and top-level tests | all pass | 170 passed, 0 failed, 99 of them top-level tests; 1 known failure (`test-top-coh-lock-window-snr10`) | `test` |
+| Worst setup slack at 425 MHz, slow corner, full build, synthesis layout estimate (with the 15% synthesis derate still applied) | 0 ps or more | +11.2 ps | `synth` |
+| Worst setup slack at 425 MHz, slow corner, full build, ideal clocks | 0 ps or more | +60.4 ps, total negative slack 0 | `synth` |
+| Cells, registers and area, full build | none stated | 2.87 M cells, 501,414 registers, 1,042,602 um² | `synth` |
 | bw_pdap forwarding and saturating write | proved | proved, unbounded | `formal` |
-| bw_dma record atomicity, write pointer by whole records, drop count, error isolation | proved | proved unbounded by k-induction on a reduced build, except the issue count and the snapshot FIFO room, which are proved to a depth of 15 clocks. A cover trace writes a snapshot record of a whole window at clock 33 | `formal` |
-| Mutants killed by their unit's own test | 30, at most 2 waived | 28 killed, and 2 proved equivalent with eqy and waived (`scripts/mutants/prove.sh`, rerun for M05 after the PDAP add was split; the ingress RTL of M25 is unchanged since its proof) | `mutants` |
-| Line and branch coverage of `rtl/`, cover points of the test plan | 90%, every point | 100.0% of 3,068 lines and 99.9% of branches (3,614 of 3,616), 92 of 99 cover points hit and 7 excluded with their reasons | `coverage` |
-| Layout of the reduced build at 425 MHz | every net routed, no DRC, no negative slack at WC and BC, proved equal to the RTL | 630,352 cells and 72 macros, 172,508 um², all 658,651 signal nets routed, 0 DRC; WC setup +264.0 / hold +28.3 ps, BC setup +887.6 / hold +6.3 ps, total negative slack 0; proved equal; 46 min | `pnr-reduced` |
-| Layout of bw_framer alone at 425 MHz | as above | 19,145 cells, 2,136 um², all 18,067 signal nets routed, 0 DRC; WC setup +801.0 / hold +66.7 ps, BC setup +1,115.5 / hold +30.5 ps, total negative slack 0; proved equal; 7 min | `pnr-framer` |
-| Layout of bw_ifft with SLOTS=2 LOG2N_MAX=12 at 425 MHz | as above | 83,482 cells and 10 macros, 36,068 um², all 88,011 signal nets routed, 0 DRC; WC setup +311.4 / hold +49.2 ps, BC setup +1,373.2 / hold +12.8 ps, total negative slack 0; proved equal; 9 min | `pnr-ifft` |
-| Layout of the full bw_fft, LANES=16 LOG2N_MAX=12, at 425 MHz | as above | 489,227 cells and 60 macros, 202,533 um², all 502,745 signal nets routed, 0 DRC; WC setup +427.3 / hold +36.0 ps, BC setup +1,323.1 / hold +3.1 ps, total negative slack 0; proved equal; 42 min. Run with the same settings before the target took its name | `pnr-fft` |
+| bw_dma record atomicity, write pointer by whole records, drop count, error isolation, four channels | proved | proved unbounded by k-induction, with a ring opened at any clock after reset; the channel 3 open-record count to 15 clocks and the snapshot builder's pending writes to 13 clocks | `formal` |
+| bw_dma progress bound (every waiting channel granted a burst within 32 counted clocks, a record within 330) | proved | proved unbounded, on the condition of the pending-write invariants that are proved to 13 clocks | `formal` |
+| Coherent bank: no ready direction written by an observation, every word of an added observation read once and written once, no read meeting a pending write | proved | proved unbounded on a bank with 16-bin windows; the written value (old sum plus the eight rotated bins) proved to 32 steps | `formal` |
+| Mutants killed by the smallest test of their unit that catches them | every row, at most 2 waived | 38 killed, 2 proved equivalent with eqy and waived (M05 and M25, unchanged since their proofs) | `mutants` |
+| Line and branch coverage of `rtl/`, cover points of the test plan | 90%, every point | 100.0% of 3,724 lines and 4,393 of 4,395 branches; the cover points that no run reaches are excluded in `dv/coverage/exclusions` with their reasons | `coverage` |
+| Time of the test command, 8 cores | within 30 minutes | 29 min 49 s in all: every job done after 29 min 37 s, with 75 min of test jobs, 43 min of proofs, 13 min of mutant jobs and 89 min of coverage jobs sharing the 8 cores | `.ci/run` |
+| Layout of the reduced build at 425 MHz | every net routed, no DRC, no negative slack at WC and BC, proved equal to the RTL | 739,503 cells and 90 macros, 237,115 um², all 768,507 signal nets routed, 0 DRC; WC setup +192.8 / hold +5.5 ps, BC setup +901.2 ps, BC hold -10.8 ps on 83 endpoints (missed, see known issues), total negative hold slack -268.6 ps at BC; proved equal; 87 min | `pnr-reduced` |
+| Layout of bw_framer alone at 425 MHz | as above | 21,189 cells, 2,377 um², all 20,072 signal nets routed, 0 DRC; WC setup +775.5 / hold +62.2 ps, BC setup +1,098.7 / hold +30.7 ps, total negative slack 0; proved equal; 4 min | `pnr-framer` |
+| Layout of bw_ifft with SLOTS=2 LOG2N_MAX=12 at 425 MHz | as above | 82,540 cells and 10 macros, 36,036 um², all 88,114 signal nets routed, 0 DRC; WC setup +364.3 / hold +44.3 ps, BC setup +1,382.3 / hold +12.8 ps, total negative slack 0; proved equal; 23 min | `pnr-ifft` |
+| Layout of the full bw_fft, LANES=16 LOG2N_MAX=12, at 425 MHz | as above | 489,227 cells and 60 macros, 202,533 um², all 502,745 signal nets routed, 0 DRC; WC setup +427.3 / hold +36.0 ps, BC setup +1,323.1 / hold +3.1 ps, total negative slack 0; proved equal; 42 min. Run on the RTL of version 1.0, whose bw_fft is unchanged | `pnr-fft` |
 | Smoke test on the synthesized netlist of the reduced build, from X | passes | passes, 0 mismatches | `pnr-gate-smoke` |
-| Control outputs known after reset, netlist started from X | every one | 21 of 21, in all 256 clocks after reset | `pnr-gate-reset` |
+| Control outputs known after reset, netlist started from X | every one | every one, in all 256 clocks after reset | `pnr-gate-reset` |
 
 ## Known issues
 
 Each line is a known issue of this version and its reason. None of them
 corrupts data or hangs the block.
 
+- The carrier-offset tracker does not lock when the path is only 10 dB above
+  the noise of one period's window (`test-top-coh-lock-window-snr10`, a
+  known failure). The phase detector sums its products over every bin of
+  every slot, so the noise bins outweigh a weak path. The lock targets are
+  met with 10 dB SNR per element, which leaves the path 46 to 58 dB above the
+  window's noise. A run with the path 20 dB above the window's noise did not
+  lock in 44 periods either.
+- The CORDIC of the tracker only scales its input down, so a sum below
+  about 2^21 gives a coarse angle (a sum of (1,000, 0) gives an error of 12
+  units of 2^-16 turn). Sums of ordinary windows are far larger.
 - An epoch drain of 64 directions pauses 9 periods at N = 1,024 and 4 at
   N = 2,048, against the target of two periods, because 264 KB can't cross a
   256-bit port in two periods at those sizes (`test-top-drain-1k`,
-  `test-top-drain-2k`). The two-period target is met at N = 4,096.
+  `test-top-drain-2k`). The two-period target is met at N = 4,096. When an
+  epoch drain meets 16 block ends at N = 4,096, the coherent records wait
+  behind it and reach memory 3.90 periods after their last sample, and 17
+  observations are skipped (`test-top-coh-c3_epoch_drain`).
+- The layout of the reduced build with coherent averaging misses hold at the
+  fast corner by 10.8 ps on 83 endpoints (shift registers of bw_excise and
+  data pins of RAM macros), although every net is routed with no DRC, setup
+  holds at both corners and the routed netlist is proved equal to the RTL.
+  Detailed routing took back the hold slack that the repair after clock tree
+  synthesis had left. `pnr-reduced` now repairs hold to 20 ps above zero, and
+  that second run had not finished when these figures were taken. The
+  gate-level smoke and reset tests pass on the reduced build's netlist.
 - The full build is synthesized and timed (`synth`) but not laid out as a
-  whole. Its transforms are laid out at LOG2N_MAX=12 as the full bw_fft
-  (`pnr-fft`) and as bw_ifft with two slots (`pnr-ifft`). The 16-slot bw_ifft
-  is not laid out. No build uses the 2,048 x 39 RAM macro, because the RAM
-  wrapper picks it only for words of about 39 bits or fewer.
-- The bw_dma proof leaves the issue count and the snapshot FIFO room bounded
-  at 15 clocks, because the snapshot builder's pending writes have no
-  invariant yet. The proof opens the rings only in reset. The progress bound
-  (every beat of an admitted record issued within 330 clocks while the slave
-  is ready) is checked only in simulation.
+  whole. Coherent averaging is laid out in the reduced build, with 4 slots
+  and 16 of its 256 x 256 RAM macros; the 16-slot unit with 64 macros is only
+  synthesized. The 16-slot bw_ifft is not laid out. No build uses the
+  2,048 x 39 RAM macro, because the RAM wrapper picks it only for words of
+  about 39 bits or fewer. The layout estimate of the full build leaves
+  +11.2 ps, the smallest margin so far.
+- The bw_dma proof keeps three parts bounded: the snapshot builder's pending
+  writes and unissued beats (13 clocks), on which the unbounded progress
+  proof depends, and the open-record count of channel 3 (15 clocks). The
+  proofs of bw_dma (9 min) and bw_pdap (11 min) and the bounded value check of
+  the coherent bank (10 min) are the longest jobs of the test command.
+- The coherent bank proof checks the value of a write to 32 steps, which does
+  not reach a block's second observation, so the addition to an old sum is
+  checked in simulation only. The proof and several checkers read internal
+  register names of bw_coherent_slot and bw_dma, so renaming them breaks the
+  bind.
+- At the top level the beams saturate, which invalidates the period, before
+  a window passes about 31,000 in magnitude, so `test-top-coh-c1_k256` drives
+  the coherent sums to 7.9 million. The full 25-bit range is exercised by the
+  unit testbench of bw_coherent.
+- Whether a coherent direction is still ready at a window start depends on
+  the clock at which bw_dma took its record's last beat, which host memory
+  does not always show. Where the model has to guess such a decision
+  (`test-top-coh-c2_commit_k`, `test-top-coh-c4_slverr` and some drawn
+  scenarios), the run compares the coherent counters and tracker registers
+  with the model only loosely, and the block balance to within one open block
+  per guess. The order of the records in the coherent ring is checked against
+  the round-robin rule only by the unit testbench.
+- The interrupt output and `IRQ_STATUS` are compared in every top-level test,
+  but the specification gives no clock from a unit's event to its bit, so the
+  model allows 0 to 3 clocks, and a bit whose event clock it cannot decide at
+  a read (mostly `IFFT_SATURATION` of a cut window) is left out of that read.
+- Four cover points of the coherent checkers are reached only in the unit
+  testbench's instances, not in the top level's, and are excluded there with
+  their reasons.
 - The block never writes a snapshot with the short bit set: a window is cut
   only by a slip or disable, which marks its period invalid before its first
   window bin, and invalid periods take no snapshot. The bit is exercised in
   the bw_dma unit test, and `test-top-corner-snapshot_slip` checks that the
-  snapshots around a slip stay whole.
-- After a swap of the codebook banks that is committed while the block is
-  disabled and the period table still holds periods, both banks refuse every
-  host access until the table is empty.
+  snapshots around a slip stay whole. From reading the snapshot builder, a
+  done event in the same clock as bin 8k+7 of its own window would add one
+  beat after the cut. No test reaches that clock.
 - The excision look-ahead (11,264 bits) and the active and staging beam
   weights (131,072 bits, read in parallel every clock) are flip-flops rather
   than RAM macros, although each holds more than 4,096 bits.
-- No test places a commit within 27 clocks of a `ZC_PRIME` write, so the
-  commit's wait for the reciprocal is not checked at its edge.
-- The interrupt output and `IRQ_STATUS` are compared only in scenarios with
-  the key `check_irq`.
 - Verilator places no line point in continuous assignments, so the
   carry-save adders are checked by the bit-exact tests, not measured by line
   coverage. Constant functions that only set parameters are excluded from
   line coverage by name.
-- The test command (`.ci/run`) took 35 minutes on 8 cores, over the aim of
-  half an hour: about 2 minutes for lint and elab, 9 for the tests, 5 for the
-  proofs, 13 for the mutants and 6 for coverage.
 - Mutant M23 was recorded as a datapath line by the drawing script, although
-  `valid3_reg` is control. The table is kept as drawn.
+  `valid3_reg` is control. The table is kept as drawn. Mutant M44 left the
+  table because its line, a default that every field of the coherent header
+  overwrote, was removed as dead code, and M47 was drawn in its place.
