@@ -14,8 +14,10 @@ tracker, and writes the averages on a fourth record channel.
 
 This is version 1.1 of the block, which adds coherent averaging with
 carrier-offset tracking to version 1.0. Every feature below is built and
-tested, the full build meets 425 MHz in synthesis, and the layout runs of
-`make pnr` pass with their routed netlists proved equal to the RTL. With
+tested, and the full build meets 425 MHz in synthesis. The layout runs of
+`make pnr` route with no DRC and their routed netlists are proved equal to
+the RTL, but the reduced build with coherent averaging misses hold at the
+fast corner by 10.8 ps, as the known issues say. With
 coherent averaging disabled, which is its reset state, every test of
 version 1.0 gives the same results bit for bit. The misses and limits that
 remain are listed under known issues.
