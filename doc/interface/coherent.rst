@@ -199,7 +199,17 @@ In tracking mode, with ``e`` the phase error to be applied (see below) as a
 
 The first window start in tracking mode is one whose period's mode is tracking
 while the mode of the previous window start was not, or the first window start
-after reset. ``KP`` and ``KI`` are ``COH_LOOP``'s fields of the period's entry.
+after reset.
+
+``KP`` and ``KI`` are the fields of ``COH_LOOP`` in the period's entry, or
+those of ``COH_LOOP_LOCKED`` when that register's ``ENABLE`` is set in the
+period's entry and the tracker is locked at the window start. The lock state
+at a window start is the one that the errors final before that clock have
+left (see Lock). For the window start of period p that covers the errors of
+the windows up to p - 2 at N = 1,024 and up to p - 1 at N = 2,048 and 4,096.
+A narrower pair once locked lowers the residual phase error of a weak path,
+and the wider pair keeps the pull-in fast. With ``ENABLE`` clear, which is its
+reset state, the locked pair is never used.
 
 The error of the window of period p is applied at the window start two window
 starts later (p + 2), because at N = 1,024 the next window follows without a
@@ -237,17 +247,50 @@ empty one. With ``q = floor(log2(m))``:
    P_I = a_I * b_I + a_Q * b_Q
    P_Q = a_Q * b_I - a_I * b_Q
 
-The sums ``S_I`` and ``S_Q`` of ``P`` over every contributing bin of every
-slot of one window are exact (48-bit). A window has a contribution when at
-least one observation contributes, even if the sums are zero.
-
-The angle of ``S`` is found by a vectoring CORDIC in exact integer
-arithmetic:
+Only bins whose reference holds signal contribute. The gate compares an
+estimate ``g`` of the magnitude of ``b`` with the threshold ``G``, the
+``THRESHOLD`` field of ``COH_GATE`` in the period's entry. With ``|b_I|`` and
+``|b_Q|`` the absolute values as 17-bit unsigned numbers:
 
 .. code-block:: text
 
-   n = smallest n >= 0 with both S_I >> n and S_Q >> n in -2^22 .. 2^22 - 1
-   X = S_I >> n,  Y = S_Q >> n,  Z = 0
+   g = max(|b_I| + (|b_Q| >> 1), |b_Q| + (|b_I| >> 1))      (17-bit, at most 49,152)
+   the bin passes when g >= G
+
+``g`` is max + min / 2 with the half truncated, which is between 1.00 and 1.12
+times the magnitude of ``b``. Because ``b`` is ``w`` shifted by ``q + 2``, the
+reference of a path whose window value has magnitude ``A`` in every
+observation has a magnitude of ``A`` times ``m / 2^(q+2)``, between ``A / 4``
+and ``A / 2``, whatever the number of observations in ``w``. At a block's
+first observation ``m`` is the previous block's 2^k, so the reference is
+``A / 4``. The noise of a reference falls with ``m``: a window bin whose noise
+has an rms magnitude of ``sigma`` gives a reference noise of about
+``sigma / (4 sqrt(m))`` for ``m`` of a power of two. With ``G = 0`` every bin
+passes and the detector is the one of earlier versions.
+
+The sums ``S_I`` and ``S_Q`` of ``P`` over every passing bin of every
+contributing observation of one window are exact (48-bit). A window has an
+error when at least one bin of a contributing observation passes the gate,
+even if the sums are zero. A window in which no bin passes has no error, and
+the tracker coasts for it as for a window without a contribution.
+
+To choose ``G``, take the noise floor of the beam (``SLOT_FLOOR``, the mean
+power of the window's tail bins, see Detection) as ``sigma^2``. For a path
+10 dB above the window's noise, about ``0.6 sqrt(floor)`` is a starting
+point. A noise bin then passes only when its reference holds a single
+observation (a block's second) and the noise exceeds about 2.2 ``sigma``,
+which is rare, while the path's reference of about 0.8 ``sigma`` passes in
+most observations.
+
+The angle of ``S`` is found by a vectoring CORDIC in exact integer
+arithmetic. The sums are first scaled by a power of two, up or down, so that
+the larger component lies between 2^21 and 2^22 in magnitude, which keeps the
+angle's precision when few bins pass:
+
+.. code-block:: text
+
+   n = smallest n >= -22 with both S_I >> n and S_Q >> n in -2^22 .. 2^22 - 1
+   X = S_I >> n,  Y = S_Q >> n,  Z = 0      (for n < 0, a left shift by -n)
    if X < 0:  X = -X,  Y = -Y,  Z = 32768
    for i = 0 to 15:
        if Y >= 0:  X, Y, Z = X + (Y >> i), Y - (X >> i), Z + T[i]
@@ -256,9 +299,11 @@ arithmetic:
 
 with ``T[i] = round(65536 * atan(2^-i) / (2 * pi))``: 8192, 4836, 2555, 1297,
 651, 326, 163, 81, 41, 20, 10, 5, 3, 1, 1, 0. ``X`` and ``Y`` need 26 bits.
-The error ``e`` is the angle of ``S`` in units of 2^-16 turn. It is final at
-most 160 clocks after the window's last bin arrives, and ``COH_ERROR`` shows
-it from then on.
+Because the sums are 48 bits, ``n`` is at most 25. Sums whose components are
+both in -2^21 .. 2^21 - 1 give another ``e`` than in earlier versions, which
+used ``n = 0`` for them. The error ``e`` is the angle of ``S`` in units of
+2^-16 turn. It is final at most 160 clocks after the window's last bin
+arrives, and ``COH_ERROR`` shows it from then on.
 
 Lock
 ~~~~

@@ -692,10 +692,24 @@ as zero.
      - coherent records written
      - RO
      - 0
+   * - 0x1B4
+     - ``COH_GATE``
+     - 15:0
+     - ``THRESHOLD`` of the phase detector's gate, compared with the
+       reference magnitude ``g`` (0 lets every bin pass)
+     - RW S
+     - 0
+   * - 0x1B8
+     - ``COH_LOOP_LOCKED``
+     - 4:0, 12:8, 16
+     - ``KP`` and ``KI`` while the tracker is locked, and ``ENABLE`` of this
+       pair
+     - RW S
+     - 2, 3, 0
 
-``COH_CTRL``, ``COH_SEED`` and ``COH_LOOP`` are period settings and travel in
-the period's entry (``BW_CFG_COH_*``). ``COH_LOCK`` is used in its applied form
-when an error becomes final. ``COH_FREQ`` and ``COH_PHASE`` change at most 8
+``COH_CTRL``, ``COH_SEED``, ``COH_LOOP``, ``COH_GATE`` and ``COH_LOOP_LOCKED``
+are period settings and travel in the period's entry (``BW_CFG_COH_*``).
+``COH_LOCK`` is used in its applied form when an error becomes final. ``COH_FREQ`` and ``COH_PHASE`` change at most 8
 clocks after a window start, and ``COH_ERROR`` and ``COH_STATUS`` when an
 error becomes final (see Coherent averaging).
 

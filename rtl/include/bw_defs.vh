@@ -56,7 +56,11 @@
 `define BW_CFG_COH_KP        253:249
 `define BW_CFG_COH_KI        258:254
 `define BW_CFG_COH_SEED      290:259
-`define BW_CFG_W             291
+`define BW_CFG_COH_GATE      306:291
+`define BW_CFG_COH_LOCKED_EN 307
+`define BW_CFG_COH_LOCKED_KP 312:308
+`define BW_CFG_COH_LOCKED_KI 317:313
+`define BW_CFG_W             318
 
 // Coherent tracker modes
 `define BW_COH_MODE_OFF      2'd0

@@ -72,6 +72,8 @@
 #define BW_COH_SKIPPED           0x01A8u
 #define BW_COH_ABORTED           0x01ACu
 #define BW_COH_WRITTEN           0x01B0u
+#define BW_COH_GATE              0x01B4u
+#define BW_COH_LOOP_LOCKED       0x01B8u
 
 /* Record rings, channel 0 path, 1 drain, 2 snapshot, 3 coherent. Channel 3
    sits at 0x0280 because DMA_ERROR takes 0x0260. */
@@ -188,7 +190,7 @@
 /* SNAP_SEL entry k: {enable, slot} */
 #define BW_SNAP_ENTRY(k, slot)   ((0x10u | ((uint32_t)(slot) & 0xFu)) << (5u * (uint32_t)(k)))
 
-/* COH_CTRL, COH_LOOP, COH_LOCK and COH_STATUS */
+/* COH_CTRL, COH_LOOP, COH_LOCK, COH_STATUS, COH_GATE and COH_LOOP_LOCKED */
 #define BW_COH_CTRL_ENABLE       (1u << 0)
 #define BW_COH_CTRL_K_LOG2(k)    (((uint32_t)(k) & 0xFu) << 4)
 #define BW_COH_CTRL_MODE(m)      (((uint32_t)(m) & 0x3u) << 8)
@@ -200,6 +202,10 @@
 #define BW_COH_LOCK_THRESHOLD(t) ((uint32_t)(t) & 0xFFFFu)
 #define BW_COH_LOCK_COUNT(c)     (((uint32_t)(c) & 0xFFu) << 16)
 #define BW_COH_STATUS_LOCKED     (1u << 0)
+#define BW_COH_GATE_THRESHOLD(t) ((uint32_t)(t) & 0xFFFFu)
+#define BW_COH_LOOP_LOCKED_KP(shift) ((uint32_t)(shift) & 0x1Fu)
+#define BW_COH_LOOP_LOCKED_KI(shift) (((uint32_t)(shift) & 0x1Fu) << 8)
+#define BW_COH_LOOP_LOCKED_ENABLE (1u << 16)
 
 /* Record header, first 32-bit word */
 #define BW_REC_TYPE(v)           BW_FIELD(v, 0, 4)
