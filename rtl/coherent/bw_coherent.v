@@ -128,6 +128,7 @@ module bw_coherent #(
   reg     [ SLOTS*DIR_W-1:0] dir1_reg;
   reg     [             3:0] k1_reg;
   reg     [             1:0] mode1_reg;
+  reg     [            15:0] gate1_reg;
   reg     [    PERIOD_W-1:0] period1_reg;
   reg     [        TS_W-1:0] ts1_reg;
   reg     [     INDEX_W-1:0] index1_reg;
@@ -155,6 +156,7 @@ module bw_coherent #(
   always @(posedge clk) begin
     k1_reg      <= (k_in > K_MAX) ? K_MAX : k_in;
     mode1_reg   <= (mode_in == 2'd3) ? `BW_COH_MODE_OFF : mode_in;
+    gate1_reg   <= cfg_in[`BW_CFG_COH_GATE];
     period1_reg <= period_of[s_tag];
     ts1_reg     <= ts_of[s_tag];
     index1_reg  <= s_index;
@@ -185,6 +187,9 @@ module bw_coherent #(
       .window_seed       (cfg_in[`BW_CFG_COH_SEED]),
       .window_kp         (cfg_in[`BW_CFG_COH_KP]),
       .window_ki         (cfg_in[`BW_CFG_COH_KI]),
+      .window_locked_en  (cfg_in[`BW_CFG_COH_LOCKED_EN]),
+      .window_locked_kp  (cfg_in[`BW_CFG_COH_LOCKED_KP]),
+      .window_locked_ki  (cfg_in[`BW_CFG_COH_LOCKED_KI]),
       .window_break      (table_break[s_tag]),
       .window_parity     (window_parity),
       .sum_valid         (tree_valid_reg[LEVELS-1]),
@@ -256,6 +261,7 @@ module bw_coherent #(
           .mode       (mode1_reg),
           .period     (period1_reg),
           .timestamp  (ts1_reg),
+          .gate       (gate1_reg),
           .phasor_cos (cos_copy_reg[slot/GROUP_SLOTS]),
           .phasor_sin (sin_copy_reg[slot/GROUP_SLOTS]),
           .frequency  (frequency_copy_reg[slot/GROUP_SLOTS]),

@@ -53,9 +53,12 @@ module bw_coherent_cordic (
   reg signed [AXIS_W-1:0] y_reg;
   reg [15:0] z_reg;
 
-  // Both sums fit once every bit above the 23-bit range repeats the sign
+  // Both sums fit once every bit above the 23-bit range repeats the sign,
+  // and they would still fit doubled when the 22-bit range does
   wire fit_i = (&norm_i_reg[SUM_W-1:FIT_W-1]) | ~(|norm_i_reg[SUM_W-1:FIT_W-1]);
   wire fit_q = (&norm_q_reg[SUM_W-1:FIT_W-1]) | ~(|norm_q_reg[SUM_W-1:FIT_W-1]);
+  wire small_i = (&norm_i_reg[SUM_W-1:FIT_W-2]) | ~(|norm_i_reg[SUM_W-1:FIT_W-2]);
+  wire small_q = (&norm_q_reg[SUM_W-1:FIT_W-2]) | ~(|norm_q_reg[SUM_W-1:FIT_W-2]);
   wire normalizing = busy_reg & (step_reg < LOAD_STEP);
 
   // Fold into the right half plane
@@ -91,7 +94,8 @@ module bw_coherent_cordic (
     end
   end
 
-  // Normalize one bit per step
+  // Normalize one bit per step, down for large sums and up for small ones.
+  // A zero sum keeps doubling, which leaves it zero.
   always @(posedge clk) begin
     if (start) begin
       norm_i_reg <= $signed(sum_i);
@@ -99,6 +103,9 @@ module bw_coherent_cordic (
     end else if (normalizing & ~(fit_i & fit_q)) begin
       norm_i_reg <= norm_i_reg >>> 1;
       norm_q_reg <= norm_q_reg >>> 1;
+    end else if (normalizing & small_i & small_q) begin
+      norm_i_reg <= norm_i_reg <<< 1;
+      norm_q_reg <= norm_q_reg <<< 1;
     end
   end
 

@@ -30,6 +30,7 @@ module bw_coherent_slot #(
     input wire [             1:0] mode,
     input wire [`BW_PERIOD_W-1:0] period,
     input wire [    `BW_TS_W-1:0] timestamp,
+    input wire [            15:0] gate,
 
     // Tracker state of the window start, at the multiply stage
     input wire [15:0] phasor_cos,
@@ -67,8 +68,6 @@ module bw_coherent_slot #(
   localparam COUNT_W = 8;
   localparam SAT_W = 11;
   localparam Q_W = 4;
-  localparam LOW_W = 21;
-  localparam HIGH_W = PD_W - LOW_W;
   localparam PROD_W = 33;
   localparam QUIET_W = 3;
   localparam [QUIET_W-1:0] QUIET_MIN = 3'd4;
@@ -422,151 +421,26 @@ module bw_coherent_slot #(
   wire limited = (lim_sum_i_reg >= lim_high_reg) || (lim_sum_i_reg < lim_low_reg) ||
                  (lim_sum_q_reg >= lim_high_reg) || (lim_sum_q_reg < lim_low_reg);
 
-  // Phase detector: a = r >> 1, b = w >> (q + 2), w the sum before the add
-  wire [Q_W:0] pd_shift = {1'b0, acc_q} + 5'd2;
-  // verilator lint_off UNUSEDSIGNAL
-  wire signed [ACC_W-1:0] b_i_full = old_i >>> pd_shift;
-  wire signed [ACC_W-1:0] b_q_full = old_q >>> pd_shift;
-  // verilator lint_on UNUSEDSIGNAL
-
-  reg pd1_valid_reg;
-  reg pd1_sop_reg;
-  reg pd1_last_reg;
-  reg signed [15:0] a_i_reg;
-  reg signed [15:0] a_q_reg;
-  reg signed [15:0] b_i_reg;
-  reg signed [15:0] b_q_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      pd1_valid_reg <= 1'b0;
-    end else begin
-      pd1_valid_reg <= acc_add && acc_contrib;
-    end
-  end
-
-  always @(posedge clk) begin
-    pd1_sop_reg  <= acc_sop_reg;
-    pd1_last_reg <= acc_last;
-    a_i_reg      <= $signed(rot_i_reg[ROT_W-1:1]);
-    a_q_reg      <= $signed(rot_q_reg[ROT_W-1:1]);
-    b_i_reg      <= $signed(b_i_full[15:0]);
-    b_q_reg      <= $signed(b_q_full[15:0]);
-  end
-
-  // Products of a x conj(b)
-  reg               pd2_valid_reg;
-  reg               pd2_sop_reg;
-  reg               pd2_last_reg;
-  reg signed [31:0] pd_ii_reg;
-  reg signed [31:0] pd_qq_reg;
-  reg signed [31:0] pd_qi_reg;
-  reg signed [31:0] pd_iq_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      pd2_valid_reg <= 1'b0;
-    end else begin
-      pd2_valid_reg <= pd1_valid_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    pd2_sop_reg  <= pd1_sop_reg;
-    pd2_last_reg <= pd1_last_reg;
-    pd_ii_reg    <= a_i_reg * b_i_reg;
-    pd_qq_reg    <= a_q_reg * b_q_reg;
-    pd_qi_reg    <= a_q_reg * b_i_reg;
-    pd_iq_reg    <= a_i_reg * b_q_reg;
-  end
-
-  // Bin terms P_I and P_Q
-  reg                     pd3_valid_reg;
-  reg                     pd3_sop_reg;
-  reg                     pd3_last_reg;
-  reg signed [PROD_W-1:0] term_i_reg;
-  reg signed [PROD_W-1:0] term_q_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      pd3_valid_reg <= 1'b0;
-    end else begin
-      pd3_valid_reg <= pd2_valid_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    pd3_sop_reg  <= pd2_sop_reg;
-    pd3_last_reg <= pd2_last_reg;
-    term_i_reg   <= pd_ii_reg + pd_qq_reg;
-    term_q_reg   <= pd_qi_reg - pd_iq_reg;
-  end
-
-  // Window sums, each in a low and a high part with the carry applied one
-  // clock late to keep the adders short
-  reg [LOW_W-1:0] low_i_reg;
-  reg [LOW_W-1:0] low_q_reg;
-  reg [HIGH_W-1:0] high_i_reg;
-  reg [HIGH_W-1:0] high_q_reg;
-  reg carry_i_reg;
-  reg carry_q_reg;
-  reg pd4_done_reg;
-
-  wire [   LOW_W:0] low_i_sum = {1'b0, pd3_sop_reg ? {LOW_W{1'b0}} : low_i_reg} +
-                                {1'b0, term_i_reg[LOW_W-1:0]};
-  wire [   LOW_W:0] low_q_sum = {1'b0, pd3_sop_reg ? {LOW_W{1'b0}} : low_q_reg} +
-                                {1'b0, term_q_reg[LOW_W-1:0]};
-  wire [HIGH_W-1:0] high_i_sum = (pd3_sop_reg ? {HIGH_W{1'b0}} : high_i_reg) +
-                                 {{(HIGH_W - PROD_W + LOW_W) {term_i_reg[PROD_W-1]}},
-                                  term_i_reg[PROD_W-1:LOW_W]} +
-                                 {{(HIGH_W - 1) {1'b0}}, carry_i_reg && !pd3_sop_reg};
-  wire [HIGH_W-1:0] high_q_sum = (pd3_sop_reg ? {HIGH_W{1'b0}} : high_q_reg) +
-                                 {{(HIGH_W - PROD_W + LOW_W) {term_q_reg[PROD_W-1]}},
-                                  term_q_reg[PROD_W-1:LOW_W]} +
-                                 {{(HIGH_W - 1) {1'b0}}, carry_q_reg && !pd3_sop_reg};
-
-  always @(posedge clk) begin
-    if (rst) begin
-      pd4_done_reg <= 1'b0;
-    end else begin
-      pd4_done_reg <= pd3_valid_reg && pd3_last_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (pd3_valid_reg) begin
-      low_i_reg   <= low_i_sum[LOW_W-1:0];
-      low_q_reg   <= low_q_sum[LOW_W-1:0];
-      carry_i_reg <= low_i_sum[LOW_W];
-      carry_q_reg <= low_q_sum[LOW_W];
-      high_i_reg  <= high_i_sum;
-      high_q_reg  <= high_q_sum;
-    end
-  end
-
-  // Final sums of the window, zero in every other clock so that the unit
-  // adds them without a select
-  reg            pd_valid_reg;
-  reg [PD_W-1:0] pd_sum_i_reg;
-  reg [PD_W-1:0] pd_sum_q_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      pd_valid_reg <= 1'b0;
-    end else begin
-      pd_valid_reg <= pd4_done_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (pd4_done_reg) begin
-      pd_sum_i_reg <= {high_i_reg + {{(HIGH_W - 1) {1'b0}}, carry_i_reg}, low_i_reg};
-      pd_sum_q_reg <= {high_q_reg + {{(HIGH_W - 1) {1'b0}}, carry_q_reg}, low_q_reg};
-    end else begin
-      pd_sum_i_reg <= {PD_W{1'b0}};
-      pd_sum_q_reg <= {PD_W{1'b0}};
-    end
-  end
+  // Phase detector
+  bw_coherent_detector #(
+      .PD_W(PD_W)
+  ) u_detector (
+      .clk      (clk),
+      .rst      (rst),
+      .start    (start_now),
+      .threshold(gate),
+      .in_valid (acc_add && acc_contrib),
+      .in_sop   (acc_sop_reg),
+      .in_last  (acc_last),
+      .in_q     (acc_q),
+      .rot_i    (rot_i_reg),
+      .rot_q    (rot_q_reg),
+      .old_i    (old_i),
+      .old_q    (old_q),
+      .pd_valid (pd_valid),
+      .pd_sum_i (pd_sum_i),
+      .pd_sum_q (pd_sum_q)
+  );
 
   // Directions
   genvar direction;
@@ -688,9 +562,6 @@ module bw_coherent_slot #(
   assign added       = added_reg;
   assign skipped     = skipped_reg;
   assign aborted     = aborted_reg;
-  assign pd_valid    = pd_valid_reg;
-  assign pd_sum_i    = pd_sum_i_reg;
-  assign pd_sum_q    = pd_sum_q_reg;
   assign port_free   = !access_now;
   assign drain_rdata = ram_rdata;
 

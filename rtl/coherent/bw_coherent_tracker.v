@@ -12,6 +12,9 @@ module bw_coherent_tracker #(
     input  wire [31:0] window_seed,
     input  wire [ 4:0] window_kp,
     input  wire [ 4:0] window_ki,
+    input  wire        window_locked_en,
+    input  wire [ 4:0] window_locked_kp,
+    input  wire [ 4:0] window_locked_ki,
     input  wire        window_break,
     input  wire        window_parity,
     input  wire        sum_valid,
@@ -199,7 +202,10 @@ module bw_coherent_tracker #(
     end
   end
 
-  // Stage 1: take the window start and the error waiting for it
+  // Stage 1: take the window start, the error waiting for it and the loop
+  // shifts for the lock state before this clock
+  wire narrow = window_locked_en & locked_reg;
+
   reg        valid_1_reg;
   reg        off_1_reg;
   reg        seed_1_reg;
@@ -215,8 +221,8 @@ module bw_coherent_tracker #(
       seed_1_reg <= fixed_mode | first_track;
       apply_1_reg <= track_mode & ~first_track & error_waiting & ~window_break;
       seed_value_1_reg <= window_seed;
-      kp_1_reg <= window_kp;
-      ki_1_reg <= window_ki;
+      kp_1_reg <= narrow ? window_locked_kp : window_kp;
+      ki_1_reg <= narrow ? window_locked_ki : window_ki;
       error_1_reg <= error_waiting_value;
     end
   end

@@ -157,6 +157,14 @@ module bw_csr_read #(
   wire [31:0] word_coh_lock = {
     8'd0, shadow[F_COH_COUNT+:W_COH_COUNT], shadow[F_COH_THRESHOLD+:W_COH_THRESHOLD]
   };
+  wire [31:0] word_coh_loop_locked = {
+    15'd0,
+    shadow[F_COH_LOCKED_ENABLE],
+    3'd0,
+    shadow[F_COH_LOCKED_KI+:W_COH_SHIFT],
+    3'd0,
+    shadow[F_COH_LOCKED_KP+:W_COH_SHIFT]
+  };
   wire [31:0] word_status = {
     18'd0,
     tone_state,
@@ -320,6 +328,8 @@ module bw_csr_read #(
         A_COH_SKIPPED: reg_read_data = coh_skipped;
         A_COH_ABORTED: reg_read_data = coh_aborted;
         A_COH_WRITTEN: reg_read_data = coh_written;
+        A_COH_GATE: reg_read_data = {16'd0, shadow[F_COH_GATE+:W_COH_GATE]};
+        A_COH_LOOP_LOCKED: reg_read_data = word_coh_loop_locked;
         default: reg_read_error = 1'b1;
       endcase
     end

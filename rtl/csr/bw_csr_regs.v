@@ -88,6 +88,8 @@ module bw_csr_regs #(
       shadow_reset[F_COH_KI+:W_COH_SHIFT] = 5'd3;
       shadow_reset[F_COH_THRESHOLD+:W_COH_THRESHOLD] = 16'd546;
       shadow_reset[F_COH_COUNT+:W_COH_COUNT] = 8'd8;
+      shadow_reset[F_COH_LOCKED_KP+:W_COH_SHIFT] = 5'd2;
+      shadow_reset[F_COH_LOCKED_KI+:W_COH_SHIFT] = 5'd3;
       for (reset_slot = 0; reset_slot < SLOTS; reset_slot = reset_slot + 1) begin
         shadow_reset[F_SCHED+reset_slot*ENTRY_W+:ENTRY_W] = sweep_entry;
       end
@@ -186,6 +188,14 @@ module bw_csr_regs #(
   wire [31:0] word_coh_lock = {
     8'd0, shadow_reg[F_COH_COUNT+:W_COH_COUNT], shadow_reg[F_COH_THRESHOLD+:W_COH_THRESHOLD]
   };
+  wire [31:0] word_coh_loop_locked = {
+    15'd0,
+    shadow_reg[F_COH_LOCKED_ENABLE],
+    3'd0,
+    shadow_reg[F_COH_LOCKED_KI+:W_COH_SHIFT],
+    3'd0,
+    shadow_reg[F_COH_LOCKED_KP+:W_COH_SHIFT]
+  };
 
   // Check the new FFT size and the window rule
   wire [31:0] size_merged = blend({28'd0, log2n_reg}, reg_write_data, write_mask);
@@ -210,7 +220,7 @@ module bw_csr_regs #(
         A_EXCISE_RATIO, A_BEAM_BANK, A_BEAM_SHIFT, A_HOST_BANK, A_SCHED_LEN, A_ZC_ROOT,
         A_ZC_PRIME, A_ZC_K0, A_ZC_LEN, A_ZC_SHIFT, A_ZC_AMP, A_WIN_START, A_DET_CTRL,
         A_DET_THRESH, A_SNAP_SEL, A_EPOCH_LEN, A_COH_CTRL, A_COH_SEED, A_COH_LOOP,
-        A_COH_LOCK: begin
+        A_COH_LOCK, A_COH_GATE, A_COH_LOOP_LOCKED: begin
           reg_write_error = 1'b0;
         end
         A_FFT_SIZE: begin
@@ -404,6 +414,22 @@ module bw_csr_regs #(
             shadow_reg[F_COH_COUNT+:W_COH_COUNT] <= blend(
                 word_coh_lock, reg_write_data, write_mask
             ) [23:16];
+          end
+          A_COH_GATE: begin
+            shadow_reg[F_COH_GATE+:W_COH_GATE] <=
+                blend({16'd0, shadow_reg[F_COH_GATE+:W_COH_GATE]}, reg_write_data,
+                      write_mask) [W_COH_GATE-1:0];
+          end
+          A_COH_LOOP_LOCKED: begin
+            shadow_reg[F_COH_LOCKED_KP+:W_COH_SHIFT] <= blend(
+                word_coh_loop_locked, reg_write_data, write_mask
+            ) [4:0];
+            shadow_reg[F_COH_LOCKED_KI+:W_COH_SHIFT] <= blend(
+                word_coh_loop_locked, reg_write_data, write_mask
+            ) [12:8];
+            shadow_reg[F_COH_LOCKED_ENABLE] <= blend(
+                word_coh_loop_locked, reg_write_data, write_mask
+            ) [16];
           end
           default: begin
           end

@@ -30,6 +30,7 @@ localparam W_COH_SEED = 32;
 localparam W_COH_SHIFT = 5;
 localparam W_COH_THRESHOLD = 16;
 localparam W_COH_COUNT = 8;
+localparam W_COH_GATE = 16;
 
 // Field positions
 localparam F_TOLERANCE = 0;
@@ -67,4 +68,8 @@ localparam F_COH_KP = F_COH_SEED + W_COH_SEED;
 localparam F_COH_KI = F_COH_KP + W_COH_SHIFT;
 localparam F_COH_THRESHOLD = F_COH_KI + W_COH_SHIFT;
 localparam F_COH_COUNT = F_COH_THRESHOLD + W_COH_THRESHOLD;
-localparam F_SCHED = F_COH_COUNT + W_COH_COUNT;
+localparam F_COH_GATE = F_COH_COUNT + W_COH_COUNT;
+localparam F_COH_LOCKED_ENABLE = F_COH_GATE + W_COH_GATE;
+localparam F_COH_LOCKED_KP = F_COH_LOCKED_ENABLE + 1;
+localparam F_COH_LOCKED_KI = F_COH_LOCKED_KP + W_COH_SHIFT;
+localparam F_SCHED = F_COH_LOCKED_KI + W_COH_SHIFT;

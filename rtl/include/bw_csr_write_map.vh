@@ -39,6 +39,8 @@ localparam [15:0] A_COH_CTRL = 16'h180;
 localparam [15:0] A_COH_SEED = 16'h184;
 localparam [15:0] A_COH_LOOP = 16'h188;
 localparam [15:0] A_COH_LOCK = 16'h18C;
+localparam [15:0] A_COH_GATE = 16'h1B4;
+localparam [15:0] A_COH_LOOP_LOCKED = 16'h1B8;
 localparam [15:0] A_RING = 16'h200;
 
 // Ring register words

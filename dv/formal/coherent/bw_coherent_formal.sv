@@ -109,6 +109,7 @@ module bw_coherent_formal #(
       .mode       (2'd0),
       .period     (32'd0),
       .timestamp  (64'd0),
+      .gate       (16'd0),
       .phasor_cos (phasor_cos),
       .phasor_sin (phasor_sin),
       .frequency  (32'd0),
