@@ -10,6 +10,10 @@ module bw_coherent_tracker_checker #(
     input logic        window_start,
     input logic [ 1:0] window_mode,
     input logic        window_break,
+    input logic [ 9:0] window_shifts,
+    input logic        window_locked_en,
+    input logic [ 9:0] window_locked_shifts,
+    input logic [ 9:0] shifts_1,
     input logic        sum_valid,
     input logic [15:0] phasor_cos,
     input logic [15:0] phasor_sin,
@@ -72,6 +76,18 @@ module bw_coherent_tracker_checker #(
   unlock_event :
   assert property (@(posedge clk) disable iff (rst) event_unlock |-> $fell(locked));
 
+  // The locked pair of shifts applies only while locked and enabled
+  loop_shifts :
+  assert property (@(posedge clk) disable iff (rst)
+      window_start |=> shifts_1 == ($past(window_locked_en && locked_reg) ?
+                                    $past(window_locked_shifts) : $past(window_shifts)));
+
+  // Coverage
+  locked_shifts_applied :
+  cover property (@(posedge clk) disable iff (rst)
+      window_start && window_mode == `BW_COH_MODE_TRACK && window_locked_en && locked_reg ##1
+      apply_1_reg);
+
 endmodule
 
 bind bw_coherent_tracker bw_coherent_tracker_checker #(
@@ -82,6 +98,10 @@ bind bw_coherent_tracker bw_coherent_tracker_checker #(
     .window_start(window_start),
     .window_mode (window_mode),
     .window_break(window_break),
+    .window_shifts({window_kp, window_ki}),
+    .window_locked_en(window_locked_en),
+    .window_locked_shifts({window_locked_kp, window_locked_ki}),
+    .shifts_1({kp_1_reg, ki_1_reg}),
     .sum_valid   (sum_valid),
     .phasor_cos  (phasor_cos),
     .phasor_sin  (phasor_sin),

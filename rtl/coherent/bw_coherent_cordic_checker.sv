@@ -1,0 +1,42 @@
+// Phase error CORDIC checker
+
+module bw_coherent_cordic_checker (
+    input logic        clk,
+    input logic        rst,
+    input logic        busy,
+    input logic [ 5:0] step,
+    input logic        start,
+    input logic        fit,
+    input logic        below_range,
+    input logic        zero,
+    input logic        normalizing
+);
+
+  localparam [5:0] LOAD_STEP = 6'd25;
+
+  // The vector is loaded inside the 23-bit range, and no smaller than the
+  // 22-bit range unless the sum is zero
+  normalized_at_load :
+  assert property (@(posedge clk) disable iff (rst)
+      busy && step == LOAD_STEP && !start |-> fit && (!below_range || zero));
+
+  // Coverage
+  normalized_up :
+  cover property (@(posedge clk) disable iff (rst) normalizing && below_range && !zero);
+
+  zero_sum :
+  cover property (@(posedge clk) disable iff (rst) busy && step == LOAD_STEP && zero);
+
+endmodule
+
+bind bw_coherent_cordic bw_coherent_cordic_checker u_cordic_checker (
+    .clk        (clk),
+    .rst        (rst),
+    .busy       (busy_reg),
+    .step       (step_reg),
+    .start      (start),
+    .fit        (fit_i & fit_q),
+    .below_range(small_i & small_q),
+    .zero       (~(|norm_i_reg) & ~(|norm_q_reg)),
+    .normalizing(normalizing)
+);
