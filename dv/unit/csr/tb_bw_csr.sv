@@ -35,7 +35,7 @@ module tb_bw_csr #(
   localparam int COH_CTRL = 'h180, COH_SEED = 'h184, COH_LOOP = 'h188, COH_LOCK = 'h18C;
   localparam int COH_FREQ = 'h190, COH_PHASE = 'h194, COH_ERROR = 'h198, COH_STATUS = 'h19C;
   localparam int COH_BLOCKS = 'h1A0, COH_OBSERVED = 'h1A4, COH_SKIPPED = 'h1A8;
-  localparam int COH_ABORTED = 'h1AC, COH_WRITTEN = 'h1B0;
+  localparam int COH_ABORTED = 'h1AC, COH_WRITTEN = 'h1B0, COH_GATE = 'h1B4, COH_LOOP_LOCKED = 'h1B8;
   localparam int RING = 'h200, DMA_ERROR = 'h260, DMA_ERROR_ADDR_LO = 'h264, DMA_ERROR_ADDR_HI = 'h268;
   localparam int RING_COH = 'h280;
   localparam int COUNTERS = 'h300, LANE_STATS = 'h400, SLOT_FLOOR = 'h500, WINDOW = 'h8000;
@@ -297,6 +297,8 @@ module tb_bw_csr #(
     define_shadow(COH_SEED, 'hFFFF_FFFF, 0);
     define_shadow(COH_LOOP, 'h1F1F, 'h0302);
     define_shadow(COH_LOCK, 'hFF_FFFF, (8 << 16) | 546);
+    define_shadow(COH_GATE, 'hFFFF, 0);
+    define_shadow(COH_LOOP_LOCKED, 'h1_1F1F, 'h0302);
   endfunction
 
   function automatic void model_reset();
@@ -519,6 +521,10 @@ module tb_bw_csr #(
     cfg[`BW_CFG_COH_KP] = active_val[COH_LOOP];
     cfg[`BW_CFG_COH_KI] = active_val[COH_LOOP] >> 8;
     cfg[`BW_CFG_COH_SEED] = active_val[COH_SEED];
+    cfg[`BW_CFG_COH_GATE] = active_val[COH_GATE];
+    cfg[`BW_CFG_COH_LOCKED_EN] = active_val[COH_LOOP_LOCKED] >> 16;
+    cfg[`BW_CFG_COH_LOCKED_KP] = active_val[COH_LOOP_LOCKED];
+    cfg[`BW_CFG_COH_LOCKED_KI] = active_val[COH_LOOP_LOCKED] >> 8;
     for (int t = 0; t < 4; t++) begin
       for (int s = 0; s < SLOTS; s++) begin
         sched[(t*SLOTS+s)*ENTRY_W+:ENTRY_W] = active_val[SCHED_STEP+8*t+4*(s/8)] >> (4 * (s % 8));
@@ -1020,7 +1026,7 @@ module tb_bw_csr #(
         'h29C,
         'h2A0,
         'h17C,
-        'h1B4,
+        'h1BC,
         COH_FREQ,
         COH_ERROR,
         COH_WRITTEN,
