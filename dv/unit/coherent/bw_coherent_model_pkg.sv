@@ -31,6 +31,10 @@ package bw_coherent_model_pkg;
     int              kp;
     int              ki;
     bit [31:0]       seed;
+    int              gate;
+    bit              locked_enable;
+    int              locked_kp;
+    int              locked_ki;
     bit              slot_enable[TABLE_SLOTS];
     int              slot_hi[TABLE_SLOTS];
     bit              invalid;
@@ -59,10 +63,26 @@ package bw_coherent_model_pkg;
     return (low >= (longint'(1) << (width - 1))) ? low - (longint'(1) << width) : low;
   endfunction
 
+  // Both values in the signed range of the given width
+  function automatic bit both_fit(longint value_i, longint value_q, int width);
+    longint limit = longint'(1) << (width - 1);
+    return value_i >= -limit && value_i < limit && value_q >= -limit && value_q < limit;
+  endfunction
+
+  // Gate estimate of a reference's magnitude, max + min / 2
+  function automatic longint gate_estimate(longint b_i, longint b_q);
+    longint magnitude_i = (b_i < 0) ? -b_i : b_i;
+    longint magnitude_q = (b_q < 0) ? -b_q : b_q;
+    longint estimate_i = magnitude_i + (magnitude_q >> 1);
+    longint estimate_q = magnitude_q + (magnitude_i >> 1);
+    return (estimate_i > estimate_q) ? estimate_i : estimate_q;
+  endfunction
+
   // Angle of a 48-bit sum in units of 2^-16 turn
   function automatic int cordic_angle(longint sum_i, longint sum_q);
     int     table_t[CORDIC_STEPS];
     int     n = 0;
+    int     up = 0;
     longint x;
     longint y;
     longint z = 0;
@@ -70,19 +90,13 @@ package bw_coherent_model_pkg;
       table_t[i] = int'(65536.0 * $atan(2.0 ** (-i)) / (2.0 * 3.14159265358979323846));
     end
 
-    // Normalize to 23 bits
-    while (!(shift_right(
-        sum_i, n
-    ) >= -(longint'(1) << 22) && shift_right(
-        sum_i, n
-    ) < (longint'(1) << 22) && shift_right(
-        sum_q, n
-    ) >= -(longint'(1) << 22) && shift_right(
-        sum_q, n
-    ) < (longint'(1) << 22)))
-    n++;
-    x = shift_right(sum_i, n);
-    y = shift_right(sum_q, n);
+    // Normalize to 23 bits, down for large sums and up for small ones
+    while (!both_fit(shift_right(sum_i, n), shift_right(sum_q, n), 23)) n++;
+    if (n == 0) begin
+      while (up < 22 && both_fit(sum_i <<< up, sum_q <<< up, 22)) up++;
+    end
+    x = shift_right(sum_i, n) <<< up;
+    y = shift_right(sum_q, n) <<< up;
 
     // Fold the left half plane
     if (x < 0) begin
@@ -148,7 +162,11 @@ package bw_coherent_model_pkg;
     int unsigned            skipped;
     int unsigned            aborted;
     int unsigned            errors_applied;
+    int unsigned            errors_narrow;
     int unsigned            contributions;
+    longint unsigned        gate_compared;
+    longint unsigned        gate_passed;
+    int unsigned            small_sums;
 
     // Results of the latest window start
     bit                     window_has_error;
@@ -256,7 +274,10 @@ package bw_coherent_model_pkg;
       int     sn;
       longint sum_i = 0;
       longint sum_q = 0;
-      bit     contributed = 0;
+      bit     passed = 0;
+      bit     narrow = entry.locked_enable && lock.locked;
+      int     kp = narrow ? entry.locked_kp : entry.kp;
+      int     ki = narrow ? entry.locked_ki : entry.ki;
 
       added_directions.delete();
       completed_directions.delete();
@@ -297,9 +318,10 @@ package bw_coherent_model_pkg;
             theta = theta + frequency;
           end else if (apply_valid) begin
             bit [31:0] scaled = {apply_error[15:0], 16'd0};
-            frequency = frequency + 32'($signed(scaled) >>> entry.ki);
-            theta = theta + frequency + 32'($signed(scaled) >>> entry.kp);
+            frequency = frequency + 32'($signed(scaled) >>> ki);
+            theta = theta + frequency + 32'($signed(scaled) >>> kp);
             errors_applied++;
+            errors_narrow += narrow;
           end else begin
             theta = theta + frequency;
           end
@@ -341,7 +363,6 @@ package bw_coherent_model_pkg;
           int q = 0;
           while ((2 << q) <= m) q++;
           shift = q + 2;
-          contributed = 1;
         end
 
         // De-rotate, compare and add every bin
@@ -355,8 +376,13 @@ package bw_coherent_model_pkg;
             longint a_q = r_q >>> 1;
             longint b_i = accumulator_i[d][j] >>> shift;
             longint b_q = accumulator_q[d][j] >>> shift;
-            sum_i += a_i * b_i + a_q * b_q;
-            sum_q += a_q * b_i - a_i * b_q;
+            if (gate_estimate(b_i, b_q) >= entry.gate) begin
+              sum_i += a_i * b_i + a_q * b_q;
+              sum_q += a_q * b_i - a_i * b_q;
+              passed = 1;
+              gate_passed++;
+            end
+            gate_compared++;
           end
           if (first) begin
             accumulator_i[d][j] = r_i;
@@ -384,12 +410,14 @@ package bw_coherent_model_pkg;
         end
       end
 
-      // Phase error of the window, applied two window starts later
-      window_has_error = contributed;
+      // Phase error of the window, applied two window starts later, when a bin
+      // passed the gate
+      window_has_error = passed;
       window_sum_i = sum_i;
       window_sum_q = sum_q;
-      if (contributed) begin
+      if (passed) begin
         window_error = cordic_angle(sum_i, sum_q);
+        small_sums += both_fit(sum_i, sum_q, 22);
         scheduled_valid[1] = 1;
         scheduled_error[1] = window_error;
         contributions++;

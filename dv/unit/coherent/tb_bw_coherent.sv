@@ -33,6 +33,10 @@ module tb_bw_coherent;
     int        kp;
     int        ki;
     bit [31:0] seed;
+    int        gate;
+    bit        locked_enable;
+    int        locked_kp;
+    int        locked_ki;
     int        steps;
     bit        sweep_enable[STEPS][TABLE_SLOTS];
     int        sweep_hi[STEPS][TABLE_SLOTS];
@@ -156,6 +160,8 @@ module tb_bw_coherent;
   real                        channel_gain_i    [          ]  [   4];
   real                        channel_gain_q    [          ]  [   4];
   int                         noise;
+  int                         channel_paths = 4;
+  bit                         gaussian = 0;
 
   // Driven inputs of the next clock
   bit                         request_valid;
@@ -233,6 +239,10 @@ module tb_bw_coherent;
     cfg[`BW_CFG_COH_KP] = 5'(entry.kp);
     cfg[`BW_CFG_COH_KI] = 5'(entry.ki);
     cfg[`BW_CFG_COH_SEED] = entry.seed;
+    cfg[`BW_CFG_COH_GATE] = 16'(entry.gate);
+    cfg[`BW_CFG_COH_LOCKED_EN] = entry.locked_enable;
+    cfg[`BW_CFG_COH_LOCKED_KP] = 5'(entry.locked_kp);
+    cfg[`BW_CFG_COH_LOCKED_KI] = 5'(entry.locked_ki);
     for (int s = 0; s < TABLE_SLOTS; s++) begin
       cfg[`BW_CFG_SWEEP_LSB+3*s+`BW_SWEEP_EN] = entry.slot_enable[s];
       cfg[`BW_CFG_SWEEP_LSB+3*s+:2] = 2'(entry.slot_hi[s]);
@@ -260,6 +270,10 @@ module tb_bw_coherent;
     entries[tag].kp = $urandom_range(0, 31);
     entries[tag].ki = $urandom_range(0, 31);
     entries[tag].seed = $urandom;
+    entries[tag].gate = $urandom_range(0, 65535);
+    entries[tag].locked_enable = $urandom;
+    entries[tag].locked_kp = $urandom_range(0, 31);
+    entries[tag].locked_ki = $urandom_range(0, 31);
     for (int s = 0; s < TABLE_SLOTS; s++) begin
       entries[tag].slot_enable[s] = $urandom;
       entries[tag].slot_hi[s] = $urandom_range(0, 3);
@@ -283,6 +297,10 @@ module tb_bw_coherent;
     entries[tag].kp = settings.kp;
     entries[tag].ki = settings.ki;
     entries[tag].seed = settings.seed;
+    entries[tag].gate = settings.gate;
+    entries[tag].locked_enable = settings.locked_enable;
+    entries[tag].locked_kp = settings.locked_kp;
+    entries[tag].locked_ki = settings.locked_ki;
     for (int s = 0; s < TABLE_SLOTS; s++) begin
       entries[tag].slot_enable[s] = settings.sweep_enable[step][s];
       entries[tag].slot_hi[s] = settings.sweep_hi[step][s];
@@ -318,6 +336,10 @@ module tb_bw_coherent;
     settings.kp = 2;
     settings.ki = 3;
     settings.seed = 0;
+    settings.gate = 0;
+    settings.locked_enable = 0;
+    settings.locked_kp = 2;
+    settings.locked_ki = 3;
     settings.steps = 1;
     for (int i = 0; i < STEPS; i++) set_step(i, i);
   endfunction
@@ -333,8 +355,17 @@ module tb_bw_coherent;
     return $urandom_range(0, 2 * limit) - limit;
   endfunction
 
+  // Normal value of the given standard deviation, by the Box-Muller method
+  function automatic int normal_value(int deviation);
+    real uniform_1 = ($urandom_range(1, 1000000) - 0.5) / 1000000.0;
+    real uniform_2 = $urandom_range(0, 999999) / 1000000.0;
+    real value = $sqrt(-2.0 * $ln(uniform_1)) * $cos(2.0 * 3.14159265358979 * uniform_2);
+    return clip16(deviation * value);
+  endfunction
+
   // A few paths per slot at random bins
-  task automatic new_channel(real gain);
+  task automatic new_channel(real gain, int paths = 4);
+    channel_paths = paths;
     channel_phase = 0.0;
     for (int s = 0; s < SLOTS; s++) begin
       for (int p = 0; p < 4; p++) begin
@@ -374,8 +405,8 @@ module tb_bw_coherent;
             endcase
           end
           GEN_CHANNEL: begin
-            win_i[s][j] = random_value(noise);
-            win_q[s][j] = random_value(noise);
+            win_i[s][j] = gaussian ? normal_value(noise) : random_value(noise);
+            win_q[s][j] = gaussian ? normal_value(noise) : random_value(noise);
           end
           default: begin
             win_i[s][j] = random_value(amplitude);
@@ -384,7 +415,7 @@ module tb_bw_coherent;
         endcase
       end
       if (generator == GEN_CHANNEL) begin
-        for (int p = 0; p < 4; p++) begin
+        for (int p = 0; p < channel_paths; p++) begin
           int  j = channel_bin[s][p];
           real gi = channel_gain_i[s][p];
           real gq = channel_gain_q[s][p];
@@ -589,10 +620,8 @@ module tb_bw_coherent;
     window_added = model.added_directions;
     window_done  = model.completed_directions;
 
-    // Check the model's CORDIC against the arctangent where the sums leave it 20 bits or more
-    if (model.window_has_error && magnitude(
-            model.window_sum_i, model.window_sum_q
-        ) >= longint'(1) << 20) begin
+    // Check the model's CORDIC against the arctangent for every sum but zero
+    if (model.window_has_error && magnitude(model.window_sum_i, model.window_sum_q) > 0) begin
       real angle = $atan2(real'(model.window_sum_q), real'(model.window_sum_i));
       int  ideal = int'(angle * 32768.0 / 3.14159265358979);
       int  difference = (model.window_error - ideal) & 16'hffff;
@@ -621,7 +650,7 @@ module tb_bw_coherent;
   // Stream one window, cut after length bins, then idle for gap clocks
   task automatic run_window(int tag, int length = BINS, int gap = 0);
     int mode = (entries[tag].mode == 3) ? MODE_OFF : entries[tag].mode;
-    while (mode != MODE_TRACK && tracking_pending()) tick();
+    while ((mode != MODE_TRACK || entries[tag].locked_enable) && tracking_pending()) tick();
     for (int j = 0; j < length; j++) tick(1, j == 0, tag, j, j == length - 1);
     scramble_at[tag] = cycle + 1;
     idle(gap);
@@ -630,7 +659,7 @@ module tb_bw_coherent;
   // A window with reset raised at bin reset_at for the given clocks
   task automatic run_window_reset(int tag, int reset_at, int clocks);
     int mode = (entries[tag].mode == 3) ? MODE_OFF : entries[tag].mode;
-    while (mode != MODE_TRACK && tracking_pending()) tick();
+    while ((mode != MODE_TRACK || entries[tag].locked_enable) && tracking_pending()) tick();
     for (int j = 0; j < BINS; j++) begin
       if (j == reset_at) reset_request = 1;
       if (j == reset_at + clocks) reset_request = 0;
@@ -1054,6 +1083,8 @@ module tb_bw_coherent;
 
     check_invariants("end");
     $display("tb_bw_coherent: %0d windows, %0d records, %0d clocks", windows, records_total, cycle);
+    $display("tb_bw_coherent: %0d errors of sums below 2^21, %0d of %0d reference bins passed the gate",
+             model.small_sums, model.gate_passed, model.gate_compared);
     if (errors == 0) begin
       $display("PASS");
       $finish;

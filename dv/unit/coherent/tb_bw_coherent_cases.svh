@@ -464,6 +464,10 @@
     settings.kp = ($urandom_range(0, 3) == 0) ? $urandom_range(0, 31) : $urandom_range(1, 4);
     settings.ki = ($urandom_range(0, 3) == 0) ? $urandom_range(0, 31) : $urandom_range(2, 6);
     settings.seed = ($urandom_range(0, 1) == 0) ? $urandom : turns(channel_step + 0.001);
+    settings.gate = ($urandom_range(0, 2) == 0) ? $urandom_range(0, 3000) : 0;
+    settings.locked_enable = ($urandom_range(0, 2) == 0);
+    settings.locked_kp = $urandom_range(1, 8);
+    settings.locked_ki = $urandom_range(2, 10);
     settings.steps = $urandom_range(1, 4);
     for (int i = 0; i < STEPS; i++) begin
       for (int s = 0; s < TABLE_SLOTS; s++) begin
@@ -541,6 +545,214 @@
     expect_true(records_done == 8 * SLOTS, "every block written");
   endtask
 
+  // Phase detector gate: zero, only the path bins, and no bin at all
+  task automatic case_gate();
+    longint unsigned compared;
+    longint unsigned passed;
+    int unsigned     contributed;
+    int unsigned     applied;
+    set_lock(546, 4);
+    new_channel(12000.0);
+    generator = GEN_CHANNEL;
+    noise = 100;
+    channel_step = 0.004;
+
+    $display("scenario: threshold 0, every bin passes");
+    default_settings();
+    settings.mode = MODE_TRACK;
+    settings.k_field = 2;
+    settings.seed = turns(0.0045);
+    commit();
+    run_periods(12);
+    expect_true(model.gate_compared > 0 && model.gate_passed == model.gate_compared,
+                "every reference bin passed");
+
+    $display("scenario: threshold between the noise and the paths");
+    settings.gate = 300;
+    commit();
+    compared = model.gate_compared;
+    passed = model.gate_passed;
+    contributed = model.contributions;
+    run_periods(24, GAP_4096);
+    $display("  %0d of %0d bins passed", model.gate_passed - passed, model.gate_compared - compared);
+    expect_true(model.gate_passed - passed <= 4 * (model.gate_compared - compared) / BINS &&
+                model.gate_passed - passed >= 3 * (model.gate_compared - compared) / BINS,
+                "only the four path bins of each slot passed");
+    expect_true(model.contributions - contributed == 23, "every window after the commit's has an error");
+    expect_true(model.lock.locked, "tracker locked on the path bins");
+
+    $display("scenario: threshold above every reference, the tracker coasts");
+    settings.gate = 65535;
+    commit();
+    passed = model.gate_passed;
+    contributed = model.contributions;
+    applied = model.errors_applied;
+    run_periods(6);
+    expect_true(model.gate_passed == passed && model.contributions == contributed,
+                "no bin passed and no window has an error");
+    expect_true(model.errors_applied - applied <= 2, "only the errors in flight applied");
+
+    $display("scenario: threshold back to 0 without a break");
+    settings.gate = 0;
+    run_periods(4, GAP_4096);
+    expect_true(model.contributions > contributed, "errors formed again");
+    check_invariants("gate");
+  endtask
+
+  // CORDIC of small and zero sums
+  task automatic case_cordic_small();
+    int unsigned small_before;
+    set_lock(546, 4);
+    generator = GEN_RANDOM;
+
+    $display("scenario: windows of a few units, sums below 2^21");
+    default_settings();
+    settings.mode = MODE_TRACK;
+    settings.k_field = 1;
+    settings.seed = 32'h0100_0000;
+    commit();
+    small_before = model.small_sums;
+    for (int p = 0; p < 24; p++) begin
+      amplitude = 1 << (p % 6);
+      run_window(open_period(), BINS, (p % 3 == 0) ? GAP_4096 : 0);
+    end
+    expect_true(model.small_sums - small_before >= 8, "errors formed from sums below 2^21");
+
+    $display("scenario: zero windows, zero sums");
+    amplitude = 0;
+    run_periods(4);
+    expect_true(model.window_has_error && model.window_sum_i == 0 && model.window_sum_q == 0,
+                "an error formed from a zero sum");
+    check_invariants("small sums");
+  endtask
+
+  // Wrap a phase in turns to -0.5 .. 0.5
+  function automatic real wrap_turns(real value);
+    return value - $floor(value + 0.5);
+  endfunction
+
+  // Lock from a zero seed on one weak path per slot, and the residual phase
+  // error of the tracker against the channel after lock
+  task automatic weak_lock(string label, real step, int gap, int periods, int kp, int ki,
+                           int locked_kp, int locked_ki, output int lock_at, output real residual);
+    real offsets[$];
+    real mean_cos = 0.0;
+    real mean_sin = 0.0;
+    real center;
+    real squares = 0.0;
+    int  deviation = 200;
+    bit  trace_lock = $test$plusargs("trace_lock");
+
+    // Path 10 dB above the mean noise power 2 x 200^2 of a window bin
+    set_lock(5461, 8);
+    gaussian = 1;
+    generator = GEN_CHANNEL;
+    noise = deviation;
+    new_channel($sqrt(10.0 * 2.0) * deviation, 1);
+    channel_step = step;
+    default_settings();
+    settings.mode = MODE_TRACK;
+    settings.k_field = 3;
+    settings.seed = 0;
+    settings.kp = kp;
+    settings.ki = ki;
+    settings.gate = int'(0.6 * $sqrt(2.0) * deviation);
+    settings.locked_enable = 1;
+    settings.locked_kp = locked_kp;
+    settings.locked_ki = locked_ki;
+
+    // Start unlocked from a window out of tracking mode
+    settings.mode = MODE_OFF;
+    commit();
+    run_periods(1, gap);
+    settings.mode = MODE_TRACK;
+    commit();
+    lock_at = -1;
+    for (int p = 1; p <= periods; p++) begin
+      real truth = channel_phase;
+      run_window(open_period(), BINS, gap);
+      if (lock_at < 0 && model.lock.locked) lock_at = p;
+      if (lock_at >= 0) offsets.push_back(wrap_turns(truth - real'(model.theta) / TURN));
+      if (trace_lock)
+        $display("    period %0d: offset %.1f degrees, error %0d, locked %b", p,
+                 360.0 * wrap_turns(truth - real'(model.theta) / TURN),
+                 model.window_has_error ? model.window_error : 0, model.lock.locked);
+    end
+
+    // Residual about the circular mean
+    foreach (offsets[i]) begin
+      mean_cos += $cos(2.0 * 3.14159265358979 * offsets[i]);
+      mean_sin += $sin(2.0 * 3.14159265358979 * offsets[i]);
+    end
+    center = $atan2(mean_sin, mean_cos) / (2.0 * 3.14159265358979);
+    foreach (offsets[i]) squares += wrap_turns(offsets[i] - center) ** 2;
+    residual = (offsets.size() > 0) ? 360.0 * $sqrt(squares / offsets.size()) : 360.0;
+    $display("  %s: locked at period %0d, residual %.2f degrees rms over %0d periods", label,
+             lock_at, residual, offsets.size());
+    gaussian = 0;
+  endtask
+
+  // Locked loop shifts, on a strong path and on weak ones
+  task automatic case_locked_shifts();
+    set_lock(546, 4);
+    new_channel(12000.0);
+    generator = GEN_CHANNEL;
+    noise = 100;
+    channel_step = 0.01;
+
+    $display("scenario: locked pair enabled, strong paths, lock and loss of lock");
+    default_settings();
+    settings.mode = MODE_TRACK;
+    settings.k_field = 2;
+    settings.seed = turns(0.011);
+    settings.kp = 2;
+    settings.ki = 4;
+    settings.locked_enable = 1;
+    settings.locked_kp = 6;
+    settings.locked_ki = 9;
+    commit();
+    run_periods(30);
+    expect_true(model.lock.locked, "tracker locked");
+    channel_step = 0.21;
+    run_periods(12);
+    expect_true(unlock_expected >= 1, "loss of lock raised event_unlock");
+    channel_step = 0.012;
+    run_periods(12, 300);
+    expect_true(model.errors_narrow > 0 && model.errors_narrow < model.errors_applied,
+                "errors applied with both pairs");
+    check_invariants("locked pair, strong paths");
+  endtask
+
+  // Lock targets on one path per slot 10 dB above the window's noise
+  task automatic case_weak_lock();
+    int  lock_at;
+    real residual;
+    int  kp = 3;
+    int  ki = 4;
+    int  locked_kp = 8;
+    int  locked_ki = 5;
+    void'($value$plusargs("kp=%d", kp));
+    void'($value$plusargs("ki=%d", ki));
+    void'($value$plusargs("locked_kp=%d", locked_kp));
+    void'($value$plusargs("locked_ki=%d", locked_ki));
+
+    $display("scenario: zero seed, COH_LOOP %0d/%0d, COH_LOOP_LOCKED %0d/%0d", kp, ki, locked_kp,
+             locked_ki);
+    weak_lock("2 kHz at N = 1,024", 0.004818823421373963, 0, 44, kp, ki, locked_kp, locked_ki,
+              lock_at, residual);
+    expect_true(lock_at > 0 && lock_at <= 32, "locked within 32 periods at 2 kHz, N = 1,024");
+    expect_true(residual < 3.0, "residual below 3 degrees rms at 2 kHz, N = 1,024");
+    weak_lock("+5 kHz at N = 4,096", 0.04818823537789285, GAP_4096, 44, kp, ki, locked_kp,
+              locked_ki, lock_at, residual);
+    expect_true(lock_at > 0 && lock_at <= 32, "locked within 32 periods at +5 kHz");
+    expect_true(residual < 3.0, "residual below 3 degrees rms at +5 kHz");
+    weak_lock("-5 kHz at N = 4,096", -0.04818823537789285, GAP_4096, 44, kp, ki, locked_kp,
+              locked_ki, lock_at, residual);
+    expect_true(lock_at > 0 && lock_at <= 32, "locked within 32 periods at -5 kHz");
+    expect_true(residual < 3.0, "residual below 3 degrees rms at -5 kHz");
+    check_invariants("weak paths");
+  endtask
+
   task automatic run_case(string name);
     case (name)
       "blocks": case_blocks();
@@ -553,6 +765,10 @@
       "reset": case_reset();
       "random": case_random();
       "throughput": case_throughput();
+      "gate": case_gate();
+      "cordic_small": case_cordic_small();
+      "locked_shifts": case_locked_shifts();
+      "weak_lock": case_weak_lock();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
