@@ -146,6 +146,13 @@ Interrupt
 event in the same clock as the clear sets it again. ``irq`` is high while any
 bit is set in both ``IRQ_STATUS`` and ``IRQ_ENABLE``.
 
+A bit is set at the end of a clock, so a read of ``IRQ_STATUS`` with its
+handshake in the next clock or later returns it as 1, and ``irq`` rises in
+that same next clock when the bit is enabled. ``irq`` has no register of its
+own. A write to ``IRQ_ENABLE`` or ``IRQ_STATUS`` that takes effect at the end
+of clock W therefore changes ``irq`` in clock W+1, and a clear at the end of
+clock W leaves a bit set if that bit is also set at the end of clock W.
+
 .. list-table:: ``IRQ_STATUS`` and ``IRQ_ENABLE`` bits
    :header-rows: 1
 
@@ -185,6 +192,54 @@ bit is set in both ``IRQ_STATUS`` and ``IRQ_ENABLE``.
    * - 10
      - ``COH_UNLOCK``
      - the carrier-offset tracker went from locked to unlocked
+
+Where the cause of a bit is seen at the ports, the bit follows it after a
+fixed number of clocks. In the table below t is the clock of the cause, and
+the bit reads 1 and ``irq`` rises (when enabled) from the clock given.
+
+.. list-table:: Clock of each interrupt whose cause is seen at the ports
+   :header-rows: 1
+
+   * - Bit
+     - Cause in clock t
+     - Bit and ``irq`` from
+   * - ``SLIP``
+     - A trigger that is a slip and opens a period (see Periods and
+       validity, Slips), including the relock after a cancel, a refusal or
+       a re-enable with periods in the table. A slip that the full table
+       refuses sets ``TABLE_FULL`` instead.
+     - t+2
+   * - ``CANCEL``
+     - The cancel of a period that still waits for its trigger, in the clock
+       with i = tol + 1, or in the clock in which the framer acts on a
+       disable (see Periods and validity, Missing trigger and Disable).
+     - t+2
+   * - ``TABLE_FULL``
+     - A trigger that the full table refuses, or, for an early on-time
+       trigger that is pending, the clock of its wrap (i = 0) when the table
+       is full there (see Periods and validity, Table full).
+     - t+2
+   * - ``DMA_ERROR``
+     - The handshake of a write response with ``bresp`` SLVERR or DECERR on
+       the AXI4 master, when the channel of its ``bid`` is not stopped
+       already (see Record writer, Errors, stop and restart). A response on a
+       stopped channel sets nothing.
+     - t+3
+   * - ``COMMIT_APPLIED``
+     - The clock in which a commit applies, which is a period opening, or
+       while the block is disabled the first clock in which the reciprocal
+       is ready (see Commands).
+     - t+1
+   * - ``WINDOW_REFUSED``
+     - The clock in which a commit applies with a ``WIN_START`` that breaks
+       the window rule.
+     - t+1
+
+The causes of ``LANE_MASKED``, ``IFFT_SATURATION``, ``EPOCH_DRAINED``,
+``EXCISE_OVER`` and ``COH_UNLOCK`` are decided inside the block, from the
+period data or the state of a drain or of the tracker, and the clock at which
+these bits are set is not specified. They follow the same rules for reads,
+clears and ``irq`` once they are set.
 
 Codebook window
 ~~~~~~~~~~~~~~~
