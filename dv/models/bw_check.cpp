@@ -408,6 +408,7 @@ void dump_float_chain(const Model &model) {
     }
     meta << (first ? "" : ",\n") << "    {\"number\": " << period.number << ", \"log2n\": " << period.log2n
          << ", \"valid\": " << (period.klass == kValid ? 1 : 0) << ", \"open\": " << period.open
+         << ", \"window_start\": " << latency::window_bin(period.open, period.log2n, w.lanes, period.cfg.win_start)
          << ", \"sample_offset\": " << sample_offset << ", \"fft_scale\": " << period.cfg.fft_scale
          << ", \"dc_shift\": " << period.cfg.dc_shift << ", \"beam_shift\": " << period.cfg.beam_shift
          << ", \"mask\": " << period.mask << ", \"zc\": [" << period.cfg.zc.root << ", " << period.cfg.zc.prime
@@ -623,11 +624,11 @@ int check_interrupts(const Model &model, const std::vector<Walk> &walks) {
     if (event.hi >= start) bits[event.bit].push_back({event.lo, event.first_hi, event.last_lo, event.hi, true,
                                                       event.certain});
 
-  // An error response stops its channel and raises the event in the second clock after the handshake
+  // An error response that stops its channel sets the bit at the end of the second clock after the handshake
   for (const auto &walk : walks)
     for (long response : walk.stops) {
-      const long event = response + 2;
-      bits[6].push_back({event, event + latency::kIrqSlack, event, event + latency::kIrqSlack, true, true});
+      const long event = response + latency::kIrqDmaError;
+      bits[6].push_back({event, event, event, event, true, true});
     }
 
   // A drain's completion waits on the record writer. Before each clock in which the drain source is held,
@@ -683,8 +684,8 @@ int check_interrupts(const Model &model, const std::vector<Walk> &walks) {
     return value;
   };
 
-  // A read returns the value at the end of its handshake clock, two clocks before it is noted, and a
-  // write to the register in that clock comes after the read
+  // A read returns the bits as the end of the clock before its handshake left them. The handshake is two
+  // clocks before the read is noted.
   int checked = 0, undecided = 0;
   std::string undecided_names;
   for (const RegisterAccess *read : reads) {
@@ -695,10 +696,7 @@ int check_interrupts(const Model &model, const std::vector<Walk> &walks) {
       ++mismatches;
     }
     for (int bit = 0; bit < kIrqBits; ++bit) {
-      std::vector<Happening> changes;
-      for (const auto &change : bits[bit])
-        if (change.set || change.lo != handshake) changes.push_back(change);
-      const int values = possible_values(changes, handshake);
+      const int values = possible_values(bits[bit], handshake - 1);
       const uint32_t seen = (read->data >> bit) & 1;
       if (values == 3) {
         ++undecided;
@@ -720,6 +718,16 @@ int check_interrupts(const Model &model, const std::vector<Walk> &walks) {
     }
   }
 
+  // Print every change of a bit and every level of irq, to place the causes
+  if (w.scenario.integer("show_irq", 0)) {
+    for (int bit = 0; bit < kIrqBits; ++bit)
+      for (const auto &change : bits[bit])
+        std::printf("[check] %s %s at the end of clock %ld%s\n", kIrqNames[bit], change.set ? "set" : "cleared",
+                    change.lo, change.hi > change.lo ? (" to " + std::to_string(change.hi)).c_str() : "");
+    for (const auto &level : w.irq_levels)
+      if (level.first >= start) std::printf("[check] irq %d from clock %ld\n", level.second, level.first);
+  }
+
   if (w.irq_levels.empty() || w.irq_last_cycle < start) {
     std::printf("[check] MISMATCH the testbench noted no level of irq after reset\n");
     ++mismatches;
@@ -738,16 +746,16 @@ int check_interrupts(const Model &model, const std::vector<Walk> &walks) {
     return surely ? 2 : (maybe ? 3 : 1);
   };
 
-  // irq follows the registers within one to three clocks, so it is compared in every clock with the
-  // values of the three clocks before. Both sides only change at the clocks collected here.
-  constexpr long kIrqLag[] = {1, 2, 3};
+  // irq in a clock is IRQ_STATUS and IRQ_ENABLE as the end of the clock before left them. Both sides only
+  // change at the clocks collected here.
+  constexpr long kIrqLag = 1;
   std::vector<long> points = {start};
   for (const auto &list : bits)
     for (const auto &change : list)
       for (long clock : {change.lo, change.first_hi, change.last_lo, change.hi})
-        for (long lag : kIrqLag) points.push_back(clock + lag);
+        points.push_back(clock + kIrqLag);
   for (const auto &change : enables)
-    for (long lag : kIrqLag) points.push_back(change.first + lag);
+    points.push_back(change.first + kIrqLag);
   for (const auto &level : w.irq_levels) points.push_back(level.first);
   std::sort(points.begin(), points.end());
   points.erase(std::unique(points.begin(), points.end()), points.end());
@@ -759,8 +767,7 @@ int check_interrupts(const Model &model, const std::vector<Walk> &walks) {
     while (level_index < w.irq_levels.size() && w.irq_levels[level_index].first <= clock)
       level = w.irq_levels[level_index++].second;
     if (level < 0) continue;
-    int allowed = 0;
-    for (long lag : kIrqLag) allowed |= irq_values(clock - lag);
+    const int allowed = irq_values(clock - kIrqLag);
     ++irq_checked;
     if (level <= 1 && (allowed >> level) & 1) continue;
     ++mismatches;
@@ -805,7 +812,8 @@ int bw_regmap_check(const char *name, int address) {
       {"COH_LOCK", BW_COH_LOCK},     {"COH_FREQ", BW_COH_FREQ},     {"COH_PHASE", BW_COH_PHASE},
       {"COH_ERROR", BW_COH_ERROR},   {"COH_STATUS", BW_COH_STATUS}, {"COH_BLOCKS", BW_COH_BLOCKS},
       {"COH_OBSERVED", BW_COH_OBSERVED}, {"COH_SKIPPED", BW_COH_SKIPPED}, {"COH_ABORTED", BW_COH_ABORTED},
-      {"COH_WRITTEN", BW_COH_WRITTEN}, {"COH_RING", BW_RING(BW_CH_COH)}};
+      {"COH_WRITTEN", BW_COH_WRITTEN}, {"COH_GATE", BW_COH_GATE}, {"COH_LOOP_LOCKED", BW_COH_LOOP_LOCKED},
+      {"COH_RING", BW_RING(BW_CH_COH)}};
   const auto found = header.find(name);
   if (found == header.end()) {
     std::printf("[harness] register %s is not in the header\n", name);

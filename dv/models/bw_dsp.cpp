@@ -2,6 +2,7 @@
 
 #include "bw_dsp.h"
 
+#include <algorithm>
 #include <cmath>
 
 namespace bw {
@@ -205,21 +206,29 @@ Sample coherent_rotate(const Sample &x, int32_t c, int32_t sn) {
   return {int32_t(r_i), int32_t(r_q)};
 }
 
-void coherent_detect(const Sample &r, int32_t w_i, int32_t w_q, uint32_t m, int64_t &sum_i, int64_t &sum_q) {
+bool coherent_detect(const Sample &r, int32_t w_i, int32_t w_q, uint32_t m, uint32_t gate, int64_t &sum_i,
+                     int64_t &sum_q) {
   int q = 0;
   while ((m >> (q + 1)) != 0) ++q;
   const int64_t a_i = r.i >> 1, a_q = r.q >> 1;
   const int64_t b_i = w_i >> (q + 2), b_q = w_q >> (q + 2);
+
+  // Pass the bin when max + min / 2 of the reference reaches the gate
+  const int64_t mag_i = b_i < 0 ? -b_i : b_i, mag_q = b_q < 0 ? -b_q : b_q;
+  const int64_t estimate = std::max(mag_i + (mag_q >> 1), mag_q + (mag_i >> 1));
+  if (estimate < int64_t(gate)) return false;
   sum_i += a_i * b_i + a_q * b_q;
   sum_q += a_q * b_i - a_i * b_q;
+  return true;
 }
 
 int16_t coherent_cordic(int64_t sum_i, int64_t sum_q) {
   static const int64_t angles[16] = {8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1, 1, 0};
   const int64_t high = (int64_t(1) << 22) - 1, low = -(int64_t(1) << 22);
-  int n = 0;
-  while ((sum_i >> n) > high || (sum_i >> n) < low || (sum_q >> n) > high || (sum_q >> n) < low) ++n;
-  int64_t x = sum_i >> n, y = sum_q >> n, z = 0;
+  auto scaled = [](int64_t value, int n) { return n < 0 ? value * (int64_t(1) << -n) : value >> n; };
+  int n = -22;
+  while (scaled(sum_i, n) > high || scaled(sum_i, n) < low || scaled(sum_q, n) > high || scaled(sum_q, n) < low) ++n;
+  int64_t x = scaled(sum_i, n), y = scaled(sum_q, n), z = 0;
   if (x < 0) {
     x = -x;
     y = -y;

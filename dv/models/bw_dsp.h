@@ -64,7 +64,8 @@ void coherent_phasor(uint32_t theta, int32_t &c, int32_t &sn);
 Sample coherent_rotate(const Sample &x, int32_t c, int32_t sn);
 
 // Phase detector product of a rotated bin and the accumulator of m observations, added to the sums
-void coherent_detect(const Sample &r, int32_t w_i, int32_t w_q, uint32_t m, int64_t &sum_i, int64_t &sum_q);
+bool coherent_detect(const Sample &r, int32_t w_i, int32_t w_q, uint32_t m, uint32_t gate, int64_t &sum_i,
+                     int64_t &sum_q);
 
 // Angle of the detector sums by the vectoring CORDIC, in 2^-16 turn
 int16_t coherent_cordic(int64_t sum_i, int64_t sum_q);

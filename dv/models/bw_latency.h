@@ -62,8 +62,15 @@ constexpr long kPdap = kPowerStream;
 constexpr long kReleaseFirst = kPowerStream + 1;
 constexpr long kReleaseLast = kPowerStream + 200 + 1;
 
-// A unit event reaches IRQ_STATUS at the end of its own clock or of one of the next kIrqSlack clocks,
-// because the interrupt subsection gives no clock for it
+// An interrupt whose cause is seen at the ports sets its bit at the end of a fixed clock after the cause
+// in clock t: SLIP, CANCEL and TABLE_FULL at the end of t + 1, DMA_ERROR at the end of t + 2 after the
+// error response's handshake, COMMIT_APPLIED and WINDOW_REFUSED at the end of t itself
+constexpr long kIrqFramer = 1;
+constexpr long kIrqDmaError = 2;
+
+// LANE_MASKED, IFFT_SATURATION, EPOCH_DRAINED, EXCISE_OVER and COH_UNLOCK have no clock in the
+// specification, so their events may reach IRQ_STATUS at the end of their own clock or of one of
+// the next kIrqSlack clocks
 constexpr long kIrqSlack = 3;
 
 }  // namespace latency

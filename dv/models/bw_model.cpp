@@ -23,6 +23,7 @@ constexpr uint32_t kWinStart = 0x140, kDetCtrl = 0x144, kDetThresh = 0x148, kSna
 constexpr uint32_t kPathCount = 0x154, kEpochCount = 0x158, kPdapSat = 0x15c;
 constexpr uint32_t kCohCtrl = 0x180, kCohSeed = 0x184, kCohLoop = 0x188, kCohLock = 0x18c, kCohFreq = 0x190;
 constexpr uint32_t kCohPhase = 0x194, kCohError = 0x198, kCohStatus = 0x19c, kCohBlocks = 0x1a0;
+constexpr uint32_t kCohGate = 0x1b4, kCohLoopLocked = 0x1b8;
 constexpr uint32_t kTriggers = 0x300, kLastPeriod = 0x31c;
 constexpr uint32_t kLanePower = 0x400, kSlotFloor = 0x500, kCodebook = 0x8000;
 }  // namespace reg
@@ -78,6 +79,8 @@ void Model::irq_at(int bit, long clock, long early, bool certain) {
   irq_events.push_back({bit, clock - early, clock + latency::kIrqSlack, clock - early, clock + latency::kIrqSlack,
                         certain});
 }
+
+void Model::irq_exact(int bit, long clock) { irq_events.push_back({bit, clock, clock, clock, clock, true}); }
 
 void Model::irq_run(int bit, long first, long last, bool certain) {
   irq_events.push_back({bit, first, first + latency::kIrqSlack, last, last + latency::kIrqSlack, certain});
@@ -149,7 +152,7 @@ void Model::frame_periods() {
       applied = shadow;
       if (applied.win_start + 1024 > (1u << log2n)) {
         applied.win_start = old_window;
-        irq_events.push_back({8, clock, clock, clock, clock, true});
+        irq_exact(8, clock);
       }
       commit_cycle = -1;
       step = 0;
@@ -158,7 +161,7 @@ void Model::frame_periods() {
       coherent_locks_.push_back({clock, applied.coh_lock});
 
       // bw_csr applies the commit and sets its bits itself, with no unit latency
-      irq_events.push_back({7, clock, clock, clock, clock, true});
+      irq_exact(7, clock);
       epoch_lengths_.push_back({clock, applied.epoch_len});
       tone_controls_.push_back({clock + 1, applied.tone_ctrl});
     } else if (!periods_.empty()) {
@@ -219,7 +222,7 @@ void Model::frame_periods() {
   auto refuse = [&](long clock) {
     ++counters_[2];
     ++counters_[6];
-    irq_at(2, clock);
+    irq_exact(2, clock + latency::kIrqFramer);
     locked = false;
     relock_is_slip = true;
     if (show_table) notes += "table: trigger refused in clock " + std::to_string(clock) + "\n";
@@ -236,7 +239,7 @@ void Model::frame_periods() {
       return;
     }
     ++counters_[4];
-    irq_at(0, clock);
+    irq_exact(0, clock + latency::kIrqFramer);
     for (auto &period : periods_)
       if (fft_post(period) > clock - 1) period.slip_mark = true;
     open_period(clock, true, stamp, true);
@@ -302,6 +305,8 @@ void Model::frame_periods() {
         case reg::kCohSeed: shadow.coh_seed = d; break;
         case reg::kCohLoop: shadow.coh_loop = d & 0x1f1f; break;
         case reg::kCohLock: shadow.coh_lock = d & 0xffffff; break;
+        case reg::kCohGate: shadow.coh_gate = d & 0xffff; break;
+        case reg::kCohLoopLocked: shadow.coh_loop_locked = d & 0x11f1f; break;
         default:
           if (a >= reg::kSched && a < reg::kSched + 32) {
             // Entries of slots beyond the build read as zero
@@ -320,12 +325,12 @@ void Model::frame_periods() {
       applied = shadow;
       if (applied.win_start + 1024 > (1u << log2n)) {
         applied.win_start = old_window;
-        irq_events.push_back({8, t, t, t, t, true});
+        irq_exact(8, t);
       }
       commit_cycle = -1;
       commit_clocks.push_back(t);
       coherent_locks_.push_back({t, applied.coh_lock});
-      irq_events.push_back({7, t, t, t, t, true});
+      irq_exact(7, t);
       epoch_lengths_.push_back({t, applied.epoch_len});
       tone_controls_.push_back({t, applied.tone_ctrl});
       dc_shifts_.push_back({t, applied.dc_shift});
@@ -346,7 +351,7 @@ void Model::frame_periods() {
           if (!periods_[running].triggered) {
             periods_[running].cancelled = true;
             ++counters_[5];
-            irq_at(1, t);
+            irq_exact(1, t + latency::kIrqFramer);
           }
         }
         if (early_pending) ++counters_[2];
@@ -389,7 +394,7 @@ void Model::frame_periods() {
         // The cancel comes first, and a trigger in its clock relocks as a slip
         periods_[running].cancelled = true;
         ++counters_[5];
-        irq_at(1, t);
+        irq_exact(1, t + latency::kIrqFramer);
         running = -1;
         locked = false;
         relock_is_slip = true;
@@ -1252,8 +1257,10 @@ void Model::coherent() {
     const int mode = ((ctrl >> 8) & 3) == 3 ? 0 : int((ctrl >> 8) & 3);
 
     // An error whose final clock can fall on either side of this window start leaves the lock in doubt
+    counts.lock_doubt_at_start = false;
     for (size_t e = next_final; e < errors.size(); ++e)
-      if (errors[e].tracking && errors[e].final_lo < start && errors[e].final_hi >= start) counts.lock_doubt = true;
+      if (errors[e].tracking && errors[e].final_lo < start && errors[e].final_hi >= start)
+        counts.lock_doubt = counts.lock_doubt_at_start = true;
     finish_errors(start);
     schedule_until(start);
 
@@ -1264,7 +1271,18 @@ void Model::coherent() {
     for (const auto &error : errors)
       if (error.window + 2 == window_index && !error.discarded) due = &error;
     const bool first_tracking = mode == 2 && previous_mode != 2;
-    const uint32_t loop = period.cfg.coh_loop;
+
+    // Take the locked pair of shifts when it is enabled and the errors final before this window start left
+    // the tracker locked
+    const uint32_t locked_loop = period.cfg.coh_loop_locked;
+    const bool narrow = mode == 2 && ((locked_loop >> 16) & 1) && locked;
+    if (mode == 2 && ((locked_loop >> 16) & 1) && counts.lock_doubt_at_start &&
+        (locked_loop & 0x1f1f) != (period.cfg.coh_loop & 0x1f1f)) {
+      ++counts.guesses;
+      notes += "coherent: the lock state at the window start of period " + std::to_string(period.number) +
+               " picks the loop shifts, and an error's final clock leaves it open\n";
+    }
+    const uint32_t loop = narrow ? locked_loop : period.cfg.coh_loop;
     coherent_advance(tracker, mode, first_tracking, due != nullptr, due ? due->value : 0, period.cfg.coh_seed,
                      int(loop & 31), int((loop >> 8) & 31));
     previous_mode = mode;
@@ -1289,6 +1307,7 @@ void Model::coherent() {
     const bool invalid = period.invalid() || !period.triggered;
     int64_t detect_i = 0, detect_q = 0;
     bool contribution = false;
+    const uint32_t gate = period.cfg.coh_gate & 0xffff;
     if ((ctrl & 1) && !invalid && !period.window.empty()) {
       for (int slot = 0; slot < world_.slots; ++slot) {
         const uint8_t entry = period.sweep[slot];
@@ -1346,11 +1365,11 @@ void Model::coherent() {
         const bool first = direction.count == 0;
         for (int j = 0; j < 1024; ++j) {
           const Sample r = coherent_rotate(period.window[slot][j], c, sn);
-          if (reference) coherent_detect(r, direction.sum_i[j], direction.sum_q[j], held, detect_i, detect_q);
+          if (reference && coherent_detect(r, direction.sum_i[j], direction.sum_q[j], held, gate, detect_i, detect_q))
+            contribution = true;
           direction.sum_i[j] = int32_t(sign_extend(uint64_t(int64_t(first ? 0 : direction.sum_i[j]) + r.i), 25));
           direction.sum_q[j] = int32_t(sign_extend(uint64_t(int64_t(first ? 0 : direction.sum_q[j]) + r.q), 25));
         }
-        contribution = contribution || reference;
         direction.reference = true;
         ++counts.observed;
         if (++direction.count < (1u << direction.k)) continue;

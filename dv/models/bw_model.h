@@ -46,6 +46,8 @@ struct PeriodConfig {
   uint32_t coh_seed = 0;
   uint32_t coh_loop = 2 | (3 << 8);
   uint32_t coh_lock = 546 | (8 << 16);
+  uint32_t coh_gate = 0;
+  uint32_t coh_loop_locked = 2 | (3 << 8);
 };
 
 enum PeriodClass { kValid, kInvalid, kPaused, kUncounted };
@@ -181,6 +183,7 @@ class Model {
     uint32_t observations = 0, blocks = 0, observed = 0, skipped = 0, aborted = 0, records = 0, open = 0;
     int guesses = 0;       // skip decisions that neither the ring nor the clocks decide
     bool lock_doubt = false;
+    bool lock_doubt_at_start = false;  // the lock state at the latest window start is open
   } coherent_counts;
 
  private:
@@ -205,6 +208,7 @@ class Model {
   void coherent();
   void finish_registers();
   void irq_at(int bit, long clock, long early = 0, bool certain = true);
+  void irq_exact(int bit, long clock);
   void irq_run(int bit, long first, long last, bool certain);
 
   const World &world_;

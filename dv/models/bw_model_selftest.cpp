@@ -231,32 +231,44 @@ static void test_coherent() {
 
   // Phase detector products, with the shift of the accumulator by its observation count
   int64_t detect_i = 0, detect_q = 0;
-  coherent_detect({1000, -2000}, 4000, 8000, 3, detect_i, detect_q);
+  coherent_detect({1000, -2000}, 4000, 8000, 3, 0, detect_i, detect_q);
   expect(detect_i, -750000, "detector I");
   expect(detect_q, -1000000, "detector Q");
   detect_i = detect_q = 0;
-  coherent_detect({-3, 5}, -7, 9, 1, detect_i, detect_q);
+  coherent_detect({-3, 5}, -7, 9, 1, 0, detect_i, detect_q);
   expect(detect_i, 8, "detector I of small values");
   expect(detect_q, 0, "detector Q of small values");
   detect_i = detect_q = 0;
-  coherent_detect({46342, -46342}, -11863552, 11863552, 256, detect_i, detect_q);
+  coherent_detect({46342, -46342}, -11863552, 11863552, 256, 0, detect_i, detect_q);
   expect(detect_i, -536895241, "detector I at K = 256");
   expect(detect_q, 23171, "detector Q at K = 256");
 
-  // CORDIC, including the half-turn start, the normalization and the precision of tiny sums
+  // Gate on max + min / 2 of the reference: b = (500, 1000) gives 1,250, and b = (-3, 2) gives 4
+  detect_i = detect_q = 0;
+  expect(coherent_detect({1000, -2000}, 4000, 8000, 3, 1250, detect_i, detect_q), true, "gate at its threshold");
+  expect(detect_i, -750000, "detector I through the gate");
+  expect(coherent_detect({1000, -2000}, 4000, 8000, 3, 1251, detect_i, detect_q), false, "gate above the reference");
+  expect(detect_i, -750000, "detector I of a gated bin");
+  expect(coherent_detect({5, 5}, -12, 8, 1, 4, detect_i, detect_q), true, "gate of a small reference");
+  expect(coherent_detect({5, 5}, -12, 8, 1, 5, detect_i, detect_q), false, "gate just above a small reference");
+
+  // CORDIC, including the half-turn start and the normalization of small sums up and large sums down
   const struct {
     int64_t sum_i, sum_q;
     int16_t angle;
-  } angles[] = {{1000, 0, 12},
-                {0, 1000, 16392},
-                {-1000, 0, -32756},
-                {0, -1000, -16372},
-                {1000, 1000, 8188},
+  } angles[] = {{1000, 0, 0},
+                {0, 1000, 16384},
+                {-1000, 0, -32768},
+                {0, -1000, -16384},
+                {1000, 1000, 8190},
                 {int64_t(1) << 40, -(int64_t(1) << 40), -8194},
-                {-3, 4, 22290},
+                {-3, 4, 23096},
                 {123456789012ll, 98765432109ll, 7038},
                 {-5000000, -1, -32768},
-                {7, -100000000000ll, -16384}};
+                {7, -100000000000ll, -16384},
+                {1, 0, 0},
+                {0, 0, 18182},
+                {2097151, -2097152, -8190}};
   for (const auto &row : angles) expect(coherent_cordic(row.sum_i, row.sum_q), row.angle, "CORDIC angle");
 
   // Tracker updates in every mode

@@ -265,12 +265,16 @@ module bw_tb #(
     file = $fopen(path, "w");
     if (file == 0) $fatal(1, "FAIL: cannot write %s", path);
     for (int period = 1; period <= periods; period++) begin
-      bit [31:0] error, status, frequency;
+      bit [31:0] error, status, frequency, phase;
+      longint read_cycle;
       wait_stream(bw_period_start(period) + offset);
+      read_cycle = cycle;
       host.read(COH_ERROR, error);
       host.read(COH_STATUS, status);
       host.read(COH_FREQ, frequency);
-      $fdisplay(file, "%0d %0d %0d %0d", period, $signed(error), status[0], $signed(frequency));
+      host.read(COH_PHASE, phase);
+      $fdisplay(file, "%0d %0d %0d %0d %0d %0d %0d", period, $signed(error), status[0], $signed(frequency), phase,
+                read_cycle, cycle);
       if (period % 8 == 0)
         $display("[coh] period %0d: error %0d, locked %0d, frequency %0d", period, $signed(error), status[0],
                  $signed(frequency));

@@ -7,6 +7,7 @@ package bw_tb_pkg;
   // Reset values of the coherent loop and lock settings
   localparam bit [31:0] COH_LOOP_RESET = 32'h0000_0302;
   localparam bit [31:0] COH_LOCK_RESET = 32'h0008_0222;
+  localparam bit [31:0] COH_LOOP_LOCKED_RESET = 32'h0000_0302;
 
   // Harness
   import "DPI-C" function int bw_world_init(
@@ -328,6 +329,7 @@ package bw_tb_pkg;
           bw_regmap_check("COH_STATUS", COH_STATUS) + bw_regmap_check("COH_BLOCKS", COH_BLOCKS) +
           bw_regmap_check("COH_OBSERVED", COH_OBSERVED) + bw_regmap_check("COH_SKIPPED", COH_SKIPPED) +
           bw_regmap_check("COH_ABORTED", COH_ABORTED) + bw_regmap_check("COH_WRITTEN", COH_WRITTEN) +
+          bw_regmap_check("COH_GATE", COH_GATE) + bw_regmap_check("COH_LOOP_LOCKED", COH_LOOP_LOCKED) +
           bw_regmap_check("COH_RING", COH_RING);
       if (errors != 0) fail($sformatf("%0d testbench register addresses differ from the header", errors));
     endfunction
@@ -388,6 +390,8 @@ package bw_tb_pkg;
       expect_value(COH_LOCK, COH_LOCK_RESET, "COH_LOCK");
       for (bit [15:0] address = COH_FREQ; address <= COH_WRITTEN; address += 4)
         expect_value(address, 0, "coherent status or counter");
+      expect_value(COH_GATE, 0, "COH_GATE");
+      expect_value(COH_LOOP_LOCKED, COH_LOOP_LOCKED_RESET, "COH_LOOP_LOCKED");
       expect_value(ring_register(CHANNEL_COHERENT, RING_BASE_LO), 0, "RING_BASE_LO of channel 3");
       expect_value(ring_register(CHANNEL_COHERENT, RING_SIZE), 0, "RING_SIZE of channel 3");
 
@@ -600,6 +604,8 @@ package bw_tb_pkg;
         write(COH_SEED, bw_scn_int("coh_seed", 0, 0));
         write(COH_LOOP, bw_scn_int("coh_loop", 0, int'(COH_LOOP_RESET)));
         write(COH_LOCK, bw_scn_int("coh_lock", 0, int'(COH_LOCK_RESET)));
+        write(COH_GATE, bw_scn_int("coh_gate", 0, 0));
+        write(COH_LOOP_LOCKED, bw_scn_int("coh_loop_locked", 0, int'(COH_LOOP_LOCKED_RESET)));
         write(COH_CTRL, bw_scn_int("coh_ctrl", 0, 0));
       end
 

@@ -69,6 +69,8 @@ package bw_tb_regs_pkg;
   localparam bit [15:0] COH_SKIPPED = 16'h1A8;
   localparam bit [15:0] COH_ABORTED = 16'h1AC;
   localparam bit [15:0] COH_WRITTEN = 16'h1B0;
+  localparam bit [15:0] COH_GATE = 16'h1B4;
+  localparam bit [15:0] COH_LOOP_LOCKED = 16'h1B8;
 
   // Record rings, one block per channel, with channel 3 past DMA_ERROR
   localparam bit [15:0] RING = 16'h200;
@@ -136,6 +138,10 @@ package bw_tb_regs_pkg;
   localparam int COH_LOCK_THRESHOLD = 0;
   localparam int COH_LOCK_COUNT = 16;
   localparam int COH_STATUS_LOCKED = 0;
+  localparam int COH_GATE_THRESHOLD = 0;
+  localparam int COH_LOOP_LOCKED_KP = 0;
+  localparam int COH_LOOP_LOCKED_KI = 8;
+  localparam int COH_LOOP_LOCKED_ENABLE = 16;
 
   localparam bit [31:0] ID_VALUE = 32'h4257_0001;
   localparam bit [1:0] RESP_OKAY = 2'b00;
