@@ -108,7 +108,7 @@ TOP_CORNER_NAMES := dropout_last trigger_early trigger_early_slip swap_root tone
 	saturation reset_mid backpressure slverr decerr table_full snapshot_slip reset_scale ingress_commit \
 	disable_dc disable_tone \
 	commit_edge trigger_edges drain_error_restart path_error_drain irq_clear reset_drain bank_refused \
-	dropout_masked ring_full enable_edges errors_all epoch_commands commit_every table_full_commit \
+	dropout_masked ring_full enable_edges errors_all epoch_commands commit_every table_full_commit irq_clocks \
 	enable_trigger restart_error write_edges recip_edge bank_swap_disabled
 TOP_CORNERS := $(addprefix test-top-corner-,$(TOP_CORNER_NAMES))
 
@@ -171,7 +171,8 @@ test-top-coh-c3_epoch_drain:
 # Targets measured by the coherent float chain and the tracker reads
 TOP_COH_TARGETS := test-top-coh-throughput-4k test-top-coh-accuracy-4k test-top-coh-latency-4k test-top-coh-gain \
 	test-top-coh-lock-5k-neg test-top-coh-lock-5k-pos test-top-coh-lock-2k-1k test-top-coh-c5-k1 \
-	test-top-coh-lock-window-snr10
+	test-top-coh-lock-window-snr10 test-top-coh-lock-window-snr10-5k-neg test-top-coh-lock-window-snr10-5k-pos \
+	test-top-coh-gain-window-snr10
 
 test-top-coh-throughput-4k:
 	$(call run_test,top_coh_throughput_4k,$(TOP_STEPS) "$(call top_sim,coh_throughput_4k,full,coh_throughput_4k,32)" \
@@ -193,11 +194,29 @@ test-top-coh-lock-5k-neg test-top-coh-lock-5k-pos: test-top-coh-lock-5k-%:
 	$(call run_test,top_coh_lock_5k_$*,$(TOP_STEPS) "$(call top_sim,coh_lock_5k_$*,full,coh_lock_5k_$*,36)" \
 		"$(call coh_chain,coh_lock_5k_$*,coh_lock_5k_$*,--lock 32 3)")
 
-# The path 10 dB above the noise of one period's window, rather than per element
-test-top-coh-lock-2k-1k test-top-coh-c5-k1 test-top-coh-lock-window-snr10: test-top-coh-%:
+test-top-coh-lock-2k-1k test-top-coh-c5-k1: test-top-coh-%:
 	$(call run_test,top_coh_$(subst -,_,$*),$(TOP_STEPS) \
 		"$(call top_sim,coh_$(subst -,_,$*),reduced,coh_$(subst -,_,$*),37)" \
 		"$(call coh_chain,coh_$(subst -,_,$*),coh_$(subst -,_,$*),--lock 32 3)")
+
+# The path 10 dB above the mean noise of one period's window. The detector's error of a single window is
+# far noisier than the tracker at that SNR, so the residual is the tracker phase against the carrier's.
+WINDOW_SNR := --window-snr 10 1
+
+test-top-coh-lock-window-snr10:
+	$(call run_test,top_coh_lock_window_snr10,$(TOP_STEPS) \
+		"$(call top_sim,coh_lock_window_snr10,reduced,coh_lock_window_snr10,37)" \
+		"$(call coh_chain,coh_lock_window_snr10,coh_lock_window_snr10,$(WINDOW_SNR) --lock 32 3 --residual phase)")
+
+test-top-coh-lock-window-snr10-5k-neg test-top-coh-lock-window-snr10-5k-pos: test-top-coh-lock-window-snr10-5k-%:
+	$(call run_test,top_coh_lock_window_snr10_5k_$*,$(TOP_STEPS) \
+		"$(call top_sim,coh_lock_window_snr10_5k_$*,full,coh_lock_window_snr10_5k_$*,36)" \
+		"$(call coh_chain,coh_lock_window_snr10_5k_$*,coh_lock_window_snr10_5k_$*,$(WINDOW_SNR) --lock 32 3 --residual phase)")
+
+test-top-coh-gain-window-snr10:
+	$(call run_test,top_coh_gain_window_snr10,$(TOP_STEPS) \
+		"$(call top_sim,coh_gain_window_snr10,reduced,coh_gain_window_snr10,35)" \
+		"$(call coh_chain,coh_gain_window_snr10,coh_gain_window_snr10,$(WINDOW_SNR) --gain 11)")
 
 # Drawn scenarios with coherent averaging on top, reduced build
 TOP_RANDOM_COH_SEEDS := 1 2 3 4 5 6 8 9 10 12

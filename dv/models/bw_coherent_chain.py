@@ -62,9 +62,11 @@ def observes(period, record):
     return bool(period["valid"]) and bool(entry & 4) and 16 * (entry & 3) + record["slot"] == record["direction"]
 
 
-def peak_to_tail(window):
+def peak_to_tail(window, path_bin=None):
+    """Power of the strongest bin, or of the path's bin where it is known, and the mean power of the tail."""
     power = np.abs(window) ** 2
-    return float(np.max(power)), float(np.mean(power[-TAIL_BINS:]))
+    peak = np.max(power) if path_bin is None else power[path_bin]
+    return float(peak), float(np.mean(power[-TAIL_BINS:]))
 
 
 def windows_of_run(run, meta):
@@ -125,10 +127,10 @@ def check_accuracy(run, meta, records, cfo, min_db):
     return failures, {"coh_accuracy_db": worst, "coh_records": compared}
 
 
-def snapshot_ratios(run, meta, first_period):
-    """Strongest-path power and tail power of each single-period snapshot, by direction."""
+def snapshot_windows(run, meta, first_period):
+    """Single-period snapshots of the valid periods from a period on, by direction."""
     snapshots = np.fromfile(run / "chain_snapshots.bin", dtype=np.uint32).reshape(-1, 1024)
-    ratios = {}
+    windows = {}
     for period in meta["periods"]:
         if not period["valid"] or period["number"] < first_period:
             continue
@@ -136,8 +138,39 @@ def snapshot_ratios(run, meta, first_period):
             words = snapshots[period["snap_offset"] + index]
             window = (words & 0xFFFF).astype(np.int16) + 1j * (words >> 16).astype(np.int16)
             direction = 16 * (period["sweep"][slot] & 3) + slot
-            ratios.setdefault(direction, []).append(peak_to_tail(window))
-    return ratios
+            windows.setdefault(direction, []).append(window)
+    return windows
+
+
+def snapshot_ratios(run, meta, first_period, path_bins=None):
+    """Peak power and tail power of each single-period snapshot, by direction, with the peak taken at the path's
+    bin for the directions that path_bins gives."""
+    bins = path_bins or {}
+    return {direction: [peak_to_tail(window, bins.get(direction)) for window in windows]
+            for direction, windows in snapshot_windows(run, meta, first_period).items()}
+
+
+def check_window_snr(run, meta, target_db, tolerance_db):
+    """Path power over the mean noise of one period's window, in the direction with the strongest path. The
+    path's bin is the strongest of the snapshots' mean power, its power is that bin's mean power less the mean
+    noise, and the mean noise is the mean power of the tail bins."""
+    windows = snapshot_windows(run, meta, 0)
+    if not windows:
+        print("[coh-chain] FAIL no single-period snapshot to measure the window SNR")
+        return 1, {}
+    profiles = {direction: np.mean(np.abs(np.array(found)) ** 2, axis=0) for direction, found in windows.items()}
+    direction = max(profiles, key=lambda d: float(np.max(profiles[d])))
+    profile = profiles[direction]
+    path_bin = int(np.argmax(profile))
+    noise = float(np.mean(profile[-TAIL_BINS:]))
+    path = float(profile[path_bin]) - noise
+    snr = 10 * math.log10(max(path, 1e-30) / noise)
+    print(f"[coh-chain] window SNR {snr:.2f} dB in direction {direction}, path in bin {path_bin}, "
+          f"{len(windows[direction])} snapshots (scenario states {target_db} +/- {tolerance_db} dB)")
+    if abs(snr - target_db) > tolerance_db:
+        print(f"[coh-chain] FAIL window SNR {snr:.2f} dB is not within {tolerance_db} dB of {target_db} dB")
+        return 1, {"window_snr_db": snr}
+    return 0, {"window_snr_db": snr}
 
 
 def ratio_db(pairs):
@@ -148,14 +181,28 @@ def check_gain(run, meta, records, min_gain_db, cfo=None):
     """Strongest path over the tail noise in the locked records of the strongest direction, against the same
     ratio in that direction's single-period snapshots. Peaks and tails are each averaged before the ratio."""
     locked = [r for r in records if r["locked"] and r["type"] == 4]
+
+    # With the tracker read every period, keep the blocks that start after the first locked read
+    watch = read_watch(run)
+    if watch:
+        lock = next((row[0] for row in watch if row[2]), None)
+        locked = [r for r in locked if lock is not None and r["first"] > lock]
+        print(f"[coh-chain] tracker locked in period {lock}, {len(locked)} locked records start after it")
     if not locked:
         print("[coh-chain] FAIL no record of a locked tracker")
         return 1, {}
     first = min(r["first"] for r in locked)
-    snapshots = snapshot_ratios(run, meta, first)
+
+    # Take the path's bin from the summed records of each direction, where the path stands clear of the noise
+    path_bins = {}
+    for record in locked:
+        path_bins[record["direction"]] = path_bins.get(record["direction"], 0) + np.abs(record["values"]) ** 2
+    path_bins = {direction: int(np.argmax(power)) for direction, power in path_bins.items()}
+    snapshots = snapshot_ratios(run, meta, first, path_bins)
     by_direction = {}
     for record in locked:
-        by_direction.setdefault(record["direction"], []).append(peak_to_tail(record["values"]))
+        by_direction.setdefault(record["direction"], []).append(
+            peak_to_tail(record["values"], path_bins[record["direction"]]))
     common = [d for d in by_direction if d in snapshots]
     if not common:
         print("[coh-chain] FAIL no single-period snapshot of a direction with locked records")
@@ -170,8 +217,8 @@ def check_gain(run, meta, records, min_gain_db, cfo=None):
     gain = averaged - single
     k = max(r["k"] for r in locked)
     print(f"[coh-chain] coherent gain {gain:.2f} dB in direction {strongest} (target {min_gain_db} dB, ideal "
-          f"{10 * math.log10(1 << k):.2f} dB), strongest path {single:.2f} dB over the tail noise in one period "
-          f"and {averaged:.2f} dB in the records")
+          f"{10 * math.log10(1 << k):.2f} dB), strongest path in bin {path_bins[strongest]} {single:.2f} dB over "
+          f"the tail noise in one period and {averaged:.2f} dB in the records")
 
     # The float64 average of the same observations shows what the channel itself allows
     if cfo is not None:
@@ -182,7 +229,7 @@ def check_gain(run, meta, records, min_gain_db, cfo=None):
             chosen = [index_of[n] for n in range(record["first"], record["last"] + 1)
                       if n in index_of and observes(meta["periods"][index_of[n]], record)]
             total = sum(windows[i][record["slot"]] * np.exp(-2j * math.pi * cfo * (i + 1)) for i in chosen)
-            pairs.append(peak_to_tail(total / max(len(chosen), 1)))
+            pairs.append(peak_to_tail(total / max(len(chosen), 1), path_bins[strongest]))
         print(f"[coh-chain] float64 average of the same observations: {ratio_db(pairs) - single:.2f} dB over the "
               f"block's single periods")
     if gain < min_gain_db:
@@ -191,35 +238,86 @@ def check_gain(run, meta, records, min_gain_db, cfo=None):
     return 0, {"coh_gain_db": gain, "single_snr_db": single, "record_snr_db": averaged}
 
 
-def check_lock(run, meta, lock_limit, residual_limit):
-    """Period of lock from the per-period reads of COH_STATUS, then the rms of COH_ERROR after it."""
-    rows = [[int(word) for word in line.split()] for line in (run / "coh_watch.txt").read_text().splitlines()]
+def read_watch(run):
+    """Reads of the tracker once a period: period, error, lock bit, frequency, phase and the clocks around the
+    reads. An empty list without the file."""
+    path = run / "coh_watch.txt"
+    if not path.exists():
+        return []
+    return [[int(word) for word in line.split()] for line in path.read_text().splitlines() if line.strip()]
+
+
+def tracker_phase_errors(watch, meta, cfo):
+    """Phase of the tracker against the channel's carrier phase at each read, in turns. A read follows the
+    latest window start before it, and the i-th window start since reset carries i + 1 periods of the offset.
+    None when a read lies too close to a window start to tell which one it follows."""
+    starts = [period["window_start"] for period in meta["periods"]]
+    errors = {}
+    for row in watch:
+        period, phase, first_clock, last_clock = row[0], row[4], row[5], row[6]
+        index = sum(1 for start in starts if start + 8 < first_clock) - 1
+        if index < 0:
+            continue
+        if index + 1 < len(starts) and starts[index + 1] <= last_clock:
+            print(f"[coh-chain] FAIL the read of period {period} meets the window start in clock {starts[index + 1]}")
+            return None
+        offset = phase / 2.0 ** 32 - cfo * (index + 1)
+        errors[period] = offset - math.floor(offset + 0.5)
+    return errors
+
+
+def check_lock(run, meta, lock_limit, residual_limit, cfo, measure):
+    """Period of lock from the per-period reads of COH_STATUS, then the residual phase error after it. The
+    residual is the rms of COH_ERROR, or with measure 'phase' the rms of the tracker phase against the
+    channel's carrier phase, less its mean."""
+    rows = read_watch(run)
     failures = 0
-    lock = next((period for period, _error, locked, _frequency in rows if locked), None)
+    lock = next((row[0] for row in rows if row[2]), None)
     if lock is None:
         print(f"[coh-chain] FAIL the tracker never locked in {len(rows)} periods")
         return 1, {}
-    after = [error for period, error, _locked, _frequency in rows if period > lock]
-    residual = math.sqrt(np.mean(np.square(np.array(after, dtype=float) * 360.0 / 65536.0))) if after else math.inf
-    lost = [period for period, _error, locked, _frequency in rows if period > lock and not locked]
+    after = [row[1] for row in rows if row[0] > lock]
+    detector = math.sqrt(np.mean(np.square(np.array(after, dtype=float) * 360.0 / 65536.0))) if after else math.inf
+    lost = [row[0] for row in rows if row[0] > lock and not row[2]]
     frequency = rows[-1][3] / 2.0 ** 32
     print(f"[coh-chain] tracker locked in period {lock} (target {lock_limit}), final frequency {frequency:.6f} turns "
-          f"per window")
-    print(f"[coh-chain] residual phase error {residual:.2f} deg rms over {len(after)} periods after lock "
-          f"(target {residual_limit} deg)")
+          f"per window (channel {cfo:.6f})")
+    print(f"[coh-chain] COH_ERROR {detector:.2f} deg rms over {len(after)} periods after lock")
+
+    # Remove the constant phase, which the path and the seed set, by the circular mean
+    tracker = math.inf
+    errors = tracker_phase_errors(rows, meta, cfo) if len(rows[0]) >= 7 else {}
+    if errors is None:
+        failures += 1
+        errors = {}
+    settled = np.array([error for period, error in errors.items() if period > lock])
+    if len(settled):
+        mean = math.atan2(np.mean(np.sin(2 * math.pi * settled)), np.mean(np.cos(2 * math.pi * settled)))
+        centred = settled - mean / (2 * math.pi)
+        centred -= np.floor(centred + 0.5)
+        tracker = math.sqrt(np.mean(np.square(centred * 360.0)))
+        print(f"[coh-chain] tracker phase against the carrier {tracker:.2f} deg rms over {len(settled)} periods "
+              f"after lock, about a mean of {math.degrees(mean):+.1f} deg")
+    residual = tracker if measure == "phase" else detector
+    print(f"[coh-chain] residual phase error {residual:.2f} deg rms ({'tracker phase' if measure == 'phase' else 'COH_ERROR'}, "
+          f"target {residual_limit} deg)")
     for direction, pairs in sorted(snapshot_ratios(run, meta, 0).items()):
         print(f"[coh-chain] direction {direction}: strongest path {ratio_db(pairs):.1f} dB over the tail noise "
               f"in one period ({len(pairs)} snapshots)")
     if lock > lock_limit:
         print(f"[coh-chain] FAIL lock in period {lock}, later than {lock_limit}")
         failures += 1
-    if len(after) < 8 or residual >= residual_limit:
-        print(f"[coh-chain] FAIL residual {residual:.2f} deg rms over {len(after)} periods")
+    count = len(settled) if measure == "phase" else len(after)
+    if count < 8 or residual >= residual_limit:
+        print(f"[coh-chain] FAIL residual {residual:.2f} deg rms over {count} periods")
         failures += 1
     if lost:
         print(f"[coh-chain] FAIL the tracker lost lock in periods {lost[:8]}")
         failures += 1
-    return failures, {"lock_period": lock, "residual_deg": residual}
+    figures = {"lock_period": lock, "residual_deg": residual, "coh_error_deg": detector}
+    if math.isfinite(tracker):
+        figures["tracker_phase_deg"] = tracker
+    return failures, figures
 
 
 def check_latency(run, meta, limit):
@@ -260,6 +358,10 @@ def main():
     parser.add_argument("--gain", type=float, help="least coherent gain in dB")
     parser.add_argument("--lock", nargs=2, type=float, metavar=("PERIODS", "DEGREES"),
                         help="latest lock period and largest residual phase error in degrees rms")
+    parser.add_argument("--residual", choices=("error", "phase"), default="error",
+                        help="residual phase error from COH_ERROR or from the tracker phase against the carrier")
+    parser.add_argument("--window-snr", nargs=2, type=float, metavar=("DB", "TOLERANCE"),
+                        help="path power over the mean noise of one period's window that the scenario sets")
     parser.add_argument("--latency", type=float, help="largest record latency in periods, 0 to report it only")
     parser.add_argument("--report", help="file that receives the measured figures")
     args = parser.parse_args()
@@ -279,8 +381,13 @@ def main():
         count, found = check_gain(run, meta, records, args.gain, scenario_real(keys, "cfo", 0.0))
         failures += count
         figures.update(found)
+    if args.window_snr is not None:
+        count, found = check_window_snr(run, meta, args.window_snr[0], args.window_snr[1])
+        failures += count
+        figures.update(found)
     if args.lock is not None:
-        count, found = check_lock(run, meta, args.lock[0], args.lock[1])
+        count, found = check_lock(run, meta, args.lock[0], args.lock[1], scenario_real(keys, "cfo", 0.0),
+                                  args.residual)
         failures += count
         figures.update(found)
     if args.latency is not None:
