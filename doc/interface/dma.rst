@@ -352,7 +352,9 @@ arrives. Snapshots that were admitted earlier are not held up by a later
 window.
 
 A window normally ends with bin 1,023. It is cut when the next window's first
-bin, or the done event of its own period, arrives first. The header of every
+bin, or the done event of its own period, arrives first. A done event in the
+same clock as a bin of its own window cuts the window before that bin, which
+then counts as not arrived, even when it is bin 1,023. The header of every
 snapshot of a cut window has its short bit set. Every body beat that
 has not entered the FIFO by the clock after the cut is written as zeros, at
 one beat per clock, so the record stays whole. If the window is cut before its

@@ -93,10 +93,7 @@ module bw_dma_checker #(
     input logic [  9:0] snap_in_index,
     input logic [  2:0] snap_in_tag,
     input logic [  2:0] snap_cur_tag,
-    input logic         snap_in_done,
-    input logic [  2:0] snap_in_done_tag,
     input logic [  2:0] s_win_tag,
-    input logic [  2:0] s_win_done_tag,
     input logic [127:0] ring_admit_offset,
     input logic [127:0] ring_admit_plus,
     input logic [127:0] ring_write_offset,
@@ -805,10 +802,8 @@ module bw_dma_checker #(
     // Beats of the window being received, captured, held or written. The
     // entries are decided in the first clocks of a window, before any beat
     // is captured.
-    // A cut window holds no beat of its own, because its done event never
-    // comes with one of its bins
-    snap_ok = snap_ok && !(window_cut && snap_hold_valid && snap_hold_current) &&
-        !(snap_in_done && snap_in_valid && !snap_in_sop && (snap_in_done_tag == snap_in_tag));
+    // A cut window holds no beat of its own
+    snap_ok = snap_ok && !(window_cut && snap_hold_valid && snap_hold_current);
     if (!window_cut) begin
       snap_ok = snap_ok && (12'(snap_written) + 12'(snap_hold_valid && snap_hold_current) +
                             12'(snap_capture) <= groups);
@@ -1297,10 +1292,9 @@ module bw_dma_checker #(
   window_keeps_tag :
   assert property (@(posedge clk) rst || !(s_win_valid && !s_win_sop && (s_win_tag != port_tag)));
 
-  // A done event follows the last bin of its window
-  done_after_window :
-  assert property (@(posedge clk) rst || !(s_win_done_valid && s_win_valid && !s_win_sop &&
-                                           (s_win_done_tag == s_win_tag)));
+  // A done event with a bin of its own window cuts before that bin's beat
+  cut_captures_no_beat :
+  assert property (@(posedge clk) disable iff (rst) snap_cut && snap_window_bin |=> !snap_capture);
 
   coh_source_holds :
   assert property (@(posedge clk) disable iff (rst)
@@ -1439,10 +1433,7 @@ bind bw_dma bw_dma_checker #(
     .snap_in_index(u_snap.in_index_reg),
     .snap_in_tag(u_snap.in_tag_reg),
     .snap_cur_tag(u_snap.cur_tag_reg),
-    .snap_in_done(u_snap.in_done_valid_reg),
-    .snap_in_done_tag(u_snap.in_done_tag_reg),
     .s_win_tag(s_win_tag),
-    .s_win_done_tag(s_win_done_tag),
     .ring_admit_offset({
       g_channel[3].u_ring.admit_offset_reg,
       g_channel[2].u_ring.admit_offset_reg,

@@ -319,7 +319,9 @@ module bw_dma_snap #(
       hold_age_reg     <= 3'd0;
       hold_mask_reg    <= {ENTRIES{1'b0}};
     end else begin
-      capture_reg <= (new_window || window_bin) && (in_index_reg[2:0] == 3'd7) &&
+      // A done event that comes with bin 8k+7 of its own window cuts the
+      // window, so that beat is padded and must not be captured as well.
+      capture_reg <= (new_window || (window_bin && !cut)) && (in_index_reg[2:0] == 3'd7) &&
           (admitted_reg != {ENTRIES{1'b0}} || step_admit);
 
       if (capture_reg && !cut) begin
@@ -366,7 +368,7 @@ module bw_dma_snap #(
     end else begin
       if (cut && (admitted_reg != {ENTRIES{1'b0}})) begin
         pad_active_reg <= 1'b1;
-        pad_header_reg <= !header_done_reg;
+        pad_header_reg <= !header_done_reg && !header_now;
         pad_mask_reg   <= admitted_reg;
         pad_left_reg   <= BODY_TOTAL - written_now;
       end else if (pad_step) begin

@@ -284,11 +284,9 @@ module bw_dma_formal #(
     end
   end
 
-  // Every bin of a window carries the tag of its first bin, and a done event
-  // follows the last bin of its window, never with it
+  // Every bin of a window carries the tag of its first bin
   always_comb begin
     if (s_win_valid && !s_win_sop) assume (s_win_tag == dut.u_dma_checker.port_tag);
-    if (s_win_done_valid && s_win_valid && !s_win_sop) assume (s_win_done_tag != s_win_tag);
   end
 
   // Mark every window that was cut by the next first bin or a done event

@@ -213,6 +213,7 @@ module tb_bw_dma;
     bit          invalid;
     bit          paused;
     int          bin_count;
+    bit          cut_with_bin;
     longint      first_clock;
     longint      cut_clock;
   } window_t;
@@ -759,13 +760,13 @@ module tb_bw_dma;
       record.beats[0][`BW_REC_SLOT] = 4'(slot);
       record.beats[0][`BW_REC_DIR] = {window.sweep[slot*3+:2], 4'(slot)};
       record.beats[0][`BW_SNAP_PAUSED] = window.paused;
-      record.beats[0][SNAP_SHORT] = (window.bin_count < WIN);
+      record.beats[0][SNAP_SHORT] = (window.bin_count < WIN) || window.cut_with_bin;
       record.beats[0][`BW_SNAP_PERIOD] = 32'(window.period);
       record.beats[0][`BW_SNAP_TIMESTAMP] = window.timestamp;
       record.beats[0][`BW_SNAP_WIN_START] = window.w0;
       for (int beat = 0; beat < BODY; beat++) begin
         // A cut window keeps the beats written by the clock after the cut
-        bit kept = (window.bin_count == WIN) || ((window.bin_count > 15) &&
+        bit kept = ((window.bin_count == WIN) && !window.cut_with_bin) || ((window.bin_count > 15) &&
             (window.first_clock + 8 * beat + 17 <= window.cut_clock + 1));
         record.beats[beat+1] = '0;
         if (kept) begin
@@ -781,7 +782,7 @@ module tb_bw_dma;
 
   // Send one window of a period, cut after the given number of bins
   // Modes: 0 done one clock after the last bin, 1 done after the gap, 2 the next
-  // window follows at once and cuts this one
+  // window follows at once and cuts this one, 3 done with the last bin
   task automatic send_window(logic [19:0] snap, int bin_total, bit invalid, bit paused, int gap,
                              int mode);
     window_t window;
@@ -795,6 +796,7 @@ module tb_bw_dma;
     window.invalid   = invalid;
     window.paused    = paused;
     window.bin_count = bin_total;
+    window.cut_with_bin = (mode == 3);
     period_number++;
 
     table_cfg[tag*CFG_W+:CFG_W] = '0;
@@ -816,15 +818,26 @@ module tb_bw_dma;
       for (int slot = 0; slot < SLOTS; slot++) begin
         s_win_data[slot*32+:32] <= window_bin(window.period, slot, bin);
       end
+      if (mode == 3 && bin == bin_total - 1) begin
+        window.cut_clock    = cycle;
+        snap_window_end     = cycle;
+        s_win_done_valid    <= 1'b1;
+        s_win_done_tag      <= 3'(tag);
+        s_win_done_complete <= 1'b0;
+      end
       @(posedge clk);
     end
-    if (mode == 1 || gap > 0 || !window_follows) begin
+    if (mode == 1 || mode == 3 || gap > 0 || !window_follows) begin
       s_win_valid <= 1'b0;
       s_win_sop   <= 1'b0;
     end
 
     // A cut window ends on its done event or on the next first bin
-    if (mode == 1) begin
+    if (mode == 3) begin
+      s_win_done_valid <= 1'b0;
+      expect_window(window);
+      repeat (gap) @(posedge clk);
+    end else if (mode == 1) begin
       repeat (gap) @(posedge clk);
       window.cut_clock = cycle;
       snap_window_end = cycle;
@@ -1244,6 +1257,26 @@ module tb_bw_dma;
     check_counts("short window", 1);
   endtask
 
+  // Done events that come with a bin of their own window, on the last bin of
+  // a beat, on the header bin and elsewhere
+  task automatic test_done_with_bin();
+    int lengths[10] = '{8, 15, 16, 24, 40, 13, 100, 520, WIN - 8, WIN};
+    $display("tb_bw_dma: done events with a bin of their own window");
+    check_snap_hold = 1;
+    foreach (lengths[index]) begin
+      $display("tb_bw_dma: done with bin %0d", lengths[index] - 1);
+      send_window(all_entries(), lengths[index], 0, index % 2, 5, 3);
+      wait_idle();
+    end
+    check_snap_hold = 0;
+    window_follows = 1;
+    send_window(all_entries(), 200, 0, 0, 0, 3);
+    window_follows = 0;
+    send_window(all_entries(), WIN, 0, 1, 20, 0);
+    wait_idle();
+    check_counts("done with bin", 1);
+  endtask
+
   // Reset in the middle of traffic, then traffic again
   task automatic test_reset_mid_traffic();
     $display("tb_bw_dma: reset in mid-traffic");
@@ -1575,6 +1608,7 @@ module tb_bw_dma;
       "restart":     test_restart_in_flight();
       "cut":         test_cut_window();
       "short":       test_short_window();
+      "done_with_bin": test_done_with_bin();
       "reset":       test_reset_mid_traffic();
       "late_rings":  test_late_rings();
       "path_fifo":   test_path_fifo();
