@@ -1268,6 +1268,13 @@ module bw_dma_checker #(
   responses_follow_records :
   assert property (@(posedge clk) rst || (&response_ok));
 
+  // A done event with a bin of its own window cuts before that bin's beat
+  logic cut_with_bin;
+  always_ff @(posedge clk) cut_with_bin <= !rst && snap_cut && snap_window_bin;
+
+  cut_captures_no_beat :
+  assert property (@(posedge clk) rst || !(cut_with_bin && snap_capture));
+
   // FIFO writes land in reserved room
   fifo_write_has_room :
   assert property (@(posedge clk) rst || ((fifo_push & ~fifo_ready) == 7'd0));
@@ -1292,10 +1299,6 @@ module bw_dma_checker #(
   window_keeps_tag :
   assert property (@(posedge clk) rst || !(s_win_valid && !s_win_sop && (s_win_tag != port_tag)));
 
-  // A done event with a bin of its own window cuts before that bin's beat
-  cut_captures_no_beat :
-  assert property (@(posedge clk) disable iff (rst) snap_cut && snap_window_bin |=> !snap_capture);
-
   coh_source_holds :
   assert property (@(posedge clk) disable iff (rst)
                    s_coh_valid && !s_coh_ready |=> s_coh_valid &&
@@ -1318,6 +1321,10 @@ module bw_dma_checker #(
 
   covers_drop :
   cover property (@(posedge clk) disable iff (rst) |drop);
+
+  covers_cut_with_bin :
+  cover property (@(posedge clk) disable iff (rst)
+                  snap_cut && snap_window_bin && (snap_admitted != 4'd0));
 
 endmodule
 
