@@ -139,7 +139,8 @@ rule:
    next(p) = (p.offset + R >= size) ? {~p.wrap, 0} : {p.wrap, p.offset + R}
 
 Records therefore never straddle the end of the ring. Reset sets the admit and
-write pointers of every channel to 0.
+write pointers of every channel to 0, and the read pointer must be 0 in the
+first clock after reset as well, which the ring registers of bw_csr give.
 
 To consume records, you read them from your read pointer up to the write
 pointer and then write the new read pointer. The read pointer must only move

@@ -12,6 +12,7 @@ module bw_dma_checker #(
     input logic         rst,
     input logic [255:0] cfg_ring_base,
     input logic [127:0] cfg_ring_size,
+    input logic [127:0] cfg_ring_read,
     input logic [  3:0] admit,
     input logic [  3:0] drop,
     input logic [  3:0] flush,
@@ -96,6 +97,8 @@ module bw_dma_checker #(
     input logic [  2:0] s_win_tag,
     input logic [127:0] ring_admit_offset,
     input logic [127:0] ring_admit_plus,
+    input logic         coh_read_wrap,
+    input logic         coh_read_ahead,
     input logic [127:0] ring_write_offset,
     input logic [ 95:0] ring_write_plus,
     input logic [ 69:0] source_avail,
@@ -947,6 +950,66 @@ module bw_dma_checker #(
     end
   end
 
+  // The host's read pointer of channel 3 never passes the write pointer,
+  // starts at it after reset, and the host shrinks the ring below a record
+  // only while it is empty. The ring's room flags follow the read pointer of
+  // the clock before. Without these an arbitrary state can admit into a full
+  // ring.
+  localparam logic [31:0] BLOCK_BYTES = BLOCK_BEATS * 32;
+
+  logic [31:0] last_read;
+  logic        read_ok;
+
+  // Bytes from one pointer to a later one, on the two laps that the wrap bit
+  // tells apart
+  function automatic logic [33:0] lap_distance(logic [31:0] early, logic [31:0] late,
+                                               logic [31:0] size);
+    logic [33:0] from;
+    logic [33:0] to;
+    from = {3'b000, early[30:0]} + (early[31] ? {2'b00, size} : 34'd0);
+    to = {3'b000, late[30:0]} + (late[31] ? {2'b00, size} : 34'd0);
+    return (to >= from) ? to - from : to + {1'b0, size, 1'b0} - from;
+  endfunction
+
+  function automatic logic on_record(logic [31:0] pointer);
+    return ({1'b0, pointer[30:0]} % BLOCK_BYTES) == 32'd0;
+  endfunction
+
+  always_ff @(posedge clk) last_read <= cfg_ring_read[COH*32+:32];
+
+  always_comb begin
+    logic [31:0] read;
+    logic [31:0] write;
+    logic [31:0] admit_ptr;
+    logic [31:0] size;
+    logic [33:0] ahead;
+    read = cfg_ring_read[COH*32+:32];
+    write = ring_write[COH*32+:32];
+    admit_ptr = ring_admit[COH*32+:32];
+    size = ring_size_reg[COH*32+:32];
+    ahead = lap_distance(read, write, size) + lap_distance(write, admit_ptr, size);
+    read_ok = on_record(ring_admit_offset[COH*32+:32]) && on_record(ring_write_offset[COH*32+:32]);
+    if (!reset_ended) begin
+      read_ok = read_ok && (coh_read_wrap == last_read[31]) &&
+          (coh_read_ahead == ({1'b0, last_read[30:0]} >= ring_admit_plus[COH*32+:32]));
+    end
+    if (ring_usable[COH]) begin
+      read_ok = read_ok && on_record(read) && ({1'b0, read[30:0]} < size) &&
+          (ahead <= {2'b00, size});
+      if ((cfg_ring_size[COH*32+:31] < BLOCK_BYTES[30:0]) || cfg_ring_size[COH*32+31]) begin
+        read_ok = read_ok && (read == write) && (write == admit_ptr);
+      end
+      if (reset_ended) begin
+        read_ok = read_ok && (read == write);
+      end else begin
+        read_ok = read_ok && on_record(last_read) && ({1'b0, last_read[30:0]} < size) &&
+            (lap_distance(last_read, read, size) + ahead <= {2'b00, size});
+      end
+    end else begin
+      read_ok = read_ok && (read == write) && (reset_ended || (last_read == read));
+    end
+  end
+
   // Track the shadow state
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -1216,6 +1279,9 @@ module bw_dma_checker #(
   coh_open_counted :
   assert property (@(posedge clk) rst || open_count_ok);
 
+  coh_read_behind_write :
+  assert property (@(posedge clk) rst || read_ok);
+
   path_record_decided :
   assert property (@(posedge clk) rst || path_decided_ok);
 
@@ -1339,6 +1405,7 @@ bind bw_dma bw_dma_checker #(
     .rst(rst),
     .cfg_ring_base(cfg_ring_base),
     .cfg_ring_size(cfg_ring_size),
+    .cfg_ring_read(cfg_ring_read),
     .admit(admit),
     .drop(drop),
     .flush(flush),
@@ -1447,6 +1514,8 @@ bind bw_dma bw_dma_checker #(
       g_channel[1].u_ring.admit_offset_reg,
       g_channel[0].u_ring.admit_offset_reg
     }),
+    .coh_read_wrap(g_channel[3].u_ring.read_wrap_reg),
+    .coh_read_ahead(g_channel[3].u_ring.read_ahead_reg),
     .ring_admit_plus({
       g_channel[3].u_ring.admit_plus_reg,
       g_channel[2].u_ring.admit_plus_reg,

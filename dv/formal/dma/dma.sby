@@ -1,6 +1,7 @@
 [tasks]
 prove
 progress
+pointers
 bmc
 bmc_accounting
 cover
@@ -11,6 +12,8 @@ prove: mode prove
 prove: depth 3
 progress: mode prove
 progress: depth 3
+pointers: mode prove
+pointers: depth 2
 bmc: mode bmc
 bmc: depth 15
 bmc_accounting: mode bmc
@@ -23,6 +26,7 @@ cover_whole: depth 40
 [engines]
 prove: smtbmc bitwuzla
 progress: smtbmc bitwuzla
+pointers: smtbmc bitwuzla
 bmc: smtbmc yices
 bmc_accounting: smtbmc yices
 cover: smtbmc yices
@@ -37,13 +41,15 @@ memory_map
 opt -full
 opt_clean -purge
 setundef -anyseq
-select -set pointers */n:*coh_open_matches_pointers */n:*coh_open_counted
+select -set pointers */n:*coh_open_matches_pointers */n:*coh_open_counted */n:*coh_read_behind_write
 select -set accounting */n:*snapshot_writes_accounted */n:*issue_accounted */n:*issue_within_admitted */n:*fifo_write_has_room */n:*sources_consistent
 select -set bounded @pointers @accounting
 select -set progress */n:*_progress */n:*progress_ranked
 prove: chformal -assert -remove @bounded @progress
 progress: chformal -assert -remove @pointers
 progress: chformal -assert2assume */t:$check @progress %d
+pointers: chformal -assert -remove @progress
+pointers: chformal -assert2assume */t:$check @pointers %d
 bmc: chformal -assert -remove */t:$check @pointers %d
 bmc_accounting: chformal -assert -remove */t:$check @accounting %d
 cover: chformal -cover -remove */n:*snap_whole_record_written

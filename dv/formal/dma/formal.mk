@@ -1,15 +1,16 @@
-# Record writer proofs: k-induction of the safety properties and of the
-# progress bound, bounded checks of the rest to 15 and 13 steps, and two
-# covers. The short tasks come first, so that a proof listed after them
-# starts early on two jobs.
+# Record writer proofs: k-induction of the safety properties, of the
+# progress bound and of channel 3's open records, bounded checks of the rest
+# to 15 and 13 steps, and two covers. The short tasks come first, so that a
+# proof listed after them starts early on two jobs.
 
 FORMAL_TARGETS += dv/formal/dma/dma.sby:bmc dv/formal/dma/dma.sby:cover \
 	dv/formal/dma/dma.sby:bmc_accounting \
-	dv/formal/dma/dma.sby:prove dv/formal/dma/dma.sby:progress dv/formal/dma/dma.sby:cover_whole
+	dv/formal/dma/dma.sby:prove dv/formal/dma/dma.sby:progress dv/formal/dma/dma.sby:pointers \
+	dv/formal/dma/dma.sby:cover_whole
 
 .PHONY: formal-dma
 formal-dma:
 	@mkdir -p $(FORMAL_DIR)
 	@$(MAKE) --no-print-directory formal-run-dma_bmc formal-run-dma_cover formal-run-dma_bmc_accounting \
 		formal-run-dma_prove \
-		formal-run-dma_progress formal-run-dma_cover_whole
+		formal-run-dma_progress formal-run-dma_pointers formal-run-dma_cover_whole
