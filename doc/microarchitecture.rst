@@ -180,9 +180,10 @@ to bw_dma over a valid and ready stream (``coh``) with first and last flags,
 like the PDAP drain. It consists of one bank per slot
 (``bw_coherent_slot``: de-rotation, the read-modify-write of 4 directions x
 1,024 bins of 25-bit I and Q in a single-port RAM of 512 words of 8 bins,
-the per-direction states and the phase detector's products), the tracker with
-its serial CORDIC (``bw_coherent_tracker``, ``bw_coherent_cordic``) and the
-drain engine (``bw_coherent_drain``). The window stream is delayed inside the
+the per-direction states), the phase detector of each slot
+(``bw_coherent_detector``: the products, the gate and the window sums), the
+tracker with its serial CORDIC (``bw_coherent_tracker``,
+``bw_coherent_cordic``) and the drain engine (``bw_coherent_drain``). The window stream is delayed inside the
 unit by the few clocks that the tracker needs to form the period's phasor
 after the window start. The phasor is looked up once per window and fanned
 out to the slots through registered copies, one per group of four slots.
@@ -197,3 +198,15 @@ forwarding path. A direction takes at most one observation per window, so the
 read of a word comes at least 1,024 clocks after the write of the same word
 by the previous observation, and the bank checker asserts that a read never
 meets a pending write.
+
+The phase detector takes the rotated bin and the old sum at the accumulate
+stage and needs four more stages: the shifted operands, the four products
+beside the two magnitudes of the reference, the bin terms beside the gate
+decision, and the window sums. The gate compares max + min / 2 of the
+magnitudes as two sums, each against the threshold, so that no stage holds
+more than one 18-bit add and compare. The threshold is taken at the slot's
+window start and moved to the gate stage with the window's first bin,
+because at N = 1,024 the next window starts while the last bins of the
+previous one are still in the detector. The CORDIC scales the sums up or
+down by one bit per clock in its 25 normalizing clocks, so its schedule of 43
+clocks is unchanged.

@@ -201,16 +201,15 @@ version of the RTL, except where a row says otherwise.
 Each line is a known issue of this version and its reason. None of them
 corrupts data or hangs the block.
 
-- The carrier-offset tracker does not lock when the path is only 10 dB above
-  the noise of one period's window (`test-top-coh-lock-window-snr10`, a
-  known failure). The phase detector sums its products over every bin of
-  every slot, so the noise bins outweigh a weak path. The lock targets are
-  met with 10 dB SNR per element, which leaves the path 46 to 58 dB above the
-  window's noise. A run with the path 20 dB above the window's noise did not
-  lock in 44 periods either.
-- The CORDIC of the tracker only scales its input down, so a sum below
-  about 2^21 gives a coarse angle (a sum of (1,000, 0) gives an error of 12
-  units of 2^-16 turn). Sums of ordinary windows are far larger.
+- With the path only 10 dB above the noise of one period's window, the
+  carrier-offset tracker locks from a zero seed within 32 periods once the
+  phase detector's gate (`COH_GATE`) is set, but its phase error after lock
+  misses the 3 degree target. The unit testbench measures 4.7 to 8.1 degrees
+  rms at 2 kHz (N = 1,024) and at -5 and +5 kHz (N = 4,096)
+  (`test-coherent-weak_lock`, a known failure). The detector compares each
+  observation with the running sum of its block, so it mostly measures the
+  phase change of the last few periods, and the frequency is still about a
+  degree per period off when lock is declared.
 - An epoch drain of 64 directions pauses 9 periods at N = 1,024 and 4 at
   N = 2,048, against the target of two periods, because 264 KB can't cross a
   256-bit port in two periods at those sizes (`test-top-drain-1k`,
