@@ -75,6 +75,27 @@ error from reads of ``COH_STATUS`` and ``COH_ERROR`` once a period, and
 measures the latency of each coherent record from its last observation's last
 sample to the OKAY response that completes it.
 
+The weak-path tests put the path 10 dB above the mean noise of one period's
+delay window. The correlation over N samples and the beam over the lanes
+raise a path over white noise by 10 log10(N x lanes), so each of these
+scenarios sets the SNR per element 10 dB below that gain (-26.12 dB in the
+reduced build at N = 1,024, -38.16 dB in the full build at N = 4,096) and sets
+the path's level so that the noise stands at -12 dBFS at the lane inputs. The
+chain measures the ratio on the run's snapshots of the path's direction, as
+the mean power of the path's bin less the mean power of the last 256 bins,
+over that mean, and fails the run outside 10 +/- 1 dB. At that SNR the phase
+of a single window has about 13 degrees rms of noise, so ``COH_ERROR`` can't
+show a residual of 3 degrees whatever the tracker does. These tests therefore
+take the residual phase error from ``COH_PHASE``, read once a period, against
+the channel's carrier phase at the window start before the read, less its
+circular mean over the periods after the first locked read. The rms of
+``COH_ERROR`` is printed beside it, and the tests at 10 dB per element keep
+``COH_ERROR`` as their measure. The gain check takes the path's bin from the
+summed locked records of a direction and measures the single-period
+snapshots at that bin, so that a noise bin above the path in one period does
+not raise the single-period ratio. With a tracker watch it keeps only the
+blocks that start after the first locked read.
+
 bw_coherent also has a testbench of its own, ``dv/unit/coherent``, with a
 model written from the specification. It drives the period table and the
 window stream directly, with back-to-back, spaced and cut windows and random
@@ -196,6 +217,33 @@ it stands. A target that is not met leaves its test failing.
      - within 32 periods, below 3 degrees rms
      - period 21, 0.32 degrees
      - ``test-top-coh-c5-k1``
+   * - Path over the mean noise of one period's window in the weak-path
+       scenarios
+     - 10 dB, checked to +/- 1 dB
+     - 9.41, 10.10, 9.47 and 9.88 dB
+     - ``test-top-coh-lock-window-snr10-5k-neg``, ``-5k-pos``,
+       ``test-top-coh-lock-window-snr10``, ``test-top-coh-gain-window-snr10``
+   * - Lock from a zero seed at a window SNR of 10 dB, -5 and +5 kHz at
+       N = 4,096, 2 kHz at N = 1,024
+     - within 32 periods
+     - periods 19, 22 and 28
+     - ``test-top-coh-lock-window-snr10-5k-neg``, ``-5k-pos``,
+       ``test-top-coh-lock-window-snr10``
+   * - Tracker phase against the carrier after lock, same runs
+     - below 3 degrees rms
+     - 23.9, 1.40 and 3.41 degrees (missed at -5 kHz and 2 kHz, see below),
+       with ``COH_ERROR`` at 41.8, 21.5 and 24.6 degrees rms
+     - same
+   * - Coherent gain at a window SNR of 10 dB, tracking at 2 kHz, K = 16,
+       blocks after lock
+     - at least 11 dB
+     - 11.72 dB (float64 average of the same observations 11.75 dB)
+     - ``test-top-coh-gain-window-snr10``
+   * - Clock from each interrupt cause at the ports to its bit and ``irq``
+     - as the specification gives
+     - equal for ``SLIP``, ``CANCEL``, ``TABLE_FULL``, ``DMA_ERROR`` and
+       ``COMMIT_APPLIED``
+     - ``test-top-corner-irq_clocks``
    * - Observations skipped over 32 clean periods, N = 4,096, 16 beams, one
        step, K = 4, with path records
      - none, every block written
@@ -276,18 +324,36 @@ there. ``test-top-corner-recip_edge`` places the reciprocal's ready clock
 one clock before, on and one clock after the opening at which a pending commit
 can apply.
 
-The interrupt output and ``IRQ_STATUS`` are checked only by the scenarios
-that set ``check_irq``, and ``LANE_MASKED``, ``IFFT_SATURATION``,
-``WINDOW_REFUSED`` and ``EXCISE_OVER`` are not predicted by the model.
+The specification gives the clock from the cause at the ports to the bit for
+``SLIP``, ``CANCEL``, ``TABLE_FULL``, ``DMA_ERROR``, ``COMMIT_APPLIED`` and
+``WINDOW_REFUSED``, and the model compares those bits and ``irq`` at exactly
+that clock. ``LANE_MASKED``, ``IFFT_SATURATION``, ``EPOCH_DRAINED``,
+``EXCISE_OVER`` and ``COH_UNLOCK`` have no clock in the specification, so the
+model lets each of them set up to three clocks after the event that it places.
+``irq`` is compared in every clock with the registers of the clock before,
+with no allowance. Most scenarios leave ``COMMIT_APPLIED`` set and enabled,
+so their ``irq`` stays high and shows no clock. Only
+``test-top-corner-irq_clocks`` clears the bits after each cause, and it
+reaches every exact bit but ``WINDOW_REFUSED``, which is compared only at
+reads of ``IRQ_STATUS``.
 
-The lock tests read the SNR of 10 dB as the channel's SNR per element.
-A single period's window then holds the path about 58 dB above its noise at
-N = 4,096 and 46 dB at N = 1,024, so the residual error stays far below the
-target. The phase detector sums its products over every bin of every slot, so
-its own noise grows with the window's noise. One run outside the suite, with
-the path 20 dB above the noise of a single period (N = 1,024, -16 dB per
-element), did not lock in 44 periods, and its errors were 10.8 degrees rms. No
-test runs at a window SNR of 10 dB.
+The lock targets at a window SNR of 10 dB are missed. The tracker locks
+within 32 periods at -5 kHz and 2 kHz, but its phase against the carrier
+after lock is 23.9 and 3.41 degrees rms, and at +5 kHz it meets both targets
+on the seed of its test (period 22, 1.40 degrees) only. Run once more on
+seeds 244 and 245 outside the suite, it did not lock in 44 periods on the
+first and left 6.55 degrees rms on the second. The detector compares each observation with the
+running sum, so it measures the phase change over the last few periods rather
+than an absolute phase, and the tracker's phase wanders from block to block.
+The specification suggests the gate (0.6 times the square root of
+``SLOT_FLOOR``, 77 at N = 1,024 and 38 at N = 4,096 here) but no loop shifts
+or lock threshold for weak paths. The tests use a lock threshold of 30
+degrees over 8 errors, ``COH_LOOP`` 3/4 and ``COH_LOOP_LOCKED`` 5/5, the best
+pair of the unit testbench's sweep, because the 3 degree threshold of reset
+never locks with 13 degrees of noise on each error. The scenario that the
+earlier version ran at this SNR drove the noise to +14 dBFS, so every sample
+clipped and every period was invalid, and its failure to lock said nothing
+about the detector.
 
 Before a valid period's window can pass about 31,000 in magnitude the beams
 saturate, which makes the period invalid. ``test-top-coh-c1_k256`` therefore

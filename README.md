@@ -173,7 +173,10 @@ version of the RTL, except where a row says otherwise.
 | Lock from a zero seed, -5 and +5 kHz at N = 4,096 and 2 kHz at N = 1,024, with 10 dB SNR per element | within 32 periods | periods 22, 22 and 15 | `test-top-coh-lock-5k-neg`, `-lock-5k-pos`, `-lock-2k-1k` |
 | Residual phase error after lock, same runs | below 3 degrees rms | 0.14, 0.11 and 0.28 degrees | same |
 | Lock and residual phase error at K = 1, 2 kHz, N = 1,024 | within 32 periods, below 3 degrees | period 21, 0.32 degrees | `test-top-coh-c5-k1` |
-| Lock with the path 10 dB above the noise of one period's window | within 32 periods, below 3 degrees | no lock in 44 periods (missed, see known issues) | `test-top-coh-lock-window-snr10` |
+| Lock from a zero seed with the path 10 dB above the mean noise of one period's window, -5 and +5 kHz at N = 4,096 and 2 kHz at N = 1,024 | within 32 periods | periods 19, 22 and 28 | `test-top-coh-lock-window-snr10-5k-neg`, `-5k-pos`, `test-top-coh-lock-window-snr10` |
+| Tracker phase against the carrier after lock, same runs | below 3 degrees rms | 23.9, 1.40 and 3.41 degrees (missed at -5 kHz and 2 kHz, see known issues) | same |
+| Coherent gain with the path 10 dB above the mean noise of one period's window, tracking at 2 kHz, K = 16, after lock | at least 11 dB above one period | 11.72 dB (float64 average of the same observations 11.75 dB) | `test-top-coh-gain-window-snr10` |
+| Clock from each interrupt cause at the ports to its bit and `irq` | as specified | equal for `SLIP`, `CANCEL`, `TABLE_FULL`, `DMA_ERROR` and `COMMIT_APPLIED` | `test-top-corner-irq_clocks` |
 | Observations skipped over 32 clean periods, N = 4,096, 16 beams, one-step schedule, K = 4, path records | none, every block written | none, 128 of 128 blocks written | `test-top-coh-throughput-4k` |
 | Coherent record latency after the last observation's last sample, N = 4,096, no epoch drain | within 3 periods | 2.57 periods at w0 = 3,072, 1.85 at w0 = 0 | `test-top-coh-latency-4k`, `test-top-coh-throughput-4k` |
 | Epoch drain of 64 directions meeting 16 block ends, N = 4,096, K = 4 | PDAP drain pauses at most 2 periods, skips measured | 2 periods paused, 17 observations skipped, waiting coherent records in memory 3.90 periods after their last sample | `test-top-coh-c3_epoch_drain` |
@@ -209,7 +212,14 @@ corrupts data or hangs the block.
   (`test-coherent-weak_lock`, a known failure). The detector compares each
   observation with the running sum of its block, so it mostly measures the
   phase change of the last few periods, and the frequency is still about a
-  degree per period off when lock is declared.
+  degree per period off when lock is declared. At the top level, with the
+  gate at 0.6 times the square root of `SLOT_FLOOR`, a lock threshold of
+  30 degrees and the unit sweep's best shifts, the tracker phase is 23.9
+  degrees rms at -5 kHz and 3.41 at 2 kHz
+  (`test-top-coh-lock-window-snr10-5k-neg`, `test-top-coh-lock-window-snr10`,
+  known failures). The +5 kHz test passes on its own seed with 1.40 degrees,
+  but the same scenario did not lock on one other seed and left 6.55 degrees
+  on another.
 - An epoch drain of 64 directions pauses 9 periods at N = 1,024 and 4 at
   N = 2,048, against the target of two periods, because 264 KB can't cross a
   256-bit port in two periods at those sizes (`test-top-drain-1k`,
@@ -254,10 +264,15 @@ corrupts data or hangs the block.
   with the model only loosely, and the block balance to within one open block
   per guess. The order of the records in the coherent ring is checked against
   the round-robin rule only by the unit testbench.
-- The interrupt output and `IRQ_STATUS` are compared in every top-level test,
-  but the specification gives no clock from a unit's event to its bit, so the
-  model allows 0 to 3 clocks, and a bit whose event clock it cannot decide at
-  a read (mostly `IFFT_SATURATION` of a cut window) is left out of that read.
+- The interrupt output and `IRQ_STATUS` are compared in every top-level test.
+  The bits whose cause is seen at the ports are compared at the clock that
+  the specification gives, but `LANE_MASKED`, `IFFT_SATURATION`,
+  `EPOCH_DRAINED`, `EXCISE_OVER` and `COH_UNLOCK` have no clock, so the model
+  lets them set up to 3 clocks after their event, and a bit whose event clock
+  it cannot decide at a read (mostly `IFFT_SATURATION` of a cut window) is
+  left out of that read. Most scenarios keep `irq` high through
+  `COMMIT_APPLIED`, so only `test-top-corner-irq_clocks` shows the exact
+  clocks on `irq`, and it does not reach `WINDOW_REFUSED`.
 - Four cover points of the coherent checkers are reached only in the unit
   testbench's instances, not in the top level's, and are excluded there with
   their reasons.
