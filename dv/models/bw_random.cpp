@@ -380,6 +380,11 @@ class Drawer {
       add("dram_error", std::string("SLVERR ") + hex(address) + " " + hex(address + 32) + " 1");
       add("error_channel", "3");
     }
+
+    // Gate the detector and narrow the loop once locked now and then, drawn last for the same reason
+    if (chance(0.3)) set("coh_gate", number(between(1, 3000)));
+    if (chance(0.3))
+      set("coh_loop_locked", hex(0x10000u | uint32_t(between(2, 6)) | uint32_t(between(3, 9)) << 8));
   }
 
   // Sort the events, since the testbench runs them in the order given
