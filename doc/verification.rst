@@ -337,14 +337,39 @@ so their ``irq`` stays high and shows no clock. Only
 reaches every exact bit but ``WINDOW_REFUSED``, which is compared only at
 reads of ``IRQ_STATUS``.
 
-The lock targets at a window SNR of 10 dB are missed. The tracker locks
-within 32 periods at -5 kHz and 2 kHz, but its phase against the carrier
-after lock is 23.9 and 3.41 degrees rms, and at +5 kHz it meets both targets
-on the seed of its test (period 22, 1.40 degrees) only. Run once more on
-seeds 244 and 245 outside the suite, it did not lock in 44 periods on the
-first and left 6.55 degrees rms on the second. The detector compares each observation with the
-running sum, so it measures the phase change over the last few periods rather
-than an absolute phase, and the tracker's phase wanders from block to block.
+The lock targets at a window SNR of 10 dB are missed. On the seeds of the
+suite the tracker locks within 32 periods in every case, but its phase
+against the carrier after lock is 23.9 degrees rms at -5 kHz and 3.41 at
+2 kHz, and only the +5 kHz test meets both targets (period 22, 1.40
+degrees). The same scenarios were run once more on other seeds outside the
+suite, with the settings below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Scenario
+     - Seed
+     - Lock period
+     - Tracker phase after lock
+   * - 2 kHz, N = 1,024
+     - 226 (suite), 301, 302, 303
+     - 28, 16, 17, 12
+     - 3.41, 5.70, 31.3, 10.8 degrees rms
+   * - -5 kHz, N = 4,096
+     - 241 (suite), 242, 244
+     - 19, none in 44 periods, 23
+     - 23.9, none, 16.1 degrees rms
+   * - +5 kHz, N = 4,096
+     - 243 (suite), 244, 245
+     - 22, none in 44 periods, 22
+     - 1.40, none, 6.55 degrees rms
+
+The coherent gain at that SNR holds on every seed tried: 11.72, 11.41 and
+11.65 dB on seeds 227 (suite), 228 and 229.
+
+The detector compares each observation with the running sum, so it measures
+the phase change over the last few periods rather than an absolute phase, and
+the tracker's phase wanders from block to block.
 The specification suggests the gate (0.6 times the square root of
 ``SLOT_FLOOR``, 77 at N = 1,024 and 38 at N = 4,096 here) but no loop shifts
 or lock threshold for weak paths. The tests use a lock threshold of 30

@@ -218,8 +218,10 @@ corrupts data or hangs the block.
   degrees rms at -5 kHz and 3.41 at 2 kHz
   (`test-top-coh-lock-window-snr10-5k-neg`, `test-top-coh-lock-window-snr10`,
   known failures). The +5 kHz test passes on its own seed with 1.40 degrees,
-  but the same scenario did not lock on one other seed and left 6.55 degrees
-  on another.
+  but run on two other seeds it did not lock once and left 6.55 degrees once.
+  The worst of all the seeds tried is 31.3 degrees at 2 kHz, and the tracker
+  did not lock in 44 periods on one seed each at -5 and +5 kHz (the table is
+  in the verification document).
 - An epoch drain of 64 directions pauses 9 periods at N = 1,024 and 4 at
   N = 2,048, against the target of two periods, because 264 KB can't cross a
   256-bit port in two periods at those sizes (`test-top-drain-1k`,
