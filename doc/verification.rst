@@ -342,7 +342,7 @@ suite the tracker locks within 32 periods in every case, but its phase
 against the carrier after lock is 23.9 degrees rms at -5 kHz and 3.41 at
 2 kHz, and only the +5 kHz test meets both targets (period 22, 1.40
 degrees). The same scenarios were run once more on other seeds outside the
-suite, with the settings below.
+suite, with the settings given after the table.
 
 .. list-table::
    :header-rows: 1
@@ -369,16 +369,15 @@ The coherent gain at that SNR holds on every seed tried: 11.72, 11.41 and
 
 The detector compares each observation with the running sum, so it measures
 the phase change over the last few periods rather than an absolute phase, and
-the tracker's phase wanders from block to block.
-The specification suggests the gate (0.6 times the square root of
-``SLOT_FLOOR``, 77 at N = 1,024 and 38 at N = 4,096 here) but no loop shifts
-or lock threshold for weak paths. The tests use a lock threshold of 30
-degrees over 8 errors, ``COH_LOOP`` 3/4 and ``COH_LOOP_LOCKED`` 5/5, the best
-pair of the unit testbench's sweep, because the 3 degree threshold of reset
-never locks with 13 degrees of noise on each error. The scenario that the
-earlier version ran at this SNR drove the noise to +14 dBFS, so every sample
-clipped and every period was invalid, and its failure to lock said nothing
-about the detector.
+the tracker's phase wanders from block to block. The specification suggests
+the gate (0.6 times the square root of ``SLOT_FLOOR``, 77 at N = 1,024 and 38
+at N = 4,096 here) but no loop shifts or lock threshold for weak paths. The
+tests use a lock threshold of 30 degrees over 8 errors, because the reset
+threshold of 3 degrees never locks with 13 degrees of noise on each error,
+and ``COH_LOOP`` 3/4 with ``COH_LOOP_LOCKED`` 5/5, the best pair of the unit
+testbench's sweep. The scenario that the earlier version ran at this SNR
+drove the noise to +14 dBFS, so every sample clipped and every period was
+invalid, and its failure to lock said nothing about the detector.
 
 Before a valid period's window can pass about 31,000 in magnitude the beams
 saturate, which makes the period invalid. ``test-top-coh-c1_k256`` therefore
