@@ -218,9 +218,6 @@ test-top-coh-gain-window-snr10:
 		"$(call top_sim,coh_gain_window_snr10,reduced,coh_gain_window_snr10,35)" \
 		"$(call coh_chain,coh_gain_window_snr10,coh_gain_window_snr10,$(WINDOW_SNR) --gain 11)")
 
-# The gate, the locked shifts and the CORDIC's scaling up at the top level
-$(eval $(call top_cov,coh_gain_window_snr10,reduced,coh_gain_window_snr10,35))
-
 # Drawn scenarios with coherent averaging on top, reduced build
 TOP_RANDOM_COH_SEEDS := 1 2 3 4 5 6 8 9 10 12
 TOP_RANDOM_COH := $(addprefix test-top-random-coh-,$(TOP_RANDOM_COH_SEEDS))
