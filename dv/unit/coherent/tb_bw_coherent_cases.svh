@@ -592,9 +592,9 @@
                 "no bin passed and no window has an error");
     expect_true(model.errors_applied - applied <= 2, "only the errors in flight applied");
 
-    $display("scenario: threshold back to 0 without a break");
+    $display("scenario: threshold back to 0 without a break, windows back to back");
     settings.gate = 0;
-    run_periods(4, GAP_4096);
+    run_periods(4);
     expect_true(model.contributions > contributed, "errors formed again");
     check_invariants("gate");
   endtask

@@ -119,7 +119,7 @@ N up to 4,096) and on the reduced build (4 lanes, 4 slots, N up to 1,024).
 the top-level tests and ends with a line `N passed, N failed`. Tests listed in
 `dv/known_failures.txt` run and are reported, but don't fail the run.
 `formal` runs the SymbiYosys proofs in `dv/formal/`, and `mutants` applies
-each of the 40 deliberate test bugs in `dv/mutants/mutants.tsv` to a copy of
+each of the 48 deliberate test bugs in `dv/mutants/mutants.tsv` to a copy of
 the tree and runs against it the smallest test of its unit that catches it. `coverage` builds the tests
 again under Verilator and fails below 90% of the lines or branches of `rtl/`,
 or on a cover point of the test plan that no run reaches, unless
