@@ -643,8 +643,13 @@
     int  deviation = 200;
     bit  trace_lock = $test$plusargs("trace_lock");
 
+    int  threshold = 5461;
+    int  count = 8;
+    void'($value$plusargs("lock_threshold=%d", threshold));
+    void'($value$plusargs("lock_count=%d", count));
+
     // Path 10 dB above the mean noise power 2 x 200^2 of a window bin
-    set_lock(5461, 8);
+    set_lock(threshold, count);
     gaussian = 1;
     generator = GEN_CHANNEL;
     noise = deviation;
