@@ -34,7 +34,7 @@ module bw_coherent_detector #(
   localparam LOW_W = 21;
   localparam HIGH_W = PD_W - LOW_W;
 
-  // a = r >> 1, b = w >> (q + 2), w the sum before the add
+  // Scale a = r >> 1 and b = w >> (q + 2), w the sum before the add
   wire [4:0] pd_shift = {1'b0, in_q} + 5'd2;
   // verilator lint_off UNUSEDSIGNAL
   wire signed [ACC_W-1:0] b_i_full = old_i >>> pd_shift;
@@ -81,7 +81,7 @@ module bw_coherent_detector #(
     end
   end
 
-  // Products of a x conj(b) and the magnitudes of b
+  // Form the products of a x conj(b) and the magnitudes of b
   reg               pd2_valid_reg;
   reg               pd2_sop_reg;
   reg               pd2_last_reg;
@@ -111,12 +111,12 @@ module bw_coherent_detector #(
     mag_q_reg    <= b_q_reg[15] ? 17'd0 - {b_q_reg[15], b_q_reg} : {1'b0, b_q_reg};
   end
 
-  // Gate: max + min / 2 of the magnitudes against the threshold
+  // Compare max + min / 2 of the magnitudes with the threshold
   wire [MAG_W:0] estimate_i = {1'b0, mag_i_reg} + {2'b0, mag_q_reg[MAG_W-1:1]};
   wire [MAG_W:0] estimate_q = {1'b0, mag_q_reg} + {2'b0, mag_i_reg[MAG_W-1:1]};
   wire pass = (estimate_i >= {2'b0, threshold_reg}) || (estimate_q >= {2'b0, threshold_reg});
 
-  // Bin terms P_I and P_Q
+  // Add up the bin terms P_I and P_Q
   reg                     pd3_valid_reg;
   reg                     pd3_sop_reg;
   reg                     pd3_last_reg;
@@ -140,7 +140,7 @@ module bw_coherent_detector #(
     term_q_reg   <= pd_qi_reg - pd_iq_reg;
   end
 
-  // Window sums, each in a low and a high part with the carry applied one
+  // Sum the window in a low and a high part, with the carry applied one
   // clock late to keep the adders short. A bin that fails the gate adds zero.
   reg [LOW_W-1:0] low_i_reg;
   reg [LOW_W-1:0] low_q_reg;
@@ -186,8 +186,8 @@ module bw_coherent_detector #(
     end
   end
 
-  // Final sums of a window in which a bin passed, zero in every other clock
-  // so that the unit adds them without a select
+  // Send the sums of a window in which a bin passed, and zero in every other
+  // clock so that the unit adds them without a select
   reg            pd_valid_reg;
   reg [PD_W-1:0] pd_sum_i_reg;
   reg [PD_W-1:0] pd_sum_q_reg;

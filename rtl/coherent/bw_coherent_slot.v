@@ -421,7 +421,7 @@ module bw_coherent_slot #(
   wire limited = (lim_sum_i_reg >= lim_high_reg) || (lim_sum_i_reg < lim_low_reg) ||
                  (lim_sum_q_reg >= lim_high_reg) || (lim_sum_q_reg < lim_low_reg);
 
-  // Phase detector
+  // Compare each bin with its old sum
   bw_coherent_detector #(
       .PD_W(PD_W)
   ) u_detector (
