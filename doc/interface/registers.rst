@@ -709,9 +709,10 @@ as zero.
 
 ``COH_CTRL``, ``COH_SEED``, ``COH_LOOP``, ``COH_GATE`` and ``COH_LOOP_LOCKED``
 are period settings and travel in the period's entry (``BW_CFG_COH_*``).
-``COH_LOCK`` is used in its applied form when an error becomes final. ``COH_FREQ`` and ``COH_PHASE`` change at most 8
-clocks after a window start, and ``COH_ERROR`` and ``COH_STATUS`` when an
-error becomes final (see Coherent averaging).
+``COH_LOCK`` is used in its applied form when an error becomes final.
+``COH_FREQ`` and ``COH_PHASE`` change at most 8 clocks after a window start,
+and ``COH_ERROR`` and ``COH_STATUS`` when an error becomes final (see
+Coherent averaging).
 
 .. list-table:: Record rings, channel c at 0x200 + 0x20 x c (0 path, 1 drain, 2 snapshot) and channel 3 (coherent) at 0x280
    :header-rows: 1
