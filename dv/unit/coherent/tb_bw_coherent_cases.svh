@@ -592,9 +592,9 @@
                 "no bin passed and no window has an error");
     expect_true(model.errors_applied - applied <= 2, "only the errors in flight applied");
 
-    $display("scenario: threshold back to 0 without a break");
+    $display("scenario: threshold back to 0 without a break, windows back to back");
     settings.gate = 0;
-    run_periods(4, GAP_4096);
+    run_periods(4);
     expect_true(model.contributions > contributed, "errors formed again");
     check_invariants("gate");
   endtask
@@ -643,8 +643,13 @@
     int  deviation = 200;
     bit  trace_lock = $test$plusargs("trace_lock");
 
+    int  threshold = 5461;
+    int  count = 8;
+    void'($value$plusargs("lock_threshold=%d", threshold));
+    void'($value$plusargs("lock_count=%d", count));
+
     // Path 10 dB above the mean noise power 2 x 200^2 of a window bin
-    set_lock(5461, 8);
+    set_lock(threshold, count);
     gaussian = 1;
     generator = GEN_CHANNEL;
     noise = deviation;
