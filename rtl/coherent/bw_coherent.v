@@ -207,18 +207,23 @@ module bw_coherent #(
       .event_unlock      (event_unlock)
   );
 
-  // Copy the phasor and the tracker state once per group of four slots
-  reg     [15:0] cos_copy_reg      [0:GROUPS-1];
-  reg     [15:0] sin_copy_reg      [0:GROUPS-1];
+  // Copy the phasor once per slot, because each copy drives the Booth
+  // encoders of two multipliers, and the tracker state once per group of
+  // four slots
+  reg     [15:0] cos_copy_reg      [0:SLOTS-1];
+  reg     [15:0] sin_copy_reg      [0:SLOTS-1];
   reg     [31:0] frequency_copy_reg[0:GROUPS-1];
   reg            locked_copy_reg   [0:GROUPS-1];
 
+  integer        copy_index;
   integer        group_index;
 
   always @(posedge clk) begin
+    for (copy_index = 0; copy_index < SLOTS; copy_index = copy_index + 1) begin
+      cos_copy_reg[copy_index] <= phasor_cos;
+      sin_copy_reg[copy_index] <= phasor_sin;
+    end
     for (group_index = 0; group_index < GROUPS; group_index = group_index + 1) begin
-      cos_copy_reg[group_index]       <= phasor_cos;
-      sin_copy_reg[group_index]       <= phasor_sin;
       frequency_copy_reg[group_index] <= frequency;
       locked_copy_reg[group_index]    <= locked;
     end
@@ -262,8 +267,8 @@ module bw_coherent #(
           .period     (period1_reg),
           .timestamp  (ts1_reg),
           .gate       (gate1_reg),
-          .phasor_cos (cos_copy_reg[slot/GROUP_SLOTS]),
-          .phasor_sin (sin_copy_reg[slot/GROUP_SLOTS]),
+          .phasor_cos (cos_copy_reg[slot]),
+          .phasor_sin (sin_copy_reg[slot]),
           .frequency  (frequency_copy_reg[slot/GROUP_SLOTS]),
           .locked     (locked_copy_reg[slot/GROUP_SLOTS]),
           .started    (slot_started[slot]),
