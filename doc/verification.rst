@@ -241,8 +241,8 @@ it stands. A target that is not met leaves its test failing.
      - ``test-top-coh-gain-window-snr10``
    * - Clock from each interrupt cause at the ports to its bit and ``irq``
      - as the specification gives
-     - equal for ``SLIP``, ``CANCEL``, ``TABLE_FULL``, ``DMA_ERROR`` and
-       ``COMMIT_APPLIED``
+     - equal for ``SLIP``, ``CANCEL``, ``TABLE_FULL``, ``DMA_ERROR``,
+       ``COMMIT_APPLIED`` and ``WINDOW_REFUSED``
      - ``test-top-corner-irq_clocks``
    * - Observations skipped over 32 clean periods, N = 4,096, 16 beams, one
        step, K = 4, with path records
@@ -333,9 +333,8 @@ model lets each of them set up to three clocks after the event that it places.
 ``irq`` is compared in every clock with the registers of the clock before,
 with no allowance. Most scenarios leave ``COMMIT_APPLIED`` set and enabled,
 so their ``irq`` stays high and shows no clock. Only
-``test-top-corner-irq_clocks`` clears the bits after each cause, and it
-reaches every exact bit but ``WINDOW_REFUSED``, which is compared only at
-reads of ``IRQ_STATUS``.
+``test-top-corner-irq_clocks`` clears the bits after each cause, so that the
+rise of ``irq`` shows the clock of each of the six bits.
 
 The lock targets at a window SNR of 10 dB are missed. On the seeds of the
 suite the tracker locks within 32 periods in every case, but its phase

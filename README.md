@@ -176,7 +176,7 @@ version of the RTL, except where a row says otherwise.
 | Lock from a zero seed with the path 10 dB above the mean noise of one period's window, -5 and +5 kHz at N = 4,096 and 2 kHz at N = 1,024 | within 32 periods | periods 19, 22 and 28 | `test-top-coh-lock-window-snr10-5k-neg`, `-5k-pos`, `test-top-coh-lock-window-snr10` |
 | Tracker phase against the carrier after lock, same runs | below 3 degrees rms | 23.9, 1.40 and 3.41 degrees (missed at -5 kHz and 2 kHz, see known issues) | same |
 | Coherent gain with the path 10 dB above the mean noise of one period's window, tracking at 2 kHz, K = 16, after lock | at least 11 dB above one period | 11.72 dB (float64 average of the same observations 11.75 dB) | `test-top-coh-gain-window-snr10` |
-| Clock from each interrupt cause at the ports to its bit and `irq` | as specified | equal for `SLIP`, `CANCEL`, `TABLE_FULL`, `DMA_ERROR` and `COMMIT_APPLIED` | `test-top-corner-irq_clocks` |
+| Clock from each interrupt cause at the ports to its bit and `irq` | as specified | equal for `SLIP`, `CANCEL`, `TABLE_FULL`, `DMA_ERROR`, `COMMIT_APPLIED` and `WINDOW_REFUSED` | `test-top-corner-irq_clocks` |
 | Observations skipped over 32 clean periods, N = 4,096, 16 beams, one-step schedule, K = 4, path records | none, every block written | none, 128 of 128 blocks written | `test-top-coh-throughput-4k` |
 | Coherent record latency after the last observation's last sample, N = 4,096, no epoch drain | within 3 periods | 2.57 periods at w0 = 3,072, 1.85 at w0 = 0 | `test-top-coh-latency-4k`, `test-top-coh-throughput-4k` |
 | Epoch drain of 64 directions meeting 16 block ends, N = 4,096, K = 4 | PDAP drain pauses at most 2 periods, skips measured | 2 periods paused, 17 observations skipped, waiting coherent records in memory 3.90 periods after their last sample | `test-top-coh-c3_epoch_drain` |
@@ -274,7 +274,7 @@ corrupts data or hangs the block.
   it cannot decide at a read (mostly `IFFT_SATURATION` of a cut window) is
   left out of that read. Most scenarios keep `irq` high through
   `COMMIT_APPLIED`, so only `test-top-corner-irq_clocks` shows the exact
-  clocks on `irq`, and it does not reach `WINDOW_REFUSED`.
+  clocks on `irq`.
 - Four cover points of the coherent checkers are reached only in the unit
   testbench's instances, not in the top level's, and are excluded there with
   their reasons.
