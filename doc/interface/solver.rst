@@ -1,0 +1,267 @@
+Nulling solver
+--------------
+
+bw_null turns one round of covariance estimates into one set of adapted
+weights. For every subband it loads the estimate, factors it, and solves the
+minimum-variance distortionless problem for each of the 64 directions of the
+host bank in use. The arithmetic is fixed point, with a block exponent per
+matrix, and is given here bit for bit, so that a model written from this
+section produces exactly the weights, fallbacks and saturation counts of the
+unit. Every accumulation is exact and every rounding is applied to an exact
+value, so the order in which the unit performs the operations never changes a
+result.
+
+Notation
+~~~~~~~~
+
+All values are two's-complement integers. A value with ``f`` fraction bits
+stands for the integer times 2^-f.
+
+.. list-table:: Operators
+   :header-rows: 1
+
+   * - Operator
+     - Definition
+   * - ``rnd(x, s)``
+     - for ``s > 0``, ``(x + 2^(s-1)) >> s`` with an arithmetic shift, which
+       rounds to nearest with halves rounded up (towards plus infinity). For
+       ``s <= 0``, ``x * 2^-s``, which is exact.
+   * - ``sat(x, n)``
+     - ``x`` clamped to ``-2^(n-1)`` .. ``2^(n-1) - 1``
+   * - ``msb(x)``
+     - for ``x > 0``, the position of the highest set bit, so
+       ``2^msb(x) <= x < 2^(msb(x)+1)``
+   * - complex ``rnd``, ``sat``
+     - applied to the real and the imaginary part separately
+
+Complex products are formed exactly, ``(a + jb)(c + jd) = (ac - bd) +
+j(ad + bc)``, and ``conj(a + jb) = a - jb``.
+
+Inputs
+~~~~~~
+
+For each subband the solver reads the 136 upper-triangle entries ``r(i, j)``,
+``0 <= i <= j <= 15``, of the estimate as the covariance record carries them,
+with 32-bit I and Q. Entry ``(i, j)`` is the sum of ``x_i conj(x_j)`` over the
+block, where ``x_e`` is the bin of element ``e``. The record's block exponent
+is not used, because the weights below do not change when the estimate is
+multiplied by any positive number, and the solver normalizes each matrix on
+its own.
+
+bw_beam forms a beam as the sum of ``w_e x_e`` without a conjugate, so the
+power of a beam with weights ``w`` is ``w^H conj(R) w``. The solver therefore
+works on ``C = conj(R)``. Its lower triangle is the record's upper triangle as
+it stands, and its diagonal is the real part of the record's diagonal:
+
+.. code-block:: text
+
+   C(i, j) = r(j, i)               for i > j   (32-bit I and Q)
+   C(j, j) = Re r(j, j)                        (the imaginary part is ignored)
+
+The quiescent weights ``w_e`` of a direction and subband are the codebook
+words of the host bank that the round adapts, Q1.15 I and Q. Elements that
+are masked in the round's lane mask, and elements that do not exist in the
+build, are set to zero.
+
+Normalization and loading
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The matrix is scaled by a power of two so that its trace lies in
+``[1/4, 1/2)`` with 23 fraction bits. With ``L`` the loading field of the
+round:
+
+.. code-block:: text
+
+   T       = sum over j of C(j, j)                 (exact, 36 bits)
+   if T <= 0: fallback of the subband
+   e       = msb(T) - 21                           (-21 .. 14)
+   a(i, j) = sat(rnd(C(i, j), e), 24)              for i > j, I and Q
+   a(j, j) = sat(rnd(C(j, j), e), 24)
+   T_a     = sum over j of a(j, j)
+   delta   = rnd(T_a, 4 + L)
+   a(j, j) = sat(a(j, j) + delta, 24)
+
+The entries ``a`` have 23 fraction bits. ``delta`` is ``trace / 16 * 2^-L``
+of the normalized matrix, rounded to its LSB. Note that ``e`` is the block
+exponent of the matrix and that ``rnd`` with ``e <= 0`` is a left shift.
+
+Reciprocal square root
+~~~~~~~~~~~~~~~~~~~~~~
+
+The reciprocal square root takes a mantissa ``M`` with 24 fraction bits in
+``[2^22, 2^24)``, which stands for ``m`` in ``[1/4, 1)``, and returns ``r``
+with 22 fraction bits, close to ``1 / sqrt(m)`` in ``(1, 2]``. It starts from
+a table of 48 entries indexed by ``M >> 18`` (16 to 63) and takes two Newton
+steps:
+
+.. code-block:: text
+
+   r  = RSQRT_TABLE[M >> 18]
+   repeat twice:
+     t1 = rnd(r * r, 22)
+     t2 = rnd(M * t1, 24)
+     t3 = 3 * 2^22 - t2
+     r  = rnd(r * t3, 23)
+
+Entry ``i`` of the table is ``1 / sqrt((2i + 1) / 128)``, the value at the
+middle of its interval, rounded to nearest with 22 fraction bits. Exactly, it
+is the largest integer ``n`` with ``(2n - 1)^2 * (2i + 1) <= 2^53``. Entries
+16, 17, 32 and 63 are 8,260,530, 8,021,043, 5,885,837 and 4,210,785.
+
+Reciprocal
+~~~~~~~~~~
+
+The reciprocal takes a mantissa ``M`` with 24 fraction bits in
+``[2^23, 2^24)``, which stands for ``m`` in ``[1/2, 1)``, and returns ``r``
+with 22 fraction bits, close to ``1 / m`` in ``(1, 2]``. Its table has 64
+entries indexed by bits 22 to 17 of ``M``:
+
+.. code-block:: text
+
+   r  = RECIP_TABLE[M[22:17]]
+   repeat twice:
+     t  = rnd(M * r, 24)
+     t2 = 2^23 - t
+     r  = rnd(r * t2, 22)
+
+Entry ``i`` is ``2^30 / (129 + 2i)`` rounded to nearest, halves up, which is
+``floor((2^31 + 129 + 2i) / (258 + 4i))``. Entries 0, 1, 32 and 63 are
+8,323,580, 8,196,502, 5,563,429 and 4,210,752.
+
+Both tables are constant and are generated, with their check values, by
+``scripts/gen_null_tables.py``.
+
+Factorization
+~~~~~~~~~~~~~
+
+The loaded matrix is factored as ``A = L L^H`` column by column, for
+``j`` from 0 to 15. Sums are exact, with 46 fraction bits (``a << 23`` puts
+an entry on that grid), and fit in 54 bits:
+
+.. code-block:: text
+
+   D = (a(j, j) << 23) - sum over k < j of |l(j, k)|^2
+   if D <= 0: fallback of the subband
+   k_j = the smallest k >= 0 with D * 4^k >= 2^44        (0 .. 22)
+   M_j = min(rnd(D * 4^k_j, 22), 2^24 - 1)
+   r_j = RSQRT(M_j)
+
+   for every i > j:
+     X      = (a(i, j) << 23) - sum over k < j of l(i, k) * conj(l(j, k))
+     l(i,j) = SCALE(X, j)
+
+The pivot ``j`` is kept as the pair ``(r_j, k_j)``, which stands for
+``1 / sqrt(D * 2^-46)`` = ``r_j * 2^-22 * 2^k_j``. The diagonal of ``L`` itself
+is never formed. ``SCALE`` multiplies an exact sum by a pivot's reciprocal
+square root, through a 24-bit value in both steps:
+
+.. code-block:: text
+
+   SCALE(X, j) = sat(rnd(sat(rnd(X, 23 - k_j), 24) * r_j, 22), 24)
+
+The result has 23 fraction bits. ``K = max over j of k_j`` is the block
+exponent of the substitutions below.
+
+Substitution
+~~~~~~~~~~~~
+
+For every direction the solver solves ``L y = w`` forward and ``L^H u = y``
+backward. Both vectors are held scaled by powers of two that depend on ``K``,
+with ``G1 = 6`` and ``G3 = 3`` guard bits, so that they fit in 24 bits:
+
+.. code-block:: text
+
+   forward, i from 0 to 15:
+     X    = (w_i << (31 - K - G1)) - sum over k < i of l(i, k) * y_k
+     y_i  = SCALE(X, i)
+
+   backward, i from 15 down to 0:
+     X    = rnd(y_i, K + G3 - 23) - sum over k > i of conj(l(k, i)) * u_k
+     u_i  = SCALE(X, i)
+
+``w_i`` has 15 fraction bits, so the first term of the forward sum is exact.
+The first term of the backward sum is a left shift unless ``K > 20``. ``y``
+and ``u`` have 23 fraction bits and stand for ``L^-1 w * 2^-(K+G1)`` and
+``A^-1 w * 2^-(2K+G1+G3)``.
+
+Quadratic forms and scale
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The distortionless scale is ``(w^H w) / (w^H u)``. Only the real part of
+``w^H u`` is formed, because the exact value is real. The scale factors of
+``u`` cancel in the ratio.
+
+.. code-block:: text
+
+   q = sum over e of (w_I^2 + w_Q^2)               (30 fraction bits, 36 bits)
+   p = sum over e of (w_I * u_I + w_Q * u_Q)       (38 fraction bits, 46 bits)
+   if p <= 0: the direction keeps its quiescent weights
+
+   n_p = msb(p),  M_p = min(rnd(p, n_p - 23), 2^24 - 1)
+   n_q = msb(q),  M_q = min(rnd(q, n_q - 23), 2^24 - 1)
+   c   = rnd(M_q * RECIP(M_p), 24)                 (22 fraction bits)
+   s   = n_p - n_q + 22
+
+   w'_e = sat(rnd(u_e * c, s), 16)                 (I and Q, Q1.15)
+
+``s`` lies between -13 and 66, and a negative ``s`` is a left shift. A
+direction with ``p <= 0`` includes every direction whose quiescent weights are
+all zero, and its output is then its quiescent weights ``w``, which is also
+what a zero ``w`` gives.
+
+Fallback and counts
+~~~~~~~~~~~~~~~~~~~
+
+When ``T <= 0`` or any pivot ``D <= 0``, which the loading prevents for every
+estimate except one that is all zero, the whole subband of the set is written
+with its quiescent weights ``w`` (masked elements zero). The fallback counter
+rises by one for the subband, and no weight of that subband is counted as
+saturated.
+
+A weight is counted as saturated when the ``sat`` of the output clamps its I
+part, its Q part or both, and it counts once. The ``sat`` steps inside
+``SCALE`` and the normalization clamp without a count. They can act only when
+the estimate is not positive semidefinite or when ``y`` or ``u`` exceeds the
+range that the guard bits leave, which happens only when the smallest
+eigenvalue of ``A`` is far below its smallest pivot.
+
+Accuracy
+~~~~~~~~
+
+With ``R`` a positive multiple of the identity, the pivots are equal, every
+``l(i, j)`` is zero, and ``w'`` equals ``w`` within one LSB in each of I and
+Q. The difference comes from the roundings of ``SCALE`` and of ``c``.
+
+The 24-bit entries keep about 21 bits of the normalized estimate. An
+eigenvalue of ``A`` smaller than about ``2^-18`` of its trace is therefore
+not resolved. Loading with ``L <= 14`` keeps every eigenvalue above that, and
+at the interferer levels of the feature's targets the noise eigenvalues lie
+well above it.
+
+Example
+~~~~~~~
+
+``R = 1000 I``, ``L = 4``, and a direction with ``w_0 = 16384 - 8192j`` and
+every other element zero:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Values
+   * - normalization
+     - ``T = 16,000``, ``e = -8``, ``a(j, j) = 256,000``, ``delta = 16,000``,
+       loaded diagonal 272,000
+   * - every pivot
+     - ``D = 2,281,701,376,000``, ``k_j = 2``, ``M_j = 8,704,000``,
+       table entry 5,797,323, ``r_j = 5,823,182``, ``K = 2``
+   * - forward, element 0
+     - ``X = 137,438,953,472 - 68,719,476,736j``, ``y_0 = 90,987 - 45,494j``
+   * - backward, element 0
+     - ``X = 23,851,696,128 - 11,925,979,136j``, ``u_0 = 15,790 - 7,896j``
+   * - scale
+     - ``q = 335,544,320``, ``p = 323,387,392``, ``n_p = n_q = 28``,
+       ``M_p = 10,105,856``, ``RECIP(M_p) = 6,963,165``,
+       ``M_q = 10,485,760``, ``c = 4,351,978``, ``s = 22``
+   * - output
+     - ``w'_0 = 16384 - 8193j``, every other element zero
