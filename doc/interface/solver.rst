@@ -159,15 +159,19 @@ square root, through a 24-bit value in both steps:
 
    SCALE(X, j) = sat(rnd(sat(rnd(X, 23 - k_j), 24) * r_j, 22), 24)
 
-The result has 23 fraction bits. ``K = max over j of k_j`` is the block
-exponent of the substitutions below.
+The result has 23 fraction bits. The block exponent of the substitutions
+below is ``K``, the largest ``k_j`` over the elements that exist in the build
+and are not masked in the round's lane mask, or 0 if there is none. A masked
+element has a zero row and column in the estimate, so its pivot is ``delta``
+alone, and it would otherwise set ``K`` far above what the other elements
+need. Its ``y`` and ``u`` are zero whatever ``K`` is.
 
 Substitution
 ~~~~~~~~~~~~
 
 For every direction the solver solves ``L y = w`` forward and ``L^H u = y``
 backward. Both vectors are held scaled by powers of two that depend on ``K``,
-with ``G1 = 6`` and ``G3 = 3`` guard bits, so that they fit in 24 bits:
+with ``G1 = 4`` and ``G3 = 1`` guard bits, so that they fit in 24 bits:
 
 .. code-block:: text
 
@@ -180,7 +184,7 @@ with ``G1 = 6`` and ``G3 = 3`` guard bits, so that they fit in 24 bits:
      u_i  = SCALE(X, i)
 
 ``w_i`` has 15 fraction bits, so the first term of the forward sum is exact.
-The first term of the backward sum is a left shift unless ``K > 20``. ``y``
+The first term of the backward sum is a left shift, because ``K <= 22``. ``y``
 and ``u`` have 23 fraction bits and stand for ``L^-1 w * 2^-(K+G1)`` and
 ``A^-1 w * 2^-(2K+G1+G3)``.
 
@@ -256,12 +260,12 @@ every other element zero:
      - ``D = 2,281,701,376,000``, ``k_j = 2``, ``M_j = 8,704,000``,
        table entry 5,797,323, ``r_j = 5,823,182``, ``K = 2``
    * - forward, element 0
-     - ``X = 137,438,953,472 - 68,719,476,736j``, ``y_0 = 90,987 - 45,494j``
+     - ``X = 549,755,813,888 - 274,877,906,944j``, ``y_0 = 363,949 - 181,974j``
    * - backward, element 0
-     - ``X = 23,851,696,128 - 11,925,979,136j``, ``u_0 = 15,790 - 7,896j``
+     - ``X = 381,628,186,624 - 190,813,569,024j``, ``u_0 = 252,646 - 126,322j``
    * - scale
-     - ``q = 335,544,320``, ``p = 323,387,392``, ``n_p = n_q = 28``,
-       ``M_p = 10,105,856``, ``RECIP(M_p) = 6,963,165``,
-       ``M_q = 10,485,760``, ``c = 4,351,978``, ``s = 22``
+     - ``q = 335,544,320``, ``p = 5,174,181,888``, ``n_p = 32``, ``n_q = 28``,
+       ``M_p = 10,105,824``, ``RECIP(M_p) = 6,963,188``,
+       ``M_q = 10,485,760``, ``c = 4,351,993``, ``s = 26``
    * - output
-     - ``w'_0 = 16384 - 8193j``, every other element zero
+     - ``w'_0 = 16384 - 8192j``, every other element zero
