@@ -1,0 +1,491 @@
+// Solver engine of one subband
+
+`include "bw_null_defs.vh"
+
+module bw_null_engine #(
+    parameter MACS = 4
+) (
+    input  wire                     clk,
+    input  wire                     rst,
+    input  wire [              3:0] cfg_loading,
+    input  wire [             15:0] element_active,
+    // Estimate
+    input  wire                     round_clear,
+    input  wire                     trace_valid,
+    input  wire                     exponent_valid,
+    input  wire                     entry_valid,
+    input  wire                     load_valid,
+    input  wire [              3:0] entry_row,
+    input  wire [              3:0] entry_col,
+    input  wire [             63:0] entry_data,
+    // Quiescent weights
+    input  wire                     word_valid,
+    input  wire [$clog2(MACS)-1:0] word_mac,
+    input  wire [              3:0] word_element,
+    input  wire [             31:0] word_data,
+    // Operations
+    input  wire                     op_valid,
+    input  wire                     op_first,
+    input  wire                     op_last,
+    input  wire                     op_zero,
+    input  wire [`BW_NULL_KIND_W-1:0] op_kind,
+    input  wire [              3:0] op_row,
+    input  wire [              3:0] op_col,
+    input  wire [              3:0] op_base,
+    input  wire [$clog2(MACS)-1:0] op_mac,
+    // Results, aligned with each lane's outputs
+    input  wire                     sum_event,
+    input  wire [`BW_NULL_KIND_W-1:0] sum_kind,
+    input  wire [              3:0] sum_row,
+    input  wire [              3:0] sum_col,
+    input  wire [$clog2(MACS)-1:0] sum_mac,
+    input  wire                     scaled_event,
+    input  wire [`BW_NULL_KIND_W-1:0] scaled_kind,
+    input  wire [              3:0] scaled_row,
+    input  wire [              3:0] scaled_base,
+    input  wire                     recip_start,
+    input  wire [$clog2(MACS)-1:0] recip_mac,
+    output wire                     fallback,
+    output wire [             31:0] weight,
+    output wire                     weight_saturated
+);
+
+  localparam VALUE_W = 24;
+  localparam SUM_W = 54;
+  localparam MAC_W = $clog2(MACS);
+  localparam ENTRIES = 120;
+  localparam GUARD_FORWARD = 4;
+  localparam GUARD_BACKWARD = 1;
+
+  // Position of entry (row, col), col < row, in the lower triangle
+  function [6:0] triangle;
+    input [3:0] row;
+    input [3:0] col;
+    reg [6:0] row_start;
+    begin
+      row_start = ({3'd0, row} * ({3'd0, row} - 7'd1)) >> 1;
+      triangle  = row_start + {3'd0, col};
+    end
+  endfunction
+
+  // Round by a signed shift, halves up, then saturate to 24 bits
+  function [VALUE_W-1:0] rescale;
+    input [31:0] value;
+    input signed [6:0] shift;
+    reg signed [63:0] wide;
+    reg signed [63:0] scaled;
+    begin
+      wide = {{32{value[31]}}, value};
+      if (shift > 0) begin
+        scaled = (wide + (64'sd1 <<< (shift - 7'sd1))) >>> shift;
+      end else begin
+        scaled = wide <<< (-shift);
+      end
+      if (scaled > 64'sd8388607) begin
+        rescale = 24'h7fffff;
+      end else if (scaled < -64'sd8388608) begin
+        rescale = 24'h800000;
+      end else begin
+        rescale = scaled[VALUE_W-1:0];
+      end
+    end
+  endfunction
+
+  // Normalization state
+  reg signed [35:0] trace_reg;
+  reg signed [ 6:0] exponent_reg;
+  reg signed [27:0] trace_loaded_reg;
+  reg fallback_reg;
+  reg [4:0] block_k_reg;
+
+  // Matrix, pivots and per-lane vectors
+  reg [2*VALUE_W-1:0] factor_reg [0:ENTRIES-1];
+  reg [VALUE_W-1:0] diagonal_reg [0:15];
+  reg [VALUE_W-1:0] pivot_r_reg [0:15];
+  reg [4:0] pivot_k_reg [0:15];
+  reg [31:0] quiescent_reg [0:MACS*16-1];
+  reg [2*VALUE_W-1:0] forward_reg [0:MACS*16-1];
+  reg [2*VALUE_W-1:0] backward_reg [0:MACS*16-1];
+  reg [45:0] form_p_reg [0:MACS-1];
+  reg [35:0] form_q_reg [0:MACS-1];
+  reg [VALUE_W-1:0] scale_reg [0:MACS-1];
+  reg [7:0] scale_shift_reg [0:MACS-1];
+  reg [MACS-1:0] scale_pass_reg;
+
+  // Highest set bit of the trace
+  function [5:0] trace_msb;
+    input [35:0] value;
+    integer bit_index;
+    begin
+      trace_msb = 6'd0;
+      for (bit_index = 0; bit_index < 36; bit_index = bit_index + 1) begin
+        if (value[bit_index]) begin
+          trace_msb = bit_index[5:0];
+        end
+      end
+    end
+  endfunction
+
+  wire [VALUE_W-1:0] entry_re = rescale(entry_data[31:0], exponent_reg);
+  wire [VALUE_W-1:0] entry_im = rescale(entry_data[63:32], exponent_reg);
+  wire [ 4:0] load_shift = 5'd4 + {1'b0, cfg_loading};
+  wire signed [27:0] delta = (trace_loaded_reg + (28'sd1 <<< (load_shift - 5'd1))) >>> load_shift;
+
+  // Trace, exponent and loaded entries
+  integer index;
+  always @(posedge clk) begin
+    if (rst || round_clear) begin
+      trace_reg        <= 36'sd0;
+      trace_loaded_reg <= 28'sd0;
+      exponent_reg     <= 7'sd0;
+    end else begin
+      if (trace_valid) begin
+        trace_reg <= trace_reg + {{4{entry_data[31]}}, entry_data[31:0]};
+      end
+      if (exponent_valid) begin
+        exponent_reg <= $signed({1'b0, trace_msb(trace_reg)}) - 7'sd21;
+      end
+      if (entry_valid && entry_row == entry_col) begin
+        trace_loaded_reg <= trace_loaded_reg + {{4{entry_re[VALUE_W-1]}}, entry_re};
+      end
+    end
+  end
+
+  // Shared operand of every lane
+  wire [3:0] shared_row = (op_kind == `BW_NULL_BACKWARD) ? op_col : op_row;
+  wire [3:0] shared_col = (op_kind == `BW_NULL_BACKWARD) ? op_row : op_col;
+  wire [2*VALUE_W-1:0] shared_entry = factor_reg[triangle(shared_row, shared_col)];
+
+  // Start of the forward and backward sums
+  wire [4:0] forward_shift = 5'd31 - block_k_reg - GUARD_FORWARD[4:0];
+  wire signed [6:0] backward_shift = $signed({2'b00, block_k_reg}) + GUARD_BACKWARD - 7'sd23;
+
+  // Pivot unit, shared by the factorization and the scale
+  wire pivot_done;
+  wire pivot_fail;
+  wire [VALUE_W-1:0] pivot_result;
+  wire [4:0] pivot_result_k;
+  wire [7:0] pivot_shift;
+  wire [SUM_W-1:0] lane_sum_re [0:MACS-1];
+  wire [SUM_W-1:0] lane_sum_im [0:MACS-1];
+  wire [MACS-1:0] lane_sum_valid;
+  wire [MACS-1:0] lane_scaled_valid;
+  wire [VALUE_W-1:0] lane_scaled_re [0:MACS-1];
+  wire [VALUE_W-1:0] lane_scaled_im [0:MACS-1];
+  wire start_rsqrt = sum_event && (sum_kind == `BW_NULL_PIVOT);
+  reg [3:0] pivot_column_reg;
+  reg pivot_recip_reg;
+  reg [MAC_W-1:0] pivot_mac_reg;
+
+  bw_null_pivot u_pivot (
+      .clk        (clk),
+      .rst        (rst),
+      .start_rsqrt(start_rsqrt),
+      .start_recip(recip_start),
+      .pivot_sum  (lane_sum_re[0]),
+      .form_p     (form_p_reg[recip_mac]),
+      .form_q     (form_q_reg[recip_mac]),
+      .done       (pivot_done),
+      .fail       (pivot_fail),
+      .result     (pivot_result),
+      .pivot_k    (pivot_result_k),
+      .scale_shift(pivot_shift)
+  );
+
+  always @(posedge clk) begin
+    if (start_rsqrt) begin
+      pivot_column_reg <= sum_row;
+      pivot_recip_reg  <= 1'b0;
+    end else if (recip_start) begin
+      pivot_mac_reg   <= recip_mac;
+      pivot_recip_reg <= 1'b1;
+    end
+  end
+
+  // Pivots, block exponent and fallback
+  always @(posedge clk) begin
+    if (rst || round_clear) begin
+      fallback_reg <= 1'b0;
+      block_k_reg  <= 5'd0;
+    end else begin
+      if (exponent_valid && trace_reg <= 36'sd0) begin
+        fallback_reg <= 1'b1;
+      end
+      if (pivot_done && !pivot_recip_reg) begin
+        if (pivot_fail) begin
+          fallback_reg <= 1'b1;
+        end
+        if (element_active[pivot_column_reg] && pivot_result_k > block_k_reg) begin
+          block_k_reg <= pivot_result_k;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pivot_done && !pivot_recip_reg) begin
+      pivot_r_reg[pivot_column_reg] <= pivot_result;
+      pivot_k_reg[pivot_column_reg] <= pivot_result_k;
+    end
+    if (pivot_done && pivot_recip_reg) begin
+      scale_reg[pivot_mac_reg]       <= pivot_result;
+      scale_shift_reg[pivot_mac_reg] <= pivot_shift;
+      scale_pass_reg[pivot_mac_reg]  <= !pivot_fail;
+    end
+  end
+
+  // Quiescent weights
+  always @(posedge clk) begin
+    if (word_valid) begin
+      quiescent_reg[{word_mac, word_element}] <= word_data;
+    end
+  end
+
+  // Lanes
+  genvar mac;
+  generate
+    for (mac = 0; mac < MACS; mac = mac + 1) begin : g_mac
+      localparam [MAC_W-1:0] MAC_INDEX = mac;
+      wire [3:0] lane_row = op_base + mac[3:0];
+      wire lane_row_valid = ({1'b0, op_base} + mac) < 16;
+      wire [2*VALUE_W-1:0] lane_entry = factor_reg[triangle(lane_row, op_col)];
+      wire [2*VALUE_W-1:0] lane_start = factor_reg[triangle(lane_row, op_row)];
+      wire [31:0] lane_weight = quiescent_reg[{MAC_INDEX, op_col}];
+      wire [31:0] lane_weight_row = quiescent_reg[{MAC_INDEX, op_row}];
+      wire [2*VALUE_W-1:0] lane_forward = forward_reg[{MAC_INDEX, op_col}];
+      wire [2*VALUE_W-1:0] lane_forward_row = forward_reg[{MAC_INDEX, op_row}];
+      wire [2*VALUE_W-1:0] lane_backward = backward_reg[{MAC_INDEX, op_col}];
+      wire [VALUE_W-1:0] weight_re = {{8{lane_weight[15]}}, lane_weight[15:0]};
+      wire [VALUE_W-1:0] weight_im = {{8{lane_weight[31]}}, lane_weight[31:16]};
+      wire signed [SUM_W-1:0] forward_start_re = $signed(
+          {{(SUM_W - 16) {lane_weight_row[15]}}, lane_weight_row[15:0]}) <<< forward_shift;
+      wire signed [SUM_W-1:0] forward_start_im = $signed(
+          {{(SUM_W - 16) {lane_weight_row[31]}}, lane_weight_row[31:16]}) <<< forward_shift;
+      wire signed [SUM_W-1:0] row_re = $signed(
+          {{(SUM_W - VALUE_W) {lane_forward_row[VALUE_W-1]}}, lane_forward_row[VALUE_W-1:0]});
+      wire signed [SUM_W-1:0] row_im = $signed(
+          {{(SUM_W - VALUE_W) {lane_forward_row[2*VALUE_W-1]}}, lane_forward_row[2*VALUE_W-1:VALUE_W]});
+      wire signed [SUM_W-1:0] backward_start_re = (backward_shift > 0) ?
+          (row_re + (54'sd1 <<< (backward_shift - 7'sd1))) >>> backward_shift : row_re <<< (-backward_shift);
+      wire signed [SUM_W-1:0] backward_start_im = (backward_shift > 0) ?
+          (row_im + (54'sd1 <<< (backward_shift - 7'sd1))) >>> backward_shift : row_im <<< (-backward_shift);
+
+      reg lane_valid;
+      reg lane_conj;
+      reg [SUM_W-1:0] init_re;
+      reg [SUM_W-1:0] init_im;
+      reg [VALUE_W-1:0] a_re;
+      reg [VALUE_W-1:0] a_im;
+      reg [VALUE_W-1:0] b_re;
+      reg [VALUE_W-1:0] b_im;
+      reg [VALUE_W-1:0] lane_r;
+      reg [4:0] lane_k;
+
+      // Select the operands of this lane
+      always @(*) begin
+        lane_valid = op_valid;
+        lane_conj  = 1'b0;
+        init_re    = {SUM_W{1'b0}};
+        init_im    = {SUM_W{1'b0}};
+        a_re       = shared_entry[VALUE_W-1:0];
+        a_im       = shared_entry[2*VALUE_W-1:VALUE_W];
+        b_re       = shared_entry[VALUE_W-1:0];
+        b_im       = shared_entry[2*VALUE_W-1:VALUE_W];
+        lane_r     = pivot_r_reg[op_row];
+        lane_k     = pivot_k_reg[op_row];
+        case (op_kind)
+          `BW_NULL_PIVOT: begin
+            lane_valid = op_valid && (mac == 0);
+            lane_conj  = 1'b1;
+            init_re    = {{(SUM_W - VALUE_W - 23) {diagonal_reg[op_row][VALUE_W-1]}},
+                          diagonal_reg[op_row], 23'd0};
+          end
+          `BW_NULL_COLUMN: begin
+            lane_valid = op_valid && lane_row_valid;
+            lane_conj  = 1'b1;
+            a_re       = lane_entry[VALUE_W-1:0];
+            a_im       = lane_entry[2*VALUE_W-1:VALUE_W];
+            init_re    = {{(SUM_W - VALUE_W - 23) {lane_start[VALUE_W-1]}},
+                          lane_start[VALUE_W-1:0], 23'd0};
+            init_im    = {{(SUM_W - VALUE_W - 23) {lane_start[2*VALUE_W-1]}},
+                          lane_start[2*VALUE_W-1:VALUE_W], 23'd0};
+          end
+          `BW_NULL_FORWARD: begin
+            a_re    = lane_forward[VALUE_W-1:0];
+            a_im    = lane_forward[2*VALUE_W-1:VALUE_W];
+            init_re = forward_start_re;
+            init_im = forward_start_im;
+          end
+          `BW_NULL_BACKWARD: begin
+            lane_conj = 1'b1;
+            a_re      = lane_backward[VALUE_W-1:0];
+            a_im      = lane_backward[2*VALUE_W-1:VALUE_W];
+            init_re   = backward_start_re;
+            init_im   = backward_start_im;
+          end
+          `BW_NULL_QFORM: begin
+            lane_conj = 1'b1;
+            a_re      = weight_re;
+            a_im      = weight_im;
+            b_re      = weight_re;
+            b_im      = weight_im;
+          end
+          `BW_NULL_PFORM: begin
+            lane_conj = 1'b1;
+            a_re      = lane_backward[VALUE_W-1:0];
+            a_im      = lane_backward[2*VALUE_W-1:VALUE_W];
+            b_re      = weight_re;
+            b_im      = weight_im;
+          end
+          default: begin
+            lane_valid = op_valid && (op_mac == MAC_INDEX);
+            a_re       = lane_backward[VALUE_W-1:0];
+            a_im       = lane_backward[2*VALUE_W-1:VALUE_W];
+            b_re       = scale_reg[mac];
+            b_im       = {VALUE_W{1'b0}};
+          end
+        endcase
+        if (op_zero) begin
+          a_re = {VALUE_W{1'b0}};
+          a_im = {VALUE_W{1'b0}};
+        end
+      end
+
+      bw_null_mac u_mac (
+          .clk         (clk),
+          .rst         (rst),
+          .op_valid    (lane_valid),
+          .op_first    (op_first),
+          .op_last     (op_last),
+          .op_conj     (lane_conj),
+          .init_re     (init_re),
+          .init_im     (init_im),
+          .a_re        (a_re),
+          .a_im        (a_im),
+          .b_re        (b_re),
+          .b_im        (b_im),
+          .pivot_r     (lane_r),
+          .pivot_k     (lane_k),
+          .sum_valid   (lane_sum_valid[mac]),
+          .sum_re      (lane_sum_re[mac]),
+          .sum_im      (lane_sum_im[mac]),
+          .scaled_valid(lane_scaled_valid[mac]),
+          .scaled_re   (lane_scaled_re[mac]),
+          .scaled_im   (lane_scaled_im[mac])
+      );
+
+    end
+  endgenerate
+
+  // Write the loaded matrix and the results of every lane
+  integer lane;
+  reg [3:0] write_row [0:MACS-1];
+  always @(*) begin
+    for (lane = 0; lane < MACS; lane = lane + 1) begin
+      write_row[lane] = scaled_base + lane[3:0];
+    end
+  end
+
+  integer writer;
+  always @(posedge clk) begin
+    if (entry_valid) begin
+      if (entry_row == entry_col) begin
+        diagonal_reg[entry_row] <= entry_re;
+      end else begin
+        factor_reg[triangle(entry_col, entry_row)] <= {entry_im, entry_re};
+      end
+    end
+    if (load_valid) begin
+      for (index = 0; index < 16; index = index + 1) begin
+        diagonal_reg[index] <= rescale(
+            {{8{diagonal_reg[index][VALUE_W-1]}}, diagonal_reg[index]} + {{4{delta[27]}}, delta},
+            7'sd0);
+      end
+    end
+    for (writer = 0; writer < MACS; writer = writer + 1) begin
+      if (scaled_event && lane_scaled_valid[writer]) begin
+        case (scaled_kind)
+          `BW_NULL_COLUMN: begin
+            if ({1'b0, scaled_base} + writer[4:0] < 5'd16) begin
+              factor_reg[triangle(write_row[writer], scaled_row)] <= {lane_scaled_im[writer], lane_scaled_re[writer]};
+            end
+          end
+          `BW_NULL_FORWARD: begin
+            forward_reg[writer*16+{28'd0, scaled_row}] <= {lane_scaled_im[writer], lane_scaled_re[writer]};
+          end
+          `BW_NULL_BACKWARD: begin
+            backward_reg[writer*16+{28'd0, scaled_row}] <= {lane_scaled_im[writer], lane_scaled_re[writer]};
+          end
+          default: begin
+          end
+        endcase
+      end
+      if (sum_event && lane_sum_valid[writer] && sum_kind == `BW_NULL_QFORM) begin
+        form_q_reg[writer] <= 36'd0 - lane_sum_re[writer][35:0];
+      end
+      if (sum_event && lane_sum_valid[writer] && sum_kind == `BW_NULL_PFORM) begin
+        form_p_reg[writer] <= 46'd0 - lane_sum_re[writer][45:0];
+      end
+    end
+  end
+
+  // Round, saturate or fall back for the weight being written
+  wire [SUM_W-1:0] out_sum_re = lane_sum_re[sum_mac];
+  wire [SUM_W-1:0] out_sum_im = lane_sum_im[sum_mac];
+  wire [7:0] out_shift = scale_shift_reg[sum_mac];
+  wire [31:0] out_quiescent = quiescent_reg[{sum_mac, sum_col}];
+  wire out_adapted = !fallback_reg && scale_pass_reg[sum_mac];
+
+  function [16:0] round_weight;
+    input [SUM_W-1:0] negated;
+    input [7:0] shift;
+    reg signed [63:0] value;
+    reg signed [63:0] scaled;
+    reg signed [7:0] signed_shift;
+    begin
+      value = -$signed({{(64 - SUM_W) {negated[SUM_W-1]}}, negated});
+      signed_shift = shift;
+      if (signed_shift <= 0) begin
+        scaled = value <<< (-signed_shift);
+      end else if (signed_shift >= 8'sd62) begin
+        scaled = 64'sd0;
+      end else begin
+        scaled = (value + (64'sd1 <<< (signed_shift - 8'sd1))) >>> signed_shift;
+      end
+      if (scaled > 64'sd32767) begin
+        round_weight = {1'b1, 16'h7fff};
+      end else if (scaled < -64'sd32768) begin
+        round_weight = {1'b1, 16'h8000};
+      end else begin
+        round_weight = {1'b0, scaled[15:0]};
+      end
+    end
+  endfunction
+
+  wire [16:0] out_re = round_weight(out_sum_re, out_shift);
+  wire [16:0] out_im = round_weight(out_sum_im, out_shift);
+
+  reg [31:0] weight_reg;
+  reg weight_saturated_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      weight_saturated_reg <= 1'b0;
+    end else if (sum_event && sum_kind == `BW_NULL_OUTPUT) begin
+      weight_saturated_reg <= out_adapted && (out_re[16] || out_im[16]);
+    end else begin
+      weight_saturated_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sum_event && sum_kind == `BW_NULL_OUTPUT) begin
+      weight_reg <= out_adapted ? {out_im[15:0], out_re[15:0]} : out_quiescent;
+    end
+  end
+
+  assign fallback         = fallback_reg;
+  assign weight           = weight_reg;
+  assign weight_saturated = weight_saturated_reg;
+
+endmodule
