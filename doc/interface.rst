@@ -8,8 +8,10 @@ period of N samples, excises narrowband interferers, forms 16 beams from a
 returns each beam's channel impulse response over a 1,024-bin delay window,
 reports the strongest paths, accumulates power-delay-angle profiles (PDAPs),
 averages each direction's impulse response coherently with carrier-offset
-tracking, and writes path records, profile drains, impulse-response snapshots
-and coherent averages into host memory.
+tracking, estimates the spatial covariance of the elements and adapts the
+beams to null wideband interferers, and writes path records, profile drains,
+impulse-response snapshots, coherent averages and covariance estimates into
+host memory.
 
 This document specifies what you see at the ports and registers, in enough
 detail to build a bit-accurate model of the block. The signals between units
@@ -96,8 +98,9 @@ master drives ``m_axi_awvalid`` and ``m_axi_wvalid`` low. An AXI4 master
 transaction that is in flight when reset is asserted is abandoned, so the host
 must quiesce the master before it resets the block. A reset returns every
 register to its reset value, empties the period table and every FIFO, and
-marks every PDAP and coherent direction empty, and resets the carrier-offset
-tracker. The codebook memory keeps its contents. The
+marks every PDAP and coherent direction empty, resets the carrier-offset
+tracker, empties every covariance block and round, and discards every set of
+adapted weights. The codebook memory and the set banks keep their contents. The
 first access in the clock after reset ends is accepted normally. The outputs
 are defined from the first rising edge of ``clk`` at which ``rst_n`` is low.
 
@@ -150,6 +153,10 @@ the lane inputs to that clock.
 .. include:: interface/pdap.rst
 
 .. include:: interface/coherent.rst
+
+.. include:: interface/covariance.rst
+
+.. include:: interface/solver.rst
 
 .. include:: interface/records.rst
 

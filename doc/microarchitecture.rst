@@ -197,3 +197,204 @@ forwarding path. A direction takes at most one observation per window, so the
 read of a word comes at least 1,024 clocks after the write of the same word
 by the previous observation, and the bank checker asserts that a read never
 meets a pending write.
+
+Covariance estimation and nulling
+---------------------------------
+
+bw_cov taps the ``exc`` stream between bw_excise and bw_beam and never holds
+it. It reads the period's entry at the period's first bin and at its end, and,
+like bw_coherent, it sends no release, because the entry stays allocated until
+the window's releases long after. bw_null works between rounds only. It reads
+the estimates from bw_cov, the quiescent weights through bw_beam's codebook,
+and writes the set into bw_beam's set banks. bw_framer owns the applied set
+and decides, period by period, which weights each period uses.
+
+.. code-block:: text
+
+   bw_excise --exc--+--> bw_beam (set banks) <--set writes-- bw_null
+                    |        ^    |--codebook reads------->    ^  |
+                    +--> bw_cov --round, estimate reads--------+  |
+                           |                                      |
+                           +--cov records--> bw_dma channel 4     |
+   bw_framer: set decision per period <--set done / discard-------+
+
+.. list-table:: Ports of bw_cov
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``s_valid``, ``s_sop``, ``s_tag``, ``s_index``, ``s_data``
+     - in
+     - 1, 1, 3, 12, 32 x LANES
+     - the ``exc`` stream, shared with bw_beam
+   * - ``cfg_log2n``
+     - in
+     - 4
+     - log2 N, for the subband of a bin and the header
+   * - ``table_cfg``, ``table_mask``, ``table_period``, ``table_timestamp``
+     - in
+     - by tag
+     - covariance settings, lane mask and header fields of each period
+   * - ``table_element_fault``, ``table_cov_abort``
+     - in
+     - 8, 8
+     - the clean-data flag and the abort flag of each period
+   * - ``round_valid``, ``round_half``, ``round_mask``, ``round_exponent``
+     - out
+     - 1, 1, LANES, 8 x 5
+     - one-clock handover of a round, the estimate half that holds it, its
+       lane mask and the exponent of each subband. The mask and exponents
+       hold until the next handover.
+   * - ``est_rd_valid``, ``est_rd_half``, ``est_rd_pair``
+     - in
+     - 1, 1, 8
+     - estimate read, never refused
+   * - ``est_rd_data``
+     - out
+     - 8 x 64
+     - the pair's scaled value ``{Im, Re}`` for subbands 0 to 7, subband b in
+       bits ``64b + 63`` to ``64b``, 2 clocks after the read
+   * - ``m_cov_valid``, ``m_cov_first``, ``m_cov_last``, ``m_cov_data``
+     - out
+     - 1, 1, 1, 256
+     - covariance records into bw_dma channel 4, 35 beats on consecutive
+       clocks, no ready
+   * - ``event_started``, ``event_completed``, ``event_trained``
+     - out
+     - 1, 1, 1
+     - one-clock pulses for the counters
+   * - ``event_aborted``
+     - out
+     - 4
+     - blocks aborted in the clock, 0 to 8
+   * - ``status_open``, ``status_complete``
+     - out
+     - 4, 4
+     - open blocks, and complete blocks of the round being built
+
+The estimate memory holds two halves, one per round, and each half is eight
+RAMs of 136 words of 64 bits, one per subband. bw_cov writes the half that is
+being built, at most one subband at a time, and bw_null reads the other half
+with the same address in all eight RAMs. The two never meet on one RAM. The
+block accumulators (8 x 136 pairs of 49-bit I and Q) are RAM as well, and the
+period sums are staged so that the next period's products can start at its
+first bin while the previous period's sums are added.
+
+.. list-table:: Ports of bw_null
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``cfg_null``, ``cfg_load``, ``cfg_bank``
+     - in
+     - 1, 4, 1
+     - applied nulling enable, L and ``BEAM_BANK``, taken at the handover
+   * - ``round_valid``, ``round_half``, ``round_mask``, ``round_exponent``
+     - in
+     - 1, 1, LANES, 8 x 5
+     - round handover from bw_cov
+   * - ``est_rd_valid``, ``est_rd_half``, ``est_rd_pair``, ``est_rd_data``
+     - out, out, out, in
+     - 1, 1, 8, 8 x 64
+     - estimate reads
+   * - ``null_cb_valid``, ``null_cb_ready``, ``null_cb_bank``,
+       ``null_cb_addr``, ``null_cb_rvalid``, ``null_cb_rdata``
+     - out, in, out, out, in, in
+     - 1, 1, 1, 10, 1, 256
+     - codebook reads through bw_beam, below the period loads
+   * - ``set_wr_valid``, ``set_wr_bank``, ``set_wr_enable``, ``set_wr_addr``,
+       ``set_wr_data``
+     - out
+     - 1, 1, 8, 10, 256
+     - set writes into bw_beam
+   * - ``set_bank_busy``
+     - in
+     - 2
+     - set banks that must not be written
+   * - ``set_applied_valid``, ``set_applied_bank``, ``set_waiting``
+     - in
+     - 1, 1, 1
+     - from bw_framer. bw_null writes the set bank that does not hold the
+       applied set, and starts no solve while a set waits.
+   * - ``set_discard``
+     - in
+     - 1
+     - one-clock pulse from bw_framer. bw_null abandons its solve and reads
+       no codebook word from the next clock on.
+   * - ``set_done``, ``set_done_bank``, ``set_done_host_bank``,
+       ``set_done_mask``
+     - out
+     - 1, 1, 1, LANES
+     - one-clock completion of a set, ``BW_NULL_SOLVE_CLOCKS`` after the
+       handover
+   * - ``event_fallback``, ``event_saturated``
+     - out
+     - 1, 4
+     - a subband fell back (one pulse per subband), and the weights limited
+       to 16 bits in the clock, 0 to 8
+   * - ``status_solving``
+     - out
+     - 1
+     - a round is being solved
+
+.. list-table:: New ports of bw_framer
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``cfg_cov_hold``
+     - in
+     - 1
+     - applied ``COV_CTRL.HOLD``
+   * - ``set_done``, ``set_done_bank``, ``set_done_host_bank``,
+       ``set_done_mask``
+     - in
+     - 1, 1, 1, LANES
+     - set completion from bw_null
+   * - ``set_discard``
+     - out
+     - 1
+     - discard pulse to bw_null, one clock after a swap, a clear of nulling
+       enable or a lane mask change
+   * - ``set_applied_valid``, ``set_applied_bank``, ``set_applied_number``,
+       ``set_waiting``
+     - out
+     - 1, 1, 8, 1
+     - the applied set, and a set that waits for the next opening
+   * - ``table_set``, ``table_set_bank``, ``table_set_ready``
+     - out
+     - 8 x 8, 8, 8
+     - set decision of each entry
+   * - ``table_element_fault``, ``table_cov_abort``
+     - out
+     - 8, 8
+     - flags for bw_cov
+   * - ``quiet_count``
+     - out
+     - 32
+     - ``COV_QUIET_PERIODS``, kept beside ``INVALID``
+   * - ``event_set_completed``, ``event_set_applied``,
+       ``event_set_discarded``, ``event_adapted``
+     - out
+     - 1 each
+     - one-clock pulses for the counters and the ``SET_APPLIED`` status bit
+
+``table_break`` keeps its meaning and also rises at a change of set number
+between consecutive periods. bw_framer keeps the last posted lane mask and the
+set number of the last decided period for the comparisons.
+
+bw_beam gains the two set banks (two banks of eight subband RAMs of
+64 x LANES words of 32 bits), the set write port, the solver's codebook read
+port and the ``cb_adapted`` bit of the host port (see Beamforming, Adapted
+weights). The loader reads the set bank of a period whose ``table_set`` is not
+zero in place of the codebook. The solver's codebook reads take the RAM only
+in clocks that the loader and the host leave free. bw_dma gains channel 4 with
+its FIFO of 70 beats (see Record writer), and bw_csr gains the covariance
+registers, the counters fed by the pulses above, ring 4 and the two status
+bits.

@@ -110,7 +110,13 @@ of these hold:
 * the current period's ``sop`` has entered the unit (or the unit has left
   reset), and
 * the next tag's entry has been opened by bw_framer after that tag last
-  entered the unit, and its settings have been written.
+  entered the unit, its settings have been written, and its set decision has
+  been written (``table_set_ready``).
+
+With the covariance settings at their reset values the set decision is
+written with the settings, so the load starts as it always did. A period
+whose ``table_set`` is not zero loads from the set bank ``table_set_bank``
+instead of the codebook, in the same order and at the same rate.
 
 The load reads the bank ``BW_CFG_BEAM_BANK`` and the sweep field of that
 entry, which do not change while the entry is open. It reads one RAM word of
@@ -235,8 +241,8 @@ Latency
 ``m_valid``, ``m_sop``, ``m_tag``, ``m_index`` and ``m_data`` in clock t + 7
 describe the bin that was on ``s_*`` in clock t, in every build. The latency
 is the same for full and short frames. From the clock after ``rst`` is first high
-until reset ends, ``m_valid``, ``flag_valid`` and ``cb_rsp_valid`` are low and
-``bank_busy`` is zero. A reset abandons any load and access in progress and
+until reset ends, ``m_valid``, ``flag_valid``, ``cb_rsp_valid``, ``null_cb_ready`` and
+``null_cb_rvalid`` are low, and ``bank_busy`` and ``set_bank_busy`` are zero. A reset abandons any load and access in progress and
 leaves the codebook unchanged.
 
 .. list-table:: Ports
@@ -283,6 +289,70 @@ leaves the codebook unchanged.
      - out
      - 1, 32, 1
      - codebook response
+   * - ``cb_adapted``
+     - in
+     - 1
+     - the request reads the applied set, with ``cb_valid``
+   * - ``table_set``, ``table_set_bank``, ``table_set_ready``
+     - in
+     - 8, 1, 1 by tag
+     - set decision of each period
+   * - ``set_applied_valid``, ``set_applied_bank``
+     - in
+     - 1, 1
+     - applied set and its set bank, from bw_framer
+   * - ``set_wr_valid``, ``set_wr_bank``, ``set_wr_enable``, ``set_wr_addr``,
+       ``set_wr_data``
+     - in
+     - 1, 1, 8, 10, 256
+     - set write from bw_null
+   * - ``set_bank_busy``
+     - out
+     - 2
+     - set bank in use, one bit per set bank
+   * - ``null_cb_valid``, ``null_cb_ready``, ``null_cb_bank``,
+       ``null_cb_addr``
+     - in, out, in, in
+     - 1, 1, 1, 10
+     - solver codebook read, ``{direction, element}``
+   * - ``null_cb_rvalid``, ``null_cb_rdata``
+     - out
+     - 1, 256
+     - solver read data
+
+Adapted weights
+~~~~~~~~~~~~~~~
+
+bw_beam holds two set banks of adapted weights beside the codebook. Each set
+bank holds one weight for every direction, element and subband, in the
+packing of the codebook. A set bank is eight RAMs, one per subband, of
+64 x LANES words of 32 bits, so bw_null can write one subband without
+touching the others.
+
+bw_null writes a set through the ``set_wr_*`` port. A write is never refused
+and takes effect at the end of its clock. ``set_wr_enable`` has one bit per
+subband, and the weight of subband b is in bits ``32b + 31`` to ``32b`` of
+``set_wr_data``. The address is ``{direction[5:0], element[3:0]}``.
+
+``set_bank_busy[b]`` is high while set bank b holds the applied set
+(``set_applied_valid`` and ``set_applied_bank`` from bw_framer), while an open
+period whose load from it has not finished reads it, and while a host read of
+it is in progress. bw_null writes only a set bank whose bit is low, and the
+checker asserts it.
+
+bw_null reads the codebook through the ``null_cb_*`` port. A read is accepted
+in a clock in which ``null_cb_valid`` and ``null_cb_ready`` are high. bw_beam
+raises ``null_cb_ready`` only in clocks in which neither a period load nor a
+host access uses the RAM of the requested bank, so the period loads never
+wait for the solver. The 256-bit word, the eight subband weights of one
+direction and element, is on ``null_cb_rdata`` with ``null_cb_rvalid`` exactly
+3 clocks after the accept.
+
+A host read with ``cb_adapted`` set reads the weight of the set bank that
+holds the applied set, 3 clocks after the accept. It is refused, 2 clocks
+after the accept, when no set is applied in the clock of the accept. A host
+write with ``cb_adapted`` set never reaches bw_beam, because bw_csr refuses
+it.
 
 Codebook memory
 ~~~~~~~~~~~~~~~

@@ -1,9 +1,9 @@
 Record writer
 -------------
 
-bw_dma writes path records, PDAP drain records, impulse-response snapshots
-and coherent records into four rings in host memory, one ring per record
-channel, through the block's 256-bit AXI4 master. Each channel has its own FIFO, its own ring and
+bw_dma writes path records, PDAP drain records, impulse-response snapshots,
+coherent records and covariance records into five rings in host memory, one
+ring per record channel, through the block's 256-bit AXI4 master. Each channel has its own FIFO, its own ring and
 its own pointers. A record is either written whole or dropped whole, and every
 dropped record is counted. The record layouts are given in the record formats
 section.
@@ -36,11 +36,16 @@ section.
      - 4,128 bytes (129 beats)
      - bw_coherent, waits on ``s_coh_ready``
      - 256 beats
+   * - 4
+     - covariance records
+     - 1,120 bytes (35 beats)
+     - bw_cov, no backpressure
+     - 70 beats (two records)
 
-The coherent channel has the following ports of its own. Every per-channel
-port of the unit has one field for each of the four channels, channel c in
-bits ``32c+31`` to ``32c`` (``64c+63`` to ``64c`` for the ring base, bit c for
-the one-bit signals).
+The coherent and covariance channels have the following ports of their own.
+Every per-channel port of the unit has one field for each of the five
+channels, channel c in bits ``32c+31`` to ``32c`` (``64c+63`` to ``64c`` for
+the ring base, bit c for the one-bit signals).
 
 .. list-table:: Ports of channel 3
    :header-rows: 1
@@ -73,6 +78,34 @@ the one-bit signals).
      - out
      - 32
      - Coherent records written with OKAY, wrapping.
+
+.. list-table:: Ports of channel 4
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``s_cov_valid``
+     - in
+     - 1
+     - A covariance record beat is offered. Every offered beat is taken.
+   * - ``s_cov_first``
+     - in
+     - 1
+     - First beat of a record (the header).
+   * - ``s_cov_last``
+     - in
+     - 1
+     - Last beat of a record.
+   * - ``s_cov_data``
+     - in
+     - 256
+     - Beat data, written to memory unchanged.
+   * - ``cov_written``
+     - out
+     - 32
+     - Covariance records written with OKAY, wrapping.
 
 Rings and pointers
 ~~~~~~~~~~~~~~~~~~
@@ -204,6 +237,17 @@ Coherent records
    ``s_coh_ready`` low while that FIFO is full. The beats of a dropped
    record are accepted at one beat per clock, discarded and counted once.
 
+Covariance records
+   bw_cov sends the 35 beats of a record on 35 consecutive clocks, from one
+   with ``s_cov_first`` set to one with ``s_cov_last`` set, and never waits.
+   The record is decided in the clock of its first beat. It is admitted when
+   channel 4 is running, its ring has room, and its FIFO of 70 beats has room
+   for 35 beats on top of every beat that it holds. Otherwise it is dropped
+   whole, its beats are discarded and it is counted once. A record therefore
+   enters the FIFO whole or not at all. bw_cov completes at most one block
+   per period, so two records of room cover a burst of completions while a
+   higher channel holds the bus.
+
 Write pointer
 ~~~~~~~~~~~~~
 
@@ -219,7 +263,8 @@ value is visible in the second clock after the response handshake.
 ``coh_written`` counts the coherent records that the write pointer of
 channel 3 has moved past. It is a 32-bit count that wraps, returns to 0 at
 reset and not at a restart, and rises by one in the same clock as the write
-pointer moves.
+pointer moves. ``cov_written`` counts the records of channel 4 in the same
+way.
 
 The AXI4 master
 ~~~~~~~~~~~~~~~
@@ -236,7 +281,7 @@ during reset.
      - Meaning
    * - ``awid``
      - c
-     - channel number, 0 to 3
+     - channel number, 0 to 4
    * - ``awsize``
      - 5
      - 32 bytes per beat
@@ -255,7 +300,8 @@ during reset.
      - every byte of every beat is written
 
 A burst holds at most 16 beats, never crosses a 4 KB address boundary and never
-crosses the end of a ring. A drain or snapshot burst stays within one record,
+crosses the end of a ring. A drain, snapshot, coherent or covariance burst
+stays within one record,
 and its length is the smallest of 16, the beats left in the record and the
 beats left before the next 4 KB boundary. Such a burst is issued only when all
 of its beats are in the FIFO. A path burst takes every record that is waiting
@@ -273,11 +319,17 @@ channel numbers:
    * - 1 (highest)
      - 0, path records
    * - 2
-     - 1, PDAP drain records
+     - 4, covariance records
    * - 3
+     - 1, PDAP drain records
+   * - 4
      - 3, coherent records
-   * - 4 (lowest)
+   * - 5 (lowest)
      - 2, snapshots
+
+Covariance records rank above the PDAP drain so that the sources that wait
+never starve them. They are at most 35 beats per period, which costs an epoch
+drain at N = 4,096 at most 70 of its spare clocks.
 
 A channel that has beats waiting in its FIFO and can issue holds off
 every lower channel, also in the clocks in which it is still working out its
@@ -297,7 +349,7 @@ channel of higher priority has beats waiting in its FIFO or six or more of the
 channel's own bursts wait for their responses. A waiting channel is granted a
 burst before 33 such clocks have passed in a row. A record of 129 beats takes
 at most 10 bursts, so when none of those conditions arises while it waits, all
-of its beats are issued within 330 clocks. This holds for each of the four
+of its beats are issued within 330 clocks. This holds for each of the five
 channels. A stopped channel does not count as a waiting higher channel, so a
 write error on one channel never holds up the other three.
 
@@ -394,18 +446,19 @@ no further effect.
 of ``CTRL.RING_RESTART`` takes effect (see Registers, Commands). A channel need
 not be stopped to be restarted. A running channel that is still writing ends
 its writing in the same way. The records that it loses are not counted as
-drops on channels 0 to 2, and channel 3 counts them as described below. A running channel still admits in the clock of the pulse, so a record
+drops on channels 0 to 2, and channels 3 and 4 count them as described below. A running channel still admits in the clock of the pulse, so a record
 that is decided in that clock can be admitted, and it is then lost because no
 burst is issued for it before the FIFOs are emptied. A pulse in the last clock before
 the channel admits again, in which ``ring_stopped`` is already low, still
 belongs to the restart in progress and has no effect.
 
-Lost coherent records
-~~~~~~~~~~~~~~~~~~~~~
+Lost coherent and covariance records
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Channel 3 also counts as a drop every record that it admitted but will not
-write with OKAY, so that the block counts of bw_coherent balance. Channels 0
-to 2 do not. bw_dma keeps the number of open records of channel 3, the
+Channels 3 and 4 also count as a drop every record that they admitted but
+will not write with OKAY, so that the block counts of bw_coherent and bw_cov
+balance. Channels 0 to 2 do not. Channel 4 follows every rule of this section
+that is given below for channel 3. bw_dma keeps the number of open records of channel 3, the
 records that were admitted and that the write pointer has not yet moved past.
 It rises by one at each admission and falls by one as the write pointer moves
 past a record, so it always equals the records from the write pointer to the
@@ -469,7 +522,9 @@ A restart with bursts in flight
 An error during coherent records
    Channel 3 stops as the drain channel does. The rest of the record being
    received is accepted and discarded, and every later coherent record is
-   consumed at one beat per clock and counted. The open records are counted
+   consumed at one beat per clock and counted. Channel 4 stops in the same
+   way, and every covariance record that arrives while it is stopped is
+   dropped and counted. The open records are counted
    as described under lost coherent records, so every admitted record ends
    either in ``coh_written`` or in the drop count.
 
@@ -478,11 +533,11 @@ A restart while a snapshot is being built
    the clock of the pulse, and nothing more of them enters the FIFOs.
 
 Two channels with a burst ready
-   The path channel wins, then the drain channel, then coherent records, then
-   snapshots, at every burst.
+   The path channel wins, then covariance records, then the drain channel,
+   then coherent records, then snapshots, at every burst.
 
 Reset in mid-traffic
    Everything in flight is abandoned, every FIFO is emptied, the pointers,
-   drop counts, ``coh_written`` and error outputs return to 0, and
+   drop counts, ``coh_written``, ``cov_written`` and error outputs return to 0, and
    ``awvalid`` and ``wvalid`` are low until reset ends. The host must quiesce
    the master first, as the reset section says.

@@ -117,12 +117,34 @@ included.
      - when the units post them
    * - late timestamp
      - at the end of the late trigger's clock
+   * - set decision (``table_set``, ``table_set_bank``, ``table_set_ready``)
+     - at the end of clock t+1, or of the clock of the lane mask post when
+       the period has a set to match (see Covariance estimation and adaptive
+       nulling, Sets)
 
 The entry's break flag (``table_break``) is set when the period opens with a
 lock or a slip, or when a commit applies in the clock in which it opens. It is
 written at the end of clock t for a lock or a slip, and with the period
 settings at the end of clock t+1 for a commit. bw_coherent aborts its blocks
-at such a period (see Coherent averaging, Aborts).
+at such a period (see Coherent averaging, Aborts). The break flag is also set,
+at the end of the clock in which the set decision is written, when the
+period's set number differs from that of the period opened before it, so a
+change of weights breaks coherent blocks like a commit.
+
+Three more flags serve the covariance estimator. ``table_element_fault`` is
+set when the period was marked by a slip, cut short, cancelled or cut by a
+disable, when a lane that is unmasked in the period had a dropout, a
+saturated code or an FFT overflow, or when every lane is masked. It is
+``table_invalid`` without the beam and reference saturations and without the
+quiet bit. ``table_cov_abort`` is set when the period opens with a lock or a
+slip (at the end of clock t), when its ``BW_CFG_COV_EST`` or
+``BW_CFG_COV_MODE`` differs from that of the period opened before it (at the
+end of clock t+1), or when its lane mask differs from that of the period
+opened before it (at the end of the mask post's clock). ``table_set`` holds
+the number of the set that the period uses, 0 for its quiescent weights, and
+``table_set_bank`` the set bank that holds it. ``table_set_ready`` is set when
+the decision has been written. The values of the period before the first one
+after reset are zero.
 
 The sweep step advances by one for every opened period and wraps at
 ``SCHED_LEN`` steps (0 is taken as 1, and values over 4 as 4). The period in
@@ -182,7 +204,8 @@ A period is invalid when any of the following holds:
 * a lane that is unmasked in the period had a dropout, a saturated code or an
   FFT overflow in it,
 * bw_beam or bw_zc saturated on it,
-* every lane is masked in it.
+* every lane is masked in it,
+* it is quiet (``BW_CFG_COV_QUIET`` is set).
 
 bw_pdap reports at the period's first window bin whether the period is paused.
 The framer counts the period at that report, with the precedence invalid, then
@@ -234,6 +257,8 @@ second clock after the last release).
      - triggers refused because the table was full
    * - ``LAST_PERIOD``
      - number of the last opened period, 0 before the first
+   * - ``COV_QUIET_PERIODS``
+     - quiet periods counted in ``INVALID``, in the same clock
 
 When requests meet
 ~~~~~~~~~~~~~~~~~~

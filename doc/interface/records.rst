@@ -1,14 +1,16 @@
 Record formats
 --------------
 
-The block writes four kinds of record into host memory: path records, PDAP
-drain records, impulse-response snapshots and coherent records. Every record
-is built from 256-bit beats, and every beat is written as 32 bytes in
-little-endian order, so bit ``8k`` of a beat is bit 0 of byte ``k``. A path
-record is one beat. The other three are a header beat followed by 128 body
-beats, 4,128 bytes in all.
+The block writes five kinds of record into host memory: path records, PDAP
+drain records, impulse-response snapshots, coherent records and covariance
+records. Every record is built from 256-bit beats, and every beat is written
+as 32 bytes in little-endian order, so bit ``8k`` of a beat is bit 0 of byte
+``k``. A path record is one beat. Drain records, snapshots and coherent
+records are a header beat followed by 128 body beats, 4,128 bytes in all. A
+covariance record is a header beat followed by 34 body beats, 1,120 bytes.
 
-Every header carries the record type in bits 3 to 0 and the slot in bits 7 to 4.
+Every header carries the record type in bits 3 to 0. Bits 7 to 4 hold the
+slot, or the subband in a covariance record.
 Bits that the tables below do not list are zero in every record.
 
 .. list-table:: Record types
@@ -24,6 +26,8 @@ Bits that the tables below do not list are zero in every record.
      - Impulse-response snapshot
    * - 4
      - Coherent record
+   * - 5
+     - Covariance record
 
 Path record
 ~~~~~~~~~~~
@@ -55,6 +59,10 @@ reported and in which order.
      - paused
      - The period was paused. Records are only written for valid and paused
        periods, so a record with this bit clear belongs to a valid period.
+   * - 31:24
+     - set
+     - Number of the set of adapted weights that the period used, 0 for its
+       quiescent weights.
    * - 63:32
      - period
      - Period number from the period table.
@@ -144,6 +152,9 @@ selection names.
      - short
      - The window was cut before its bin 1,023 arrived. The body is then
        partly zero, as given below.
+   * - 31:24
+     - set
+     - Number of the set that the period used, 0 for its quiescent weights.
    * - 63:32
      - period
      - Period number.
@@ -229,3 +240,62 @@ Coherent averaging).
 Body beat ``i`` (0 to 127) holds window bins ``8i`` to ``8i+7``. Bin ``8i+b``
 is in bits ``32b+31`` to ``32b`` as ``{Q[15:0], I[15:0]}`` of the rounded
 average, in the packing of the snapshots.
+
+A coherent record header has no free bit, so it carries no set number. A
+change of weights breaks every coherent block (see Covariance estimation and
+adaptive nulling, Weights and coherent averaging), so every observation of a
+block used the same weights as its first period, whose path records and
+snapshots carry the set number.
+
+Covariance record
+~~~~~~~~~~~~~~~~~
+
+A covariance record holds one block of covariance estimates of one subband.
+bw_cov emits it when the block completes (see Covariance estimation and
+adaptive nulling).
+
+.. list-table:: Covariance record header
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 3:0
+     - type
+     - 5
+   * - 6:4
+     - subband
+     - Subband b of the block, 0 to 7.
+   * - 10:8
+     - m
+     - The block's latched m. The block holds 2^m periods.
+   * - 12
+     - mode
+     - ``BW_CFG_COV_MODE`` of the block's last period.
+   * - 20:16
+     - exponent
+     - The block exponent e, 0 to 18.
+   * - 27:24
+     - log2 N
+     - FFT size of the block's last period. A period trains N/8 bins.
+   * - 63:32
+     - first period
+     - Period number of the block's first period.
+   * - 95:64
+     - last period
+     - Period number of the block's last period.
+   * - 111:96
+     - lane mask
+     - Lane mask of the block's periods, lane e in bit 96 + e, set for a
+       masked lane.
+   * - 191:128
+     - first timestamp
+     - Trigger timestamp of the first period.
+   * - 255:192
+     - last timestamp
+     - Trigger timestamp of the last period.
+
+Body beat r (0 to 33) holds the pairs 4r to 4r+3 in the order n(i, j) of the
+covariance section. Pair 4r+q is in bits ``64q+63`` to ``64q`` as
+``{Im[31:0], Re[31:0]}`` of its scaled value v. Pairs of elements at or above
+``LANES``, and of masked lanes, are zero.

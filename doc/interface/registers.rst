@@ -51,7 +51,8 @@ The slave answers SLVERR, and changes nothing, in these cases:
   below refuses,
 * a codebook access to the bank that the applied ``BEAM_BANK`` selects, a
   codebook write without all four strobes, or a codebook access that bw_beam
-  answers with an error.
+  answers with an error,
+* a codebook write while ``HOST_BANK.ADAPTED`` is set.
 
 A read that is answered with SLVERR returns zero data. Unused bits read as
 zero and ignore writes.
@@ -90,6 +91,14 @@ shadow ``WIN_START`` breaks it, the applied window start keeps its value,
 The registers that are not shadowed (direct) take effect at the write: the
 control bits, the interrupt registers, ``FFT_SIZE``, ``HOST_BANK`` and the
 ring registers.
+
+``COV_CTRL`` and ``COV_QUIET`` are shadowed like the rest. Their fields
+``ESTIMATE``, ``NULL``, ``MODE``, ``M`` and ``QUIET`` are period settings and
+travel in the period's entry (``BW_CFG_COV_*``). ``HOLD``, ``LOAD`` and
+``NULL`` are also used in their applied form, when a set completes and when a
+round is handed to the solver (see Covariance estimation and adaptive
+nulling). Note that every commit breaks coherent blocks, so a commit that only
+toggles ``COV_QUIET`` does as well.
 
 Commands
 ~~~~~~~~
@@ -185,12 +194,21 @@ bit is set in both ``IRQ_STATUS`` and ``IRQ_ENABLE``.
    * - 10
      - ``COH_UNLOCK``
      - the carrier-offset tracker went from locked to unlocked
+   * - 11
+     - ``SET_APPLIED``
+     - a set of adapted weights was applied
+   * - 12
+     - ``FALLBACK``
+     - a subband of a set fell back to its quiescent weights
 
 Codebook window
 ~~~~~~~~~~~~~~~
 
 Byte addresses 0x8000 to 0xFFFF reach one 32-bit weight each, ``{Q, I}`` with
-16 bits each, in the bank that ``HOST_BANK`` selects. The word address
+16 bits each, in the bank that ``HOST_BANK.BANK`` selects. With
+``HOST_BANK.ADAPTED`` set, the window shows the applied set of adapted weights
+instead, read only (see Covariance estimation and adaptive nulling, Reading
+the applied set), and the bank rules below do not apply to it. The word address
 ``byte_address[14:2]`` is ``{direction[5:0], element[3:0], subband[2:0]}``.
 An access, read or write, to the bank that the applied ``BEAM_BANK`` selects
 gets SLVERR at once and is not passed on. Every other access is passed to
@@ -298,8 +316,8 @@ apply at the commit. Direct registers are marked D.
      - 0
    * -
      -
-     - 7:4
-     - ``RING_RESTART``, one bit per record channel
+     - 8:4
+     - ``RING_RESTART``, one bit per record channel, channel c in bit 4 + c
      - W1
      - 0
    * - 0x00C
@@ -316,19 +334,20 @@ apply at the commit. Direct registers are marked D.
      - 0
    * -
      -
-     - 11:8, 13:12
-     - ``RING_STOPPED`` (bit per channel), ``TONE_STATE``
+     - 11:8, 13:12, 14
+     - ``RING_STOPPED`` of channels 0 to 3, ``TONE_STATE``, ``RING_STOPPED``
+       of channel 4
      - RO
      - 0
    * - 0x010
      - ``IRQ_STATUS``
-     - 10:0
+     - 12:0
      - event bits
      - W1C
      - 0
    * - 0x014
      - ``IRQ_ENABLE``
-     - 10:0
+     - 12:0
      - enable per event bit
      - RW D
      - 0
@@ -466,10 +485,11 @@ at the reset N, which is the build's ``LOG2N_MAX``. It is 0x01F when
      - 0
    * - 0x0C8
      - ``HOST_BANK``
-     - 0
-     - codebook bank reached through the window
+     - 0, 1
+     - ``BANK``, the codebook bank reached through the window, and
+       ``ADAPTED``, which shows the applied set there instead
      - RW D
-     - 1
+     - 1, 0
    * - 0x0CC
      - ``SCHED_LEN``
      - 2:0
@@ -699,7 +719,125 @@ when an error becomes final. ``COH_FREQ`` and ``COH_PHASE`` change at most 8
 clocks after a window start, and ``COH_ERROR`` and ``COH_STATUS`` when an
 error becomes final (see Coherent averaging).
 
-.. list-table:: Record rings, channel c at 0x200 + 0x20 x c (0 path, 1 drain, 2 snapshot) and channel 3 (coherent) at 0x280
+.. list-table:: Covariance estimation and nulling
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Bits
+     - Field
+     - Access
+     - Reset
+   * - 0x1C0
+     - ``COV_CTRL``
+     - 0, 1, 2, 3
+     - ``ESTIMATE``, ``NULL`` (nulling enable), ``HOLD``, ``MODE`` (0 every
+       period trains, 1 quiet periods train)
+     - RW S
+     - 0
+   * -
+     -
+     - 6:4, 11:8
+     - ``M`` (block of 2^m periods), ``LOAD`` (L)
+     - RW S
+     - 0
+   * - 0x1C4
+     - ``COV_QUIET``
+     - 0
+     - ``QUIET``, the period is quiet
+     - RW S
+     - 0
+   * - 0x1C8
+     - ``COV_SET``
+     - 7:0
+     - number of the applied set, 0 for none
+     - RO
+     - 0
+   * - 0x1CC
+     - ``COV_STATUS``
+     - 0, 1, 7:4, 11:8
+     - ``SOLVING``, ``WAITING`` (a set waits), ``OPEN`` (open blocks),
+       ``COMPLETE`` (complete blocks of the round being built)
+     - RO
+     - 0
+   * - 0x1D0
+     - ``COV_STARTED``
+     - 31:0
+     - blocks started
+     - RO
+     - 0
+   * - 0x1D4
+     - ``COV_BLOCKS``
+     - 31:0
+     - blocks completed
+     - RO
+     - 0
+   * - 0x1D8
+     - ``COV_ABORTED``
+     - 31:0
+     - blocks aborted
+     - RO
+     - 0
+   * - 0x1DC
+     - ``COV_WRITTEN``
+     - 31:0
+     - covariance records written with OKAY
+     - RO
+     - 0
+   * - 0x1E0
+     - ``COV_TRAINED``
+     - 31:0
+     - training periods added to a block
+     - RO
+     - 0
+   * - 0x1E4
+     - ``COV_QUIET_PERIODS``
+     - 31:0
+     - quiet periods, also counted in ``INVALID``
+     - RO
+     - 0
+   * - 0x1E8
+     - ``COV_SETS_APPLIED``
+     - 31:0
+     - sets applied
+     - RO
+     - 0
+   * - 0x1EC
+     - ``COV_SETS_DISCARDED``
+     - 31:0
+     - completed sets discarded before they were applied
+     - RO
+     - 0
+   * - 0x1F0
+     - ``COV_FALLBACK``
+     - 31:0
+     - subbands of sets that fell back to quiescent weights
+     - RO
+     - 0
+   * - 0x1F4
+     - ``COV_SATURATED``
+     - 31:0
+     - adapted weights limited to 16 bits
+     - RO
+     - 0
+   * - 0x1F8
+     - ``COV_ADAPTED``
+     - 31:0
+     - periods that used a set
+     - RO
+     - 0
+   * - 0x1FC
+     - ``COV_SETS``
+     - 31:0
+     - sets completed
+     - RO
+     - 0
+
+Covariance records dropped are counted in ``RING_DROPS`` of channel 4. The
+covariance counters are 32 bits wide, wrap, are cleared only by reset, and
+read their new value from the second clock after the event.
+
+.. list-table:: Record rings, channel c at 0x200 + 0x20 x c (0 path, 1 drain, 2 snapshot), channel 3 (coherent) at 0x280 and channel 4 (covariance) at 0x2A0
    :header-rows: 1
 
    * - Offset
@@ -756,7 +894,7 @@ error becomes final (see Coherent averaging).
      - Reset
    * - 0x260
      - ``DMA_ERROR``
-     - 1:0, 5:4
+     - 2:0, 5:4
      - channel and response of the last error
      - RO
      - 0

@@ -344,6 +344,11 @@ module bw_csr #(
   assign cfg_period[`BW_CFG_COH_KP] = active[F_COH_KP+:W_COH_SHIFT];
   assign cfg_period[`BW_CFG_COH_KI] = active[F_COH_KI+:W_COH_SHIFT];
   assign cfg_period[`BW_CFG_COH_SEED] = active[F_COH_SEED+:W_COH_SEED];
+  assign cfg_period[`BW_CFG_COV_EST] = active[F_COV_ESTIMATE];
+  assign cfg_period[`BW_CFG_COV_NULL] = active[F_COV_NULL];
+  assign cfg_period[`BW_CFG_COV_MODE] = active[F_COV_MODE];
+  assign cfg_period[`BW_CFG_COV_QUIET] = active[F_COV_QUIET];
+  assign cfg_period[`BW_CFG_COV_M] = active[F_COV_M+:W_COV_M];
 
   // Applied settings
   assign cfg_tolerance = active[F_TOLERANCE+:W_TOLERANCE];

@@ -30,6 +30,8 @@ localparam W_COH_SEED = 32;
 localparam W_COH_SHIFT = 5;
 localparam W_COH_THRESHOLD = 16;
 localparam W_COH_COUNT = 8;
+localparam W_COV_M = 3;
+localparam W_COV_LOAD = 4;
 
 // Field positions
 localparam F_TOLERANCE = 0;
@@ -67,4 +69,11 @@ localparam F_COH_KP = F_COH_SEED + W_COH_SEED;
 localparam F_COH_KI = F_COH_KP + W_COH_SHIFT;
 localparam F_COH_THRESHOLD = F_COH_KI + W_COH_SHIFT;
 localparam F_COH_COUNT = F_COH_THRESHOLD + W_COH_THRESHOLD;
-localparam F_SCHED = F_COH_COUNT + W_COH_COUNT;
+localparam F_COV_ESTIMATE = F_COH_COUNT + W_COH_COUNT;
+localparam F_COV_NULL = F_COV_ESTIMATE + 1;
+localparam F_COV_HOLD = F_COV_NULL + 1;
+localparam F_COV_MODE = F_COV_HOLD + 1;
+localparam F_COV_M = F_COV_MODE + 1;
+localparam F_COV_LOAD = F_COV_M + W_COV_M;
+localparam F_COV_QUIET = F_COV_LOAD + W_COV_LOAD;
+localparam F_SCHED = F_COV_QUIET + 1;

@@ -73,13 +73,32 @@
 #define BW_COH_ABORTED           0x01ACu
 #define BW_COH_WRITTEN           0x01B0u
 
-/* Record rings, channel 0 path, 1 drain, 2 snapshot, 3 coherent. Channel 3
-   sits at 0x0280 because DMA_ERROR takes 0x0260. */
+/* Covariance estimation and nulling */
+#define BW_COV_CTRL              0x01C0u
+#define BW_COV_QUIET             0x01C4u
+#define BW_COV_SET               0x01C8u
+#define BW_COV_STATUS            0x01CCu
+#define BW_COV_STARTED           0x01D0u
+#define BW_COV_BLOCKS            0x01D4u
+#define BW_COV_ABORTED           0x01D8u
+#define BW_COV_WRITTEN           0x01DCu
+#define BW_COV_TRAINED           0x01E0u
+#define BW_COV_QUIET_PERIODS     0x01E4u
+#define BW_COV_SETS_APPLIED      0x01E8u
+#define BW_COV_SETS_DISCARDED    0x01ECu
+#define BW_COV_FALLBACK          0x01F0u
+#define BW_COV_SATURATED         0x01F4u
+#define BW_COV_ADAPTED           0x01F8u
+#define BW_COV_SETS              0x01FCu
+
+/* Record rings, channel 0 path, 1 drain, 2 snapshot, 3 coherent, 4 covariance.
+   Channels 3 and 4 sit one row higher because DMA_ERROR takes 0x0260. */
 #define BW_CH_PATH               0u
 #define BW_CH_DRAIN              1u
 #define BW_CH_SNAP               2u
 #define BW_CH_COH                3u
-#define BW_RING(ch)              ((uint32_t)(ch) == BW_CH_COH ? 0x0280u : \
+#define BW_CH_COV                4u
+#define BW_RING(ch)              ((uint32_t)(ch) >= BW_CH_COH ? 0x0220u + 0x20u * (uint32_t)(ch) : \
                                   0x0200u + 0x20u * (uint32_t)(ch))
 #define BW_RING_BASE_LO(ch)      (BW_RING(ch) + 0x00u)
 #define BW_RING_BASE_HI(ch)      (BW_RING(ch) + 0x04u)
@@ -129,7 +148,7 @@
 #define BW_CTRL_ENABLE           (1u << 0)
 #define BW_CTRL_COMMIT           (1u << 1)
 #define BW_CTRL_EPOCH_END        (1u << 2)
-#define BW_CTRL_RING_RESTART(ch) (1u << (4 + (ch)))
+#define BW_CTRL_RING_RESTART(ch) (1u << (4 + (ch)))  /* channels 0 to 4 */
 
 /* STATUS */
 #define BW_STATUS_LOCKED         (1u << 0)
@@ -138,7 +157,7 @@
 #define BW_STATUS_RECIP_BUSY     (1u << 3)
 #define BW_STATUS_DRAINING       (1u << 4)
 #define BW_STATUS_BANK_BUSY(bank) (1u << (5 + (bank)))
-#define BW_STATUS_RING_STOPPED(ch) (1u << (8 + (ch)))
+#define BW_STATUS_RING_STOPPED(ch) ((uint32_t)(ch) == BW_CH_COV ? (1u << 14) : (1u << (8 + (ch))))
 #define BW_STATUS_TONE_STATE(v)  BW_FIELD(v, 12, 2)
 
 /* IRQ_STATUS and IRQ_ENABLE */
@@ -153,7 +172,9 @@
 #define BW_IRQ_WINDOW_REFUSED    (1u << 8)
 #define BW_IRQ_EXCISE_OVER       (1u << 9)
 #define BW_IRQ_COH_UNLOCK        (1u << 10)
-#define BW_IRQ_ALL               0x7FFu
+#define BW_IRQ_SET_APPLIED       (1u << 11)
+#define BW_IRQ_FALLBACK          (1u << 12)
+#define BW_IRQ_ALL               0x1FFFu
 
 /* FFT_SIZE values */
 #define BW_LOG2N_1K              10u
@@ -201,6 +222,24 @@
 #define BW_COH_LOCK_COUNT(c)     (((uint32_t)(c) & 0xFFu) << 16)
 #define BW_COH_STATUS_LOCKED     (1u << 0)
 
+/* HOST_BANK */
+#define BW_HOST_BANK_BANK(b)     ((uint32_t)(b) & 0x1u)
+#define BW_HOST_BANK_ADAPTED     (1u << 1)
+
+/* COV_CTRL, COV_QUIET, COV_SET and COV_STATUS */
+#define BW_COV_CTRL_ESTIMATE     (1u << 0)
+#define BW_COV_CTRL_NULL         (1u << 1)
+#define BW_COV_CTRL_HOLD         (1u << 2)
+#define BW_COV_CTRL_MODE_QUIET   (1u << 3)
+#define BW_COV_CTRL_M(m)         (((uint32_t)(m) & 0x7u) << 4)
+#define BW_COV_CTRL_LOAD(l)      (((uint32_t)(l) & 0xFu) << 8)
+#define BW_COV_QUIET_QUIET       (1u << 0)
+#define BW_COV_SET_NUMBER(v)     BW_FIELD(v, 0, 8)
+#define BW_COV_STATUS_SOLVING    (1u << 0)
+#define BW_COV_STATUS_WAITING    (1u << 1)
+#define BW_COV_STATUS_OPEN(v)    BW_FIELD(v, 4, 4)
+#define BW_COV_STATUS_COMPLETE(v) BW_FIELD(v, 8, 4)
+
 /* Record header, first 32-bit word */
 #define BW_REC_TYPE(v)           BW_FIELD(v, 0, 4)
 #define BW_REC_SLOT(v)           BW_FIELD(v, 4, 4)
@@ -209,6 +248,19 @@
 #define BW_REC_TYPE_DRAIN        2u
 #define BW_REC_TYPE_SNAP         3u
 #define BW_REC_TYPE_COH          4u
+#define BW_REC_TYPE_COV          5u
+#define BW_PATH_HDR_SET(v)       BW_FIELD(v, 24, 8)
+#define BW_SNAP_HDR_SET(v)       BW_FIELD(v, 24, 8)
+#define BW_COV_HDR_SUBBAND(v)    BW_FIELD(v, 4, 3)
+#define BW_COV_HDR_M(v)          BW_FIELD(v, 8, 3)
+#define BW_COV_HDR_MODE(v)       BW_FIELD(v, 12, 1)
+#define BW_COV_HDR_EXPONENT(v)   BW_FIELD(v, 16, 5)
+#define BW_COV_HDR_LOG2N(v)      BW_FIELD(v, 24, 4)
+#define BW_COV_RECORD_BYTES      1120u
+#define BW_COV_PAIRS             136u
+/* Pair number of elements i <= j in a covariance record body */
+#define BW_COV_PAIR(i, j)        (16u * (uint32_t)(i) - (uint32_t)(i) * ((uint32_t)(i) - 1u) / 2u + \
+                                  ((uint32_t)(j) - (uint32_t)(i)))
 #define BW_SNAP_HDR_PAUSED       (1u << 17)
 #define BW_SNAP_HDR_SHORT        (1u << 18)
 #define BW_COH_HDR_MODE(v)       BW_FIELD(v, 14, 2)
@@ -217,7 +269,7 @@
 #define BW_COH_HDR_SATURATED(v)  BW_FIELD(v, 21, 11)
 
 /* DMA_ERROR */
-#define BW_DMA_ERROR_CHANNEL(v)  BW_FIELD(v, 0, 2)
+#define BW_DMA_ERROR_CHANNEL(v)  BW_FIELD(v, 0, 3)
 #define BW_DMA_ERROR_RESP(v)     BW_FIELD(v, 4, 2)
 
 /* LANE_COUNTS */
