@@ -251,3 +251,77 @@ the same way before its design work.
        observation is compared with the previous block's final sum. Abort
        and reset clear the bit.
      - ``test-top-coh-c5-k1`` (lock from a zero seed at K = 1)
+
+Covariance estimation and adaptive nulling
+------------------------------------------
+
+The plan of covariance estimation with adaptive nulling was reviewed in the
+same way before its design work. The tests named here are written with the
+feature and are not yet in the suite until the feature lands.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 26 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - N1
+     - Set 5 is solved against bank A and applied, with hold on. The host
+       swaps to B, rewrites A once it is free and swaps back. Every period
+       again has bank A and the old lane mask, so set 5, adapted from A's old
+       contents, is applied and the beams point where the old codebook
+       pointed.
+     - high
+     - A swap or a lane mask change discards the applied set, a waiting set
+       and the set being solved, whether or not a period opens, and the
+       solver stops reading the bank that was left in the next clock. The
+       periods use quiescent weights until the next round is solved.
+     - ``test-top-cov-n1_swap_back``
+   * - N2
+     - A set used by the second period start after its round's last
+       training period p is out of reach. The bins of p leave bw_excise at
+       about (p+2)N, and solving one subband at a time, 1,024 clocks each,
+       takes 2N more at N = 4,096. At N = 1,024 the one-subband solver also
+       needs all 1,024 codebook reads of a period, which the loader shares.
+     - high
+     - The solver solves a round at once, interleaving the subbands, reads
+       each codebook word once per round in the clocks that the loads leave
+       free, and reports the set 7,000 clocks after the handover. The target
+       is a set used from period p + 5 at N = 4,096.
+     - ``test-top-cov-n2_set_latency``
+   * - N3
+     - MVDR keeps the response of the quiescent beam, so a beam whose main
+       lobe holds the interferer passes it, and a path two codebook steps
+       from the interferer lies inside that main lobe and changes by 2 dB in
+       its neighbouring beam. The floor and path targets can't hold there.
+     - high
+     - The targets apply to an interferer outside the strongest path's main
+       lobe and to the floors of beams whose main lobe holds no interferer.
+     - ``test-top-cov-n3_main_lobe``
+   * - N4
+     - N = 1,024, four-step schedule, coherent averaging at K = 1 and an
+       epoch drain. The PDAP drain and the coherent records, which both wait
+       and rank higher, always have a burst ready, so channel 4 is never
+       served, and with two rounds of estimates a waiting record is
+       overwritten or must be dropped against its rule.
+     - high
+     - Covariance records rank second, after path records. A record enters
+       a FIFO of two records whole at its block's completion, or is dropped
+       whole and counted when the FIFO or the ring has no room.
+     - ``test-top-cov-n4_arbitration``
+   * - N5
+     - Guard-bin training. The guard bins are the complement of one
+       contiguous Zadoff-Chu placement, so at N = 4,096 with 3,299 bins
+       occupied they fall in subbands 3 and 4 only. The other six subbands
+       get all-zero estimates, fall back to quiescent weights, and the
+       interferer passes through three quarters of the band.
+     - medium
+     - Guard training is dropped. Every period trains, or only quiet
+       periods, which the host marks while its transmitter is silent and
+       which are kept out of the profile and counted as invalid. The
+       self-cancellation of a strong off-grid path with every period
+       training is measured and stated.
+     - ``test-top-cov-n5_quiet_training``
