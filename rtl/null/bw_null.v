@@ -9,44 +9,53 @@ module bw_null #(
 ) (
     input  wire                                clk,
     input  wire                                rst,
-    input  wire [                         3:0] cfg_loading,
-    input  wire                                solve_abort,
-    // Round from bw_cov
-    input  wire                                s_round_valid,
-    output wire                                s_round_ready,
-    input  wire                                s_round_slot,
-    input  wire                                s_round_bank,
-    input  wire [                   LANES-1:0] s_round_mask,
-    output wire                                round_release,
+    input  wire                                cfg_null,
+    input  wire [                         3:0] cfg_load,
+    input  wire                                cfg_bank,
+    // Round handover from bw_cov
+    input  wire                                round_valid,
+    input  wire                                round_half,
+    input  wire [                   LANES-1:0] round_mask,
+    input  wire [          `BW_SUBBANDS*5-1:0] round_exponent,
     // Estimate reads
-    output wire                                est_read,
-    output wire                                est_slot,
-    output wire [                         7:0] est_entry,
-    input  wire [        `BW_SUBBANDS*64-1:0] est_rdata,
-    // Codebook reads
-    output wire                                cb_read,
-    output wire                                cb_bank,
-    output wire [                         9:0] cb_addr,
-    input  wire                                cb_grant,
-    input  wire [`BW_SUBBANDS*`BW_CPLX_W-1:0] cb_rdata,
-    // Adapted set writes
-    input  wire [                         1:0] set_busy,
-    output wire                                set_write,
-    output wire                                set_bank,
-    output wire [                         9:0] set_addr,
-    output wire [`BW_SUBBANDS*`BW_CPLX_W-1:0] set_wdata,
-    output wire [                         3:0] set_saturated,
+    output wire                                est_rd_valid,
+    output wire                                est_rd_half,
+    output wire [                         7:0] est_rd_pair,
+    input  wire [         `BW_SUBBANDS*64-1:0] est_rd_data,
+    // Codebook reads through bw_beam
+    output wire                                null_cb_valid,
+    input  wire                                null_cb_ready,
+    output wire                                null_cb_bank,
+    output wire [                         9:0] null_cb_addr,
+    input  wire                                null_cb_rvalid,
+    input  wire [`BW_SUBBANDS*`BW_CPLX_W-1:0] null_cb_rdata,
+    // Set writes into bw_beam
+    output wire                                set_wr_valid,
+    output wire                                set_wr_bank,
+    output wire [            `BW_SUBBANDS-1:0] set_wr_enable,
+    output wire [                         9:0] set_wr_addr,
+    output wire [`BW_SUBBANDS*`BW_CPLX_W-1:0] set_wr_data,
+    input  wire [                         1:0] set_bank_busy,
+    // Set ownership from bw_framer
+    input  wire                                set_applied_valid,
+    input  wire                                set_applied_bank,
+    input  wire                                set_waiting,
+    input  wire                                set_discard,
     output wire                                set_done,
     output wire                                set_done_bank,
     output wire                                set_done_host_bank,
-    output wire [            `BW_SUBBANDS-1:0] set_fallback,
-    output wire                                busy
+    output wire [                   LANES-1:0] set_done_mask,
+    // Counters and status
+    output wire                                event_fallback,
+    output wire [                         3:0] event_saturated,
+    output wire                                status_solving
 );
 
   localparam MAC_W = $clog2(MACS);
   localparam KIND_W = `BW_NULL_KIND_W;
 
   wire [15:0] element_active;
+  wire [3:0] load_shift;
   wire round_clear;
   wire trace_valid;
   wire exponent_valid;
@@ -55,7 +64,6 @@ module bw_null #(
   wire [3:0] entry_row;
   wire [3:0] entry_col;
   wire word_valid;
-  wire word_zero;
   wire [MAC_W-1:0] word_mac;
   wire [3:0] word_element;
   wire op_valid;
@@ -85,28 +93,33 @@ module bw_null #(
   ) u_control (
       .clk               (clk),
       .rst               (rst),
-      .solve_abort       (solve_abort),
-      .s_round_valid     (s_round_valid),
-      .s_round_ready     (s_round_ready),
-      .s_round_slot      (s_round_slot),
-      .s_round_bank      (s_round_bank),
-      .s_round_mask      (s_round_mask),
-      .round_release     (round_release),
-      .est_read          (est_read),
-      .est_slot          (est_slot),
-      .est_entry         (est_entry),
-      .cb_read           (cb_read),
-      .cb_bank           (cb_bank),
-      .cb_addr           (cb_addr),
-      .cb_grant          (cb_grant),
-      .set_busy          (set_busy),
-      .set_write         (set_write),
-      .set_bank          (set_bank),
-      .set_addr          (set_addr),
-      .set_done          (set_done),
+      .cfg_null          (cfg_null),
+      .cfg_load          (cfg_load),
+      .cfg_bank          (cfg_bank),
+      .round_valid       (round_valid),
+      .round_half        (round_half),
+      .round_mask        (round_mask),
+      .est_rd_valid      (est_rd_valid),
+      .est_rd_half       (est_rd_half),
+      .est_rd_pair       (est_rd_pair),
+      .null_cb_valid     (null_cb_valid),
+      .null_cb_ready     (null_cb_ready),
+      .null_cb_bank      (null_cb_bank),
+      .null_cb_addr      (null_cb_addr),
+      .set_wr_valid      (set_wr_valid),
+      .set_wr_bank       (set_wr_bank),
+      .set_wr_addr       (set_wr_addr),
+      .set_bank_busy     (set_bank_busy),
+      .set_applied_valid (set_applied_valid),
+      .set_applied_bank  (set_applied_bank),
+      .set_waiting       (set_waiting),
+      .set_discard       (set_discard),
+      .set_done          (set_done_pulse),
       .set_done_bank     (set_done_bank),
       .set_done_host_bank(set_done_host_bank),
-      .busy              (busy),
+      .set_done_mask     (set_done_mask),
+      .status_solving    (status_solving),
+      .load_shift        (load_shift),
       .element_active    (element_active),
       .round_clear       (round_clear),
       .trace_valid       (trace_valid),
@@ -116,7 +129,6 @@ module bw_null #(
       .entry_row         (entry_row),
       .entry_col         (entry_col),
       .word_valid        (word_valid),
-      .word_zero         (word_zero),
       .word_mac          (word_mac),
       .word_element      (word_element),
       .op_valid          (op_valid),
@@ -143,20 +155,19 @@ module bw_null #(
 
   wire [`BW_SUBBANDS-1:0] engine_saturated;
   wire [`BW_SUBBANDS-1:0] engine_fallback;
+  wire set_done_pulse;
 
   // One engine per subband, all on the same schedule
   genvar subband;
   generate
     for (subband = 0; subband < `BW_SUBBANDS; subband = subband + 1) begin : g_engine
-      wire [`BW_CPLX_W-1:0] word = word_zero ? {`BW_CPLX_W{1'b0}} :
-          cb_rdata[subband*`BW_CPLX_W+:`BW_CPLX_W];
 
       bw_null_engine #(
           .MACS(MACS)
       ) u_engine (
           .clk             (clk),
           .rst             (rst),
-          .cfg_loading     (cfg_loading),
+          .cfg_loading     (load_shift),
           .element_active  (element_active),
           .round_clear     (round_clear),
           .trace_valid     (trace_valid),
@@ -165,11 +176,11 @@ module bw_null #(
           .load_valid      (load_valid),
           .entry_row       (entry_row),
           .entry_col       (entry_col),
-          .entry_data      (est_rdata[subband*64+:64]),
+          .entry_data      (est_rd_data[subband*64+:64]),
           .word_valid      (word_valid),
           .word_mac        (word_mac),
           .word_element    (word_element),
-          .word_data       (word),
+          .word_data       (null_cb_rdata[subband*`BW_CPLX_W+:`BW_CPLX_W]),
           .op_valid        (op_valid),
           .op_first        (op_first),
           .op_last         (op_last),
@@ -191,7 +202,7 @@ module bw_null #(
           .recip_start     (recip_start),
           .recip_mac       (recip_mac),
           .fallback        (engine_fallback[subband]),
-          .weight          (set_wdata[subband*`BW_CPLX_W+:`BW_CPLX_W]),
+          .weight          (set_wr_data[subband*`BW_CPLX_W+:`BW_CPLX_W]),
           .weight_saturated(engine_saturated[subband])
       );
     end
@@ -207,7 +218,22 @@ module bw_null #(
     end
   end
 
-  assign set_saturated = set_write ? saturated_count : 4'd0;
-  assign set_fallback  = engine_fallback;
+  // Pulse once per subband that fell back, after the set is reported
+  reg [`BW_SUBBANDS-1:0] fallback_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      fallback_reg <= {`BW_SUBBANDS{1'b0}};
+    end else if (set_done_pulse) begin
+      fallback_reg <= engine_fallback;
+    end else begin
+      fallback_reg <= fallback_reg & (fallback_reg - 1'b1);
+    end
+  end
+
+  assign set_done        = set_done_pulse;
+  assign set_wr_enable   = {`BW_SUBBANDS{set_wr_valid}};
+  assign event_saturated = set_wr_valid ? saturated_count : 4'd0;
+  assign event_fallback  = |fallback_reg;
 
 endmodule

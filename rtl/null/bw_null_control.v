@@ -8,32 +8,37 @@ module bw_null_control #(
 ) (
     input  wire                       clk,
     input  wire                       rst,
-    input  wire                       solve_abort,
-    // Round handshake
-    input  wire                       s_round_valid,
-    output wire                       s_round_ready,
-    input  wire                       s_round_slot,
-    input  wire                       s_round_bank,
-    input  wire [          LANES-1:0] s_round_mask,
-    output wire                       round_release,
+    input  wire                       cfg_null,
+    input  wire [                3:0] cfg_load,
+    input  wire                       cfg_bank,
+    // Round handover
+    input  wire                       round_valid,
+    input  wire                       round_half,
+    input  wire [          LANES-1:0] round_mask,
     // Estimate reads
-    output wire                       est_read,
-    output wire                       est_slot,
-    output wire [                7:0] est_entry,
+    output wire                       est_rd_valid,
+    output wire                       est_rd_half,
+    output wire [                7:0] est_rd_pair,
     // Codebook reads
-    output wire                       cb_read,
-    output wire                       cb_bank,
-    output wire [                9:0] cb_addr,
-    input  wire                       cb_grant,
-    // Set writes
-    input  wire [                1:0] set_busy,
-    output wire                       set_write,
-    output wire                       set_bank,
-    output wire [                9:0] set_addr,
+    output wire                       null_cb_valid,
+    input  wire                       null_cb_ready,
+    output wire                       null_cb_bank,
+    output wire [                9:0] null_cb_addr,
+    // Set writes and ownership
+    output wire                       set_wr_valid,
+    output wire                       set_wr_bank,
+    output wire [                9:0] set_wr_addr,
+    input  wire [                1:0] set_bank_busy,
+    input  wire                       set_applied_valid,
+    input  wire                       set_applied_bank,
+    input  wire                       set_waiting,
+    input  wire                       set_discard,
     output wire                       set_done,
     output wire                       set_done_bank,
     output wire                       set_done_host_bank,
-    output wire                       busy,
+    output wire [          LANES-1:0] set_done_mask,
+    output wire                       status_solving,
+    output wire [                3:0] load_shift,
     // Engine controls
     output wire [               15:0] element_active,
     output wire                       round_clear,
@@ -44,7 +49,6 @@ module bw_null_control #(
     output wire [                3:0] entry_row,
     output wire [                3:0] entry_col,
     output wire                       word_valid,
-    output wire                       word_zero,
     output wire [   $clog2(MACS)-1:0] word_mac,
     output wire [                3:0] word_element,
     output wire                       op_valid,
@@ -82,6 +86,8 @@ module bw_null_control #(
   localparam SCALED_DELAY = 8;
   localparam WRITE_DELAY = 5;
   localparam READ_DELAY = 2;
+  localparam WORD_DELAY = 3;
+  localparam [12:0] SOLVE_CLOCKS = 13'd7000;
 
   // Waits between phases, in clocks less two
   localparam [4:0] WAIT_EXPONENT = 5'd0;
@@ -93,7 +99,7 @@ module bw_null_control #(
   localparam [4:0] WAIT_RECIP = 5'd15;
   localparam [4:0] WAIT_SCALE = 5'd16;
   localparam [4:0] WAIT_OUTPUT = 5'd2;
-  localparam [4:0] WAIT_FINISH = 5'd4;
+  localparam [4:0] WAIT_FINISH = 5'd3;
   localparam [3:0] RESULT_READY = 4'd8;
 
   // Phases
@@ -132,17 +138,19 @@ module bw_null_control #(
   reg [GROUP_W-1:0] group_next;
   reg [3:0] ready_reg;
   reg [3:0] ready_next;
-  reg slot_reg;
+  reg half_reg;
   reg host_bank_reg;
   reg set_bank_reg;
+  reg [3:0] load_reg;
+  reg [LANES-1:0] mask_reg;
   reg [15:0] active_reg;
 
-  wire accept = s_round_valid && s_round_ready;
   wire idle = phase_reg == PHASE_IDLE;
-  wire bank_free = !set_busy[0] || !set_busy[1];
+  wire accept = round_valid && cfg_null && idle && !set_waiting;
   wire [15:0] built = (16'd1 << LANES) - 16'd1;
-  wire [15:0] mask_wide = {{(16 - LANES) {1'b0}}, s_round_mask};
+  wire [15:0] mask_wide = {{(16 - LANES) {1'b0}}, round_mask};
   wire fetch_here = active_reg[col_reg];
+  wire bank_ready = !set_bank_busy[set_bank_reg];
 
   // Index of the upper-triangle entry (row, row)
   function [7:0] diagonal_entry;
@@ -276,7 +284,7 @@ module bw_null_control #(
       // Quiescent weights of the group, element by element
       PHASE_FETCH: begin
         word_read  = fetch_here;
-        word_issue = !fetch_here || cb_grant;
+        word_issue = !fetch_here || null_cb_ready;
         if (word_issue) begin
           col_next = col_reg + 4'd1;
           if (col_reg == 4'd15) begin
@@ -381,12 +389,14 @@ module bw_null_control #(
 
       // Adapted weights, one element of one direction per clock
       PHASE_OUTPUT: begin
-        issue       = 1'b1;
+        issue       = bank_ready;
         issue_kind  = `BW_NULL_OUTPUT;
         issue_first = 1'b1;
         issue_last  = 1'b1;
-        col_next    = col_reg + 4'd1;
-        if (col_reg == LAST_ELEMENT) begin
+        if (issue) begin
+          col_next = col_reg + 4'd1;
+        end
+        if (issue && col_reg == LAST_ELEMENT) begin
           col_next = 4'd0;
           mac_next = mac_reg + 1'b1;
           if (mac_reg == LAST_MAC) begin
@@ -403,9 +413,12 @@ module bw_null_control #(
         end
       end
 
+      // Report the set no earlier than the fixed solve time
       PHASE_FINISH: begin
-        finish     = 1'b1;
-        phase_next = PHASE_IDLE;
+        if (clock_reg >= SOLVE_CLOCKS - 13'd2) begin
+          finish     = 1'b1;
+          phase_next = PHASE_IDLE;
+        end
       end
 
       PHASE_WAIT: begin
@@ -420,7 +433,7 @@ module bw_null_control #(
       end
     endcase
 
-    if (solve_abort) begin
+    if (set_discard) begin
       phase_next = PHASE_IDLE;
     end
   end
@@ -451,57 +464,65 @@ module bw_null_control #(
     end
   end
 
-  // Latch the round
+  // Latch the round and pick the set bank that holds no applied set
   always @(posedge clk) begin
     if (rst) begin
-      slot_reg      <= 1'b0;
+      half_reg      <= 1'b0;
       host_bank_reg <= 1'b0;
       set_bank_reg  <= 1'b0;
+      load_reg      <= 4'd0;
+      mask_reg      <= {LANES{1'b0}};
       active_reg    <= 16'd0;
     end else if (accept) begin
-      slot_reg      <= s_round_slot;
-      host_bank_reg <= s_round_bank;
-      set_bank_reg  <= set_busy[0];
+      half_reg      <= round_half;
+      host_bank_reg <= cfg_bank;
+      set_bank_reg  <= set_applied_valid ? !set_applied_bank : set_bank_busy[0];
+      load_reg      <= cfg_load;
+      mask_reg      <= round_mask;
       active_reg    <= built & ~mask_wide;
     end
   end
 
   // Delay the reads to their data
   localparam EST_LINE_W = 12;
-  localparam WORD_LINE_W = 2 + MAC_W + 4;
+  localparam WORD_LINE_W = 1 + MAC_W + 4;
   reg [EST_LINE_W-1:0] est_line_reg[0:READ_DELAY-1];
-  reg [WORD_LINE_W-1:0] word_line_reg[0:READ_DELAY-1];
+  reg [WORD_LINE_W-1:0] word_line_reg[0:WORD_DELAY-1];
   reg exponent_reg;
-  reg load_reg;
+  reg loaded_reg;
   integer stage;
 
   wire est_last_trace = est_trace && (row_reg == 4'd15);
   wire est_last_entry = !est_trace && (entry_reg == 8'd135);
 
   always @(posedge clk) begin
-    if (rst || solve_abort) begin
+    if (rst || set_discard) begin
       for (stage = 0; stage < READ_DELAY; stage = stage + 1) begin
-        est_line_reg[stage]  <= {EST_LINE_W{1'b0}};
+        est_line_reg[stage] <= {EST_LINE_W{1'b0}};
+      end
+      for (stage = 0; stage < WORD_DELAY; stage = stage + 1) begin
         word_line_reg[stage] <= {WORD_LINE_W{1'b0}};
       end
       exponent_reg <= 1'b0;
-      load_reg     <= 1'b0;
+      loaded_reg   <= 1'b0;
     end else begin
       est_line_reg[0] <= {
         est_issue, est_trace, est_last_trace, est_last_entry, row_reg, est_trace ? row_reg : col_reg
       };
-      word_line_reg[0] <= {word_issue, !word_read, mac_reg, col_reg};
+      word_line_reg[0] <= {word_issue && word_read && !set_discard, mac_reg, col_reg};
       for (stage = 1; stage < READ_DELAY; stage = stage + 1) begin
-        est_line_reg[stage]  <= est_line_reg[stage-1];
+        est_line_reg[stage] <= est_line_reg[stage-1];
+      end
+      for (stage = 1; stage < WORD_DELAY; stage = stage + 1) begin
         word_line_reg[stage] <= word_line_reg[stage-1];
       end
       exponent_reg <= est_line_reg[READ_DELAY-1][11] && est_line_reg[READ_DELAY-1][9];
-      load_reg     <= est_line_reg[READ_DELAY-1][11] && est_line_reg[READ_DELAY-1][8];
+      loaded_reg   <= est_line_reg[READ_DELAY-1][11] && est_line_reg[READ_DELAY-1][8];
     end
   end
 
   wire [EST_LINE_W-1:0] est_data_line = est_line_reg[READ_DELAY-1];
-  wire [WORD_LINE_W-1:0] word_data_line = word_line_reg[READ_DELAY-1];
+  wire [WORD_LINE_W-1:0] word_data_line = word_line_reg[WORD_DELAY-1];
 
   // Delay the operations to their sums, scaled results and writes
   localparam SUM_LINE_W = 1 + KIND_W + 4 + 4 + MAC_W;
@@ -511,14 +532,13 @@ module bw_null_control #(
   reg [SCALED_LINE_W-1:0] scaled_line_reg[0:SCALED_DELAY-1];
   reg [WRITE_LINE_W-1:0] write_line_reg[0:WRITE_DELAY-1];
   reg finish_reg;
-  reg release_reg;
 
   wire [MAC_W-1:0] issue_mac = mac_reg;
   wire [5:0] issue_direction = {group_reg, mac_reg};
   wire issue_write = issue && issue_kind == `BW_NULL_OUTPUT;
 
   always @(posedge clk) begin
-    if (rst || solve_abort) begin
+    if (rst || set_discard) begin
       for (stage = 0; stage < SCALED_DELAY; stage = stage + 1) begin
         scaled_line_reg[stage] <= {SCALED_LINE_W{1'b0}};
       end
@@ -544,13 +564,22 @@ module bw_null_control #(
     end
   end
 
+  // Count the clocks since the handover
+  reg [12:0] clock_reg;
+
   always @(posedge clk) begin
-    if (rst) begin
-      finish_reg  <= 1'b0;
-      release_reg <= 1'b0;
+    if (rst || accept) begin
+      clock_reg <= 13'd0;
+    end else if (!idle && clock_reg != 13'h1fff) begin
+      clock_reg <= clock_reg + 13'd1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst || set_discard) begin
+      finish_reg <= 1'b0;
     end else begin
-      finish_reg  <= finish && !solve_abort;
-      release_reg <= (finish || solve_abort) && !idle;
+      finish_reg <= finish;
     end
   end
 
@@ -558,40 +587,39 @@ module bw_null_control #(
   wire [SCALED_LINE_W-1:0] scaled_out = scaled_line_reg[SCALED_DELAY-1];
   wire [WRITE_LINE_W-1:0] write_out = write_line_reg[WRITE_DELAY-1];
 
-  assign s_round_ready = idle && bank_free && !solve_abort;
-  assign round_release = release_reg;
-  assign busy = !idle;
+  assign status_solving = !idle;
+  assign load_shift     = load_reg;
 
-  assign est_read  = est_issue;
-  assign est_slot  = slot_reg;
-  assign est_entry = est_trace ? diagonal_entry(row_reg) : entry_reg;
+  assign est_rd_valid = est_issue;
+  assign est_rd_half  = half_reg;
+  assign est_rd_pair  = est_trace ? diagonal_entry(row_reg) : entry_reg;
 
-  assign cb_read = word_read && word_issue;
-  assign cb_bank = host_bank_reg;
-  assign cb_addr = {group_reg, mac_reg, col_reg};
+  assign null_cb_valid = word_read && !set_discard;
+  assign null_cb_bank  = host_bank_reg;
+  assign null_cb_addr  = {group_reg, mac_reg, col_reg};
 
-  assign set_write          = write_out[WRITE_LINE_W-1];
-  assign set_bank           = set_bank_reg;
-  assign set_addr           = write_out[9:0];
+  assign set_wr_valid       = write_out[WRITE_LINE_W-1];
+  assign set_wr_bank        = set_bank_reg;
+  assign set_wr_addr        = write_out[9:0];
   assign set_done           = finish_reg;
   assign set_done_bank      = set_bank_reg;
   assign set_done_host_bank = host_bank_reg;
+  assign set_done_mask      = mask_reg;
 
   assign element_active = active_reg;
   assign round_clear    = accept;
   assign trace_valid    = est_data_line[11] && est_data_line[10];
   assign exponent_valid = exponent_reg;
   assign entry_valid    = est_data_line[11] && !est_data_line[10];
-  assign load_valid     = load_reg;
+  assign load_valid     = loaded_reg;
   assign entry_row      = est_data_line[7:4];
   assign entry_col      = est_data_line[3:0];
 
   assign word_valid   = word_data_line[WORD_LINE_W-1];
-  assign word_zero    = word_data_line[WORD_LINE_W-2];
   assign word_mac     = word_data_line[4+:MAC_W];
   assign word_element = word_data_line[3:0];
 
-  assign op_valid = issue && !solve_abort;
+  assign op_valid = issue && !set_discard;
   assign op_first = issue_first;
   assign op_last  = issue_last;
   assign op_zero  = issue_zero;
@@ -612,7 +640,7 @@ module bw_null_control #(
   assign scaled_row   = scaled_out[7:4];
   assign scaled_base  = scaled_out[3:0];
 
-  assign recip_start = recip_issue && !solve_abort;
+  assign recip_start = recip_issue && !set_discard;
   assign recip_mac   = mac_reg;
 
 endmodule

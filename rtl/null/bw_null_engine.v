@@ -250,8 +250,8 @@ module bw_null_engine #(
       wire lane_row_valid = ({1'b0, op_base} + mac) < 16;
       wire [2*VALUE_W-1:0] lane_entry = factor_reg[triangle(lane_row, op_col)];
       wire [2*VALUE_W-1:0] lane_start = factor_reg[triangle(lane_row, op_row)];
-      wire [31:0] lane_weight = quiescent_reg[{MAC_INDEX, op_col}];
-      wire [31:0] lane_weight_row = quiescent_reg[{MAC_INDEX, op_row}];
+      wire [31:0] lane_weight = element_active[op_col] ? quiescent_reg[{MAC_INDEX, op_col}] : 32'd0;
+      wire [31:0] lane_weight_row = element_active[op_row] ? quiescent_reg[{MAC_INDEX, op_row}] : 32'd0;
       wire [2*VALUE_W-1:0] lane_forward = forward_reg[{MAC_INDEX, op_col}];
       wire [2*VALUE_W-1:0] lane_forward_row = forward_reg[{MAC_INDEX, op_row}];
       wire [2*VALUE_W-1:0] lane_backward = backward_reg[{MAC_INDEX, op_col}];
@@ -433,7 +433,7 @@ module bw_null_engine #(
   wire [SUM_W-1:0] out_sum_re = lane_sum_re[sum_mac];
   wire [SUM_W-1:0] out_sum_im = lane_sum_im[sum_mac];
   wire [7:0] out_shift = scale_shift_reg[sum_mac];
-  wire [31:0] out_quiescent = quiescent_reg[{sum_mac, sum_col}];
+  wire [31:0] out_quiescent = element_active[sum_col] ? quiescent_reg[{sum_mac, sum_col}] : 32'd0;
   wire out_adapted = !fallback_reg && scale_pass_reg[sum_mac];
 
   function [16:0] round_weight;
