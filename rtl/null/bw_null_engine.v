@@ -61,10 +61,10 @@ module bw_null_engine #(
   function [6:0] triangle;
     input [3:0] row;
     input [3:0] col;
-    reg [6:0] row_start;
+    reg [7:0] row_start;
     begin
-      row_start = ({3'd0, row} * ({3'd0, row} - 7'd1)) >> 1;
-      triangle  = row_start + {3'd0, col};
+      row_start = ({4'd0, row} * ({4'd0, row} - 8'd1)) >> 1;
+      triangle  = row_start[6:0] + {3'd0, col};
     end
   endfunction
 
