@@ -99,7 +99,7 @@ module bw_null_engine #(
   reg [4:0] block_k_reg;
 
   // Matrix, pivots and per-lane vectors
-  reg [2*VALUE_W-1:0] factor_reg [0:ENTRIES-1];
+  wire [2*VALUE_W-1:0] factor_word [0:127];
   reg [VALUE_W-1:0] diagonal_reg [0:15];
   reg [VALUE_W-1:0] pivot_r_reg [0:15];
   reg [4:0] pivot_k_reg [0:15];
@@ -154,7 +154,7 @@ module bw_null_engine #(
   // Shared operand of every lane
   wire [3:0] shared_row = (op_kind == `BW_NULL_BACKWARD) ? op_col : op_row;
   wire [3:0] shared_col = (op_kind == `BW_NULL_BACKWARD) ? op_row : op_col;
-  wire [2*VALUE_W-1:0] shared_entry = factor_reg[triangle(shared_row, shared_col)];
+  wire [2*VALUE_W-1:0] shared_entry = factor_word[triangle(shared_row, shared_col)];
 
   // Start of the forward and backward sums
   wire [4:0] forward_shift = 5'd31 - block_k_reg - GUARD_FORWARD[4:0];
@@ -248,8 +248,8 @@ module bw_null_engine #(
       localparam [MAC_W-1:0] MAC_INDEX = mac;
       wire [3:0] lane_row = op_base + mac[3:0];
       wire lane_row_valid = ({1'b0, op_base} + mac) < 16;
-      wire [2*VALUE_W-1:0] lane_entry = factor_reg[triangle(lane_row, op_col)];
-      wire [2*VALUE_W-1:0] lane_start = factor_reg[triangle(lane_row, op_row)];
+      wire [2*VALUE_W-1:0] lane_entry = factor_word[triangle(lane_row, op_col)];
+      wire [2*VALUE_W-1:0] lane_start = factor_word[triangle(lane_row, op_row)];
       wire [31:0] lane_weight = element_active[op_col] ? quiescent_reg[{MAC_INDEX, op_col}] : 32'd0;
       wire [31:0] lane_weight_row = element_active[op_row] ? quiescent_reg[{MAC_INDEX, op_row}] : 32'd0;
       wire [2*VALUE_W-1:0] lane_forward = forward_reg[{MAC_INDEX, op_col}];
@@ -391,8 +391,6 @@ module bw_null_engine #(
     if (entry_valid) begin
       if (entry_row == entry_col) begin
         diagonal_reg[entry_row] <= entry_re;
-      end else begin
-        factor_reg[triangle(entry_col, entry_row)] <= {entry_im, entry_re};
       end
     end
     if (load_valid) begin
@@ -405,11 +403,6 @@ module bw_null_engine #(
     for (writer = 0; writer < MACS; writer = writer + 1) begin
       if (scaled_event && lane_scaled_valid[writer]) begin
         case (scaled_kind)
-          `BW_NULL_COLUMN: begin
-            if ({1'b0, scaled_base} + writer[4:0] < 5'd16) begin
-              factor_reg[triangle(write_row[writer], scaled_row)] <= {lane_scaled_im[writer], lane_scaled_re[writer]};
-            end
-          end
           `BW_NULL_FORWARD: begin
             forward_reg[writer*16+{28'd0, scaled_row}] <= {lane_scaled_im[writer], lane_scaled_re[writer]};
           end
@@ -428,6 +421,47 @@ module bw_null_engine #(
       end
     end
   end
+
+  // Factor entries as single registers, written by the load or by the lanes
+  wire [6:0] load_index = triangle(entry_col, entry_row);
+  wire load_write = entry_valid && (entry_row != entry_col);
+  wire [MACS-1:0] column_write;
+  wire [6:0] column_index [0:MACS-1];
+
+  genvar writer_index;
+  generate
+    for (writer_index = 0; writer_index < MACS; writer_index = writer_index + 1) begin : g_column_write
+      assign column_write[writer_index] = scaled_event && lane_scaled_valid[writer_index] &&
+          (scaled_kind == `BW_NULL_COLUMN) && ({1'b0, scaled_base} + writer_index < 16);
+      assign column_index[writer_index] = triangle(write_row[writer_index], scaled_row);
+    end
+  endgenerate
+
+  genvar entry;
+  generate
+    for (entry = 0; entry < 128; entry = entry + 1) begin : g_factor
+      if (entry < ENTRIES) begin : g_stored
+        localparam [6:0] ENTRY_INDEX = entry;
+        reg [2*VALUE_W-1:0] value_reg;
+        integer source;
+
+        always @(posedge clk) begin
+          if (load_write && load_index == ENTRY_INDEX) begin
+            value_reg <= {entry_im, entry_re};
+          end
+          for (source = 0; source < MACS; source = source + 1) begin
+            if (column_write[source] && column_index[source] == ENTRY_INDEX) begin
+              value_reg <= {lane_scaled_im[source], lane_scaled_re[source]};
+            end
+          end
+        end
+
+        assign factor_word[entry] = value_reg;
+      end else begin : g_absent
+        assign factor_word[entry] = {2 * VALUE_W{1'b0}};
+      end
+    end
+  endgenerate
 
   // Round, saturate or fall back for the weight being written
   wire [SUM_W-1:0] out_sum_re = lane_sum_re[sum_mac];
