@@ -64,6 +64,7 @@ module bw_null #(
   wire [3:0] entry_row;
   wire [3:0] entry_col;
   wire word_valid;
+  wire word_bank;
   wire [MAC_W-1:0] word_mac;
   wire [3:0] word_element;
   wire op_valid;
@@ -74,16 +75,24 @@ module bw_null #(
   wire [3:0] op_row;
   wire [3:0] op_col;
   wire [3:0] op_base;
-  wire [MAC_W-1:0] op_mac;
+  wire op_bank;
   wire sum_event;
   wire [KIND_W-1:0] sum_kind;
   wire [3:0] sum_row;
-  wire [3:0] sum_col;
-  wire [MAC_W-1:0] sum_mac;
   wire scaled_event;
   wire [KIND_W-1:0] scaled_kind;
   wire [3:0] scaled_row;
   wire [3:0] scaled_base;
+  wire scaled_bank;
+  wire back_valid;
+  wire back_first;
+  wire back_output;
+  wire back_bank;
+  wire [MAC_W-1:0] back_mac;
+  wire [3:0] back_element;
+  wire write_push;
+  wire [9:0] write_addr;
+  wire write_pop;
   wire recip_start;
   wire [MAC_W-1:0] recip_mac;
 
@@ -106,9 +115,10 @@ module bw_null #(
       .null_cb_ready     (null_cb_ready),
       .null_cb_bank      (null_cb_bank),
       .null_cb_addr      (null_cb_addr),
-      .set_wr_valid      (set_wr_valid),
+      .write_push        (write_push),
+      .write_addr        (write_addr),
+      .write_pop         (write_pop),
       .set_wr_bank       (set_wr_bank),
-      .set_wr_addr       (set_wr_addr),
       .set_bank_busy     (set_bank_busy),
       .set_applied_valid (set_applied_valid),
       .set_applied_bank  (set_applied_bank),
@@ -129,6 +139,7 @@ module bw_null #(
       .entry_row         (entry_row),
       .entry_col         (entry_col),
       .word_valid        (word_valid),
+      .word_bank         (word_bank),
       .word_mac          (word_mac),
       .word_element      (word_element),
       .op_valid          (op_valid),
@@ -139,21 +150,27 @@ module bw_null #(
       .op_row            (op_row),
       .op_col            (op_col),
       .op_base           (op_base),
-      .op_mac            (op_mac),
+      .op_bank           (op_bank),
       .sum_event         (sum_event),
       .sum_kind          (sum_kind),
       .sum_row           (sum_row),
-      .sum_col           (sum_col),
-      .sum_mac           (sum_mac),
       .scaled_event      (scaled_event),
       .scaled_kind       (scaled_kind),
       .scaled_row        (scaled_row),
       .scaled_base       (scaled_base),
+      .scaled_bank       (scaled_bank),
+      .back_valid        (back_valid),
+      .back_first        (back_first),
+      .back_output       (back_output),
+      .back_bank         (back_bank),
+      .back_mac          (back_mac),
+      .back_element      (back_element),
       .recip_start       (recip_start),
       .recip_mac         (recip_mac)
   );
 
   wire [`BW_SUBBANDS-1:0] engine_saturated;
+  wire [`BW_SUBBANDS*`BW_CPLX_W-1:0] engine_weight;
   wire [`BW_SUBBANDS-1:0] engine_fallback;
   wire set_done_pulse;
 
@@ -178,6 +195,7 @@ module bw_null #(
           .entry_col       (entry_col),
           .entry_data      (est_rd_data[subband*64+:64]),
           .word_valid      (word_valid),
+          .word_bank       (word_bank),
           .word_mac        (word_mac),
           .word_element    (word_element),
           .word_data       (null_cb_rdata[subband*`BW_CPLX_W+:`BW_CPLX_W]),
@@ -189,20 +207,25 @@ module bw_null #(
           .op_row          (op_row),
           .op_col          (op_col),
           .op_base         (op_base),
-          .op_mac          (op_mac),
+          .op_bank         (op_bank),
           .sum_event       (sum_event),
           .sum_kind        (sum_kind),
           .sum_row         (sum_row),
-          .sum_col         (sum_col),
-          .sum_mac         (sum_mac),
           .scaled_event    (scaled_event),
           .scaled_kind     (scaled_kind),
           .scaled_row      (scaled_row),
           .scaled_base     (scaled_base),
+          .scaled_bank     (scaled_bank),
+          .back_valid      (back_valid),
+          .back_first      (back_first),
+          .back_output     (back_output),
+          .back_bank       (back_bank),
+          .back_mac        (back_mac),
+          .back_element    (back_element),
           .recip_start     (recip_start),
           .recip_mac       (recip_mac),
           .fallback        (engine_fallback[subband]),
-          .weight          (set_wr_data[subband*`BW_CPLX_W+:`BW_CPLX_W]),
+          .weight          (engine_weight[subband*`BW_CPLX_W+:`BW_CPLX_W]),
           .weight_saturated(engine_saturated[subband])
       );
     end
@@ -218,6 +241,30 @@ module bw_null #(
     end
   end
 
+  // Hold the weights while the set bank is busy
+  localparam WRITE_W = 10 + 4 + `BW_SUBBANDS * `BW_CPLX_W;
+  wire write_ready;
+  wire write_waiting;
+  wire [WRITE_W-1:0] write_head;
+  wire write_allowed = !set_bank_busy[set_wr_bank];
+
+  bw_fifo_flop #(
+      .WIDTH(WRITE_W),
+      .DEPTH(8)
+  ) u_write_fifo (
+      .clk    (clk),
+      .rst    (rst || set_discard),
+      .s_valid(write_push),
+      .s_ready(write_ready),
+      .s_data ({write_addr, saturated_count, engine_weight}),
+      .m_valid(write_waiting),
+      .m_ready(write_allowed),
+      .m_data (write_head),
+      .count  ()
+  );
+
+  assign write_pop = write_waiting && write_allowed;
+
   // Pulse once per subband that fell back, after the set is reported
   reg [`BW_SUBBANDS-1:0] fallback_reg;
 
@@ -232,8 +279,11 @@ module bw_null #(
   end
 
   assign set_done        = set_done_pulse;
-  assign set_wr_enable   = {`BW_SUBBANDS{set_wr_valid}};
-  assign event_saturated = set_wr_valid ? saturated_count : 4'd0;
+  assign set_wr_valid    = write_pop;
+  assign set_wr_addr     = write_head[WRITE_W-1-:10];
+  assign set_wr_data     = write_head[`BW_SUBBANDS*`BW_CPLX_W-1:0];
+  assign set_wr_enable   = {`BW_SUBBANDS{write_pop}};
+  assign event_saturated = write_pop ? write_head[WRITE_W-11-:4] : 4'd0;
   assign event_fallback  = |fallback_reg;
 
 endmodule

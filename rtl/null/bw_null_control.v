@@ -25,9 +25,10 @@ module bw_null_control #(
     output wire                       null_cb_bank,
     output wire [                9:0] null_cb_addr,
     // Set writes and ownership
-    output wire                       set_wr_valid,
+    output wire                       write_push,
+    output wire [                9:0] write_addr,
+    input  wire                       write_pop,
     output wire                       set_wr_bank,
-    output wire [                9:0] set_wr_addr,
     input  wire [                1:0] set_bank_busy,
     input  wire                       set_applied_valid,
     input  wire                       set_applied_bank,
@@ -49,6 +50,7 @@ module bw_null_control #(
     output wire [                3:0] entry_row,
     output wire [                3:0] entry_col,
     output wire                       word_valid,
+    output wire                       word_bank,
     output wire [   $clog2(MACS)-1:0] word_mac,
     output wire [                3:0] word_element,
     output wire                       op_valid,
@@ -59,16 +61,21 @@ module bw_null_control #(
     output wire [                3:0] op_row,
     output wire [                3:0] op_col,
     output wire [                3:0] op_base,
-    output wire [   $clog2(MACS)-1:0] op_mac,
+    output wire                       op_bank,
     output wire                       sum_event,
     output wire [`BW_NULL_KIND_W-1:0] sum_kind,
     output wire [                3:0] sum_row,
-    output wire [                3:0] sum_col,
-    output wire [   $clog2(MACS)-1:0] sum_mac,
     output wire                       scaled_event,
     output wire [`BW_NULL_KIND_W-1:0] scaled_kind,
     output wire [                3:0] scaled_row,
     output wire [                3:0] scaled_base,
+    output wire                       scaled_bank,
+    output wire                       back_valid,
+    output wire                       back_first,
+    output wire                       back_output,
+    output wire                       back_bank,
+    output wire [   $clog2(MACS)-1:0] back_mac,
+    output wire [                3:0] back_element,
     output wire                       recip_start,
     output wire [   $clog2(MACS)-1:0] recip_mac
 );
@@ -79,44 +86,46 @@ module bw_null_control #(
   localparam GROUP_W = $clog2(GROUPS);
   localparam [MAC_W-1:0] LAST_MAC = MAC_W'(MACS - 1);
   localparam [3:0] LAST_ELEMENT = 4'(LANES - 1);
-  localparam [GROUP_W-1:0] LAST_GROUP = GROUP_W'(GROUPS - 1);
+  localparam [GROUP_W:0] ALL_GROUPS = (GROUP_W + 1)'(GROUPS);
 
-  // Clocks from an operation to its sum and to its scaled result
+  // Clocks from an operation to its sum, its scaled result and its weight
   localparam SUM_DELAY = 4;
   localparam SCALED_DELAY = 8;
-  localparam WRITE_DELAY = 5;
+  localparam WRITE_DELAY = 3;
   localparam READ_DELAY = 2;
   localparam WORD_DELAY = 3;
   localparam [12:0] SOLVE_CLOCKS = 13'd7000;
 
-  // Waits between phases, in clocks less two
+  // Waits between steps, in clocks less two
   localparam [4:0] WAIT_EXPONENT = 5'd0;
-  localparam [4:0] WAIT_LOAD = 5'd2;
+  localparam [4:0] WAIT_LOAD = 5'd3;
   localparam [4:0] WAIT_PIVOT = 5'd20;
   localparam [4:0] WAIT_COLUMN = 5'd7;
-  localparam [4:0] WAIT_FETCH = 5'd1;
-  localparam [4:0] WAIT_FORM = 5'd3;
+  localparam [4:0] WAIT_FORM = 5'd1;
   localparam [4:0] WAIT_RECIP = 5'd15;
   localparam [4:0] WAIT_SCALE = 5'd16;
-  localparam [4:0] WAIT_OUTPUT = 5'd2;
-  localparam [4:0] WAIT_FINISH = 5'd3;
   localparam [3:0] RESULT_READY = 4'd8;
+  localparam [3:0] HANDOFF = 4'd9;
+  localparam [3:0] WRITE_SLOTS = 4'd8;
 
-  // Phases
+  // Phases of the factorization and substitution
   localparam [3:0] PHASE_IDLE = 4'd0;
   localparam [3:0] PHASE_TRACE = 4'd1;
   localparam [3:0] PHASE_ENTRIES = 4'd2;
   localparam [3:0] PHASE_PIVOT = 4'd3;
   localparam [3:0] PHASE_COLUMN = 4'd4;
-  localparam [3:0] PHASE_FETCH = 4'd5;
-  localparam [3:0] PHASE_QFORM = 4'd6;
-  localparam [3:0] PHASE_FORWARD = 4'd7;
-  localparam [3:0] PHASE_BACKWARD = 4'd8;
-  localparam [3:0] PHASE_PFORM = 4'd9;
-  localparam [3:0] PHASE_RECIP = 4'd10;
-  localparam [3:0] PHASE_OUTPUT = 4'd11;
-  localparam [3:0] PHASE_FINISH = 4'd12;
-  localparam [3:0] PHASE_WAIT = 4'd13;
+  localparam [3:0] PHASE_GROUP = 4'd5;
+  localparam [3:0] PHASE_FORWARD = 4'd6;
+  localparam [3:0] PHASE_BACKWARD = 4'd7;
+  localparam [3:0] PHASE_FINISH = 4'd8;
+  localparam [3:0] PHASE_WAIT = 4'd9;
+
+  // Steps of the forms and output
+  localparam [2:0] BACK_IDLE = 3'd0;
+  localparam [2:0] BACK_FORM = 3'd1;
+  localparam [2:0] BACK_RECIP = 3'd2;
+  localparam [2:0] BACK_OUTPUT = 3'd3;
+  localparam [2:0] BACK_WAIT = 3'd4;
 
   reg [3:0] phase_reg;
   reg [3:0] phase_next;
@@ -132,10 +141,8 @@ module bw_null_control #(
   reg [4:0] base_next;
   reg [7:0] entry_reg;
   reg [7:0] entry_next;
-  reg [MAC_W-1:0] mac_reg;
-  reg [MAC_W-1:0] mac_next;
-  reg [GROUP_W-1:0] group_reg;
-  reg [GROUP_W-1:0] group_next;
+  reg [GROUP_W:0] group_reg;
+  reg [GROUP_W:0] group_next;
   reg [3:0] ready_reg;
   reg [3:0] ready_next;
   reg half_reg;
@@ -144,13 +151,23 @@ module bw_null_control #(
   reg [3:0] load_reg;
   reg [LANES-1:0] mask_reg;
   reg [15:0] active_reg;
+  reg [12:0] clock_reg;
+
+  // Progress of the three sequences, in groups
+  reg [GROUP_W:0] fetch_group_reg;
+  reg [GROUP_W:0] fetched_reg;
+  reg [GROUP_W:0] handed_reg;
+  reg [GROUP_W:0] finished_reg;
+  reg [3:0] outstanding_reg;
 
   wire idle = phase_reg == PHASE_IDLE;
   wire accept = round_valid && cfg_null && idle && !set_waiting;
   wire [15:0] built = (16'd1 << LANES) - 16'd1;
   wire [15:0] mask_wide = {{(16 - LANES) {1'b0}}, round_mask};
-  wire fetch_here = active_reg[col_reg];
-  wire bank_ready = !set_bank_busy[set_bank_reg];
+  wire [GROUP_W+1:0] bank_limit = {1'b0, finished_reg} + 2'd2;
+  wire group_ready = (group_reg < fetched_reg) && ({1'b0, group_reg} < bank_limit);
+  wire drained = (finished_reg == ALL_GROUPS) &&
+      ((outstanding_reg == 4'd0) || (outstanding_reg == 4'd1 && write_pop));
 
   // Index of the upper-triangle entry (row, row)
   function [7:0] diagonal_entry;
@@ -170,10 +187,8 @@ module bw_null_control #(
   reg [KIND_W-1:0] issue_kind;
   reg est_issue;
   reg est_trace;
-  reg word_issue;
-  reg word_read;
-  reg recip_issue;
   reg finish;
+  reg handoff;
 
   always @(*) begin
     phase_next  = phase_reg;
@@ -183,7 +198,6 @@ module bw_null_control #(
     col_next    = col_reg;
     base_next   = base_reg;
     entry_next  = entry_reg;
-    mac_next    = mac_reg;
     group_next  = group_reg;
     ready_next  = (ready_reg != 4'd0) ? ready_reg - 4'd1 : 4'd0;
     issue       = 1'b0;
@@ -193,10 +207,8 @@ module bw_null_control #(
     issue_kind  = `BW_NULL_PIVOT;
     est_issue   = 1'b0;
     est_trace   = 1'b0;
-    word_issue  = 1'b0;
-    word_read   = 1'b0;
-    recip_issue = 1'b0;
     finish      = 1'b0;
+    handoff     = 1'b0;
 
     case (phase_reg)
       PHASE_IDLE: begin
@@ -254,9 +266,8 @@ module bw_null_control #(
           col_next   = 4'd0;
           base_next  = {1'b0, row_reg} + 5'd1;
           if (row_reg == 4'd15) begin
-            after_next = PHASE_FETCH;
-            group_next = {GROUP_W{1'b0}};
-            mac_next   = {MAC_W{1'b0}};
+            after_next = PHASE_GROUP;
+            group_next = {(GROUP_W + 1) {1'b0}};
           end
         end
       end
@@ -281,35 +292,14 @@ module bw_null_control #(
         end
       end
 
-      // Quiescent weights of the group, element by element
-      PHASE_FETCH: begin
-        word_read  = fetch_here;
-        word_issue = !fetch_here || null_cb_ready;
-        if (word_issue) begin
-          col_next = col_reg + 4'd1;
-          if (col_reg == 4'd15) begin
-            mac_next = mac_reg + 1'b1;
-            if (mac_reg == LAST_MAC) begin
-              phase_next = PHASE_WAIT;
-              wait_next  = WAIT_FETCH;
-              after_next = PHASE_QFORM;
-              mac_next   = {MAC_W{1'b0}};
-            end
-          end
-        end
-      end
-
-      // Power of the quiescent weights
-      PHASE_QFORM: begin
-        issue       = 1'b1;
-        issue_kind  = `BW_NULL_QFORM;
-        issue_first = col_reg == 4'd0;
-        issue_last  = col_reg == 4'd15;
-        col_next    = col_reg + 4'd1;
-        if (issue_last) begin
+      // Next group once its weights are in and its solution bank is free
+      PHASE_GROUP: begin
+        row_next = 4'd0;
+        col_next = 4'd0;
+        if (group_reg == ALL_GROUPS) begin
+          phase_next = PHASE_FINISH;
+        end else if (group_ready) begin
           phase_next = PHASE_FORWARD;
-          row_next   = 4'd0;
-          col_next   = 4'd0;
         end
       end
 
@@ -349,73 +339,17 @@ module bw_null_control #(
             row_next   = row_reg - 4'd1;
             col_next   = 4'd15;
             if (row_reg == 4'd0) begin
-              phase_next = PHASE_PFORM;
+              phase_next = PHASE_GROUP;
+              group_next = group_reg + 1'b1;
+              handoff    = 1'b1;
             end
           end
         end
       end
 
-      // Distortionless form, element 0 last because it is solved last
-      PHASE_PFORM: begin
-        issue_kind  = `BW_NULL_PFORM;
-        issue_first = col_reg == 4'd15;
-        issue_last  = col_reg == 4'd0;
-        issue       = !issue_last || (ready_reg == 4'd0);
-        if (issue) begin
-          col_next = col_reg - 4'd1;
-          if (issue_last) begin
-            phase_next = PHASE_WAIT;
-            wait_next  = WAIT_FORM;
-            after_next = PHASE_RECIP;
-            mac_next   = {MAC_W{1'b0}};
-          end
-        end
-      end
-
-      // Scale of each lane's direction, one at a time
-      PHASE_RECIP: begin
-        recip_issue = 1'b1;
-        phase_next  = PHASE_WAIT;
-        wait_next   = WAIT_RECIP;
-        after_next  = PHASE_RECIP;
-        mac_next    = mac_reg + 1'b1;
-        if (mac_reg == LAST_MAC) begin
-          wait_next  = WAIT_SCALE;
-          after_next = PHASE_OUTPUT;
-          mac_next   = {MAC_W{1'b0}};
-          col_next   = 4'd0;
-        end
-      end
-
-      // Adapted weights, one element of one direction per clock
-      PHASE_OUTPUT: begin
-        issue       = bank_ready;
-        issue_kind  = `BW_NULL_OUTPUT;
-        issue_first = 1'b1;
-        issue_last  = 1'b1;
-        if (issue) begin
-          col_next = col_reg + 4'd1;
-        end
-        if (issue && col_reg == LAST_ELEMENT) begin
-          col_next = 4'd0;
-          mac_next = mac_reg + 1'b1;
-          if (mac_reg == LAST_MAC) begin
-            mac_next   = {MAC_W{1'b0}};
-            phase_next = PHASE_WAIT;
-            wait_next  = WAIT_OUTPUT;
-            after_next = PHASE_FETCH;
-            group_next = group_reg + 1'b1;
-            if (group_reg == LAST_GROUP) begin
-              wait_next  = WAIT_FINISH;
-              after_next = PHASE_FINISH;
-            end
-          end
-        end
-      end
-
-      // Report the set no earlier than the fixed solve time
+      // Report the set once written, no earlier than the fixed solve time
       PHASE_FINISH: begin
-        if (clock_reg >= SOLVE_CLOCKS - 13'd2) begin
+        if (drained && clock_reg >= SOLVE_CLOCKS - 13'd2) begin
           finish     = 1'b1;
           phase_next = PHASE_IDLE;
         end
@@ -447,8 +381,7 @@ module bw_null_control #(
       col_reg   <= 4'd0;
       base_reg  <= 5'd0;
       entry_reg <= 8'd0;
-      mac_reg   <= {MAC_W{1'b0}};
-      group_reg <= {GROUP_W{1'b0}};
+      group_reg <= {(GROUP_W + 1) {1'b0}};
       ready_reg <= 4'd0;
     end else begin
       phase_reg <= phase_next;
@@ -458,7 +391,6 @@ module bw_null_control #(
       col_reg   <= col_next;
       base_reg  <= base_next;
       entry_reg <= entry_next;
-      mac_reg   <= mac_next;
       group_reg <= group_next;
       ready_reg <= ready_next;
     end
@@ -483,13 +415,165 @@ module bw_null_control #(
     end
   end
 
+  // Count the clocks since the handover
+  always @(posedge clk) begin
+    if (rst || accept) begin
+      clock_reg <= 13'd0;
+    end else if (!idle && clock_reg != 13'h1fff) begin
+      clock_reg <= clock_reg + 13'd1;
+    end
+  end
+
+  // Fetch the quiescent weights a group ahead, into the bank that its
+  // group two earlier has left
+  reg fetch_active_reg;
+  reg [MAC_W-1:0] fetch_mac_reg;
+  reg [3:0] fetch_col_reg;
+  reg [1:0] landing_reg;
+
+  wire fetch_here = active_reg[fetch_col_reg];
+  wire fetch_start = !idle && !fetch_active_reg && (fetch_group_reg < ALL_GROUPS) &&
+      ({1'b0, fetch_group_reg} < bank_limit) && !set_discard;
+  wire fetch_step = fetch_active_reg && (!fetch_here || null_cb_ready) && !set_discard;
+  wire fetch_last = fetch_step && (fetch_col_reg == 4'd15) && (fetch_mac_reg == LAST_MAC);
+
+  always @(posedge clk) begin
+    if (rst || set_discard || accept) begin
+      fetch_active_reg <= 1'b0;
+      fetch_group_reg  <= {(GROUP_W + 1) {1'b0}};
+      fetched_reg      <= {(GROUP_W + 1) {1'b0}};
+      fetch_mac_reg    <= {MAC_W{1'b0}};
+      fetch_col_reg    <= 4'd0;
+      landing_reg      <= 2'd0;
+    end else begin
+      if (fetch_start) begin
+        fetch_active_reg <= 1'b1;
+      end
+      if (fetch_step) begin
+        fetch_col_reg <= fetch_col_reg + 4'd1;
+        if (fetch_col_reg == 4'd15) begin
+          fetch_mac_reg <= fetch_mac_reg + 1'b1;
+        end
+      end
+      if (fetch_last) begin
+        fetch_active_reg <= 1'b0;
+        fetch_group_reg  <= fetch_group_reg + 1'b1;
+        landing_reg      <= 2'(WORD_DELAY);
+      end else if (landing_reg != 2'd0) begin
+        landing_reg <= landing_reg - 2'd1;
+        if (landing_reg == 2'd1) begin
+          fetched_reg <= fetched_reg + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Hand each solved group to the forms once its last row has landed
+  reg [3:0] handoff_reg;
+
+  always @(posedge clk) begin
+    if (rst || set_discard || accept) begin
+      handoff_reg <= 4'd0;
+      handed_reg  <= {(GROUP_W + 1) {1'b0}};
+    end else if (handoff) begin
+      handoff_reg <= HANDOFF;
+    end else if (handoff_reg != 4'd0) begin
+      handoff_reg <= handoff_reg - 4'd1;
+      if (handoff_reg == 4'd1) begin
+        handed_reg <= handed_reg + 1'b1;
+      end
+    end
+  end
+
+  // Forms, reciprocals and output of one group at a time
+  reg [2:0] back_reg;
+  reg [2:0] back_after_reg;
+  reg [4:0] back_wait_reg;
+  reg [MAC_W-1:0] back_mac_reg;
+  reg [3:0] back_col_reg;
+
+  wire back_bank_value = finished_reg[0];
+  wire back_form = back_reg == BACK_FORM;
+  wire back_write = (back_reg == BACK_OUTPUT) && (outstanding_reg < WRITE_SLOTS);
+  wire back_recip = back_reg == BACK_RECIP;
+  wire back_last_col = back_form ? (back_col_reg == 4'd15) : (back_col_reg == LAST_ELEMENT);
+
+  always @(posedge clk) begin
+    if (rst || set_discard || accept) begin
+      back_reg       <= BACK_IDLE;
+      back_after_reg <= BACK_IDLE;
+      back_wait_reg  <= 5'd0;
+      back_mac_reg   <= {MAC_W{1'b0}};
+      back_col_reg   <= 4'd0;
+      finished_reg   <= {(GROUP_W + 1) {1'b0}};
+    end else begin
+      case (back_reg)
+        BACK_IDLE: begin
+          if (finished_reg < handed_reg) begin
+            back_reg     <= BACK_FORM;
+            back_mac_reg <= {MAC_W{1'b0}};
+            back_col_reg <= 4'd0;
+          end
+        end
+        BACK_FORM, BACK_OUTPUT: begin
+          if (back_form || back_write) begin
+            back_col_reg <= back_last_col ? 4'd0 : back_col_reg + 4'd1;
+            if (back_last_col) begin
+              back_mac_reg <= back_mac_reg + 1'b1;
+              if (back_mac_reg == LAST_MAC) begin
+                back_mac_reg <= {MAC_W{1'b0}};
+                if (back_form) begin
+                  back_reg       <= BACK_WAIT;
+                  back_wait_reg  <= WAIT_FORM;
+                  back_after_reg <= BACK_RECIP;
+                end else begin
+                  back_reg     <= BACK_IDLE;
+                  finished_reg <= finished_reg + 1'b1;
+                end
+              end
+            end
+          end
+        end
+        BACK_RECIP: begin
+          back_reg       <= BACK_WAIT;
+          back_wait_reg  <= WAIT_RECIP;
+          back_after_reg <= BACK_RECIP;
+          back_mac_reg   <= back_mac_reg + 1'b1;
+          if (back_mac_reg == LAST_MAC) begin
+            back_wait_reg  <= WAIT_SCALE;
+            back_after_reg <= BACK_OUTPUT;
+            back_mac_reg   <= {MAC_W{1'b0}};
+          end
+        end
+        default: begin
+          back_wait_reg <= back_wait_reg - 5'd1;
+          if (back_wait_reg == 5'd0) begin
+            back_reg <= back_after_reg;
+          end
+        end
+      endcase
+    end
+  end
+
+  // Weights issued and not yet written
+  always @(posedge clk) begin
+    if (rst || set_discard || accept) begin
+      outstanding_reg <= 4'd0;
+    end else if (back_write && !write_pop) begin
+      outstanding_reg <= outstanding_reg + 4'd1;
+    end else if (write_pop && !back_write) begin
+      outstanding_reg <= outstanding_reg - 4'd1;
+    end
+  end
+
   // Delay the reads to their data
   localparam EST_LINE_W = 12;
-  localparam WORD_LINE_W = 1 + MAC_W + 4;
+  localparam WORD_LINE_W = 2 + MAC_W + 4;
   reg [EST_LINE_W-1:0] est_line_reg[0:READ_DELAY-1];
   reg [WORD_LINE_W-1:0] word_line_reg[0:WORD_DELAY-1];
   reg exponent_reg;
   reg loaded_reg;
+  reg loaded_late_reg;
   integer stage;
 
   wire est_last_trace = est_trace && (row_reg == 4'd15);
@@ -505,11 +589,14 @@ module bw_null_control #(
       end
       exponent_reg <= 1'b0;
       loaded_reg   <= 1'b0;
+      loaded_late_reg <= 1'b0;
     end else begin
       est_line_reg[0] <= {
         est_issue, est_trace, est_last_trace, est_last_entry, row_reg, est_trace ? row_reg : col_reg
       };
-      word_line_reg[0] <= {word_issue && word_read && !set_discard, mac_reg, col_reg};
+      word_line_reg[0] <= {
+        fetch_step && fetch_here, fetch_group_reg[0], fetch_mac_reg, fetch_col_reg
+      };
       for (stage = 1; stage < READ_DELAY; stage = stage + 1) begin
         est_line_reg[stage] <= est_line_reg[stage-1];
       end
@@ -518,24 +605,24 @@ module bw_null_control #(
       end
       exponent_reg <= est_line_reg[READ_DELAY-1][11] && est_line_reg[READ_DELAY-1][9];
       loaded_reg   <= est_line_reg[READ_DELAY-1][11] && est_line_reg[READ_DELAY-1][8];
+      loaded_late_reg <= loaded_reg;
     end
   end
 
   wire [EST_LINE_W-1:0] est_data_line = est_line_reg[READ_DELAY-1];
   wire [WORD_LINE_W-1:0] word_data_line = word_line_reg[WORD_DELAY-1];
 
-  // Delay the operations to their sums, scaled results and writes
-  localparam SUM_LINE_W = 1 + KIND_W + 4 + 4 + MAC_W;
-  localparam SCALED_LINE_W = 1 + KIND_W + 4 + 4;
+  // Delay the operations to their sums, scaled results and weights
+  localparam SUM_LINE_W = 1 + KIND_W + 4;
+  localparam SCALED_LINE_W = 2 + KIND_W + 4 + 4;
   localparam WRITE_LINE_W = 1 + 6 + 4;
   reg [SUM_LINE_W-1:0] sum_line_reg[0:SUM_DELAY-1];
   reg [SCALED_LINE_W-1:0] scaled_line_reg[0:SCALED_DELAY-1];
   reg [WRITE_LINE_W-1:0] write_line_reg[0:WRITE_DELAY-1];
   reg finish_reg;
 
-  wire [MAC_W-1:0] issue_mac = mac_reg;
-  wire [5:0] issue_direction = {group_reg, mac_reg};
-  wire issue_write = issue && issue_kind == `BW_NULL_OUTPUT;
+  wire [GROUP_W-1:0] back_group = finished_reg[GROUP_W-1:0];
+  wire [5:0] back_direction = {back_group, back_mac_reg};
 
   always @(posedge clk) begin
     if (rst || set_discard) begin
@@ -548,10 +635,11 @@ module bw_null_control #(
       for (stage = 0; stage < WRITE_DELAY; stage = stage + 1) begin
         write_line_reg[stage] <= {WRITE_LINE_W{1'b0}};
       end
+      finish_reg <= 1'b0;
     end else begin
-      sum_line_reg[0] <= {issue && issue_last, issue_kind, row_reg, col_reg, issue_mac};
-      scaled_line_reg[0] <= {issue && issue_last, issue_kind, row_reg, base_reg[3:0]};
-      write_line_reg[0] <= {issue_write, issue_direction, col_reg};
+      sum_line_reg[0] <= {issue && issue_last, issue_kind, row_reg};
+      scaled_line_reg[0] <= {issue && issue_last, group_reg[0], issue_kind, row_reg, base_reg[3:0]};
+      write_line_reg[0] <= {back_write, back_direction, back_col_reg};
       for (stage = 1; stage < SUM_DELAY; stage = stage + 1) begin
         sum_line_reg[stage] <= sum_line_reg[stage-1];
       end
@@ -561,24 +649,6 @@ module bw_null_control #(
       for (stage = 1; stage < WRITE_DELAY; stage = stage + 1) begin
         write_line_reg[stage] <= write_line_reg[stage-1];
       end
-    end
-  end
-
-  // Count the clocks since the handover
-  reg [12:0] clock_reg;
-
-  always @(posedge clk) begin
-    if (rst || accept) begin
-      clock_reg <= 13'd0;
-    end else if (!idle && clock_reg != 13'h1fff) begin
-      clock_reg <= clock_reg + 13'd1;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst || set_discard) begin
-      finish_reg <= 1'b0;
-    end else begin
       finish_reg <= finish;
     end
   end
@@ -594,13 +664,13 @@ module bw_null_control #(
   assign est_rd_half  = half_reg;
   assign est_rd_pair  = est_trace ? diagonal_entry(row_reg) : entry_reg;
 
-  assign null_cb_valid = word_read && !set_discard;
+  assign null_cb_valid = fetch_active_reg && fetch_here && !set_discard;
   assign null_cb_bank  = host_bank_reg;
-  assign null_cb_addr  = {group_reg, mac_reg, col_reg};
+  assign null_cb_addr  = {fetch_group_reg[GROUP_W-1:0], fetch_mac_reg, fetch_col_reg};
 
-  assign set_wr_valid       = write_out[WRITE_LINE_W-1];
+  assign write_push         = write_out[WRITE_LINE_W-1];
+  assign write_addr         = write_out[9:0];
   assign set_wr_bank        = set_bank_reg;
-  assign set_wr_addr        = write_out[9:0];
   assign set_done           = finish_reg;
   assign set_done_bank      = set_bank_reg;
   assign set_done_host_bank = host_bank_reg;
@@ -611,11 +681,12 @@ module bw_null_control #(
   assign trace_valid    = est_data_line[11] && est_data_line[10];
   assign exponent_valid = exponent_reg;
   assign entry_valid    = est_data_line[11] && !est_data_line[10];
-  assign load_valid     = loaded_reg;
+  assign load_valid     = loaded_late_reg;
   assign entry_row      = est_data_line[7:4];
   assign entry_col      = est_data_line[3:0];
 
   assign word_valid   = word_data_line[WORD_LINE_W-1];
+  assign word_bank    = word_data_line[WORD_LINE_W-2];
   assign word_mac     = word_data_line[4+:MAC_W];
   assign word_element = word_data_line[3:0];
 
@@ -627,20 +698,26 @@ module bw_null_control #(
   assign op_row   = row_reg;
   assign op_col   = col_reg;
   assign op_base  = base_reg[3:0];
-  assign op_mac   = mac_reg;
+  assign op_bank  = group_reg[0];
 
   assign sum_event = sum_out[SUM_LINE_W-1];
   assign sum_kind  = sum_out[SUM_LINE_W-2-:KIND_W];
-  assign sum_row   = sum_out[8+MAC_W-1:4+MAC_W];
-  assign sum_col   = sum_out[4+MAC_W-1:MAC_W];
-  assign sum_mac   = sum_out[MAC_W-1:0];
+  assign sum_row   = sum_out[3:0];
 
   assign scaled_event = scaled_out[SCALED_LINE_W-1];
-  assign scaled_kind  = scaled_out[SCALED_LINE_W-2-:KIND_W];
+  assign scaled_bank  = scaled_out[SCALED_LINE_W-2];
+  assign scaled_kind  = scaled_out[SCALED_LINE_W-3-:KIND_W];
   assign scaled_row   = scaled_out[7:4];
   assign scaled_base  = scaled_out[3:0];
 
-  assign recip_start = recip_issue && !set_discard;
-  assign recip_mac   = mac_reg;
+  assign back_valid   = (back_form || back_write) && !set_discard;
+  assign back_first   = back_col_reg == 4'd0;
+  assign back_output  = back_reg == BACK_OUTPUT;
+  assign back_bank    = back_bank_value;
+  assign back_mac     = back_mac_reg;
+  assign back_element = back_col_reg;
+
+  assign recip_start = back_recip && !set_discard;
+  assign recip_mac   = back_mac_reg;
 
 endmodule

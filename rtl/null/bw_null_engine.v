@@ -20,6 +20,7 @@ module bw_null_engine #(
     input  wire [             63:0] entry_data,
     // Quiescent weights
     input  wire                     word_valid,
+    input  wire                     word_bank,
     input  wire [$clog2(MACS)-1:0] word_mac,
     input  wire [              3:0] word_element,
     input  wire [             31:0] word_data,
@@ -32,17 +33,23 @@ module bw_null_engine #(
     input  wire [              3:0] op_row,
     input  wire [              3:0] op_col,
     input  wire [              3:0] op_base,
-    input  wire [$clog2(MACS)-1:0] op_mac,
+    input  wire                     op_bank,
     // Results, aligned with each lane's outputs
     input  wire                     sum_event,
     input  wire [`BW_NULL_KIND_W-1:0] sum_kind,
     input  wire [              3:0] sum_row,
-    input  wire [              3:0] sum_col,
-    input  wire [$clog2(MACS)-1:0] sum_mac,
     input  wire                     scaled_event,
     input  wire [`BW_NULL_KIND_W-1:0] scaled_kind,
     input  wire [              3:0] scaled_row,
     input  wire [              3:0] scaled_base,
+    input  wire                     scaled_bank,
+    // Forms and output
+    input  wire                     back_valid,
+    input  wire                     back_first,
+    input  wire                     back_output,
+    input  wire                     back_bank,
+    input  wire [$clog2(MACS)-1:0] back_mac,
+    input  wire [              3:0] back_element,
     input  wire                     recip_start,
     input  wire [$clog2(MACS)-1:0] recip_mac,
     output wire                     fallback,
@@ -103,14 +110,10 @@ module bw_null_engine #(
   reg [VALUE_W-1:0] diagonal_reg [0:15];
   reg [VALUE_W-1:0] pivot_r_reg [0:15];
   reg [4:0] pivot_k_reg [0:15];
-  reg [31:0] quiescent_reg [0:MACS*16-1];
+  reg [31:0] quiescent_reg [0:2*MACS*16-1];
   reg [2*VALUE_W-1:0] forward_reg [0:MACS*16-1];
-  reg [2*VALUE_W-1:0] backward_reg [0:MACS*16-1];
-  reg [45:0] form_p_reg [0:MACS-1];
-  reg [35:0] form_q_reg [0:MACS-1];
-  reg [VALUE_W-1:0] scale_reg [0:MACS-1];
-  reg [7:0] scale_shift_reg [0:MACS-1];
-  reg [MACS-1:0] scale_pass_reg;
+  reg [2*VALUE_W-1:0] solution_even_reg [0:MACS*16-1];
+  reg [2*VALUE_W-1:0] solution_odd_reg [0:MACS*16-1];
 
   // Highest set bit of the trace
   function [5:0] trace_msb;
@@ -129,7 +132,14 @@ module bw_null_engine #(
   wire [VALUE_W-1:0] entry_re = rescale(entry_data[31:0], exponent_reg);
   wire [VALUE_W-1:0] entry_im = rescale(entry_data[63:32], exponent_reg);
   wire [ 4:0] load_shift = 5'd4 + {1'b0, cfg_loading};
-  wire signed [27:0] delta = (trace_loaded_reg + (28'sd1 <<< (load_shift - 5'd1))) >>> load_shift;
+  wire signed [27:0] delta_value = (trace_loaded_reg + (28'sd1 <<< (load_shift - 5'd1))) >>> load_shift;
+  reg signed [27:0] delta_reg;
+
+  // Register the loading to keep its shift off the diagonal update
+  always @(posedge clk) begin
+    delta_reg <= delta_value;
+  end
+
 
   // Trace, exponent and loaded entries
   integer index;
@@ -183,8 +193,8 @@ module bw_null_engine #(
       .start_rsqrt(start_rsqrt),
       .start_recip(recip_start),
       .pivot_sum  (lane_sum_re[0]),
-      .form_p     (form_p_reg[recip_mac]),
-      .form_q     (form_q_reg[recip_mac]),
+      .form_p     (form_p),
+      .form_q     (form_q),
       .done       (pivot_done),
       .fail       (pivot_fail),
       .result     (pivot_result),
@@ -227,17 +237,12 @@ module bw_null_engine #(
       pivot_r_reg[pivot_column_reg] <= pivot_result;
       pivot_k_reg[pivot_column_reg] <= pivot_result_k;
     end
-    if (pivot_done && pivot_recip_reg) begin
-      scale_reg[pivot_mac_reg]       <= pivot_result;
-      scale_shift_reg[pivot_mac_reg] <= pivot_shift;
-      scale_pass_reg[pivot_mac_reg]  <= !pivot_fail;
-    end
   end
 
   // Quiescent weights
   always @(posedge clk) begin
     if (word_valid) begin
-      quiescent_reg[{word_mac, word_element}] <= word_data;
+      quiescent_reg[{word_bank, word_mac, word_element}] <= word_data;
     end
   end
 
@@ -250,13 +255,11 @@ module bw_null_engine #(
       wire lane_row_valid = ({1'b0, op_base} + mac) < 16;
       wire [2*VALUE_W-1:0] lane_entry = factor_word[triangle(lane_row, op_col)];
       wire [2*VALUE_W-1:0] lane_start = factor_word[triangle(lane_row, op_row)];
-      wire [31:0] lane_weight = element_active[op_col] ? quiescent_reg[{MAC_INDEX, op_col}] : 32'd0;
-      wire [31:0] lane_weight_row = element_active[op_row] ? quiescent_reg[{MAC_INDEX, op_row}] : 32'd0;
+      wire [31:0] lane_weight_row = element_active[op_row] ? quiescent_reg[{op_bank, MAC_INDEX, op_row}] : 32'd0;
       wire [2*VALUE_W-1:0] lane_forward = forward_reg[{MAC_INDEX, op_col}];
       wire [2*VALUE_W-1:0] lane_forward_row = forward_reg[{MAC_INDEX, op_row}];
-      wire [2*VALUE_W-1:0] lane_backward = backward_reg[{MAC_INDEX, op_col}];
-      wire [VALUE_W-1:0] weight_re = {{8{lane_weight[15]}}, lane_weight[15:0]};
-      wire [VALUE_W-1:0] weight_im = {{8{lane_weight[31]}}, lane_weight[31:16]};
+      wire [2*VALUE_W-1:0] lane_backward = op_bank ? solution_odd_reg[{MAC_INDEX, op_col}] :
+          solution_even_reg[{MAC_INDEX, op_col}];
       wire signed [SUM_W-1:0] forward_start_re = $signed(
           {{(SUM_W - 16) {lane_weight_row[15]}}, lane_weight_row[15:0]}) <<< forward_shift;
       wire signed [SUM_W-1:0] forward_start_im = $signed(
@@ -323,26 +326,7 @@ module bw_null_engine #(
             init_re   = backward_start_re;
             init_im   = backward_start_im;
           end
-          `BW_NULL_QFORM: begin
-            lane_conj = 1'b1;
-            a_re      = weight_re;
-            a_im      = weight_im;
-            b_re      = weight_re;
-            b_im      = weight_im;
-          end
-          `BW_NULL_PFORM: begin
-            lane_conj = 1'b1;
-            a_re      = lane_backward[VALUE_W-1:0];
-            a_im      = lane_backward[2*VALUE_W-1:VALUE_W];
-            b_re      = weight_re;
-            b_im      = weight_im;
-          end
           default: begin
-            lane_valid = op_valid && (op_mac == MAC_INDEX);
-            a_re       = lane_backward[VALUE_W-1:0];
-            a_im       = lane_backward[2*VALUE_W-1:VALUE_W];
-            b_re       = scale_reg[mac];
-            b_im       = {VALUE_W{1'b0}};
           end
         endcase
         if (op_zero) begin
@@ -396,7 +380,7 @@ module bw_null_engine #(
     if (load_valid) begin
       for (index = 0; index < 16; index = index + 1) begin
         diagonal_reg[index] <= rescale(
-            {{8{diagonal_reg[index][VALUE_W-1]}}, diagonal_reg[index]} + {{4{delta[27]}}, delta},
+            {{8{diagonal_reg[index][VALUE_W-1]}}, diagonal_reg[index]} + {{4{delta_reg[27]}}, delta_reg},
             7'sd0);
       end
     end
@@ -407,17 +391,15 @@ module bw_null_engine #(
             forward_reg[writer*16+{28'd0, scaled_row}] <= {lane_scaled_im[writer], lane_scaled_re[writer]};
           end
           `BW_NULL_BACKWARD: begin
-            backward_reg[writer*16+{28'd0, scaled_row}] <= {lane_scaled_im[writer], lane_scaled_re[writer]};
+            if (scaled_bank) begin
+              solution_odd_reg[writer*16+{28'd0, scaled_row}] <= {lane_scaled_im[writer], lane_scaled_re[writer]};
+            end else begin
+              solution_even_reg[writer*16+{28'd0, scaled_row}] <= {lane_scaled_im[writer], lane_scaled_re[writer]};
+            end
           end
           default: begin
           end
         endcase
-      end
-      if (sum_event && lane_sum_valid[writer] && sum_kind == `BW_NULL_QFORM) begin
-        form_q_reg[writer] <= 36'd0 - lane_sum_re[writer][35:0];
-      end
-      if (sum_event && lane_sum_valid[writer] && sum_kind == `BW_NULL_PFORM) begin
-        form_p_reg[writer] <= 46'd0 - lane_sum_re[writer][45:0];
       end
     end
   end
@@ -463,63 +445,38 @@ module bw_null_engine #(
     end
   endgenerate
 
-  // Round, saturate or fall back for the weight being written
-  wire [SUM_W-1:0] out_sum_re = lane_sum_re[sum_mac];
-  wire [SUM_W-1:0] out_sum_im = lane_sum_im[sum_mac];
-  wire [7:0] out_shift = scale_shift_reg[sum_mac];
-  wire [31:0] out_quiescent = element_active[sum_col] ? quiescent_reg[{sum_mac, sum_col}] : 32'd0;
-  wire out_adapted = !fallback_reg && scale_pass_reg[sum_mac];
+  // Forms and output scale of the directions on the lanes
+  wire [45:0] form_p;
+  wire [35:0] form_q;
+  wire [31:0] back_weight = element_active[back_element] ?
+      quiescent_reg[{back_bank, back_mac, back_element}] : 32'd0;
+  wire [2*VALUE_W-1:0] back_solution = back_bank ? solution_odd_reg[{back_mac, back_element}] :
+      solution_even_reg[{back_mac, back_element}];
 
-  function [16:0] round_weight;
-    input [SUM_W-1:0] negated;
-    input [7:0] shift;
-    reg signed [63:0] value;
-    reg signed [63:0] scaled;
-    reg signed [7:0] signed_shift;
-    begin
-      value = -$signed({{(64 - SUM_W) {negated[SUM_W-1]}}, negated});
-      signed_shift = shift;
-      if (signed_shift <= 0) begin
-        scaled = value <<< (-signed_shift);
-      end else if (signed_shift >= 8'sd62) begin
-        scaled = 64'sd0;
-      end else begin
-        scaled = (value + (64'sd1 <<< (signed_shift - 8'sd1))) >>> signed_shift;
-      end
-      if (scaled > 64'sd32767) begin
-        round_weight = {1'b1, 16'h7fff};
-      end else if (scaled < -64'sd32768) begin
-        round_weight = {1'b1, 16'h8000};
-      end else begin
-        round_weight = {1'b0, scaled[15:0]};
-      end
-    end
-  endfunction
+  bw_null_scale #(
+      .MACS(MACS)
+  ) u_scale (
+      .clk             (clk),
+      .rst             (rst),
+      .back_valid      (back_valid),
+      .back_first      (back_first),
+      .back_output     (back_output),
+      .back_mac        (back_mac),
+      .back_weight     (back_weight),
+      .back_solution   (back_solution),
+      .fallback        (fallback_reg),
+      .recip_done      (pivot_done && pivot_recip_reg),
+      .recip_fail      (pivot_fail),
+      .recip_result    (pivot_result),
+      .recip_shift     (pivot_shift),
+      .recip_mac       (pivot_mac_reg),
+      .form_mac        (recip_mac),
+      .form_p          (form_p),
+      .form_q          (form_q),
+      .weight          (weight),
+      .weight_saturated(weight_saturated)
+  );
 
-  wire [16:0] out_re = round_weight(out_sum_re, out_shift);
-  wire [16:0] out_im = round_weight(out_sum_im, out_shift);
-
-  reg [31:0] weight_reg;
-  reg weight_saturated_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      weight_saturated_reg <= 1'b0;
-    end else if (sum_event && sum_kind == `BW_NULL_OUTPUT) begin
-      weight_saturated_reg <= out_adapted && (out_re[16] || out_im[16]);
-    end else begin
-      weight_saturated_reg <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (sum_event && sum_kind == `BW_NULL_OUTPUT) begin
-      weight_reg <= out_adapted ? {out_im[15:0], out_re[15:0]} : out_quiescent;
-    end
-  end
-
-  assign fallback         = fallback_reg;
-  assign weight           = weight_reg;
-  assign weight_saturated = weight_saturated_reg;
+  assign fallback = fallback_reg;
 
 endmodule
