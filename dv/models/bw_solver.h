@@ -1,0 +1,74 @@
+// Nulling solver reference
+
+#ifndef BW_SOLVER_H
+#define BW_SOLVER_H
+
+#include <array>
+#include <complex>
+#include <cstdint>
+#include <vector>
+
+namespace bw {
+
+constexpr int kSolverElements = 16;
+constexpr int kSolverSubbands = 8;
+constexpr int kSolverDirections = 64;
+constexpr int kSolverEntries = kSolverElements * (kSolverElements + 1) / 2;
+
+// One subband's estimate, upper triangle with i <= j
+struct SolverEstimate {
+  std::array<int32_t, kSolverEntries> real{};
+  std::array<int32_t, kSolverEntries> imag{};
+  int exponent = 0;
+};
+
+// Everything that one round of the solver reads
+struct SolverRound {
+  std::array<SolverEstimate, kSolverSubbands> estimates;
+  int loading = 0;
+  uint32_t lane_mask = 0;
+  std::vector<uint32_t> quiescent;
+
+  SolverRound() : quiescent(kSolverDirections * kSolverElements * kSolverSubbands, 0) {}
+
+  uint32_t &weight(int direction, int element, int subband) {
+    return quiescent[(direction * kSolverElements + element) * kSolverSubbands + subband];
+  }
+  uint32_t weight(int direction, int element, int subband) const {
+    return quiescent[(direction * kSolverElements + element) * kSolverSubbands + subband];
+  }
+};
+
+// What one round writes and counts
+struct SolverSet {
+  std::vector<uint32_t> weights;
+  std::array<bool, kSolverSubbands> fallback{};
+  int fallbacks = 0;
+  int saturated = 0;
+
+  SolverSet() : weights(kSolverDirections * kSolverElements * kSolverSubbands, 0) {}
+
+  uint32_t weight(int direction, int element, int subband) const {
+    return weights[(direction * kSolverElements + element) * kSolverSubbands + subband];
+  }
+};
+
+// Position of entry (row, column) of the stored upper triangle
+int solver_entry(int row, int column);
+
+// Weight packing {Q[15:0], I[15:0]}, Q1.15
+uint32_t solver_pack(int real, int imag);
+std::complex<double> solver_unpack(uint32_t word);
+
+// Float64 MVDR of the specification on one subband, weights as Q1.15
+// fractions. Masked elements are zeroed in w before the solve.
+void solver_mvdr_double(const SolverEstimate &estimate, int loading, uint32_t lane_mask,
+                        const std::vector<std::complex<double>> &quiescent,
+                        std::vector<std::complex<double>> &adapted);
+
+// Full matrix of an estimate, scaled by 2^exponent
+void solver_matrix(const SolverEstimate &estimate, std::vector<std::complex<double>> &matrix);
+
+}  // namespace bw
+
+#endif

@@ -1,0 +1,386 @@
+// Nulling solver stimulus and checks
+
+#include <algorithm>
+#include <cmath>
+#include <complex>
+#include <cstdint>
+#include <cstdio>
+#include <vector>
+
+#include "bw_common.h"
+#include "bw_solver.h"
+
+namespace {
+
+using complex = std::complex<double>;
+using bw::kSolverDirections;
+using bw::kSolverElements;
+using bw::kSolverEntries;
+using bw::kSolverSubbands;
+
+// Round kinds, numbered as in the testbench
+enum Kind {
+  kWell = 0,
+  kIll = 1,
+  kZero = 2,
+  kIdentity = 3,
+  kSaturate = 4,
+  kTiny = 5,
+  kFullScale = 6,
+  kRandom = 7,
+};
+
+constexpr double kCarrierRatio = 16.0;
+constexpr int kBinLimit = 32767;
+
+struct Interferer {
+  double sine = 0.0;
+  double power_db = 0.0;
+};
+
+struct Case {
+  int kind = 0;
+  int seed = 0;
+  bw::SolverRound round;
+  std::vector<Interferer> interferers;
+  std::array<bool, kSolverSubbands> zero_subband{};
+  bw::SolverSet observed;
+  std::vector<bool> seen;
+};
+
+Case current;
+
+// Statistics over the whole run
+struct Totals {
+  double worst_error_db = -400.0;
+  double error_energy = 0.0;
+  double signal_energy = 0.0;
+  long vectors = 0;
+  double worst_depth_db = -400.0;
+  double depth_sum_db = 0.0;
+  long depths = 0;
+  long identity_words = 0;
+  long identity_mismatches = 0;
+};
+
+Totals totals;
+
+double subband_squint(int subband) {
+  double centre = (subband + 0.5) / kSolverSubbands;
+  if (centre > 0.5) centre -= 1.0;
+  return 1.0 + centre / kCarrierRatio;
+}
+
+// Phase that the array adds to a source at sin(theta) on element e
+complex steering(int element, double sine, int subband) {
+  return std::polar(1.0, -M_PI * element * sine * subband_squint(subband));
+}
+
+double direction_sine(int direction) { return double((direction + 32) % 64 - 32) / 32.0; }
+
+int round_to_int(double value, int limit) {
+  const long rounded = std::lround(value);
+  return int(std::max<long>(-limit, std::min<long>(limit, rounded)));
+}
+
+// Codebook of the array, 32767 exp(j pi e sin(theta) (1 + f_b / f_c))
+void steered_codebook(bw::SolverRound &round, double amplitude) {
+  for (int direction = 0; direction < kSolverDirections; ++direction) {
+    for (int element = 0; element < kSolverElements; ++element) {
+      for (int subband = 0; subband < kSolverSubbands; ++subband) {
+        const complex weight = amplitude * std::conj(steering(element, direction_sine(direction), subband));
+        round.weight(direction, element, subband) =
+            bw::solver_pack(round_to_int(weight.real(), 32767), round_to_int(weight.imag(), 32767));
+      }
+    }
+  }
+}
+
+void random_codebook(bw::SolverRound &round, bw::Rng &rng) {
+  for (auto &word : round.quiescent) {
+    word = bw::solver_pack(int(rng.below(65536)) - 32768, int(rng.below(65536)) - 32768);
+  }
+}
+
+// Normalize exact sums into 32-bit entries by a power of two
+void normalize(const std::vector<int64_t> &sum_real, const std::vector<int64_t> &sum_imag, int extra_shift,
+               bw::SolverEstimate &estimate) {
+  int64_t largest = 0;
+  for (int entry = 0; entry < kSolverEntries; ++entry) {
+    largest = std::max({largest, int64_t(std::llabs(sum_real[entry])), int64_t(std::llabs(sum_imag[entry]))});
+  }
+  int exponent = 0;
+  while ((largest >> exponent) > INT32_MAX) ++exponent;
+  exponent += extra_shift;
+  estimate.exponent = exponent;
+  for (int entry = 0; entry < kSolverEntries; ++entry) {
+    const int64_t half = exponent > 0 ? (int64_t(1) << (exponent - 1)) : 0;
+    estimate.real[entry] = int32_t(bw::saturate((sum_real[entry] + half) >> exponent, 32));
+    estimate.imag[entry] = int32_t(bw::saturate((sum_imag[entry] + half) >> exponent, 32));
+  }
+}
+
+// Sum x_i conj(x_j) over snapshots of noise and interferers, as the estimator does
+void snapshot_estimate(int subband, int snapshots, double noise, double level, int extra_shift, bw::Rng &rng,
+                       bw::SolverEstimate &estimate) {
+  const uint32_t mask = current.round.lane_mask;
+  std::vector<int64_t> sum_real(kSolverEntries, 0), sum_imag(kSolverEntries, 0);
+  std::vector<int> bin_real(kSolverElements), bin_imag(kSolverElements);
+  for (int snapshot = 0; snapshot < snapshots; ++snapshot) {
+    std::vector<complex> bins(kSolverElements, complex(0.0, 0.0));
+    for (int element = 0; element < kSolverElements; ++element) {
+      bins[element] = noise * complex(rng.gauss(), rng.gauss());
+    }
+    for (const auto &source : current.interferers) {
+      const double amplitude = level * std::pow(10.0, source.power_db / 20.0) * std::sqrt(2.0);
+      const complex symbol = amplitude * std::polar(1.0, 2.0 * M_PI * rng.uniform());
+      for (int element = 0; element < kSolverElements; ++element) {
+        bins[element] += symbol * steering(element, source.sine, subband);
+      }
+    }
+    for (int element = 0; element < kSolverElements; ++element) {
+      const bool masked = (mask >> element) & 1u;
+      bin_real[element] = masked ? 0 : round_to_int(bins[element].real(), kBinLimit);
+      bin_imag[element] = masked ? 0 : round_to_int(bins[element].imag(), kBinLimit);
+    }
+    for (int row = 0; row < kSolverElements; ++row) {
+      for (int column = row; column < kSolverElements; ++column) {
+        const int entry = bw::solver_entry(row, column);
+        sum_real[entry] += int64_t(bin_real[row]) * bin_real[column] + int64_t(bin_imag[row]) * bin_imag[column];
+        sum_imag[entry] += int64_t(bin_imag[row]) * bin_real[column] - int64_t(bin_real[row]) * bin_imag[column];
+      }
+    }
+  }
+  normalize(sum_real, sum_imag, extra_shift, estimate);
+}
+
+void zero_estimate(bw::SolverEstimate &estimate, int exponent) {
+  estimate.real.fill(0);
+  estimate.imag.fill(0);
+  estimate.exponent = exponent;
+}
+
+void identity_estimate(bw::SolverEstimate &estimate, int32_t level, int exponent) {
+  zero_estimate(estimate, exponent);
+  for (int element = 0; element < kSolverElements; ++element) {
+    estimate.real[bw::solver_entry(element, element)] = ((current.round.lane_mask >> element) & 1u) ? 0 : level;
+  }
+}
+
+void add_interferers(bw::Rng &rng, int count, double low_db, double high_db) {
+  for (int index = 0; index < count; ++index) {
+    Interferer source;
+    source.sine = 2.0 * rng.uniform() - 1.0;
+    source.power_db = low_db + (high_db - low_db) * rng.uniform();
+    current.interferers.push_back(source);
+  }
+}
+
+// Weights of one direction and subband as fractions
+std::vector<complex> weight_vector(const std::vector<uint32_t> &words, int direction, int subband) {
+  std::vector<complex> vector(kSolverElements);
+  for (int element = 0; element < kSolverElements; ++element) {
+    vector[element] = bw::solver_unpack(words[(direction * kSolverElements + element) * kSolverSubbands + subband]);
+  }
+  return vector;
+}
+
+double response_db(const std::vector<complex> &weights, double sine, int subband) {
+  complex sum(0.0, 0.0);
+  for (int element = 0; element < kSolverElements; ++element) sum += weights[element] * steering(element, sine, subband);
+  return 10.0 * std::log10(std::max(std::norm(sum), 1e-30));
+}
+
+}  // namespace
+
+extern "C" {
+
+// Build one round. The arguments that a kind does not use are ignored.
+void null_case(int seed, int kind, int loading, int lane_mask, int interferers, int snapshots, int extra_shift) {
+  current = Case();
+  current.kind = kind;
+  current.seed = seed;
+  current.round.loading = loading;
+  current.round.lane_mask = uint32_t(lane_mask) & 0xffffu;
+  current.seen.assign(kSolverDirections * kSolverElements * kSolverSubbands, false);
+  bw::Rng rng(uint64_t(seed) * 7919u + uint64_t(kind));
+
+  // Codebook
+  if (kind == kRandom) {
+    random_codebook(current.round, rng);
+  } else {
+    steered_codebook(current.round, 32767.0);
+  }
+
+  // Interferers and estimates
+  const double noise = 64.0;
+  switch (kind) {
+    case kWell:
+    case kSaturate:
+      add_interferers(rng, interferers, 20.0, 35.0);
+      for (int subband = 0; subband < kSolverSubbands; ++subband) {
+        snapshot_estimate(subband, snapshots, noise, noise, 0, rng, current.round.estimates[subband]);
+      }
+      break;
+    case kIll:
+      add_interferers(rng, interferers, 20.0, 35.0);
+      for (int subband = 0; subband < kSolverSubbands; ++subband) {
+        snapshot_estimate(subband, snapshots, 0.0, noise, 0, rng, current.round.estimates[subband]);
+      }
+      break;
+    case kZero:
+      add_interferers(rng, interferers, 20.0, 30.0);
+      for (int subband = 0; subband < kSolverSubbands; ++subband) {
+        current.zero_subband[subband] = (subband % 3) == 0;
+        if (current.zero_subband[subband]) {
+          zero_estimate(current.round.estimates[subband], int(rng.below(8)));
+        } else {
+          snapshot_estimate(subband, snapshots, noise, noise, 0, rng, current.round.estimates[subband]);
+        }
+      }
+      break;
+    case kIdentity:
+      for (int subband = 0; subband < kSolverSubbands; ++subband) {
+        const int32_t level = int32_t(1 + rng.below(INT32_MAX));
+        identity_estimate(current.round.estimates[subband], subband == 0 ? 1 : level, int(rng.below(40)));
+      }
+      break;
+    case kTiny:
+      add_interferers(rng, interferers, 15.0, 25.0);
+      for (int subband = 0; subband < kSolverSubbands; ++subband) {
+        snapshot_estimate(subband, snapshots, 1.0, 1.0, extra_shift, rng, current.round.estimates[subband]);
+      }
+      break;
+    case kFullScale:
+      add_interferers(rng, interferers, 30.0, 30.0);
+      for (int subband = 0; subband < kSolverSubbands; ++subband) {
+        snapshot_estimate(subband, snapshots, 2000.0, 2000.0, 0, rng, current.round.estimates[subband]);
+      }
+      break;
+    default:
+      add_interferers(rng, interferers, 0.0, 40.0);
+      for (int subband = 0; subband < kSolverSubbands; ++subband) {
+        const double level = 1.0 + 500.0 * rng.uniform();
+        snapshot_estimate(subband, 1 + int(rng.below(unsigned(snapshots))), level, level, int(rng.below(3)), rng,
+                          current.round.estimates[subband]);
+      }
+      break;
+  }
+
+  // Saturation: interferers on codebook directions, inside their own main lobes
+  if (kind == kSaturate) {
+    for (auto &source : current.interferers) source.sine = direction_sine(int(rng.below(kSolverDirections)));
+    for (int subband = 0; subband < kSolverSubbands; ++subband) {
+      snapshot_estimate(subband, snapshots, noise, noise, 0, rng, current.round.estimates[subband]);
+    }
+  }
+
+  std::printf("null_case: seed %d kind %d L %d mask 0x%04x, %zu interferers", seed, kind, loading, lane_mask & 0xffff,
+              current.interferers.size());
+  for (const auto &source : current.interferers) std::printf(" (sin %.3f, %.1f dB)", source.sine, source.power_db);
+  std::printf(", exponents");
+  for (const auto &estimate : current.round.estimates) std::printf(" %d", estimate.exponent);
+  std::printf("\n");
+}
+
+int null_estimate_real(int subband, int entry) { return current.round.estimates[subband].real[entry]; }
+int null_estimate_imag(int subband, int entry) { return current.round.estimates[subband].imag[entry]; }
+int null_estimate_exponent(int subband) { return current.round.estimates[subband].exponent; }
+int null_entry(int row, int column) { return bw::solver_entry(row, column); }
+int null_loading() { return current.round.loading; }
+int null_lane_mask() { return int(current.round.lane_mask); }
+
+int null_quiescent(int direction, int element, int subband) {
+  return int(current.round.weight(direction, element, subband));
+}
+
+// Weight written by the unit
+void null_observe(int direction, int element, int subband, int word) {
+  const int index = (direction * kSolverElements + element) * kSolverSubbands + subband;
+  current.observed.weights[index] = uint32_t(word);
+  current.seen[index] = true;
+}
+
+int null_observed_all() {
+  return std::all_of(current.seen.begin(), current.seen.end(), [](bool seen) { return seen; }) ? 1 : 0;
+}
+
+// Compare the observed set with float64 and return the number of failures.
+// Saturated vectors and fallen-back subbands are left out of the error figure.
+int null_float_check(int print) {
+  int failures = 0;
+  const auto &round = current.round;
+  double case_worst = -400.0;
+  double case_depth_worst = -400.0;
+  for (int subband = 0; subband < kSolverSubbands; ++subband) {
+    for (int direction = 0; direction < kSolverDirections; ++direction) {
+      const auto quiescent = weight_vector(round.quiescent, direction, subband);
+      const auto observed = weight_vector(current.observed.weights, direction, subband);
+      std::vector<complex> reference;
+      bw::solver_mvdr_double(round.estimates[subband], round.loading, round.lane_mask, quiescent, reference);
+
+      // Identity estimates return w exactly
+      if (current.kind == kIdentity) {
+        for (int element = 0; element < kSolverElements; ++element) {
+          const bool masked = (round.lane_mask >> element) & 1u;
+          const int index = (direction * kSolverElements + element) * kSolverSubbands + subband;
+          const uint32_t expect = masked ? 0u : round.quiescent[index];
+          ++totals.identity_words;
+          if (current.observed.weights[index] != expect) {
+            ++totals.identity_mismatches;
+            if (++failures <= 10) {
+              std::printf("null_float_check: identity d %d e %d b %d: expected 0x%08x, seen 0x%08x\n", direction,
+                          element, subband, expect, current.observed.weights[index]);
+            }
+          }
+        }
+      }
+
+      // Error against float64
+      bool clipped = false;
+      double error = 0.0, signal = 0.0;
+      for (int element = 0; element < kSolverElements; ++element) {
+        const complex value = reference[element] * 32768.0;
+        if (std::fabs(value.real()) > 32767.0 || std::fabs(value.imag()) > 32767.0) clipped = true;
+        error += std::norm(observed[element] - reference[element]);
+        signal += std::norm(reference[element]);
+      }
+      if (clipped || signal == 0.0 || current.zero_subband[subband]) continue;
+      const double error_db = 10.0 * std::log10(std::max(error, 1e-30) / signal);
+      totals.error_energy += error;
+      totals.signal_energy += signal;
+      ++totals.vectors;
+      case_worst = std::max(case_worst, error_db);
+
+      // Response toward each interferer outside the main lobe, against the quiescent peak
+      for (const auto &source : current.interferers) {
+        if (std::fabs(source.sine - direction_sine(direction)) < 0.25 || source.power_db < 15.0) continue;
+        const double depth = response_db(observed, source.sine, subband) -
+                             response_db(quiescent, direction_sine(direction), subband);
+        totals.depth_sum_db += depth;
+        ++totals.depths;
+        case_depth_worst = std::max(case_depth_worst, depth);
+      }
+    }
+  }
+  totals.worst_error_db = std::max(totals.worst_error_db, case_worst);
+  totals.worst_depth_db = std::max(totals.worst_depth_db, case_depth_worst);
+  if (print) {
+    std::printf("null_float_check: seed %d kind %d: worst vector error %.1f dB, shallowest null %.1f dB\n",
+                current.seed, current.kind, case_worst, case_depth_worst);
+  }
+  return failures;
+}
+
+double null_case_depth_worst() { return totals.worst_depth_db; }
+double null_worst_error_db() { return totals.worst_error_db; }
+
+double null_total_error_db() {
+  if (totals.signal_energy == 0.0) return 0.0;
+  return 10.0 * std::log10(std::max(totals.error_energy, 1e-30) / totals.signal_energy);
+}
+
+double null_mean_depth_db() { return totals.depths ? totals.depth_sum_db / double(totals.depths) : 0.0; }
+int null_depths() { return int(totals.depths); }
+int null_vectors() { return int(totals.vectors); }
+}
