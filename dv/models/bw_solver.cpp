@@ -2,6 +2,7 @@
 
 #include "bw_solver.h"
 
+#include <algorithm>
 #include <cmath>
 
 namespace bw {
@@ -46,6 +47,7 @@ void solver_mvdr_double(const SolverEstimate &estimate, int loading, uint32_t la
   const int size = kSolverElements;
   std::vector<complex> matrix;
   solver_matrix(estimate, matrix);
+  for (auto &value : matrix) value = std::conj(value);
 
   // Zero the masked elements of w
   std::vector<complex> weights(quiescent);
@@ -95,8 +97,256 @@ void solver_mvdr_double(const SolverEstimate &estimate, int loading, uint32_t la
     power += std::norm(weights[element]);
     cross += std::conj(weights[element]) * solution[element];
   }
-  if (power == 0.0 || cross == complex(0.0, 0.0)) return;
+  if (power == 0.0 || !(cross.real() > 0.0)) return;
   for (int element = 0; element < size; ++element) adapted[element] = solution[element] * (power / cross);
+}
+
+// Fixed-point solver
+
+namespace {
+
+using wide = __int128;
+
+// Round to nearest with halves up, or shift left for s <= 0
+int64_t rnd(wide value, int shift) {
+  if (shift <= 0) return int64_t(value << -shift);
+  if (shift >= 126) return value < 0 && -value > (wide(1) << 125) ? -1 : 0;
+  return int64_t((value + (wide(1) << (shift - 1))) >> shift);
+}
+
+int64_t sat(int64_t value, int bits, bool *clamped = nullptr) {
+  const int64_t high = (int64_t(1) << (bits - 1)) - 1;
+  const int64_t low = -(int64_t(1) << (bits - 1));
+  if (value > high || value < low) {
+    if (clamped) *clamped = true;
+    return value > high ? high : low;
+  }
+  return value;
+}
+
+int msb(wide value) {
+  int position = -1;
+  while (value > 0) {
+    value >>= 1;
+    ++position;
+  }
+  return position;
+}
+
+struct Pair {
+  int64_t real = 0;
+  int64_t imag = 0;
+};
+
+// Pivot reciprocal square root r_j with its exponent k_j
+struct Pivot {
+  int64_t root = 0;
+  int shift = 0;
+};
+
+int64_t scale_part(wide sum, const Pivot &pivot) {
+  const int64_t narrow = sat(rnd(sum, 23 - pivot.shift), 24);
+  return sat(rnd(wide(narrow) * pivot.root, 22), 24);
+}
+
+Pair scale(wide real, wide imag, const Pivot &pivot) {
+  return Pair{scale_part(real, pivot), scale_part(imag, pivot)};
+}
+
+constexpr int kGuardForward = 6;
+constexpr int kGuardBackward = 3;
+
+struct Factor {
+  bool fallback = false;
+  std::array<std::array<Pair, kSolverElements>, kSolverElements> lower{};
+  std::array<Pivot, kSolverElements> pivots{};
+  int exponent = 0;
+};
+
+// Normalize, load and factor one subband
+Factor factor_subband(const SolverEstimate &estimate, int loading) {
+  Factor factor;
+  const int size = kSolverElements;
+
+  // Trace and block exponent
+  int64_t trace = 0;
+  for (int j = 0; j < size; ++j) trace += estimate.real[solver_entry(j, j)];
+  if (trace <= 0) {
+    factor.fallback = true;
+    return factor;
+  }
+  const int exponent = msb(trace) - 21;
+
+  // Normalized lower triangle of conj(R), record entry (j, i) for i > j
+  std::array<std::array<Pair, kSolverElements>, kSolverElements> a{};
+  for (int j = 0; j < size; ++j) {
+    for (int i = j + 1; i < size; ++i) {
+      const int entry = solver_entry(j, i);
+      a[i][j].real = sat(rnd(estimate.real[entry], exponent), 24);
+      a[i][j].imag = sat(rnd(estimate.imag[entry], exponent), 24);
+    }
+    a[j][j].real = sat(rnd(estimate.real[solver_entry(j, j)], exponent), 24);
+  }
+
+  // Diagonal loading
+  int64_t trace_normalized = 0;
+  for (int j = 0; j < size; ++j) trace_normalized += a[j][j].real;
+  const int64_t delta = rnd(trace_normalized, 4 + loading);
+  for (int j = 0; j < size; ++j) a[j][j].real = sat(a[j][j].real + delta, 24);
+
+  // Columns of L
+  auto &l = factor.lower;
+  for (int j = 0; j < size; ++j) {
+    wide pivot_sum = wide(a[j][j].real) << 23;
+    for (int k = 0; k < j; ++k) pivot_sum -= wide(l[j][k].real) * l[j][k].real + wide(l[j][k].imag) * l[j][k].imag;
+    if (pivot_sum <= 0) {
+      factor.fallback = true;
+      return factor;
+    }
+    int shift = 0;
+    while ((pivot_sum << (2 * shift)) < (wide(1) << 44)) ++shift;
+    const int64_t mantissa = std::min<int64_t>(rnd(pivot_sum << (2 * shift), 22), (int64_t(1) << 24) - 1);
+    Pivot &pivot = factor.pivots[j];
+    pivot.root = solver_rsqrt(mantissa);
+    pivot.shift = shift;
+    factor.exponent = std::max(factor.exponent, shift);
+
+    for (int i = j + 1; i < size; ++i) {
+      wide real = wide(a[i][j].real) << 23;
+      wide imag = wide(a[i][j].imag) << 23;
+      for (int k = 0; k < j; ++k) {
+        // l(i, k) * conj(l(j, k))
+        real -= wide(l[i][k].real) * l[j][k].real + wide(l[i][k].imag) * l[j][k].imag;
+        imag -= wide(l[i][k].imag) * l[j][k].real - wide(l[i][k].real) * l[j][k].imag;
+      }
+      l[i][j] = scale(real, imag, pivot);
+    }
+  }
+  return factor;
+}
+
+// Adapt one direction's weights, true where a weight saturates
+void adapt_direction(const Factor &factor, const std::array<Pair, kSolverElements> &weights,
+                     std::array<Pair, kSolverElements> &adapted, std::array<bool, kSolverElements> &clamped) {
+  const int size = kSolverElements;
+  const auto &l = factor.lower;
+  const int block = factor.exponent;
+  adapted = weights;
+  clamped.fill(false);
+
+  // Forward substitution, L y = w
+  std::array<Pair, kSolverElements> y{};
+  for (int i = 0; i < size; ++i) {
+    const int lift = 31 - block - kGuardForward;
+    wide real = wide(weights[i].real) << lift;
+    wide imag = wide(weights[i].imag) << lift;
+    for (int k = 0; k < i; ++k) {
+      real -= wide(l[i][k].real) * y[k].real - wide(l[i][k].imag) * y[k].imag;
+      imag -= wide(l[i][k].real) * y[k].imag + wide(l[i][k].imag) * y[k].real;
+    }
+    y[i] = scale(real, imag, factor.pivots[i]);
+  }
+
+  // Back substitution, L^H u = y
+  std::array<Pair, kSolverElements> u{};
+  for (int i = size - 1; i >= 0; --i) {
+    wide real = rnd(y[i].real, block + kGuardBackward - 23);
+    wide imag = rnd(y[i].imag, block + kGuardBackward - 23);
+    for (int k = i + 1; k < size; ++k) {
+      // conj(l(k, i)) * u_k
+      real -= wide(l[k][i].real) * u[k].real + wide(l[k][i].imag) * u[k].imag;
+      imag -= wide(l[k][i].real) * u[k].imag - wide(l[k][i].imag) * u[k].real;
+    }
+    u[i] = scale(real, imag, factor.pivots[i]);
+  }
+
+  // Quadratic forms
+  wide power = 0, cross = 0;
+  for (int e = 0; e < size; ++e) {
+    power += wide(weights[e].real) * weights[e].real + wide(weights[e].imag) * weights[e].imag;
+    cross += wide(weights[e].real) * u[e].real + wide(weights[e].imag) * u[e].imag;
+  }
+  if (cross <= 0) return;
+
+  // Distortionless scale
+  const int cross_msb = msb(cross);
+  const int power_msb = msb(power);
+  const int64_t cross_mantissa = std::min<int64_t>(rnd(cross, cross_msb - 23), (int64_t(1) << 24) - 1);
+  const int64_t power_mantissa = std::min<int64_t>(rnd(power, power_msb - 23), (int64_t(1) << 24) - 1);
+  const int64_t factor_c = rnd(wide(power_mantissa) * solver_recip(cross_mantissa), 24);
+  const int shift = cross_msb - power_msb + 22;
+  for (int e = 0; e < size; ++e) {
+    bool clip = false;
+    adapted[e].real = sat(rnd(wide(u[e].real) * factor_c, shift), 16, &clip);
+    adapted[e].imag = sat(rnd(wide(u[e].imag) * factor_c, shift), 16, &clip);
+    clamped[e] = clip;
+  }
+}
+
+}  // namespace
+
+int64_t solver_rsqrt_table(int index) {
+  // Largest n with (2n - 1)^2 (2i + 1) <= 2^53
+  const wide limit = wide(1) << 53;
+  int64_t value = int64_t(std::sqrt(std::ldexp(1.0, 53) / (2 * index + 1)) / 2.0) + 1;
+  while (wide(2 * value + 1) * (2 * value + 1) * (2 * index + 1) <= limit) ++value;
+  while (wide(2 * value - 1) * (2 * value - 1) * (2 * index + 1) > limit) --value;
+  return value;
+}
+
+int64_t solver_recip_table(int index) {
+  return int64_t(((int64_t(1) << 31) + 129 + 2 * index) / (258 + 4 * index));
+}
+
+int64_t solver_rsqrt(int64_t mantissa) {
+  int64_t root = solver_rsqrt_table(int(mantissa >> 18));
+  for (int step = 0; step < 2; ++step) {
+    const int64_t square = rnd(wide(root) * root, 22);
+    const int64_t product = rnd(wide(mantissa) * square, 24);
+    const int64_t correction = 3 * (int64_t(1) << 22) - product;
+    root = rnd(wide(root) * correction, 23);
+  }
+  return root;
+}
+
+int64_t solver_recip(int64_t mantissa) {
+  int64_t value = solver_recip_table(int((mantissa >> 17) & 63));
+  for (int step = 0; step < 2; ++step) {
+    const int64_t product = rnd(wide(mantissa) * value, 24);
+    const int64_t correction = (int64_t(1) << 23) - product;
+    value = rnd(wide(value) * correction, 22);
+  }
+  return value;
+}
+
+void solver_round(const SolverRound &round, SolverSet &set, int elements_built) {
+  set = SolverSet();
+  for (int subband = 0; subband < kSolverSubbands; ++subband) {
+    const Factor factor = factor_subband(round.estimates[subband], round.loading);
+    if (factor.fallback) {
+      set.fallback[subband] = true;
+      ++set.fallbacks;
+    }
+    for (int direction = 0; direction < kSolverDirections; ++direction) {
+      // Quiescent weights, masked and missing elements zero
+      std::array<Pair, kSolverElements> weights{};
+      for (int e = 0; e < kSolverElements; ++e) {
+        if (((round.lane_mask >> e) & 1u) || e >= elements_built) continue;
+        const uint32_t word = round.weight(direction, e, subband);
+        weights[e].real = int16_t(word & 0xffffu);
+        weights[e].imag = int16_t(word >> 16);
+      }
+
+      std::array<Pair, kSolverElements> adapted = weights;
+      std::array<bool, kSolverElements> clamped{};
+      if (!factor.fallback) adapt_direction(factor, weights, adapted, clamped);
+      for (int e = 0; e < kSolverElements; ++e) {
+        set.weights[(direction * kSolverElements + e) * kSolverSubbands + subband] =
+            solver_pack(int(adapted[e].real), int(adapted[e].imag));
+        if (clamped[e]) ++set.saturated;
+      }
+    }
+  }
 }
 
 }  // namespace bw

@@ -60,14 +60,25 @@ int solver_entry(int row, int column);
 uint32_t solver_pack(int real, int imag);
 std::complex<double> solver_unpack(uint32_t word);
 
-// Float64 MVDR of the specification on one subband, weights as Q1.15
-// fractions. Masked elements are zeroed in w before the solve.
+// Float64 MVDR of the specification on one subband, on conj(R) because the
+// beam sum has no conjugate. Weights are Q1.15 fractions, and masked elements
+// are zeroed in w before the solve.
 void solver_mvdr_double(const SolverEstimate &estimate, int loading, uint32_t lane_mask,
                         const std::vector<std::complex<double>> &quiescent,
                         std::vector<std::complex<double>> &adapted);
 
 // Full matrix of an estimate, scaled by 2^exponent
 void solver_matrix(const SolverEstimate &estimate, std::vector<std::complex<double>> &matrix);
+
+// Fixed-point solver of the specification, bit for bit. Elements at or above
+// elements_built do not exist in the build and count as masked.
+void solver_round(const SolverRound &round, SolverSet &set, int elements_built = kSolverElements);
+
+// Seed tables and Newton steps, exposed for their own checks
+int64_t solver_rsqrt_table(int index);
+int64_t solver_recip_table(int index);
+int64_t solver_rsqrt(int64_t mantissa);
+int64_t solver_recip(int64_t mantissa);
 
 }  // namespace bw
 

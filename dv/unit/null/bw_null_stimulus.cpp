@@ -43,7 +43,7 @@ struct Case {
   int seed = 0;
   bw::SolverRound round;
   std::vector<Interferer> interferers;
-  std::array<bool, kSolverSubbands> zero_subband{};
+  bw::SolverSet expected;
   bw::SolverSet observed;
   std::vector<bool> seen;
 };
@@ -60,6 +60,7 @@ struct Totals {
   double depth_sum_db = 0.0;
   long depths = 0;
   long identity_words = 0;
+  long identity_inexact = 0;
   long identity_mismatches = 0;
 };
 
@@ -196,7 +197,8 @@ double response_db(const std::vector<complex> &weights, double sine, int subband
 extern "C" {
 
 // Build one round. The arguments that a kind does not use are ignored.
-void null_case(int seed, int kind, int loading, int lane_mask, int interferers, int snapshots, int extra_shift) {
+void null_case(int seed, int kind, int loading, int lane_mask, int interferers, int snapshots, int extra_shift,
+               int elements_built) {
   current = Case();
   current.kind = kind;
   current.seed = seed;
@@ -206,10 +208,12 @@ void null_case(int seed, int kind, int loading, int lane_mask, int interferers, 
   bw::Rng rng(uint64_t(seed) * 7919u + uint64_t(kind));
 
   // Codebook
+  // The steered codebook is set 6 dB below full scale, because an adapted
+  // weight is close to its quiescent one and element 0 sits on full scale
   if (kind == kRandom) {
     random_codebook(current.round, rng);
   } else {
-    steered_codebook(current.round, 32767.0);
+    steered_codebook(current.round, kind == kSaturate ? 32767.0 : 16384.0);
   }
 
   // Interferers and estimates
@@ -231,8 +235,7 @@ void null_case(int seed, int kind, int loading, int lane_mask, int interferers, 
     case kZero:
       add_interferers(rng, interferers, 20.0, 30.0);
       for (int subband = 0; subband < kSolverSubbands; ++subband) {
-        current.zero_subband[subband] = (subband % 3) == 0;
-        if (current.zero_subband[subband]) {
+        if (subband % 3 == 0) {
           zero_estimate(current.round.estimates[subband], int(rng.below(8)));
         } else {
           snapshot_estimate(subband, snapshots, noise, noise, 0, rng, current.round.estimates[subband]);
@@ -275,13 +278,22 @@ void null_case(int seed, int kind, int loading, int lane_mask, int interferers, 
     }
   }
 
+  bw::solver_round(current.round, current.expected, elements_built);
+
   std::printf("null_case: seed %d kind %d L %d mask 0x%04x, %zu interferers", seed, kind, loading, lane_mask & 0xffff,
               current.interferers.size());
   for (const auto &source : current.interferers) std::printf(" (sin %.3f, %.1f dB)", source.sine, source.power_db);
   std::printf(", exponents");
   for (const auto &estimate : current.round.estimates) std::printf(" %d", estimate.exponent);
-  std::printf("\n");
+  std::printf(", %d fallbacks, %d saturated\n", current.expected.fallbacks, current.expected.saturated);
 }
+
+int null_expected(int direction, int element, int subband) {
+  return int(current.expected.weight(direction, element, subband));
+}
+int null_expected_fallbacks() { return current.expected.fallbacks; }
+int null_expected_saturated() { return current.expected.saturated; }
+int null_expected_fallback(int subband) { return current.expected.fallback[subband] ? 1 : 0; }
 
 int null_estimate_real(int subband, int entry) { return current.round.estimates[subband].real[entry]; }
 int null_estimate_imag(int subband, int entry) { return current.round.estimates[subband].imag[entry]; }
@@ -299,6 +311,12 @@ void null_observe(int direction, int element, int subband, int word) {
   const int index = (direction * kSolverElements + element) * kSolverSubbands + subband;
   current.observed.weights[index] = uint32_t(word);
   current.seen[index] = true;
+}
+
+// Take the reference's own set as observed, to measure the reference alone
+void null_observe_expected() {
+  current.observed = current.expected;
+  current.seen.assign(current.seen.size(), true);
 }
 
 int null_observed_all() {
@@ -319,18 +337,22 @@ int null_float_check(int print) {
       std::vector<complex> reference;
       bw::solver_mvdr_double(round.estimates[subband], round.loading, round.lane_mask, quiescent, reference);
 
-      // Identity estimates return w exactly
+      // Identity estimates return w within one LSB in I and Q
       if (current.kind == kIdentity) {
         for (int element = 0; element < kSolverElements; ++element) {
           const bool masked = (round.lane_mask >> element) & 1u;
           const int index = (direction * kSolverElements + element) * kSolverSubbands + subband;
           const uint32_t expect = masked ? 0u : round.quiescent[index];
+          const uint32_t seen = current.observed.weights[index];
+          const int real_step = std::abs(int(int16_t(seen & 0xffffu)) - int(int16_t(expect & 0xffffu)));
+          const int imag_step = std::abs(int(int16_t(seen >> 16)) - int(int16_t(expect >> 16)));
           ++totals.identity_words;
-          if (current.observed.weights[index] != expect) {
+          if (seen != expect) ++totals.identity_inexact;
+          if (real_step > 1 || imag_step > 1) {
             ++totals.identity_mismatches;
             if (++failures <= 10) {
-              std::printf("null_float_check: identity d %d e %d b %d: expected 0x%08x, seen 0x%08x\n", direction,
-                          element, subband, expect, current.observed.weights[index]);
+              std::printf("null_float_check: identity d %d e %d b %d: quiescent 0x%08x, seen 0x%08x\n", direction,
+                          element, subband, expect, seen);
             }
           }
         }
@@ -345,7 +367,7 @@ int null_float_check(int print) {
         error += std::norm(observed[element] - reference[element]);
         signal += std::norm(reference[element]);
       }
-      if (clipped || signal == 0.0 || current.zero_subband[subband]) continue;
+      if (clipped || signal == 0.0 || current.expected.fallback[subband]) continue;
       const double error_db = 10.0 * std::log10(std::max(error, 1e-30) / signal);
       totals.error_energy += error;
       totals.signal_energy += signal;
@@ -354,7 +376,8 @@ int null_float_check(int print) {
 
       // Response toward each interferer outside the main lobe, against the quiescent peak
       for (const auto &source : current.interferers) {
-        if (std::fabs(source.sine - direction_sine(direction)) < 0.25 || source.power_db < 15.0) continue;
+        if (current.kind == kRandom || source.power_db < 15.0) continue;
+        if (std::fabs(source.sine - direction_sine(direction)) < 0.25) continue;
         const double depth = response_db(observed, source.sine, subband) -
                              response_db(quiescent, direction_sine(direction), subband);
         totals.depth_sum_db += depth;
@@ -382,5 +405,7 @@ double null_total_error_db() {
 
 double null_mean_depth_db() { return totals.depths ? totals.depth_sum_db / double(totals.depths) : 0.0; }
 int null_depths() { return int(totals.depths); }
+int null_identity_words() { return int(totals.identity_words); }
+int null_identity_inexact() { return int(totals.identity_inexact); }
 int null_vectors() { return int(totals.vectors); }
 }
