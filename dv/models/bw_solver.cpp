@@ -153,8 +153,8 @@ Pair scale(wide real, wide imag, const Pivot &pivot) {
   return Pair{scale_part(real, pivot), scale_part(imag, pivot)};
 }
 
-constexpr int kGuardForward = 6;
-constexpr int kGuardBackward = 3;
+constexpr int kGuardForward = 4;
+constexpr int kGuardBackward = 1;
 
 struct Factor {
   bool fallback = false;
@@ -164,7 +164,7 @@ struct Factor {
 };
 
 // Normalize, load and factor one subband
-Factor factor_subband(const SolverEstimate &estimate, int loading) {
+Factor factor_subband(const SolverEstimate &estimate, int loading, uint32_t excluded) {
   Factor factor;
   const int size = kSolverElements;
 
@@ -209,7 +209,7 @@ Factor factor_subband(const SolverEstimate &estimate, int loading) {
     Pivot &pivot = factor.pivots[j];
     pivot.root = solver_rsqrt(mantissa);
     pivot.shift = shift;
-    factor.exponent = std::max(factor.exponent, shift);
+    if (!((excluded >> j) & 1u)) factor.exponent = std::max(factor.exponent, shift);
 
     for (int i = j + 1; i < size; ++i) {
       wide real = wide(a[i][j].real) << 23;
@@ -227,7 +227,8 @@ Factor factor_subband(const SolverEstimate &estimate, int loading) {
 
 // Adapt one direction's weights, true where a weight saturates
 void adapt_direction(const Factor &factor, const std::array<Pair, kSolverElements> &weights,
-                     std::array<Pair, kSolverElements> &adapted, std::array<bool, kSolverElements> &clamped) {
+                     std::array<Pair, kSolverElements> &adapted, std::array<bool, kSolverElements> &clamped,
+                     SolverTrace *trace) {
   const int size = kSolverElements;
   const auto &l = factor.lower;
   const int block = factor.exponent;
@@ -245,6 +246,12 @@ void adapt_direction(const Factor &factor, const std::array<Pair, kSolverElement
       imag -= wide(l[i][k].real) * y[k].imag + wide(l[i][k].imag) * y[k].real;
     }
     y[i] = scale(real, imag, factor.pivots[i]);
+    if (trace && i == 0) {
+      trace->forward_sum[0] = int64_t(real);
+      trace->forward_sum[1] = int64_t(imag);
+      trace->y0[0] = y[0].real;
+      trace->y0[1] = y[0].imag;
+    }
   }
 
   // Back substitution, L^H u = y
@@ -258,6 +265,12 @@ void adapt_direction(const Factor &factor, const std::array<Pair, kSolverElement
       imag -= wide(l[k][i].real) * u[k].imag - wide(l[k][i].imag) * u[k].real;
     }
     u[i] = scale(real, imag, factor.pivots[i]);
+    if (trace && i == 0) {
+      trace->backward_sum[0] = int64_t(real);
+      trace->backward_sum[1] = int64_t(imag);
+      trace->u0[0] = u[0].real;
+      trace->u0[1] = u[0].imag;
+    }
   }
 
   // Quadratic forms
@@ -275,6 +288,13 @@ void adapt_direction(const Factor &factor, const std::array<Pair, kSolverElement
   const int64_t power_mantissa = std::min<int64_t>(rnd(power, power_msb - 23), (int64_t(1) << 24) - 1);
   const int64_t factor_c = rnd(wide(power_mantissa) * solver_recip(cross_mantissa), 24);
   const int shift = cross_msb - power_msb + 22;
+  if (trace) {
+    trace->power = int64_t(power);
+    trace->cross = int64_t(cross);
+    trace->cross_mantissa = cross_mantissa;
+    trace->factor = factor_c;
+    trace->shift = shift;
+  }
   for (int e = 0; e < size; ++e) {
     bool clip = false;
     adapted[e].real = sat(rnd(wide(u[e].real) * factor_c, shift), 16, &clip);
@@ -319,10 +339,23 @@ int64_t solver_recip(int64_t mantissa) {
   return value;
 }
 
-void solver_round(const SolverRound &round, SolverSet &set, int elements_built) {
+static uint32_t excluded_elements(uint32_t lane_mask, int elements_built) {
+  uint32_t excluded = lane_mask;
+  for (int e = elements_built; e < kSolverElements; ++e) excluded |= 1u << e;
+  return excluded;
+}
+
+void solver_round(const SolverRound &round, SolverSet &set, int elements_built, const SolverTracePoint *point,
+                  SolverTrace *trace) {
   set = SolverSet();
+  const uint32_t excluded = excluded_elements(round.lane_mask, elements_built);
   for (int subband = 0; subband < kSolverSubbands; ++subband) {
-    const Factor factor = factor_subband(round.estimates[subband], round.loading);
+    const Factor factor = factor_subband(round.estimates[subband], round.loading, excluded);
+    if (trace && point && point->subband == subband) {
+      trace->block_exponent = factor.exponent;
+      trace->pivot_root = factor.pivots[0].root;
+      trace->pivot_shift = factor.pivots[0].shift;
+    }
     if (factor.fallback) {
       set.fallback[subband] = true;
       ++set.fallbacks;
@@ -331,7 +364,7 @@ void solver_round(const SolverRound &round, SolverSet &set, int elements_built) 
       // Quiescent weights, masked and missing elements zero
       std::array<Pair, kSolverElements> weights{};
       for (int e = 0; e < kSolverElements; ++e) {
-        if (((round.lane_mask >> e) & 1u) || e >= elements_built) continue;
+        if ((excluded >> e) & 1u) continue;
         const uint32_t word = round.weight(direction, e, subband);
         weights[e].real = int16_t(word & 0xffffu);
         weights[e].imag = int16_t(word >> 16);
@@ -339,7 +372,8 @@ void solver_round(const SolverRound &round, SolverSet &set, int elements_built) 
 
       std::array<Pair, kSolverElements> adapted = weights;
       std::array<bool, kSolverElements> clamped{};
-      if (!factor.fallback) adapt_direction(factor, weights, adapted, clamped);
+      const bool traced = trace && point && point->subband == subband && point->direction == direction;
+      if (!factor.fallback) adapt_direction(factor, weights, adapted, clamped, traced ? trace : nullptr);
       for (int e = 0; e < kSolverElements; ++e) {
         set.weights[(direction * kSolverElements + e) * kSolverSubbands + subband] =
             solver_pack(int(adapted[e].real), int(adapted[e].imag));

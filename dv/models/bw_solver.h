@@ -70,9 +70,31 @@ void solver_mvdr_double(const SolverEstimate &estimate, int loading, uint32_t la
 // Full matrix of an estimate, scaled by 2^exponent
 void solver_matrix(const SolverEstimate &estimate, std::vector<std::complex<double>> &matrix);
 
+// Intermediate values of one direction and subband, for the worked example
+struct SolverTracePoint {
+  int subband = 0;
+  int direction = 0;
+};
+
+struct SolverTrace {
+  int block_exponent = 0;
+  int64_t pivot_root = 0;
+  int pivot_shift = 0;
+  int64_t forward_sum[2] = {0, 0};
+  int64_t y0[2] = {0, 0};
+  int64_t backward_sum[2] = {0, 0};
+  int64_t u0[2] = {0, 0};
+  int64_t power = 0;
+  int64_t cross = 0;
+  int64_t cross_mantissa = 0;
+  int64_t factor = 0;
+  int shift = 0;
+};
+
 // Fixed-point solver of the specification, bit for bit. Elements at or above
 // elements_built do not exist in the build and count as masked.
-void solver_round(const SolverRound &round, SolverSet &set, int elements_built = kSolverElements);
+void solver_round(const SolverRound &round, SolverSet &set, int elements_built = kSolverElements,
+                  const SolverTracePoint *point = nullptr, SolverTrace *trace = nullptr);
 
 // Seed tables and Newton steps, exposed for their own checks
 int64_t solver_rsqrt_table(int index);
