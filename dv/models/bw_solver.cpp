@@ -375,8 +375,9 @@ void solver_round(const SolverRound &round, SolverSet &set, int elements_built, 
       const bool traced = trace && point && point->subband == subband && point->direction == direction;
       if (!factor.fallback) adapt_direction(factor, weights, adapted, clamped, traced ? trace : nullptr);
       for (int e = 0; e < kSolverElements; ++e) {
-        set.weights[(direction * kSolverElements + e) * kSolverSubbands + subband] =
-            solver_pack(int(adapted[e].real), int(adapted[e].imag));
+        const int index = (direction * kSolverElements + e) * kSolverSubbands + subband;
+        set.weights[index] = solver_pack(int(adapted[e].real), int(adapted[e].imag));
+        set.limited[index] = clamped[e] ? 1 : 0;
         if (clamped[e]) ++set.saturated;
       }
     }

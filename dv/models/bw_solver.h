@@ -42,11 +42,14 @@ struct SolverRound {
 // What one round writes and counts
 struct SolverSet {
   std::vector<uint32_t> weights;
+  std::vector<uint8_t> limited;
   std::array<bool, kSolverSubbands> fallback{};
   int fallbacks = 0;
   int saturated = 0;
 
-  SolverSet() : weights(kSolverDirections * kSolverElements * kSolverSubbands, 0) {}
+  SolverSet()
+      : weights(kSolverDirections * kSolverElements * kSolverSubbands, 0),
+        limited(kSolverDirections * kSolverElements * kSolverSubbands, 0) {}
 
   uint32_t weight(int direction, int element, int subband) const {
     return weights[(direction * kSolverElements + element) * kSolverSubbands + subband];

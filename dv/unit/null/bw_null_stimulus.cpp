@@ -28,6 +28,9 @@ enum Kind {
   kTiny = 5,
   kFullScale = 6,
   kRandom = 7,
+  kIndefinite = 8,
+  kLimits = 9,
+  kPair = 10,
 };
 
 constexpr double kCarrierRatio = 16.0;
@@ -41,6 +44,7 @@ struct Interferer {
 struct Case {
   int kind = 0;
   int seed = 0;
+  uint32_t excluded = 0;
   bw::SolverRound round;
   std::vector<Interferer> interferers;
   bw::SolverSet expected;
@@ -103,21 +107,25 @@ void random_codebook(bw::SolverRound &round, bw::Rng &rng) {
   }
 }
 
-// Normalize exact sums into 32-bit entries by a power of two
+// Scale exact block sums as the estimator does, by the largest diagonal sum.
+// A nonzero extra shift scales further down, for small estimates.
 void normalize(const std::vector<int64_t> &sum_real, const std::vector<int64_t> &sum_imag, int extra_shift,
                bw::SolverEstimate &estimate) {
   int64_t largest = 0;
-  for (int entry = 0; entry < kSolverEntries; ++entry) {
-    largest = std::max({largest, int64_t(std::llabs(sum_real[entry])), int64_t(std::llabs(sum_imag[entry]))});
+  for (int element = 0; element < kSolverElements; ++element) {
+    largest = std::max(largest, sum_real[bw::solver_entry(element, element)]);
   }
   int exponent = 0;
-  while ((largest >> exponent) > INT32_MAX) ++exponent;
+  if (largest >= (int64_t(1) << 30)) {
+    while ((largest >> exponent) != 0) ++exponent;
+    exponent -= 30;
+  }
   exponent += extra_shift;
   estimate.exponent = exponent;
   for (int entry = 0; entry < kSolverEntries; ++entry) {
     const int64_t half = exponent > 0 ? (int64_t(1) << (exponent - 1)) : 0;
-    estimate.real[entry] = int32_t(bw::saturate((sum_real[entry] + half) >> exponent, 32));
-    estimate.imag[entry] = int32_t(bw::saturate((sum_imag[entry] + half) >> exponent, 32));
+    estimate.real[entry] = int32_t((sum_real[entry] + half) >> exponent);
+    estimate.imag[entry] = int32_t((sum_imag[entry] + half) >> exponent);
   }
 }
 
@@ -260,6 +268,71 @@ void null_case(int seed, int kind, int loading, int lane_mask, int interferers, 
         snapshot_estimate(subband, snapshots, 2000.0, 2000.0, 0, rng, current.round.estimates[subband]);
       }
       break;
+    case kIndefinite:
+      // Hermitian with off-diagonals above the diagonal, so a pivot goes negative
+      for (int subband = 0; subband < kSolverSubbands; ++subband) {
+        auto &estimate = current.round.estimates[subband];
+        for (int row = 0; row < kSolverElements; ++row) {
+          for (int column = row; column < kSolverElements; ++column) {
+            const int entry = bw::solver_entry(row, column);
+            const int32_t limit = (1 << 30) - 1;
+            if (row == column) {
+              estimate.real[entry] = subband == 7 ? -int32_t(rng.below(1000)) : int32_t(rng.below(1 << 20));
+              estimate.imag[entry] = int32_t(rng.below(1 << 30)) - (1 << 29);
+            } else {
+              estimate.real[entry] = int32_t(rng.below(1u << 31)) - limit;
+              estimate.imag[entry] = int32_t(rng.below(1u << 31)) - limit;
+            }
+          }
+        }
+      }
+      break;
+    case kPair:
+      // 1000 I with one off-diagonal pair r(0, 1) = 500 + 250j, or with pairs
+      // in every subband's own pattern (interferers > 0): subband b sets the
+      // pairs of rows below b + 2 to 100 + 50j
+      for (int subband = 0; subband < kSolverSubbands; ++subband) {
+        auto &estimate = current.round.estimates[subband];
+        identity_estimate(estimate, 1000, 0);
+        for (int row = 0; row < kSolverElements; ++row) {
+          for (int column = row + 1; column < kSolverElements; ++column) {
+            const bool set = interferers == 0 ? (row == 0 && column == 1) : (column < subband + 2);
+            if (!set) continue;
+            estimate.real[bw::solver_entry(row, column)] = interferers == 0 ? 500 : 100;
+            estimate.imag[bw::solver_entry(row, column)] = interferers == 0 ? 250 : 50;
+          }
+        }
+      }
+      break;
+    case kLimits:
+      // Entries at the estimator's limits: 2^30 on the diagonal, off-diagonals at +-2^30
+      for (int subband = 0; subband < kSolverSubbands; ++subband) {
+        auto &estimate = current.round.estimates[subband];
+        estimate.exponent = 18;
+        for (int row = 0; row < kSolverElements; ++row) {
+          for (int column = row; column < kSolverElements; ++column) {
+            const int entry = bw::solver_entry(row, column);
+            const bool masked = ((current.round.lane_mask >> row) | (current.round.lane_mask >> column)) & 1u;
+            int32_t real = 0, imag = 0;
+            if (row == column) {
+              real = subband < 4 ? (1 << 30) : 1 + int32_t(subband - 4);
+            } else if (subband == 0) {
+              real = (1 << 30) * (((row + column) & 1) ? -1 : 1);
+            } else if (subband == 1) {
+              imag = (column == row + 1) ? (1 << 30) : -(1 << 30);
+            } else if (subband == 2) {
+              real = -(1 << 30);
+              imag = (1 << 30);
+            } else if (subband >= 4) {
+              real = int32_t(rng.below(3)) - 1;
+              imag = int32_t(rng.below(3)) - 1;
+            }
+            estimate.real[entry] = masked ? 0 : real;
+            estimate.imag[entry] = masked ? 0 : imag;
+          }
+        }
+      }
+      break;
     default:
       add_interferers(rng, interferers, 0.0, 40.0);
       for (int subband = 0; subband < kSolverSubbands; ++subband) {
@@ -278,6 +351,19 @@ void null_case(int seed, int kind, int loading, int lane_mask, int interferers, 
     }
   }
 
+  // Masked elements and those that the build does not have are zero, as the estimator delivers them
+  current.excluded = current.round.lane_mask;
+  for (int element = elements_built; element < kSolverElements; ++element) current.excluded |= 1u << element;
+  for (auto &estimate : current.round.estimates) {
+    for (int row = 0; row < kSolverElements; ++row) {
+      for (int column = row; column < kSolverElements; ++column) {
+        if (((current.excluded >> row) | (current.excluded >> column)) & 1u) {
+          estimate.real[bw::solver_entry(row, column)] = 0;
+          estimate.imag[bw::solver_entry(row, column)] = 0;
+        }
+      }
+    }
+  }
   bw::solver_round(current.round, current.expected, elements_built);
 
   std::printf("null_case: seed %d kind %d L %d mask 0x%04x, %zu interferers", seed, kind, loading, lane_mask & 0xffff,
@@ -292,6 +378,15 @@ int null_expected(int direction, int element, int subband) {
   return int(current.expected.weight(direction, element, subband));
 }
 int null_expected_fallbacks() { return current.expected.fallbacks; }
+
+// Weights of one word that the output limits
+int null_expected_limited(int direction, int element) {
+  int count = 0;
+  for (int subband = 0; subband < kSolverSubbands; ++subband) {
+    count += current.expected.limited[(direction * kSolverElements + element) * kSolverSubbands + subband];
+  }
+  return count;
+}
 int null_expected_saturated() { return current.expected.saturated; }
 int null_expected_fallback(int subband) { return current.expected.fallback[subband] ? 1 : 0; }
 
@@ -335,12 +430,12 @@ int null_float_check(int print) {
       const auto quiescent = weight_vector(round.quiescent, direction, subband);
       const auto observed = weight_vector(current.observed.weights, direction, subband);
       std::vector<complex> reference;
-      bw::solver_mvdr_double(round.estimates[subband], round.loading, round.lane_mask, quiescent, reference);
+      bw::solver_mvdr_double(round.estimates[subband], round.loading, current.excluded, quiescent, reference);
 
       // Identity estimates return w within one LSB in I and Q
       if (current.kind == kIdentity) {
         for (int element = 0; element < kSolverElements; ++element) {
-          const bool masked = (round.lane_mask >> element) & 1u;
+          const bool masked = (current.excluded >> element) & 1u;
           const int index = (direction * kSolverElements + element) * kSolverSubbands + subband;
           const uint32_t expect = masked ? 0u : round.quiescent[index];
           const uint32_t seen = current.observed.weights[index];

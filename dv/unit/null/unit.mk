@@ -1,6 +1,18 @@
 # Nulling solver unit
 
 NULL_OUT := $(TEST_DIR)/null
+NULL_SOURCES := -f rtl/null.f
+NULL_TB := +incdir+dv/models dv/unit/null/tb_bw_null.sv dv/unit/null/bw_null_stimulus.cpp dv/models/bw_solver.cpp \
+	--top tb_bw_null
+NULL_SIM = $(SIM_RUN) $(NULL_SOURCES) $(NULL_TB)
+
+NULL_CASES := pair well interferers ill masked zero saturate extremes identity random clocks ownership discard reset
+NULL_TESTS := test-null-solver-selftest $(foreach case,$(NULL_CASES),test-null-$(case)) \
+	test-null-reduced-well test-null-reduced-masked
+
+UNIT_TESTS += test-null
+.PHONY: test-null $(NULL_TESTS)
+test-null: $(NULL_TESTS)
 
 # Solver reference alone: tables, worked example, Newton steps, scale invariance
 test-null-solver-selftest:
@@ -9,8 +21,28 @@ test-null-solver-selftest:
 		-o $(NULL_OUT)/solver_selftest dv/models/bw_solver_selftest.cpp dv/models/bw_solver.cpp \
 		&& $(NULL_OUT)/solver_selftest")
 
-NULL_TESTS := test-null-solver-selftest
+# Full build, one case each, from a random start state
+define null_case
+test-null-$(1):
+	$$(call run_test,null_$(1),$$(NULL_SIM) -G LANES=16 --seed 3 +test=$(1) +seed=3 \
+		$$(call SIM_RANDOM_INIT,bw_null,3))
+endef
+$(foreach case,$(NULL_CASES),$(eval $(call null_case,$(case))))
 
-UNIT_TESTS += test-null
-.PHONY: test-null $(NULL_TESTS)
-test-null: $(NULL_TESTS)
+# Reduced build of four elements
+test-null-reduced-well:
+	$(call run_test,null_reduced_well,$(NULL_SIM) -G LANES=4 --seed 4 +test=well +seed=4 \
+		$(call SIM_RANDOM_INIT,bw_null,4))
+
+test-null-reduced-masked:
+	$(call run_test,null_reduced_masked,$(NULL_SIM) -G LANES=4 --seed 5 +test=masked +seed=5 \
+		$(call SIM_RANDOM_INIT,bw_null,5))
+
+# Coverage of every case on the full build, which shares one build
+COV_TESTS += $(foreach case,$(NULL_CASES),null_$(case))
+define null_coverage
+COV_SOURCES_null_$(1) := $$(NULL_SOURCES) $$(NULL_TB) -G LANES=16
+COV_PLUSARGS_null_$(1) := +test=$(1) +seed=3
+COV_SEED_null_$(1) := 3
+endef
+$(foreach case,$(NULL_CASES),$(eval $(call null_coverage,$(case))))

@@ -1,0 +1,738 @@
+// Nulling solver testbench
+
+`timescale 1ns / 1ps
+
+`include "bw_defs.vh"
+
+module tb_bw_null;
+
+  parameter LANES = 16;
+  parameter MACS = 4;
+
+  localparam SUBBANDS = `BW_SUBBANDS;
+  localparam PAIRS = `BW_COV_PAIRS;
+  localparam WORDS = 64 * 16;
+  localparam SOLVE_CLOCKS = `BW_NULL_SOLVE_CLOCKS;
+  localparam ROUND_WATCHDOG = 60000;
+
+  // Round kinds of the stimulus
+  localparam KIND_WELL = 0;
+  localparam KIND_ILL = 1;
+  localparam KIND_ZERO = 2;
+  localparam KIND_IDENTITY = 3;
+  localparam KIND_SATURATE = 4;
+  localparam KIND_TINY = 5;
+  localparam KIND_FULL_SCALE = 6;
+  localparam KIND_RANDOM = 7;
+  localparam KIND_INDEFINITE = 8;
+  localparam KIND_LIMITS = 9;
+  localparam KIND_PAIR = 10;
+
+  import "DPI-C" function void null_case(
+    int seed,
+    int kind,
+    int loading,
+    int lane_mask,
+    int interferers,
+    int snapshots,
+    int extra_shift,
+    int elements_built
+  );
+  import "DPI-C" function int null_estimate_real(
+    int subband,
+    int entry
+  );
+  import "DPI-C" function int null_estimate_imag(
+    int subband,
+    int entry
+  );
+  import "DPI-C" function int null_estimate_exponent(int subband);
+  import "DPI-C" function int null_quiescent(
+    int direction,
+    int element,
+    int subband
+  );
+  import "DPI-C" function int null_expected(
+    int direction,
+    int element,
+    int subband
+  );
+  import "DPI-C" function int null_expected_limited(
+    int direction,
+    int element
+  );
+  import "DPI-C" function int null_expected_fallback(int subband);
+  import "DPI-C" function int null_expected_fallbacks();
+  import "DPI-C" function int null_expected_saturated();
+  import "DPI-C" function void null_observe(
+    int direction,
+    int element,
+    int subband,
+    int word
+  );
+  import "DPI-C" function int null_float_check(int print);
+  import "DPI-C" function real null_worst_error_db();
+  import "DPI-C" function real null_total_error_db();
+  import "DPI-C" function real null_mean_depth_db();
+  import "DPI-C" function real null_case_depth_worst();
+  import "DPI-C" function int null_depths();
+  import "DPI-C" function int null_vectors();
+  import "DPI-C" function int null_identity_words();
+  import "DPI-C" function int null_identity_inexact();
+
+  // Clock and ports
+  logic                                clk = 1'b0;
+  logic                                rst;
+  logic                                cfg_null;
+  logic [                         3:0] cfg_load;
+  logic                                cfg_bank;
+  logic                                round_valid;
+  logic                                round_half;
+  logic [                   LANES-1:0] round_mask;
+  logic [              SUBBANDS*5-1:0] round_exponent;
+  wire                                 est_rd_valid;
+  wire                                 est_rd_half;
+  wire  [                         7:0] est_rd_pair;
+  logic [             SUBBANDS*64-1:0] est_rd_data;
+  wire                                 null_cb_valid;
+  logic                                null_cb_ready;
+  wire                                 null_cb_bank;
+  wire  [                         9:0] null_cb_addr;
+  logic                                null_cb_rvalid;
+  logic [SUBBANDS*`BW_CPLX_W-1:0]      null_cb_rdata;
+  wire                                 set_wr_valid;
+  wire                                 set_wr_bank;
+  wire  [                SUBBANDS-1:0] set_wr_enable;
+  wire  [                         9:0] set_wr_addr;
+  wire  [SUBBANDS*`BW_CPLX_W-1:0]      set_wr_data;
+  logic [                         1:0] set_bank_busy;
+  logic                                set_applied_valid;
+  logic                                set_applied_bank;
+  logic                                set_waiting;
+  logic                                set_discard;
+  wire                                 set_done;
+  wire                                 set_done_bank;
+  wire                                 set_done_host_bank;
+  wire  [                   LANES-1:0] set_done_mask;
+  wire                                 event_fallback;
+  wire  [                         3:0] event_saturated;
+  wire                                 status_solving;
+
+  always #1 clk = ~clk;
+
+  bw_null #(
+      .LANES(LANES),
+      .MACS (MACS)
+  ) dut (
+      .clk               (clk),
+      .rst               (rst),
+      .cfg_null          (cfg_null),
+      .cfg_load          (cfg_load),
+      .cfg_bank          (cfg_bank),
+      .round_valid       (round_valid),
+      .round_half        (round_half),
+      .round_mask        (round_mask),
+      .round_exponent    (round_exponent),
+      .est_rd_valid      (est_rd_valid),
+      .est_rd_half       (est_rd_half),
+      .est_rd_pair       (est_rd_pair),
+      .est_rd_data       (est_rd_data),
+      .null_cb_valid     (null_cb_valid),
+      .null_cb_ready     (null_cb_ready),
+      .null_cb_bank      (null_cb_bank),
+      .null_cb_addr      (null_cb_addr),
+      .null_cb_rvalid    (null_cb_rvalid),
+      .null_cb_rdata     (null_cb_rdata),
+      .set_wr_valid      (set_wr_valid),
+      .set_wr_bank       (set_wr_bank),
+      .set_wr_enable     (set_wr_enable),
+      .set_wr_addr       (set_wr_addr),
+      .set_wr_data       (set_wr_data),
+      .set_bank_busy     (set_bank_busy),
+      .set_applied_valid (set_applied_valid),
+      .set_applied_bank  (set_applied_bank),
+      .set_waiting       (set_waiting),
+      .set_discard       (set_discard),
+      .set_done          (set_done),
+      .set_done_bank     (set_done_bank),
+      .set_done_host_bank(set_done_host_bank),
+      .set_done_mask     (set_done_mask),
+      .event_fallback    (event_fallback),
+      .event_saturated   (event_saturated),
+      .status_solving    (status_solving)
+  );
+
+  // Estimate halves and codebook banks
+  logic [63:0] estimate_memory[2][PAIRS][SUBBANDS];
+  logic [SUBBANDS*`BW_CPLX_W-1:0] codebook[2][WORDS];
+
+  // Run state
+  string test;
+  int seed;
+  longint cycle;
+  int errors;
+  bit in_reset;
+  bit trace;
+
+  // Codebook port stalls: a stall pattern per scenario
+  int stall_percent;
+  int stall_period;
+  int busy_percent;
+
+  // Expected round
+  bit round_open;
+  bit round_abandoned;
+  longint handover_cycle;
+  longint last_write_cycle;
+  longint first_read_cycle;
+  int expect_set_bank;
+  int expect_host_bank;
+  logic [LANES-1:0] expect_mask;
+  int writes_seen;
+  int saturated_seen;
+  int fallbacks_seen;
+  int fallback_pulses_left;
+  bit done_seen;
+  longint done_cycle;
+  int reads_seen[WORDS];
+  int written[WORDS];
+  int estimate_reads;
+  int mismatches[SUBBANDS];
+  int rounds_checked;
+  int solve_worst;
+  int solve_best;
+  bit check_solve_target;
+  int solve_over_target;
+
+  function automatic void fail(input string message);
+    errors++;
+    if (errors <= 40) $display("tb_bw_null: ERROR at cycle %0d: %s", cycle, message);
+  endfunction
+
+  function automatic bit masked_element(input int element);
+    if (element >= LANES) return 1'b1;
+    return expect_mask[element];
+  endfunction
+
+  // Estimate reads, answered 2 clocks later
+  logic       est_stage_valid;
+  logic       est_stage_half;
+  logic [7:0] est_stage_pair;
+
+  always @(posedge clk) begin
+    est_stage_valid <= est_rd_valid && !in_reset;
+    est_stage_half  <= est_rd_half;
+    est_stage_pair  <= est_rd_pair;
+    if (est_stage_valid && est_stage_pair < PAIRS) begin
+      for (int subband = 0; subband < SUBBANDS; subband++) begin
+        est_rd_data[64*subband+:64] <= estimate_memory[est_stage_half][est_stage_pair][subband];
+      end
+    end else begin
+      est_rd_data <= {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom,
+                      $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+    end
+  end
+
+  // Codebook reads, accepted with ready and answered 3 clocks later
+  logic       cb_stage_valid[3];
+  logic       cb_stage_bank [3];
+  logic [9:0] cb_stage_addr [3];
+
+  always @(posedge clk) begin
+    cb_stage_valid[0] <= null_cb_valid && null_cb_ready && !in_reset;
+    cb_stage_bank[0]  <= null_cb_bank;
+    cb_stage_addr[0]  <= null_cb_addr;
+    for (int stage = 1; stage < 3; stage++) begin
+      cb_stage_valid[stage] <= cb_stage_valid[stage-1];
+      cb_stage_bank[stage]  <= cb_stage_bank[stage-1];
+      cb_stage_addr[stage]  <= cb_stage_addr[stage-1];
+    end
+  end
+
+  always @(*) begin
+    null_cb_rvalid = cb_stage_valid[2];
+    if (cb_stage_valid[2]) null_cb_rdata = codebook[cb_stage_bank[2]][cb_stage_addr[2]];
+    else null_cb_rdata = {SUBBANDS{32'hdead_beef}};
+  end
+
+  // Drop ready as the period loads do: in a fixed share of clocks or at random
+  always @(posedge clk) begin
+    if (in_reset) begin
+      null_cb_ready <= 1'b0;
+    end else if (stall_period > 0) begin
+      null_cb_ready <= (cycle % stall_period) != 0;
+    end else begin
+      null_cb_ready <= ($urandom % 100) >= stall_percent;
+    end
+  end
+
+  // Check every codebook read and set write of a round
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > 3000000) $fatal(1, "tb_bw_null: watchdog at cycle %0d", cycle);
+    if (cycle > 0 && cycle % 100000 == 0) $display("tb_bw_null: cycle %0d, %0d rounds checked", cycle, rounds_checked);
+    if (!in_reset) check_outputs();
+  end
+
+  task automatic check_outputs();
+    int direction;
+    int element;
+    int limited;
+
+    // Codebook reads
+    if (null_cb_valid && null_cb_ready) begin
+      direction = null_cb_addr[9:4];
+      element = null_cb_addr[3:0];
+      if (!round_open || round_abandoned) begin
+        fail($sformatf("codebook read of word %0d outside a solve", null_cb_addr));
+      end else begin
+        if (null_cb_bank !== expect_host_bank[0]) begin
+          fail($sformatf("codebook read from bank %0d, host bank is %0d", null_cb_bank, expect_host_bank));
+        end
+        if (masked_element(element)) begin
+          fail($sformatf("codebook read of masked or missing element %0d", element));
+        end
+        reads_seen[null_cb_addr]++;
+        if (first_read_cycle < 0) first_read_cycle = cycle;
+      end
+    end
+
+    // Estimate reads
+    if (est_rd_valid) begin
+      if (!round_open || round_abandoned) fail("estimate read outside a solve");
+      else if (est_rd_pair >= PAIRS) fail($sformatf("estimate read of pair %0d", est_rd_pair));
+      else estimate_reads++;
+    end
+
+    // Set writes
+    if (set_wr_valid) begin
+      direction = set_wr_addr[9:4];
+      element = set_wr_addr[3:0];
+      if (!round_open || round_abandoned) begin
+        fail($sformatf("set write of word %0d outside a solve", set_wr_addr));
+      end else begin
+        if (set_bank_busy[set_wr_bank]) fail($sformatf("set write into busy set bank %0d", set_wr_bank));
+        if (set_wr_bank !== expect_set_bank[0]) begin
+          fail($sformatf("set write into set bank %0d, expected %0d", set_wr_bank, expect_set_bank));
+        end
+        if (set_wr_enable !== {SUBBANDS{1'b1}}) fail($sformatf("set write enable %b", set_wr_enable));
+        if (element >= LANES) fail($sformatf("set write of missing element %0d", element));
+        written[set_wr_addr]++;
+        writes_seen++;
+        last_write_cycle = cycle;
+        for (int subband = 0; subband < SUBBANDS; subband++) begin
+          int expect_word;
+          int seen_word;
+          expect_word = null_expected(direction, element, subband);
+          seen_word = set_wr_data[32*subband+:32];
+          null_observe(direction, element, subband, seen_word);
+          if (seen_word !== expect_word) begin
+            mismatches[subband]++;
+            fail($sformatf("weight d %0d e %0d b %0d: expected %08x, seen %08x", direction, element, subband,
+                           expect_word, seen_word));
+          end
+        end
+        limited = null_expected_limited(direction, element);
+        if (event_saturated !== limited[3:0]) begin
+          fail($sformatf("event_saturated %0d with word d %0d e %0d, expected %0d", event_saturated, direction,
+                         element, limited));
+        end
+      end
+    end
+    if (event_saturated !== 0) saturated_seen += event_saturated;
+    if (event_saturated !== 0 && !set_wr_valid) fail("event_saturated without a write");
+
+    // Completion
+    if (set_done) begin
+      if (!round_open || round_abandoned || done_seen) begin
+        fail("set_done without a elapsed");
+      end else begin
+        done_seen = 1'b1;
+        done_cycle = cycle;
+        if (set_done_bank !== expect_set_bank[0]) fail($sformatf("set_done_bank %0d", set_done_bank));
+        if (set_done_host_bank !== expect_host_bank[0]) fail($sformatf("set_done_host_bank %0d", set_done_host_bank));
+        if (set_done_mask !== expect_mask) fail($sformatf("set_done_mask %h, expected %h", set_done_mask, expect_mask));
+      end
+    end
+    if (event_fallback) begin
+      fallbacks_seen++;
+      if (!done_seen) fail("event_fallback before set_done");
+    end
+  endtask
+
+  // Load one round of the stimulus into the estimate half and the codebook bank
+  task automatic load_round(input int case_seed, input int kind, input int loading, input int mask, input int interferers,
+                            input int snapshots, input int extra_shift, input int half, input int host_bank);
+    null_case(case_seed, kind, loading, mask, interferers, snapshots, extra_shift, LANES);
+    for (int subband = 0; subband < SUBBANDS; subband++) begin
+      for (int pair = 0; pair < PAIRS; pair++) begin
+        estimate_memory[half][pair][subband] = {null_estimate_imag(subband, pair), null_estimate_real(subband, pair)};
+      end
+    end
+
+    // Fill the other half and bank with noise, so a wrong read shows
+    for (int pair = 0; pair < PAIRS; pair++) begin
+      for (int subband = 0; subband < SUBBANDS; subband++) estimate_memory[1-half][pair][subband] = {$urandom, $urandom};
+    end
+    for (int word = 0; word < WORDS; word++) begin
+      for (int subband = 0; subband < SUBBANDS; subband++) begin
+        codebook[host_bank][word][32*subband+:32] = null_quiescent(word / 16, word % 16, subband);
+        codebook[1-host_bank][word][32*subband+:32] = $urandom;
+      end
+    end
+    for (int subband = 0; subband < SUBBANDS; subband++) begin
+      round_exponent[5*subband+:5] = null_estimate_exponent(subband);
+    end
+  endtask
+
+  // Hand the round over and expect it to be taken
+  task automatic hand_over(input int loading, input int mask, input int half, input int host_bank,
+                           input bit immediate = 1'b0);
+    if (!immediate) @(negedge clk);
+    cfg_null = 1'b1;
+    cfg_load = loading[3:0];
+    cfg_bank = host_bank[0];
+    round_half = half[0];
+    round_mask = mask[LANES-1:0];
+    round_valid = 1'b1;
+    expect_mask = mask[LANES-1:0];
+    expect_host_bank = host_bank;
+    if (set_applied_valid) expect_set_bank = !set_applied_bank;
+    else if (set_bank_busy[0]) expect_set_bank = 1;
+    else expect_set_bank = 0;
+    round_open = 1'b1;
+    round_abandoned = 1'b0;
+    handover_cycle = cycle;
+    last_write_cycle = -1;
+    first_read_cycle = -1;
+    writes_seen = 0;
+    saturated_seen = 0;
+    fallbacks_seen = 0;
+    done_seen = 1'b0;
+    estimate_reads = 0;
+    for (int word = 0; word < WORDS; word++) begin
+      reads_seen[word] = 0;
+      written[word] = 0;
+    end
+    for (int subband = 0; subband < SUBBANDS; subband++) mismatches[subband] = 0;
+    @(negedge clk);
+    round_valid = 1'b0;
+    cfg_load = $urandom;
+    cfg_bank = $urandom;
+    round_half = $urandom;
+    round_mask = {$urandom, $urandom};
+    if (!status_solving) fail("status_solving low in the clock after the handover");
+  endtask
+
+  // Wait for set_done and the fallback pulses, then check the round
+  task automatic finish_round(input string name);
+    int identity_failures;
+    int words;
+    int elapsed;
+    int expect_done;
+    while (!done_seen && cycle - handover_cycle < ROUND_WATCHDOG) @(negedge clk);
+    if (!done_seen) $fatal(1, "tb_bw_null: watchdog, no set_done %0d clocks after the handover", ROUND_WATCHDOG);
+    repeat (SUBBANDS + 4) @(negedge clk);
+    if (status_solving) fail("status_solving high after set_done");
+
+    // Timing of the completion
+    elapsed = int'(last_write_cycle - handover_cycle);
+    expect_done = (elapsed + 1 > SOLVE_CLOCKS) ? elapsed + 1 : SOLVE_CLOCKS;
+    if (done_cycle - handover_cycle != expect_done) begin
+      fail($sformatf("set_done %0d clocks after the handover, expected %0d (last write at %0d)",
+                     done_cycle - handover_cycle, expect_done, elapsed));
+    end
+    if (elapsed > solve_worst) solve_worst = elapsed;
+    if (elapsed < solve_best) solve_best = elapsed;
+    if (elapsed >= SOLVE_CLOCKS) solve_over_target++;
+
+    // Every word read and written once
+    words = 0;
+    for (int word = 0; word < WORDS; word++) begin
+      int element;
+      element = word % 16;
+      if (element < LANES) words++;
+      if (reads_seen[word] != (masked_element(element) ? 0 : 1)) begin
+        fail($sformatf("codebook word %0d read %0d times", word, reads_seen[word]));
+      end
+      if (written[word] != (element < LANES ? 1 : 0)) begin
+        fail($sformatf("set word %0d written %0d times", word, written[word]));
+      end
+    end
+    if (writes_seen != words) fail($sformatf("%0d set writes, expected %0d", writes_seen, words));
+    if (estimate_reads != 16 + PAIRS) fail($sformatf("%0d estimate reads, expected %0d", estimate_reads, 16 + PAIRS));
+
+    // Weights that differ, by subband
+    for (int subband = 0; subband < SUBBANDS; subband++) begin
+      if (mismatches[subband] != 0) begin
+        $display("tb_bw_null: round %s: subband %0d has %0d weights that differ, reference fallback %0d", name,
+                 subband, mismatches[subband], null_expected_fallback(subband));
+      end
+    end
+
+    // Counts against the reference
+    if (fallbacks_seen != null_expected_fallbacks()) begin
+      fail($sformatf("%0d fallback pulses, expected %0d", fallbacks_seen, null_expected_fallbacks()));
+    end
+    if (saturated_seen != null_expected_saturated()) begin
+      fail($sformatf("%0d saturated weights counted, expected %0d", saturated_seen, null_expected_saturated()));
+    end
+
+    // Float64 accuracy of what was written
+    identity_failures = null_float_check(1);
+    if (identity_failures != 0) fail($sformatf("%0d identity weights more than 1 LSB from w", identity_failures));
+    $display("tb_bw_null: round %s: last write %0d clocks after the handover, set_done at %0d, %0d fallbacks, %0d saturated",
+             name, elapsed, done_cycle - handover_cycle, fallbacks_seen, saturated_seen);
+    round_open = 1'b0;
+    rounds_checked++;
+  endtask
+
+  task automatic run_round(input string name, input int case_seed, input int kind, input int loading, input int mask,
+                           input int interferers, input int snapshots, input int extra_shift);
+    int half;
+    int host_bank;
+    half = $urandom % 2;
+    host_bank = $urandom % 2;
+    $display("tb_bw_null: round %s, kind %0d, L %0d, mask %h, half %0d, host bank %0d", name, kind, loading, mask, half,
+             host_bank);
+    load_round(case_seed, kind, loading, mask, interferers, snapshots, extra_shift, half, host_bank);
+    hand_over(loading, mask, half, host_bank);
+    finish_round(name);
+  endtask
+
+  // Abandon a elapsed with the discard pulse after a given number of clocks
+  task automatic discard_round(input int case_seed, input int after);
+    int half;
+    int host_bank;
+    half = $urandom % 2;
+    host_bank = $urandom % 2;
+    $display("tb_bw_null: discard %0d clocks after the handover", after);
+    load_round(case_seed, KIND_WELL, 6, 0, 2, 256, 0, half, host_bank);
+    hand_over(6, 0, half, host_bank);
+    repeat (after) @(negedge clk);
+    set_discard = 1'b1;
+    round_abandoned = 1'b1;
+    @(negedge clk);
+    set_discard = 1'b0;
+    if (status_solving) fail("status_solving high in the clock after the discard");
+    repeat (SOLVE_CLOCKS + 3000) @(negedge clk);
+    if (done_seen) fail("set_done after a discard");
+    round_open = 1'b0;
+  endtask
+
+  // A round that must be dropped: the solver writes and reads nothing
+  task automatic dropped_round(input string why);
+    $display("tb_bw_null: round dropped, %s", why);
+    @(negedge clk);
+    round_valid = 1'b1;
+    round_half = $urandom;
+    round_mask = 0;
+    @(negedge clk);
+    round_valid = 1'b0;
+    if (status_solving) fail($sformatf("round taken with %s", why));
+    repeat (200) @(negedge clk);
+  endtask
+
+  task automatic apply_reset(input int clocks);
+    @(negedge clk);
+    rst = 1'b1;
+    in_reset = 1'b1;
+    round_valid = 1'b0;
+    set_discard = 1'b0;
+    repeat (clocks) begin
+      @(negedge clk);
+      if (null_cb_valid || est_rd_valid || set_wr_valid || set_done || event_fallback || event_saturated != 0) begin
+        fail("output active in reset");
+      end
+    end
+    round_open = 1'b0;
+    rst = 1'b0;
+    in_reset = 1'b0;
+  endtask
+
+  // Scenarios
+  task automatic run_test();
+    case (test)
+      "well": begin
+        for (int index = 0; index < 4; index++) begin
+          run_round($sformatf("well-%0d", index), seed * 10 + index, KIND_WELL, 4 + 2 * index, 0, 1 + index % 3,
+                    256 << index % 2, 0);
+        end
+      end
+      "interferers": begin
+        run_round("one interferer", seed, KIND_WELL, 8, 0, 1, 512, 0);
+        run_round("two interferers", seed + 1, KIND_WELL, 8, 0, 2, 512, 0);
+      end
+      "ill": begin
+        run_round("ill L=15", seed, KIND_ILL, 15, 0, 2, 8, 0);
+        run_round("ill L=15 rank 1", seed + 1, KIND_ILL, 15, 0, 1, 1, 0);
+        run_round("ill L=0", seed + 2, KIND_ILL, 0, 0, 2, 8, 0);
+        run_round("ill L=0 rank 3", seed + 3, KIND_ILL, 0, 0, 3, 3, 0);
+      end
+      "masked": begin
+        run_round("one lane masked", seed, KIND_WELL, 10, 'h0001, 2, 256, 0);
+        run_round("four lanes masked", seed + 1, KIND_WELL, 12, 'h8421, 1, 256, 0);
+        run_round("all but one masked", seed + 2, KIND_WELL, 6, 'hfffe & ((1 << LANES) - 1), 1, 256, 0);
+        run_round("identity, lanes masked", seed + 3, KIND_IDENTITY, 15, 'h0300, 0, 0, 0);
+      end
+      "zero": begin
+        run_round("some subbands zero", seed, KIND_ZERO, 6, 0, 1, 256, 0);
+        run_round("all zero", seed + 1, KIND_WELL, 6, (1 << LANES) - 1, 0, 16, 0);
+      end
+      "saturate": begin
+        run_round("saturate L=15", seed, KIND_SATURATE, 15, 0, 2, 256, 0);
+        run_round("saturate L=10", seed + 1, KIND_SATURATE, 10, 0, 1, 256, 0);
+      end
+      "extremes": begin
+        run_round("tiny estimate", seed, KIND_TINY, 8, 0, 1, 16, 0);
+        run_round("full-scale estimate", seed + 1, KIND_FULL_SCALE, 6, 0, 1, 512, 0);
+        run_round("limits", seed + 2, KIND_LIMITS, 0, 0, 0, 0, 0);
+        run_round("limits L=15", seed + 3, KIND_LIMITS, 15, 'h0010, 0, 0, 0);
+        run_round("indefinite", seed + 4, KIND_INDEFINITE, 15, 0, 0, 0, 0);
+      end
+      "pair": begin
+        run_round("one pair, L=4", seed, KIND_PAIR, 4, 0, 0, 0, 0);
+        run_round("pairs of the first b + 2 elements in subband b, L=4", seed, KIND_PAIR, 4, 0, 1, 0, 0);
+      end
+      "identity": begin
+        run_round("identity L=0", seed, KIND_IDENTITY, 0, 0, 0, 0, 0);
+        run_round("identity L=4", seed + 1, KIND_IDENTITY, 4, 0, 0, 0, 0);
+        run_round("identity L=15", seed + 2, KIND_IDENTITY, 15, 'h8001, 0, 0, 0);
+      end
+      "random": begin
+        for (int index = 0; index < 6; index++) begin
+          run_round($sformatf("random-%0d", index), seed * 100 + index, KIND_RANDOM, $urandom % 16,
+                    $urandom & ((1 << LANES) - 1) & 'h5a5a, 1 + $urandom % 3, 4 + $urandom % 300, 0);
+        end
+      end
+      "clocks": begin
+        // The period loads take at most a quarter of the codebook port
+        stall_period = 4;
+        check_solve_target = 1'b1;
+        run_round("clocks, no mask", seed, KIND_WELL, 6, 0, 2, 256, 0);
+        run_round("clocks, one lane masked", seed + 1, KIND_WELL, 6, 'h0002, 2, 256, 0);
+      end
+      "ownership": begin
+        // Applied set in bank 0, so the set goes to bank 1, whose busy bit pulses
+        set_applied_valid = 1'b1;
+        set_applied_bank = 1'b0;
+        busy_percent = 20;
+        run_round("set bank 1 with busy pulses", seed, KIND_WELL, 6, 0, 1, 256, 0);
+        set_applied_bank = 1'b1;
+        run_round("set bank 0 with busy pulses", seed + 1, KIND_WELL, 6, 0, 1, 256, 0);
+        set_applied_valid = 1'b0;
+        busy_percent = 0;
+        set_bank_busy = 2'b01;
+        run_round("no applied set, bank 0 busy", seed + 2, KIND_WELL, 6, 0, 1, 256, 0);
+        set_bank_busy = 2'b00;
+        cfg_null = 1'b0;
+        dropped_round("nulling disabled");
+        set_waiting = 1'b1;
+        dropped_round("a set waiting");
+        set_waiting = 1'b0;
+        run_round("after the dropped rounds", seed + 3, KIND_WELL, 6, 0, 1, 256, 0);
+      end
+      "discard": begin
+        discard_round(seed, 0);
+        discard_round(seed + 1, 150);
+        discard_round(seed + 2, 3000);
+        run_round("after the discards", seed + 3, KIND_WELL, 6, 0, 2, 256, 0);
+      end
+      "reset": begin
+        int half;
+        int host_bank;
+
+        // Reset in the middle of a elapsed
+        half = 0;
+        host_bank = 1;
+        load_round(seed, KIND_WELL, 6, 0, 2, 256, 0, half, host_bank);
+        hand_over(6, 0, half, host_bank);
+        repeat (2000 + $urandom % 2000) @(negedge clk);
+        $display("tb_bw_null: reset at cycle %0d, during the elapsed", cycle);
+        apply_reset(3);
+
+        // A round in the first clock after reset
+        load_round(seed + 1, KIND_WELL, 8, 'h0004, 1, 256, 0, 1, 0);
+        hand_over(8, 'h0004, 1, 0, 1'b1);
+        finish_round("first clock after reset");
+      end
+      default: $fatal(1, "tb_bw_null: unknown test %s", test);
+    endcase
+  endtask
+
+  // Busy pulses on the bank that the set goes to
+  always @(posedge clk) begin
+    if (busy_percent > 0 && !in_reset) begin
+      set_bank_busy[expect_set_bank] <= ($urandom % 100) < busy_percent;
+      set_bank_busy[1-expect_set_bank] <= set_applied_valid && set_applied_bank == 1 - expect_set_bank;
+    end
+  end
+
+  initial begin
+    if (!$value$plusargs("test=%s", test)) test = "well";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    trace = $test$plusargs("trace");
+    void'($urandom(seed));
+    errors = 0;
+    cycle = 0;
+    rounds_checked = 0;
+    solve_worst = 0;
+    solve_best = 1 << 30;
+    solve_over_target = 0;
+    check_solve_target = 1'b0;
+    stall_percent = 25;
+    stall_period = 0;
+    busy_percent = 0;
+    round_open = 1'b0;
+    round_abandoned = 1'b0;
+    cfg_null = 1'b1;
+    cfg_load = 0;
+    cfg_bank = 0;
+    round_valid = 1'b0;
+    round_half = 1'b0;
+    round_mask = 0;
+    round_exponent = 0;
+    set_bank_busy = 2'b00;
+    set_applied_valid = 1'b0;
+    set_applied_bank = 1'b0;
+    set_waiting = 1'b0;
+    set_discard = 1'b0;
+    rst = 1'b1;
+    in_reset = 1'b1;
+    repeat (4) @(negedge clk);
+    rst = 1'b0;
+    in_reset = 1'b0;
+    @(negedge clk);
+
+    $display("tb_bw_null: test %s, seed %0d, LANES %0d, MACS %0d", test, seed, LANES, MACS);
+    run_test();
+
+    // Figures
+    if (rounds_checked > 0) begin
+      $display("tb_bw_null: %0d rounds, last write %0d to %0d clocks after the handover (target %0d)", rounds_checked,
+               solve_best, solve_worst, SOLVE_CLOCKS);
+    end
+    if (null_vectors() > 0) begin
+      $display("tb_bw_null: float64 error: worst vector %.1f dB, all vectors %.1f dB over %0d vectors",
+               null_worst_error_db(), null_total_error_db(), null_vectors());
+    end
+    if (null_depths() > 0) begin
+      $display("tb_bw_null: interferer response against the quiescent peak: mean %.1f dB, shallowest %.1f dB",
+               null_mean_depth_db(), null_case_depth_worst());
+    end
+    if (null_identity_words() > 0) begin
+      $display("tb_bw_null: identity: %0d weights, %0d not equal to w", null_identity_words(), null_identity_inexact());
+    end
+    if (check_solve_target && solve_over_target > 0) begin
+      fail($sformatf("%0d rounds took %0d clocks or more", solve_over_target, SOLVE_CLOCKS));
+    end
+    if (errors == 0 && rounds_checked > 0) begin
+      $display("tb_bw_null: PASS");
+    end else begin
+      $display("tb_bw_null: FAIL, %0d errors", errors);
+      $fatal(1, "tb_bw_null: failed");
+    end
+    $finish;
+  end
+
+endmodule
