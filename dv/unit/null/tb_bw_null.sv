@@ -182,6 +182,7 @@ module tb_bw_null;
   // Expected round
   bit round_open;
   bit round_abandoned;
+  longint discard_cycle;
   longint handover_cycle;
   longint last_write_cycle;
   longint first_read_cycle;
@@ -298,8 +299,10 @@ module tb_bw_null;
     end
 
     // Estimate reads
+    // The specification stops codebook reads in the clock of a discard but
+    // says nothing of estimate reads, so one in that clock is let pass
     if (est_rd_valid) begin
-      if (!round_open || round_abandoned) fail("estimate read outside a solve");
+      if (!round_open || (round_abandoned && cycle != discard_cycle)) fail("estimate read outside a solve");
       else if (est_rd_pair >= PAIRS) fail($sformatf("estimate read of pair %0d", est_rd_pair));
       else estimate_reads++;
     end
@@ -512,6 +515,7 @@ module tb_bw_null;
     repeat (after) @(negedge clk);
     set_discard = 1'b1;
     round_abandoned = 1'b1;
+    discard_cycle = cycle;
     @(negedge clk);
     set_discard = 1'b0;
     if (status_solving) fail("status_solving high in the clock after the discard");
@@ -648,7 +652,7 @@ module tb_bw_null;
         load_round(seed, KIND_WELL, 6, 0, 2, 256, 0, half, host_bank);
         hand_over(6, 0, half, host_bank);
         repeat (2000 + $urandom % 2000) @(negedge clk);
-        $display("tb_bw_null: reset at cycle %0d, during the elapsed", cycle);
+        $display("tb_bw_null: reset at cycle %0d, during the solve", cycle);
         apply_reset(3);
 
         // A round in the first clock after reset
