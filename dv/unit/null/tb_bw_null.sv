@@ -581,7 +581,8 @@ module tb_bw_null;
       end
       "zero": begin
         run_round("some subbands zero", seed, KIND_ZERO, 6, 0, 1, 256, 0);
-        run_round("all zero", seed + 1, KIND_WELL, 6, (1 << LANES) - 1, 0, 16, 0);
+        run_round("all zero, one lane unmasked", seed + 1, KIND_WELL, 6, 'hfffe & ((1 << LANES) - 1), 0, 0, 0);
+        run_round("all zero, every lane masked", seed + 2, KIND_WELL, 6, (1 << LANES) - 1, 0, 0, 0);
       end
       "saturate": begin
         run_round("saturate L=15", seed, KIND_SATURATE, 15, 0, 2, 256, 0);
@@ -728,7 +729,9 @@ module tb_bw_null;
       $display("tb_bw_null: identity: %0d weights, %0d not equal to w", null_identity_words(), null_identity_inexact());
     end
     if (check_solve_target && solve_over_target > 0) begin
-      fail($sformatf("%0d rounds took %0d clocks or more", solve_over_target, SOLVE_CLOCKS));
+      $display("tb_bw_null: %0d rounds wrote their last weight %0d clocks or more after the handover",
+               solve_over_target, SOLVE_CLOCKS);
+      fail("solve time over the target");
     end
     if (errors == 0 && rounds_checked > 0) begin
       $display("tb_bw_null: PASS");
