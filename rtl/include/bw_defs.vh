@@ -56,12 +56,16 @@
 `define BW_CFG_COH_KP        253:249
 `define BW_CFG_COH_KI        258:254
 `define BW_CFG_COH_SEED      290:259
-`define BW_CFG_COV_EST       291
-`define BW_CFG_COV_NULL      292
-`define BW_CFG_COV_MODE      293
-`define BW_CFG_COV_QUIET     294
-`define BW_CFG_COV_M         297:295
-`define BW_CFG_W             298
+`define BW_CFG_COH_GATE      306:291
+`define BW_CFG_COH_LOCKED_EN 307
+`define BW_CFG_COH_LOCKED_KP 312:308
+`define BW_CFG_COH_LOCKED_KI 317:313
+`define BW_CFG_COV_EST       318
+`define BW_CFG_COV_NULL      319
+`define BW_CFG_COV_MODE      320
+`define BW_CFG_COV_QUIET     321
+`define BW_CFG_COV_M         324:322
+`define BW_CFG_W             325
 
 // Coherent tracker modes
 `define BW_COH_MODE_OFF      2'd0
