@@ -256,8 +256,7 @@ Covariance estimation and adaptive nulling
 ------------------------------------------
 
 The plan of covariance estimation with adaptive nulling was reviewed in the
-same way before its design work. The tests named here are written with the
-feature and are not yet in the suite until the feature lands.
+same way before its design work.
 
 .. list-table::
    :header-rows: 1
@@ -279,7 +278,7 @@ feature and are not yet in the suite until the feature lands.
        and the set being solved, whether or not a period opens, and the
        solver stops reading the bank that was left in the next clock. The
        periods use quiescent weights until the next round is solved.
-     - ``test-top-cov-n1_swap_back``
+     - ``test-top-covar-n1-swap``
    * - N2
      - A set used by the second period start after its round's last
        training period p is out of reach. The bins of p leave bw_excise at
@@ -291,7 +290,7 @@ feature and are not yet in the suite until the feature lands.
        each codebook word once per round in the clocks that the loads leave
        free, and reports the set 7,000 clocks after the handover. The target
        is a set used from period p + 5 at N = 4,096.
-     - ``test-top-cov-n2_set_latency``
+     - ``test-top-covar-latency-4k`` (set used by p + 5), ``test-top-covar-solve-1k`` (solve time at m = 0)
    * - N3
      - MVDR keeps the response of the quiescent beam, so a beam whose main
        lobe holds the interferer passes it, and a path two codebook steps
@@ -300,7 +299,7 @@ feature and are not yet in the suite until the feature lands.
      - high
      - The targets apply to an interferer outside the strongest path's main
        lobe and to the floors of beams whose main lobe holds no interferer.
-     - ``test-top-cov-n3_main_lobe``
+     - ``test-top-covar-n3-mainlobe``
    * - N4
      - N = 1,024, four-step schedule, coherent averaging at K = 1 and an
        epoch drain. The PDAP drain and the coherent records, which both wait
@@ -311,7 +310,7 @@ feature and are not yet in the suite until the feature lands.
      - Covariance records rank second, after path records. A record enters
        a FIFO of two records whole at its block's completion, or is dropped
        whole and counted when the FIFO or the ring has no room.
-     - ``test-top-cov-n4_arbitration``
+     - ``test-top-covar-n4-drain-1k``
    * - N5
      - Guard-bin training. The guard bins are the complement of one
        contiguous Zadoff-Chu placement, so at N = 4,096 with 3,299 bins
@@ -324,4 +323,4 @@ feature and are not yet in the suite until the feature lands.
        which are kept out of the profile and counted as invalid. The
        self-cancellation of a strong off-grid path with every period
        training is measured and stated.
-     - ``test-top-cov-n5_quiet_training``
+     - ``test-top-covar-quiet-4k``

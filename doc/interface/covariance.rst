@@ -113,8 +113,9 @@ block.
 
 When the eighth block of a round completes, the round is handed to bw_null in
 the same clock, and all eight blocks are empty for the next period. Every
-block completion, and the handover, happens in clock E + 64, where E is the
+block completion, and the handover, happens in clock E + 384, where E is the
 period's end at bw_cov (``BW_COV_DONE_DELAY`` in the shared definitions).
+The covariance record's 35 beats follow on consecutive clocks from then.
 
 Normalization
 ~~~~~~~~~~~~~
@@ -200,16 +201,26 @@ estimate of subband s:
 
 .. code-block:: text
 
-   R_L = R + delta * I,   delta = (trace(R) / 16) * 2^-L
-   u   = R_L^-1 * w
+   C   = conj(R)
+   C_L = C + delta * I,   delta = (trace(C) / 16) * 2^-L
+   u   = C_L^-1 * w
    w'  = u * (w^H w) / (w^H u)
 
-so ``w'^H w = w^H w``, and where ``R_L`` is a multiple of the identity, ``w'``
-equals ``w``. Solver arithmetic gives every width and rounding of this
+The conjugate is needed because bw_beam sums ``w_e x_e`` without conjugating
+the weight, so the output power of a beam is ``w^H conj(R) w``. Then
+``w'^H w = w^H w``, and where ``C_L`` is a multiple of the identity, ``w'``
+equals ``w``. Nulling solver gives every width and rounding of this
 computation, bit for bit. A subband whose factorization meets a pivot that is
 zero or negative is written as a copy of its quiescent weights, with masked
 elements zero, and counted once in ``COV_FALLBACK``. A weight whose I or Q is
 limited to 16 bits is counted once in ``COV_SATURATED``.
+
+An adapted weight keeps the quiescent beam's gain in its own direction, but
+its elements can grow well past the quiescent ones. With a codebook at full
+scale, a weight that moves only slightly from its quiescent value can
+saturate. Keep the codebook 6 dB below full scale when you use nulling, and
+expect saturated weights mainly in directions whose main lobe holds an
+interferer.
 
 bw_null reads each codebook word of the host bank once per round, through
 bw_beam's load port in the clocks that the period loads leave free, and it

@@ -295,7 +295,8 @@ adaptive nulling).
      - last timestamp
      - Trigger timestamp of the last period.
 
-Body beat r (0 to 33) holds the pairs 4r to 4r+3 in the order n(i, j) of the
-covariance section. Pair 4r+q is in bits ``64q+63`` to ``64q`` as
-``{Im[31:0], Re[31:0]}`` of its scaled value v. Pairs of elements at or above
+Body beat r (0 to 33), which is beat 1 + r of the record, holds the pairs
+4r to 4r+3 in the order n(i, j) of the covariance section. Pair 4r+q is in
+bits ``64q+63`` to ``64q`` as ``{Im[31:0], Re[31:0]}``, the two's-complement
+scaled values v of the pair's imaginary and real parts. Pairs of elements at or above
 ``LANES``, and of masked lanes, are zero.

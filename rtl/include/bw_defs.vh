@@ -80,7 +80,7 @@
 `define BW_COV_EXP_W         5
 `define BW_COV_M_W           3
 `define BW_COV_LOAD_W        4
-`define BW_COV_DONE_DELAY    64
+`define BW_COV_DONE_DELAY    384
 `define BW_COV_RECORD_BEATS  35
 `define BW_COV_BYTES         1120
 `define BW_NULL_SOLVE_CLOCKS 7000
