@@ -7,7 +7,7 @@ NULL_TB := +incdir+dv/models dv/unit/null/tb_bw_null.sv dv/unit/null/bw_null_sti
 NULL_SIM = $(SIM_RUN) $(NULL_SOURCES) $(NULL_TB)
 
 NULL_CASES := pair well interferers ill masked zero saturate extremes identity random clocks ownership discard reset
-NULL_TESTS := test-null-solver-selftest $(foreach case,$(NULL_CASES),test-null-$(case)) \
+NULL_TESTS := test-null-solver-selftest test-null-reference-accuracy $(foreach case,$(NULL_CASES),test-null-$(case)) \
 	test-null-reduced-well test-null-reduced-masked
 
 UNIT_TESTS += test-null
@@ -20,6 +20,13 @@ test-null-solver-selftest:
 	$(call run_test,null_solver_selftest,sh -c "g++ -O2 -std=c++17 -Idv/models \
 		-o $(NULL_OUT)/solver_selftest dv/models/bw_solver_selftest.cpp dv/models/bw_solver.cpp \
 		&& $(NULL_OUT)/solver_selftest")
+
+# Solver reference on the testbench's rounds against float64, without the RTL
+test-null-reference-accuracy:
+	@mkdir -p $(NULL_OUT)
+	$(call run_test,null_reference_accuracy,sh -c "g++ -O2 -std=c++17 -Idv/models \
+		-o $(NULL_OUT)/reference_accuracy dv/unit/null/bw_null_accuracy.cpp dv/unit/null/bw_null_stimulus.cpp \
+		dv/models/bw_solver.cpp && $(NULL_OUT)/reference_accuracy")
 
 # Full build, one case each, from a random start state
 define null_case
