@@ -545,7 +545,8 @@ module tb_bw_null;
     set_discard = 1'b0;
     repeat (clocks) begin
       @(negedge clk);
-      if (null_cb_valid || est_rd_valid || set_wr_valid || set_done || event_fallback || event_saturated != 0) begin
+      if (null_cb_valid || est_rd_valid || set_wr_valid || set_done || event_fallback || event_saturated != 0 ||
+          status_solving) begin
         fail("output active in reset");
       end
     end
