@@ -91,6 +91,48 @@ eight rotated bins is proved only to 32 steps, which does not reach a
 block's second observation, so the addition to an old sum is checked in
 simulation by the same checker.
 
+Nulling solver
+~~~~~~~~~~~~~~
+
+bw_null has a testbench of its own, ``dv/unit/null``. It hands rounds of
+estimates to the unit, answers its estimate and codebook reads from
+behavioural memories, drops the codebook port's ready at random, and checks
+every set write bit for bit against a C++ reference of Nulling solver,
+``dv/models/bw_solver.cpp``. The reference is a stateless function of one
+round, so the top-level transaction model uses the same code. The rounds are
+exact covariance sums of a 16-element array with noise and interferers, and
+rank-deficient, all-zero, identity, indefinite and full-range estimates,
+with masked lanes, saturating weights, discards, busy set banks and a reset
+during a solve. Each round is also compared with float64 MVDR on ``conj(R)``,
+and ``test-null-reference-accuracy`` makes the same comparison for the
+reference alone.
+
+.. list-table:: Solver figures
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Measured
+     - Make target
+   * - Clocks from the handover to the last set write, codebook port taken
+       one clock in four
+     - under 7,000
+     - 10,140 and 10,224
+     - ``test-null-clocks``
+   * - Worst weight vector error against float64, 1 to 3 interferers 20 to
+       35 dB over the noise, L = 4 / 6 / 8 / 10
+     - none
+     - -72 / -64 / -55 / -44 dB
+     - ``test-null-reference-accuracy``
+   * - The same, rank-2 estimate without noise, L = 0 / 10 / 14 / 15
+     - none
+     - -88 / -37 / -13 / -3.5 dB
+     - ``test-null-reference-accuracy``
+   * - Weights more than 1 LSB from w, with R a multiple of the identity
+     - none
+     - 0 of 24,576 (none differ at all)
+     - ``test-null-identity``
+
 Running the tests
 -----------------
 
@@ -250,6 +292,15 @@ Known issues
 An epoch drain of all 64 directions pauses 9 periods at N = 1,024 and 4 at
 N = 2,048, because 8,256 beats can't cross a 256-bit port in two periods at
 those sizes. The two-period target is met at N = 4,096.
+
+bw_null writes the last weight of a round about 10,200 clocks after the
+handover, so ``test-null-clocks`` fails against the 7,000-clock target. It
+also writes a set bank in clocks in which that bank's ``set_bank_busy`` bit
+is high, which ``test-null-ownership`` reports. In both tests every weight and
+count matches the reference. The solver's accuracy falls with L, about 10 dB
+per two steps with strong interferers, because the normalized entries keep
+about 21 bits. The unit sets no accuracy limit, so the figures above are
+reported only.
 
 The model takes the class of a period whose first window bin falls near a
 drain's end from the paused bit of that period's own records, because the
