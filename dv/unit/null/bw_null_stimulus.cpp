@@ -253,7 +253,7 @@ void null_case(int seed, int kind, int loading, int lane_mask, int interferers, 
     case kIdentity:
       for (int subband = 0; subband < kSolverSubbands; ++subband) {
         const int32_t level = int32_t(1 + rng.below(INT32_MAX));
-        identity_estimate(current.round.estimates[subband], subband == 0 ? 1 : level, int(rng.below(40)));
+        identity_estimate(current.round.estimates[subband], subband == 0 ? 1 : level, int(rng.below(19)));
       }
       break;
     case kTiny:
