@@ -175,6 +175,7 @@ module tb_bw_null;
   bit trace;
 
   // Codebook port stalls: a stall pattern per scenario
+  int late_handover;
   int stall_percent;
   int stall_period;
   int busy_percent;
@@ -345,6 +346,11 @@ module tb_bw_null;
     if (event_saturated !== 0) saturated_seen += event_saturated;
     if (event_saturated !== 0 && !set_wr_valid) fail("event_saturated without a write");
 
+    // Solving from the clock after the handover up to set_done
+    if (round_open && !round_abandoned && !done_seen && !set_done && cycle > handover_cycle && !status_solving) begin
+      fail("status_solving low during a solve");
+    end
+
     // Completion
     if (set_done) begin
       if (!round_open || round_abandoned || done_seen) begin
@@ -500,6 +506,21 @@ module tb_bw_null;
              host_bank);
     load_round(case_seed, kind, loading, mask, interferers, snapshots, extra_shift, half, host_bank);
     hand_over(loading, mask, half, host_bank);
+
+    // A second handover during the solve, from the other half, must be ignored
+    if (late_handover > 0) begin
+      fork
+        begin
+          repeat (late_handover) @(negedge clk);
+          $display("tb_bw_null: second handover at cycle %0d, during the solve", cycle);
+          round_valid = 1'b1;
+          round_half = !half[0];
+          round_mask = 0;
+          @(negedge clk);
+          round_valid = 1'b0;
+        end
+      join_none
+    end
     finish_round(name);
   endtask
 
@@ -566,7 +587,9 @@ module tb_bw_null;
       end
       "interferers": begin
         run_round("one interferer", seed, KIND_WELL, 8, 0, 1, 512, 0);
-        run_round("two interferers", seed + 1, KIND_WELL, 8, 0, 2, 512, 0);
+        late_handover = 2500;
+        run_round("two interferers, second handover ignored", seed + 1, KIND_WELL, 8, 0, 2, 512, 0);
+        late_handover = 0;
       end
       "ill": begin
         run_round("ill L=15", seed, KIND_ILL, 15, 0, 2, 8, 0);
@@ -686,6 +709,7 @@ module tb_bw_null;
     solve_best = 1 << 30;
     solve_over_target = 0;
     check_solve_target = 1'b0;
+    late_handover = 0;
     stall_percent = 25;
     stall_period = 0;
     busy_percent = 0;
