@@ -7,7 +7,9 @@ NULL_TB := +incdir+dv/models dv/unit/null/tb_bw_null.sv dv/unit/null/bw_null_sti
 NULL_SIM = $(SIM_RUN) $(NULL_SOURCES) $(NULL_TB)
 
 NULL_CASES := pair well interferers ill masked zero saturate extremes identity random clocks ownership discard reset
+NULL_SEEDS := 7 11
 NULL_TESTS := test-null-solver-selftest test-null-reference-accuracy $(foreach case,$(NULL_CASES),test-null-$(case)) \
+	$(foreach seed,$(NULL_SEEDS),test-null-well-$(seed) test-null-random-$(seed)) \
 	test-null-reduced-well test-null-reduced-masked
 
 UNIT_TESTS += test-null
@@ -35,6 +37,18 @@ test-null-$(1):
 		$$(call SIM_RANDOM_INIT,bw_null,3))
 endef
 $(foreach case,$(NULL_CASES),$(eval $(call null_case,$(case))))
+
+# More seeds of the well-conditioned and random rounds
+define null_seed
+test-null-well-$(1):
+	$$(call run_test,null_well_$(1),$$(NULL_SIM) -G LANES=16 --seed $(1) +test=well +seed=$(1) \
+		$$(call SIM_RANDOM_INIT,bw_null,$(1)))
+
+test-null-random-$(1):
+	$$(call run_test,null_random_$(1),$$(NULL_SIM) -G LANES=16 --seed $(1) +test=random +seed=$(1) \
+		$$(call SIM_RANDOM_INIT,bw_null,$(1)))
+endef
+$(foreach seed,$(NULL_SEEDS),$(eval $(call null_seed,$(seed))))
 
 # Reduced build of four elements
 test-null-reduced-well:
