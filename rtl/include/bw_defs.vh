@@ -56,12 +56,16 @@
 `define BW_CFG_COH_KP        253:249
 `define BW_CFG_COH_KI        258:254
 `define BW_CFG_COH_SEED      290:259
-`define BW_CFG_COV_EST       291
-`define BW_CFG_COV_NULL      292
-`define BW_CFG_COV_MODE      293
-`define BW_CFG_COV_QUIET     294
-`define BW_CFG_COV_M         297:295
-`define BW_CFG_W             298
+`define BW_CFG_COH_GATE      306:291
+`define BW_CFG_COH_LOCKED_EN 307
+`define BW_CFG_COH_LOCKED_KP 312:308
+`define BW_CFG_COH_LOCKED_KI 317:313
+`define BW_CFG_COV_EST       318
+`define BW_CFG_COV_NULL      319
+`define BW_CFG_COV_MODE      320
+`define BW_CFG_COV_QUIET     321
+`define BW_CFG_COV_M         324:322
+`define BW_CFG_W             325
 
 // Coherent tracker modes
 `define BW_COH_MODE_OFF      2'd0
@@ -76,7 +80,7 @@
 `define BW_COV_EXP_W         5
 `define BW_COV_M_W           3
 `define BW_COV_LOAD_W        4
-`define BW_COV_DONE_DELAY    64
+`define BW_COV_DONE_DELAY    384
 `define BW_COV_RECORD_BEATS  35
 `define BW_COV_BYTES         1120
 `define BW_NULL_SOLVE_CLOCKS 7000
