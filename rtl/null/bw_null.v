@@ -56,6 +56,7 @@ module bw_null #(
 
   wire [15:0] element_active;
   wire [3:0] load_shift;
+  wire set_done_pulse;
   wire round_clear;
   wire trace_valid;
   wire exponent_valid;
@@ -172,7 +173,6 @@ module bw_null #(
   wire [`BW_SUBBANDS-1:0] engine_saturated;
   wire [`BW_SUBBANDS*`BW_CPLX_W-1:0] engine_weight;
   wire [`BW_SUBBANDS-1:0] engine_fallback;
-  wire set_done_pulse;
 
   // One engine per subband, all on the same schedule
   genvar subband;

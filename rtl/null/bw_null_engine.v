@@ -183,6 +183,8 @@ module bw_null_engine #(
   wire [VALUE_W-1:0] lane_scaled_re [0:MACS-1];
   wire [VALUE_W-1:0] lane_scaled_im [0:MACS-1];
   wire start_rsqrt = sum_event && (sum_kind == `BW_NULL_PIVOT);
+  wire [45:0] form_p;
+  wire [35:0] form_q;
   reg [3:0] pivot_column_reg;
   reg pivot_recip_reg;
   reg [MAC_W-1:0] pivot_mac_reg;
@@ -446,8 +448,6 @@ module bw_null_engine #(
   endgenerate
 
   // Forms and output scale of the directions on the lanes
-  wire [45:0] form_p;
-  wire [35:0] form_q;
   wire [31:0] back_weight = element_active[back_element] ?
       quiescent_reg[{back_bank, back_mac, back_element}] : 32'd0;
   wire [2*VALUE_W-1:0] back_solution = back_bank ? solution_odd_reg[{back_mac, back_element}] :

@@ -1,0 +1,160 @@
+// Nulling solver checker
+
+module bw_null_checker #(
+    parameter LANES = 16
+) (
+    input logic             clk,
+    input logic             rst,
+    input logic             cfg_null,
+    input logic             round_valid,
+    input logic             est_rd_valid,
+    input logic             null_cb_valid,
+    input logic             null_cb_ready,
+    input logic             null_cb_bank,
+    input logic [      9:0] null_cb_addr,
+    input logic             set_wr_valid,
+    input logic             set_wr_bank,
+    input logic [      9:0] set_wr_addr,
+    input logic [      3:0] event_saturated,
+    input logic [      1:0] set_bank_busy,
+    input logic             set_applied_valid,
+    input logic             set_applied_bank,
+    input logic             set_waiting,
+    input logic             set_discard,
+    input logic             set_done,
+    input logic             set_done_bank,
+    input logic             status_solving,
+    input logic             write_push,
+    input logic             write_ready
+);
+
+  localparam int SOLVE_CLOCKS = 7000;
+
+  // Clocks since the handover of the round being solved
+  int unsigned clocks;
+  logic [9:0] last_addr;
+  logic wrote;
+
+  always_ff @(posedge clk) begin
+    if (rst || (round_valid && cfg_null && !status_solving && !set_waiting)) begin
+      clocks <= 1;
+      wrote  <= 1'b0;
+    end else begin
+      clocks <= clocks + 1;
+      if (set_wr_valid) begin
+        last_addr <= set_wr_addr;
+        wrote     <= 1'b1;
+      end
+    end
+  end
+
+  // Nothing leaves the unit in the clock after a reset clock
+  quiet_after_reset :
+  assert property (@(posedge clk) $past(rst) |->
+      !est_rd_valid && !null_cb_valid && !set_wr_valid && !set_done && !status_solving);
+
+  // A codebook read is held until it is taken, and none is made in a discard clock
+  codebook_read_held :
+  assert property (@(posedge clk) disable iff (rst)
+      null_cb_valid && !null_cb_ready |=> set_discard ||
+      (null_cb_valid && $stable(null_cb_addr) && $stable(null_cb_bank)));
+
+  no_codebook_read_on_discard :
+  assert property (@(posedge clk) disable iff (rst) set_discard |-> !null_cb_valid);
+
+  // Reads and writes belong to a solve
+  reads_while_solving :
+  assert property (@(posedge clk) disable iff (rst)
+      est_rd_valid || null_cb_valid |-> status_solving);
+
+  writes_while_solving :
+  assert property (@(posedge clk) disable iff (rst) set_wr_valid |-> status_solving);
+
+  // A solve starts only from an accepted handover
+  solve_starts_on_handover :
+  assert property (@(posedge clk) disable iff (rst)
+      !status_solving ##1 status_solving |->
+      $past(round_valid && cfg_null && !set_waiting && !set_discard));
+
+  solve_ends_on_done_or_discard :
+  assert property (@(posedge clk) disable iff (rst)
+      status_solving ##1 !status_solving |-> set_done || $past(set_discard));
+
+  // The set is reported no earlier than the fixed solve time, after its writes
+  done_after_solve_time :
+  assert property (@(posedge clk) disable iff (rst) set_done |-> clocks >= SOLVE_CLOCKS);
+
+  done_after_last_write :
+  assert property (@(posedge clk) disable iff (rst)
+      set_done |-> wrote && last_addr[9:4] == 6'd63 && !set_wr_valid);
+
+  // Set bank ownership
+  write_bank_not_busy :
+  assert property (@(posedge clk) disable iff (rst)
+      set_wr_valid |-> !set_bank_busy[set_wr_bank]);
+
+  write_bank_not_applied :
+  assert property (@(posedge clk) disable iff (rst)
+      set_wr_valid && set_applied_valid |-> set_wr_bank != set_applied_bank);
+
+  write_bank_stable :
+  assert property (@(posedge clk) disable iff (rst)
+      set_wr_valid ##1 set_wr_valid |-> $stable(set_wr_bank));
+
+  done_names_written_bank :
+  assert property (@(posedge clk) disable iff (rst)
+      set_done |-> set_done_bank == set_wr_bank);
+
+  // Counts go with the writes, and the write queue never overflows
+  saturation_with_write :
+  assert property (@(posedge clk) disable iff (rst) !set_wr_valid |-> event_saturated == 4'd0);
+
+  saturation_at_most_eight :
+  assert property (@(posedge clk) disable iff (rst) event_saturated <= 4'd8);
+
+  write_queue_room :
+  assert property (@(posedge clk) disable iff (rst) write_push |-> write_ready);
+
+  // Coverage
+  write_held_by_busy :
+  cover property (@(posedge clk) disable iff (rst)
+      status_solving && set_bank_busy[set_wr_bank] ##1 set_wr_valid);
+
+  codebook_read_waits :
+  cover property (@(posedge clk) disable iff (rst) null_cb_valid && !null_cb_ready);
+
+  discard_in_solve :
+  cover property (@(posedge clk) disable iff (rst) status_solving && set_discard);
+
+  set_reported :
+  cover property (@(posedge clk) disable iff (rst) set_done);
+
+endmodule
+
+bind bw_null bw_null_checker #(
+    .LANES(LANES)
+) u_null_checker (
+    .clk              (clk),
+    .rst              (rst),
+    .cfg_null         (cfg_null),
+    .round_valid      (round_valid),
+    .est_rd_valid     (est_rd_valid),
+    .null_cb_valid    (null_cb_valid),
+    .null_cb_ready    (null_cb_ready),
+    .null_cb_bank     (null_cb_bank),
+    .null_cb_addr     (null_cb_addr),
+    .set_wr_valid     (set_wr_valid),
+    .set_wr_bank      (set_wr_bank),
+    .set_wr_addr      (set_wr_addr),
+    .event_saturated  (event_saturated),
+    .set_bank_busy    (set_bank_busy),
+    .set_applied_valid(set_applied_valid),
+    .set_applied_bank (set_applied_bank),
+    .set_waiting      (set_waiting),
+    .set_discard      (set_discard),
+    .set_done         (set_done),
+    .set_done_bank    (set_done_bank),
+    .status_solving   (status_solving),
+    .write_push       (write_push),
+    .write_ready      (write_ready)
+);

@@ -1,0 +1,1 @@
+rtl/null/bw_null_checker.sv
