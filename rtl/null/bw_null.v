@@ -7,48 +7,48 @@ module bw_null #(
     parameter LANES = 16,
     parameter MACS  = 4
 ) (
-    input  wire                                clk,
-    input  wire                                rst,
-    input  wire                                cfg_null,
-    input  wire [                         3:0] cfg_load,
-    input  wire                                cfg_bank,
+    input  wire                               clk,
+    input  wire                               rst,
+    input  wire                               cfg_null,
+    input  wire [                        3:0] cfg_load,
+    input  wire                               cfg_bank,
     // Round handover from bw_cov
-    input  wire                                round_valid,
-    input  wire                                round_half,
-    input  wire [                   LANES-1:0] round_mask,
-    input  wire [          `BW_SUBBANDS*5-1:0] round_exponent,
+    input  wire                               round_valid,
+    input  wire                               round_half,
+    input  wire [                  LANES-1:0] round_mask,
+    input  wire [         `BW_SUBBANDS*5-1:0] round_exponent,
     // Estimate reads
-    output wire                                est_rd_valid,
-    output wire                                est_rd_half,
-    output wire [                         7:0] est_rd_pair,
-    input  wire [         `BW_SUBBANDS*64-1:0] est_rd_data,
+    output wire                               est_rd_valid,
+    output wire                               est_rd_half,
+    output wire [                        7:0] est_rd_pair,
+    input  wire [        `BW_SUBBANDS*64-1:0] est_rd_data,
     // Codebook reads through bw_beam
-    output wire                                null_cb_valid,
-    input  wire                                null_cb_ready,
-    output wire                                null_cb_bank,
-    output wire [                         9:0] null_cb_addr,
-    input  wire                                null_cb_rvalid,
+    output wire                               null_cb_valid,
+    input  wire                               null_cb_ready,
+    output wire                               null_cb_bank,
+    output wire [                        9:0] null_cb_addr,
+    input  wire                               null_cb_rvalid,
     input  wire [`BW_SUBBANDS*`BW_CPLX_W-1:0] null_cb_rdata,
     // Set writes into bw_beam
-    output wire                                set_wr_valid,
-    output wire                                set_wr_bank,
-    output wire [            `BW_SUBBANDS-1:0] set_wr_enable,
-    output wire [                         9:0] set_wr_addr,
+    output wire                               set_wr_valid,
+    output wire                               set_wr_bank,
+    output wire [           `BW_SUBBANDS-1:0] set_wr_enable,
+    output wire [                        9:0] set_wr_addr,
     output wire [`BW_SUBBANDS*`BW_CPLX_W-1:0] set_wr_data,
-    input  wire [                         1:0] set_bank_busy,
+    input  wire [                        1:0] set_bank_busy,
     // Set ownership from bw_framer
-    input  wire                                set_applied_valid,
-    input  wire                                set_applied_bank,
-    input  wire                                set_waiting,
-    input  wire                                set_discard,
-    output wire                                set_done,
-    output wire                                set_done_bank,
-    output wire                                set_done_host_bank,
-    output wire [                   LANES-1:0] set_done_mask,
+    input  wire                               set_applied_valid,
+    input  wire                               set_applied_bank,
+    input  wire                               set_waiting,
+    input  wire                               set_discard,
+    output wire                               set_done,
+    output wire                               set_done_bank,
+    output wire                               set_done_host_bank,
+    output wire [                  LANES-1:0] set_done_mask,
     // Counters and status
-    output wire                                event_fallback,
-    output wire [                         3:0] event_saturated,
-    output wire                                status_solving
+    output wire                               event_fallback,
+    output wire [                        3:0] event_saturated,
+    output wire                               status_solving
 );
 
   localparam MAC_W = $clog2(MACS);
@@ -120,7 +120,7 @@ module bw_null #(
       .write_addr        (write_addr),
       .write_pop         (write_pop),
       .set_wr_bank       (set_wr_bank),
-      .set_bank_busy     (set_bank_busy),
+      .first_bank_busy   (set_bank_busy[0]),
       .set_applied_valid (set_applied_valid),
       .set_applied_bank  (set_applied_bank),
       .set_waiting       (set_waiting),
@@ -244,6 +244,7 @@ module bw_null #(
   // Hold the weights while the set bank is busy
   localparam WRITE_W = 10 + 4 + `BW_SUBBANDS * `BW_CPLX_W;
   wire write_ready;
+  wire [3:0] write_count;
   wire write_waiting;
   wire [WRITE_W-1:0] write_head;
   wire write_allowed = !set_bank_busy[set_wr_bank];
@@ -260,7 +261,7 @@ module bw_null #(
       .m_valid(write_waiting),
       .m_ready(write_allowed),
       .m_data (write_head),
-      .count  ()
+      .count  (write_count)
   );
 
   assign write_pop = write_waiting && write_allowed;

@@ -1,38 +1,38 @@
 // Nulling solver checker
 
-module bw_null_checker #(
-    parameter LANES = 16
-) (
-    input logic             clk,
-    input logic             rst,
-    input logic             cfg_null,
-    input logic             round_valid,
-    input logic             est_rd_valid,
-    input logic             null_cb_valid,
-    input logic             null_cb_ready,
-    input logic             null_cb_bank,
-    input logic [      9:0] null_cb_addr,
-    input logic             set_wr_valid,
-    input logic             set_wr_bank,
-    input logic [      9:0] set_wr_addr,
-    input logic [      3:0] event_saturated,
-    input logic [      1:0] set_bank_busy,
-    input logic             set_applied_valid,
-    input logic             set_applied_bank,
-    input logic             set_waiting,
-    input logic             set_discard,
-    input logic             set_done,
-    input logic             set_done_bank,
-    input logic             status_solving,
-    input logic             write_push,
-    input logic             write_ready
+module bw_null_checker (
+    input logic       clk,
+    input logic       rst,
+    input logic       cfg_null,
+    input logic       round_valid,
+    input logic       est_rd_valid,
+    input logic       null_cb_valid,
+    input logic       null_cb_ready,
+    input logic       null_cb_rvalid,
+    input logic       null_cb_bank,
+    input logic [9:0] null_cb_addr,
+    input logic       set_wr_valid,
+    input logic       set_wr_bank,
+    input logic [5:0] set_wr_direction,
+    input logic [3:0] event_saturated,
+    input logic [1:0] set_bank_busy,
+    input logic       set_applied_valid,
+    input logic       set_applied_bank,
+    input logic       set_waiting,
+    input logic       set_discard,
+    input logic       set_done,
+    input logic       set_done_bank,
+    input logic       status_solving,
+    input logic       write_push,
+    input logic       write_ready,
+    input logic [3:0] write_count
 );
 
-  localparam int SOLVE_CLOCKS = 7000;
+  localparam int unsigned SOLVE_CLOCKS = 7000;
 
   // Clocks since the handover of the round being solved
   int unsigned clocks;
-  logic [9:0] last_addr;
+  logic [5:0] last_direction;
   logic wrote;
 
   always_ff @(posedge clk) begin
@@ -42,22 +42,39 @@ module bw_null_checker #(
     end else begin
       clocks <= clocks + 1;
       if (set_wr_valid) begin
-        last_addr <= set_wr_addr;
-        wrote     <= 1'b1;
+        last_direction <= set_wr_direction;
+        wrote          <= 1'b1;
       end
     end
   end
 
   // Nothing leaves the unit in the clock after a reset clock
   quiet_after_reset :
-  assert property (@(posedge clk) $past(rst) |->
-      !est_rd_valid && !null_cb_valid && !set_wr_valid && !set_done && !status_solving);
+  assert property (@(posedge clk) $past(
+      rst
+  ) |-> !est_rd_valid && !null_cb_valid && !set_wr_valid && !set_done && !status_solving);
 
   // A codebook read is held until it is taken, and none is made in a discard clock
   codebook_read_held :
   assert property (@(posedge clk) disable iff (rst)
       null_cb_valid && !null_cb_ready |=> set_discard ||
-      (null_cb_valid && $stable(null_cb_addr) && $stable(null_cb_bank)));
+      (null_cb_valid && $stable(
+      null_cb_addr
+  ) && $stable(
+      null_cb_bank
+  )));
+
+  // Reads accepted in or just before a reset get no data
+  codebook_data_after_accept :
+  assert property (@(posedge clk) disable iff (rst) null_cb_rvalid == ($past(
+      null_cb_valid && null_cb_ready, 3
+  ) && !$past(
+      rst, 1
+  ) && !$past(
+      rst, 2
+  ) && !$past(
+      rst, 3
+  )));
 
   no_codebook_read_on_discard :
   assert property (@(posedge clk) disable iff (rst) set_discard |-> !null_cb_valid);
@@ -72,38 +89,42 @@ module bw_null_checker #(
 
   // A solve starts only from an accepted handover
   solve_starts_on_handover :
-  assert property (@(posedge clk) disable iff (rst)
-      !status_solving ##1 status_solving |->
-      $past(round_valid && cfg_null && !set_waiting && !set_discard));
+  assert property (@(posedge clk) disable iff (rst) !status_solving ##1 status_solving |-> $past(
+      round_valid && cfg_null && !set_waiting && !set_discard
+  ));
 
   solve_ends_on_done_or_discard :
   assert property (@(posedge clk) disable iff (rst)
-      status_solving ##1 !status_solving |-> set_done || $past(set_discard));
+      status_solving ##1 !status_solving |-> set_done || $past(
+      set_discard
+  ));
 
   // The set is reported no earlier than the fixed solve time, after its writes
   done_after_solve_time :
   assert property (@(posedge clk) disable iff (rst) set_done |-> clocks >= SOLVE_CLOCKS);
 
+  done_with_queue_empty :
+  assert property (@(posedge clk) disable iff (rst) set_done |-> write_count == 4'd0);
+
   done_after_last_write :
   assert property (@(posedge clk) disable iff (rst)
-      set_done |-> wrote && last_addr[9:4] == 6'd63 && !set_wr_valid);
+      set_done |-> wrote && last_direction == 6'd63 && !set_wr_valid);
 
   // Set bank ownership
   write_bank_not_busy :
-  assert property (@(posedge clk) disable iff (rst)
-      set_wr_valid |-> !set_bank_busy[set_wr_bank]);
+  assert property (@(posedge clk) disable iff (rst) set_wr_valid |-> !set_bank_busy[set_wr_bank]);
 
   write_bank_not_applied :
   assert property (@(posedge clk) disable iff (rst)
       set_wr_valid && set_applied_valid |-> set_wr_bank != set_applied_bank);
 
   write_bank_stable :
-  assert property (@(posedge clk) disable iff (rst)
-      set_wr_valid ##1 set_wr_valid |-> $stable(set_wr_bank));
+  assert property (@(posedge clk) disable iff (rst) set_wr_valid ##1 set_wr_valid |-> $stable(
+      set_wr_bank
+  ));
 
   done_names_written_bank :
-  assert property (@(posedge clk) disable iff (rst)
-      set_done |-> set_done_bank == set_wr_bank);
+  assert property (@(posedge clk) disable iff (rst) set_done |-> set_done_bank == set_wr_bank);
 
   // Counts go with the writes, and the write queue never overflows
   saturation_with_write :
@@ -114,6 +135,9 @@ module bw_null_checker #(
 
   write_queue_room :
   assert property (@(posedge clk) disable iff (rst) write_push |-> write_ready);
+
+  write_queue_bound :
+  assert property (@(posedge clk) disable iff (rst) write_count <= 4'd8);
 
   // Coverage
   write_held_by_busy :
@@ -131,9 +155,7 @@ module bw_null_checker #(
 
 endmodule
 
-bind bw_null bw_null_checker #(
-    .LANES(LANES)
-) u_null_checker (
+bind bw_null bw_null_checker u_null_checker (
     .clk              (clk),
     .rst              (rst),
     .cfg_null         (cfg_null),
@@ -141,11 +163,12 @@ bind bw_null bw_null_checker #(
     .est_rd_valid     (est_rd_valid),
     .null_cb_valid    (null_cb_valid),
     .null_cb_ready    (null_cb_ready),
+    .null_cb_rvalid   (null_cb_rvalid),
     .null_cb_bank     (null_cb_bank),
     .null_cb_addr     (null_cb_addr),
     .set_wr_valid     (set_wr_valid),
     .set_wr_bank      (set_wr_bank),
-    .set_wr_addr      (set_wr_addr),
+    .set_wr_direction (set_wr_addr[9:4]),
     .event_saturated  (event_saturated),
     .set_bank_busy    (set_bank_busy),
     .set_applied_valid(set_applied_valid),
@@ -156,5 +179,6 @@ bind bw_null bw_null_checker #(
     .set_done_bank    (set_done_bank),
     .status_solving   (status_solving),
     .write_push       (write_push),
-    .write_ready      (write_ready)
+    .write_ready      (write_ready),
+    .write_count      (write_count)
 );

@@ -29,7 +29,7 @@ module bw_null_control #(
     output wire [                9:0] write_addr,
     input  wire                       write_pop,
     output wire                       set_wr_bank,
-    input  wire [                1:0] set_bank_busy,
+    input  wire                       first_bank_busy,
     input  wire                       set_applied_valid,
     input  wire                       set_applied_bank,
     input  wire                       set_waiting,
@@ -86,6 +86,7 @@ module bw_null_control #(
   localparam GROUP_W = $clog2(GROUPS);
   localparam [MAC_W-1:0] LAST_MAC = MAC_W'(MACS - 1);
   localparam [3:0] LAST_ELEMENT = 4'(LANES - 1);
+  localparam [4:0] MAC_STEP = 5'(MACS);
   localparam [GROUP_W:0] ALL_GROUPS = (GROUP_W + 1)'(GROUPS);
 
   // Clocks from an operation to its sum, its scaled result and its weight
@@ -162,9 +163,11 @@ module bw_null_control #(
 
   wire idle = phase_reg == PHASE_IDLE;
   wire accept = round_valid && cfg_null && idle && !set_waiting;
-  wire [15:0] built = (16'd1 << LANES) - 16'd1;
+  localparam [16:0] BUILT = (17'd1 << LANES) - 17'd1;
+  wire [15:0] built = BUILT[15:0];
   wire [15:0] mask_wide = {{(16 - LANES) {1'b0}}, round_mask};
-  wire [GROUP_W+1:0] bank_limit = {1'b0, finished_reg} + 2'd2;
+  localparam [GROUP_W+1:0] BANKS_AHEAD = 2;
+  wire [GROUP_W+1:0] bank_limit = {1'b0, finished_reg} + BANKS_AHEAD;
   wire group_ready = (group_reg < fetched_reg) && ({1'b0, group_reg} < bank_limit);
   wire drained = (finished_reg == ALL_GROUPS) &&
       ((outstanding_reg == 4'd0) || (outstanding_reg == 4'd1 && write_pop));
@@ -282,8 +285,8 @@ module bw_null_control #(
         col_next    = col_reg + 4'd1;
         if (issue_last) begin
           col_next  = 4'd0;
-          base_next = base_reg + MACS;
-          if (base_reg + MACS > 5'd15) begin
+          base_next = base_reg + MAC_STEP;
+          if (base_reg + MAC_STEP > 5'd15) begin
             phase_next = PHASE_WAIT;
             wait_next  = WAIT_COLUMN;
             after_next = PHASE_PIVOT;
@@ -408,7 +411,7 @@ module bw_null_control #(
     end else if (accept) begin
       half_reg      <= round_half;
       host_bank_reg <= cfg_bank;
-      set_bank_reg  <= set_applied_valid ? !set_applied_bank : set_bank_busy[0];
+      set_bank_reg  <= set_applied_valid ? !set_applied_bank : first_bank_busy;
       load_reg      <= cfg_load;
       mask_reg      <= round_mask;
       active_reg    <= built & ~mask_wide;
@@ -576,6 +579,7 @@ module bw_null_control #(
   reg loaded_late_reg;
   integer stage;
 
+  wire [EST_LINE_W-1:0] est_data_line = est_line_reg[READ_DELAY-1];
   wire est_last_trace = est_trace && (row_reg == 4'd15);
   wire est_last_entry = !est_trace && (entry_reg == 8'd135);
 
@@ -588,7 +592,7 @@ module bw_null_control #(
         word_line_reg[stage] <= {WORD_LINE_W{1'b0}};
       end
       exponent_reg <= 1'b0;
-      loaded_reg   <= 1'b0;
+      loaded_reg <= 1'b0;
       loaded_late_reg <= 1'b0;
     end else begin
       est_line_reg[0] <= {
@@ -603,13 +607,12 @@ module bw_null_control #(
       for (stage = 1; stage < WORD_DELAY; stage = stage + 1) begin
         word_line_reg[stage] <= word_line_reg[stage-1];
       end
-      exponent_reg <= est_line_reg[READ_DELAY-1][11] && est_line_reg[READ_DELAY-1][9];
-      loaded_reg   <= est_line_reg[READ_DELAY-1][11] && est_line_reg[READ_DELAY-1][8];
+      exponent_reg <= est_data_line[11] && est_data_line[9];
+      loaded_reg <= est_data_line[11] && est_data_line[8];
       loaded_late_reg <= loaded_reg;
     end
   end
 
-  wire [EST_LINE_W-1:0] est_data_line = est_line_reg[READ_DELAY-1];
   wire [WORD_LINE_W-1:0] word_data_line = word_line_reg[WORD_DELAY-1];
 
   // Delay the operations to their sums, scaled results and weights
@@ -657,16 +660,16 @@ module bw_null_control #(
   wire [SCALED_LINE_W-1:0] scaled_out = scaled_line_reg[SCALED_DELAY-1];
   wire [WRITE_LINE_W-1:0] write_out = write_line_reg[WRITE_DELAY-1];
 
-  assign status_solving = !idle;
-  assign load_shift     = load_reg;
+  assign status_solving     = !idle;
+  assign load_shift         = load_reg;
 
-  assign est_rd_valid = est_issue;
-  assign est_rd_half  = half_reg;
-  assign est_rd_pair  = est_trace ? diagonal_entry(row_reg) : entry_reg;
+  assign est_rd_valid       = est_issue;
+  assign est_rd_half        = half_reg;
+  assign est_rd_pair        = est_trace ? diagonal_entry(row_reg) : entry_reg;
 
-  assign null_cb_valid = fetch_active_reg && fetch_here && !set_discard;
-  assign null_cb_bank  = host_bank_reg;
-  assign null_cb_addr  = {fetch_group_reg[GROUP_W-1:0], fetch_mac_reg, fetch_col_reg};
+  assign null_cb_valid      = fetch_active_reg && fetch_here && !set_discard;
+  assign null_cb_bank       = host_bank_reg;
+  assign null_cb_addr       = {fetch_group_reg[GROUP_W-1:0], fetch_mac_reg, fetch_col_reg};
 
   assign write_push         = write_out[WRITE_LINE_W-1];
   assign write_addr         = write_out[9:0];
@@ -676,48 +679,48 @@ module bw_null_control #(
   assign set_done_host_bank = host_bank_reg;
   assign set_done_mask      = mask_reg;
 
-  assign element_active = active_reg;
-  assign round_clear    = accept;
-  assign trace_valid    = est_data_line[11] && est_data_line[10];
-  assign exponent_valid = exponent_reg;
-  assign entry_valid    = est_data_line[11] && !est_data_line[10];
-  assign load_valid     = loaded_late_reg;
-  assign entry_row      = est_data_line[7:4];
-  assign entry_col      = est_data_line[3:0];
+  assign element_active     = active_reg;
+  assign round_clear        = accept;
+  assign trace_valid        = est_data_line[11] && est_data_line[10];
+  assign exponent_valid     = exponent_reg;
+  assign entry_valid        = est_data_line[11] && !est_data_line[10];
+  assign load_valid         = loaded_late_reg;
+  assign entry_row          = est_data_line[7:4];
+  assign entry_col          = est_data_line[3:0];
 
-  assign word_valid   = word_data_line[WORD_LINE_W-1];
-  assign word_bank    = word_data_line[WORD_LINE_W-2];
-  assign word_mac     = word_data_line[4+:MAC_W];
-  assign word_element = word_data_line[3:0];
+  assign word_valid         = word_data_line[WORD_LINE_W-1];
+  assign word_bank          = word_data_line[WORD_LINE_W-2];
+  assign word_mac           = word_data_line[4+:MAC_W];
+  assign word_element       = word_data_line[3:0];
 
-  assign op_valid = issue && !set_discard;
-  assign op_first = issue_first;
-  assign op_last  = issue_last;
-  assign op_zero  = issue_zero;
-  assign op_kind  = issue_kind;
-  assign op_row   = row_reg;
-  assign op_col   = col_reg;
-  assign op_base  = base_reg[3:0];
-  assign op_bank  = group_reg[0];
+  assign op_valid           = issue && !set_discard;
+  assign op_first           = issue_first;
+  assign op_last            = issue_last;
+  assign op_zero            = issue_zero;
+  assign op_kind            = issue_kind;
+  assign op_row             = row_reg;
+  assign op_col             = col_reg;
+  assign op_base            = base_reg[3:0];
+  assign op_bank            = group_reg[0];
 
-  assign sum_event = sum_out[SUM_LINE_W-1];
-  assign sum_kind  = sum_out[SUM_LINE_W-2-:KIND_W];
-  assign sum_row   = sum_out[3:0];
+  assign sum_event          = sum_out[SUM_LINE_W-1];
+  assign sum_kind           = sum_out[SUM_LINE_W-2-:KIND_W];
+  assign sum_row            = sum_out[3:0];
 
-  assign scaled_event = scaled_out[SCALED_LINE_W-1];
-  assign scaled_bank  = scaled_out[SCALED_LINE_W-2];
-  assign scaled_kind  = scaled_out[SCALED_LINE_W-3-:KIND_W];
-  assign scaled_row   = scaled_out[7:4];
-  assign scaled_base  = scaled_out[3:0];
+  assign scaled_event       = scaled_out[SCALED_LINE_W-1];
+  assign scaled_bank        = scaled_out[SCALED_LINE_W-2];
+  assign scaled_kind        = scaled_out[SCALED_LINE_W-3-:KIND_W];
+  assign scaled_row         = scaled_out[7:4];
+  assign scaled_base        = scaled_out[3:0];
 
-  assign back_valid   = (back_form || back_write) && !set_discard;
-  assign back_first   = back_col_reg == 4'd0;
-  assign back_output  = back_reg == BACK_OUTPUT;
-  assign back_bank    = back_bank_value;
-  assign back_mac     = back_mac_reg;
-  assign back_element = back_col_reg;
+  assign back_valid         = (back_form || back_write) && !set_discard;
+  assign back_first         = back_col_reg == 4'd0;
+  assign back_output        = back_reg == BACK_OUTPUT;
+  assign back_bank          = back_bank_value;
+  assign back_mac           = back_mac_reg;
+  assign back_element       = back_col_reg;
 
-  assign recip_start = back_recip && !set_discard;
-  assign recip_mac   = back_mac_reg;
+  assign recip_start        = back_recip && !set_discard;
+  assign recip_mac          = back_mac_reg;
 
 endmodule

@@ -5,56 +5,56 @@
 module bw_null_engine #(
     parameter MACS = 4
 ) (
-    input  wire                     clk,
-    input  wire                     rst,
-    input  wire [              3:0] cfg_loading,
-    input  wire [             15:0] element_active,
+    input  wire                       clk,
+    input  wire                       rst,
+    input  wire [                3:0] cfg_loading,
+    input  wire [               15:0] element_active,
     // Estimate
-    input  wire                     round_clear,
-    input  wire                     trace_valid,
-    input  wire                     exponent_valid,
-    input  wire                     entry_valid,
-    input  wire                     load_valid,
-    input  wire [              3:0] entry_row,
-    input  wire [              3:0] entry_col,
-    input  wire [             63:0] entry_data,
+    input  wire                       round_clear,
+    input  wire                       trace_valid,
+    input  wire                       exponent_valid,
+    input  wire                       entry_valid,
+    input  wire                       load_valid,
+    input  wire [                3:0] entry_row,
+    input  wire [                3:0] entry_col,
+    input  wire [               63:0] entry_data,
     // Quiescent weights
-    input  wire                     word_valid,
-    input  wire                     word_bank,
-    input  wire [$clog2(MACS)-1:0] word_mac,
-    input  wire [              3:0] word_element,
-    input  wire [             31:0] word_data,
+    input  wire                       word_valid,
+    input  wire                       word_bank,
+    input  wire [   $clog2(MACS)-1:0] word_mac,
+    input  wire [                3:0] word_element,
+    input  wire [               31:0] word_data,
     // Operations
-    input  wire                     op_valid,
-    input  wire                     op_first,
-    input  wire                     op_last,
-    input  wire                     op_zero,
+    input  wire                       op_valid,
+    input  wire                       op_first,
+    input  wire                       op_last,
+    input  wire                       op_zero,
     input  wire [`BW_NULL_KIND_W-1:0] op_kind,
-    input  wire [              3:0] op_row,
-    input  wire [              3:0] op_col,
-    input  wire [              3:0] op_base,
-    input  wire                     op_bank,
+    input  wire [                3:0] op_row,
+    input  wire [                3:0] op_col,
+    input  wire [                3:0] op_base,
+    input  wire                       op_bank,
     // Results, aligned with each lane's outputs
-    input  wire                     sum_event,
+    input  wire                       sum_event,
     input  wire [`BW_NULL_KIND_W-1:0] sum_kind,
-    input  wire [              3:0] sum_row,
-    input  wire                     scaled_event,
+    input  wire [                3:0] sum_row,
+    input  wire                       scaled_event,
     input  wire [`BW_NULL_KIND_W-1:0] scaled_kind,
-    input  wire [              3:0] scaled_row,
-    input  wire [              3:0] scaled_base,
-    input  wire                     scaled_bank,
+    input  wire [                3:0] scaled_row,
+    input  wire [                3:0] scaled_base,
+    input  wire                       scaled_bank,
     // Forms and output
-    input  wire                     back_valid,
-    input  wire                     back_first,
-    input  wire                     back_output,
-    input  wire                     back_bank,
-    input  wire [$clog2(MACS)-1:0] back_mac,
-    input  wire [              3:0] back_element,
-    input  wire                     recip_start,
-    input  wire [$clog2(MACS)-1:0] recip_mac,
-    output wire                     fallback,
-    output wire [             31:0] weight,
-    output wire                     weight_saturated
+    input  wire                       back_valid,
+    input  wire                       back_first,
+    input  wire                       back_output,
+    input  wire                       back_bank,
+    input  wire [   $clog2(MACS)-1:0] back_mac,
+    input  wire [                3:0] back_element,
+    input  wire                       recip_start,
+    input  wire [   $clog2(MACS)-1:0] recip_mac,
+    output wire                       fallback,
+    output wire [               31:0] weight,
+    output wire                       weight_saturated
 );
 
   localparam VALUE_W = 24;
@@ -82,7 +82,7 @@ module bw_null_engine #(
     reg signed [63:0] wide;
     reg signed [63:0] scaled;
     begin
-      wide = {{32{value[31]}}, value};
+      wide = $signed({{32{value[31]}}, value});
       if (shift > 0) begin
         scaled = (wide + (64'sd1 <<< (shift - 7'sd1))) >>> shift;
       end else begin
@@ -100,20 +100,20 @@ module bw_null_engine #(
 
   // Normalization state
   reg signed [35:0] trace_reg;
-  reg signed [ 6:0] exponent_reg;
+  reg signed [6:0] exponent_reg;
   reg signed [27:0] trace_loaded_reg;
   reg fallback_reg;
   reg [4:0] block_k_reg;
 
   // Matrix, pivots and per-lane vectors
-  wire [2*VALUE_W-1:0] factor_word [0:127];
-  reg [VALUE_W-1:0] diagonal_reg [0:15];
-  reg [VALUE_W-1:0] pivot_r_reg [0:15];
-  reg [4:0] pivot_k_reg [0:15];
-  reg [31:0] quiescent_reg [0:2*MACS*16-1];
-  reg [2*VALUE_W-1:0] forward_reg [0:MACS*16-1];
-  reg [2*VALUE_W-1:0] solution_even_reg [0:MACS*16-1];
-  reg [2*VALUE_W-1:0] solution_odd_reg [0:MACS*16-1];
+  wire [2*VALUE_W-1:0] factor_word[0:127];
+  reg [VALUE_W-1:0] diagonal_reg[0:15];
+  reg [VALUE_W-1:0] pivot_r_reg[0:15];
+  reg [4:0] pivot_k_reg[0:15];
+  reg [31:0] quiescent_reg[0:2*MACS*16-1];
+  reg [2*VALUE_W-1:0] forward_reg[0:MACS*16-1];
+  reg [2*VALUE_W-1:0] solution_even_reg[0:MACS*16-1];
+  reg [2*VALUE_W-1:0] solution_odd_reg[0:MACS*16-1];
 
   // Highest set bit of the trace
   function [5:0] trace_msb;
@@ -131,7 +131,7 @@ module bw_null_engine #(
 
   wire [VALUE_W-1:0] entry_re = rescale(entry_data[31:0], exponent_reg);
   wire [VALUE_W-1:0] entry_im = rescale(entry_data[63:32], exponent_reg);
-  wire [ 4:0] load_shift = 5'd4 + {1'b0, cfg_loading};
+  wire [4:0] load_shift = 5'd4 + {1'b0, cfg_loading};
   wire signed [27:0] delta_value = (trace_loaded_reg + (28'sd1 <<< (load_shift - 5'd1))) >>> load_shift;
   reg signed [27:0] delta_reg;
 
@@ -150,13 +150,13 @@ module bw_null_engine #(
       exponent_reg     <= 7'sd0;
     end else begin
       if (trace_valid) begin
-        trace_reg <= trace_reg + {{4{entry_data[31]}}, entry_data[31:0]};
+        trace_reg <= trace_reg + $signed({{4{entry_data[31]}}, entry_data[31:0]});
       end
       if (exponent_valid) begin
-        exponent_reg <= $signed({1'b0, trace_msb(trace_reg)}) - 7'sd21;
+        exponent_reg <= $signed({1'b0, trace_msb($unsigned(trace_reg))}) - 7'sd21;
       end
       if (entry_valid && entry_row == entry_col) begin
-        trace_loaded_reg <= trace_loaded_reg + {{4{entry_re[VALUE_W-1]}}, entry_re};
+        trace_loaded_reg <= trace_loaded_reg + $signed({{4{entry_re[VALUE_W-1]}}, entry_re});
       end
     end
   end
@@ -176,12 +176,10 @@ module bw_null_engine #(
   wire [VALUE_W-1:0] pivot_result;
   wire [4:0] pivot_result_k;
   wire [7:0] pivot_shift;
-  wire [SUM_W-1:0] lane_sum_re [0:MACS-1];
-  wire [SUM_W-1:0] lane_sum_im [0:MACS-1];
-  wire [MACS-1:0] lane_sum_valid;
+  wire [SUM_W-1:0] lane_sum_re[0:MACS-1];
   wire [MACS-1:0] lane_scaled_valid;
-  wire [VALUE_W-1:0] lane_scaled_re [0:MACS-1];
-  wire [VALUE_W-1:0] lane_scaled_im [0:MACS-1];
+  wire [VALUE_W-1:0] lane_scaled_re[0:MACS-1];
+  wire [VALUE_W-1:0] lane_scaled_im[0:MACS-1];
   wire start_rsqrt = sum_event && (sum_kind == `BW_NULL_PIVOT);
   wire [45:0] form_p;
   wire [35:0] form_q;
@@ -263,13 +261,20 @@ module bw_null_engine #(
       wire [2*VALUE_W-1:0] lane_backward = op_bank ? solution_odd_reg[{MAC_INDEX, op_col}] :
           solution_even_reg[{MAC_INDEX, op_col}];
       wire signed [SUM_W-1:0] forward_start_re = $signed(
-          {{(SUM_W - 16) {lane_weight_row[15]}}, lane_weight_row[15:0]}) <<< forward_shift;
+          {{(SUM_W - 16) {lane_weight_row[15]}}, lane_weight_row[15:0]}
+      ) <<< forward_shift;
       wire signed [SUM_W-1:0] forward_start_im = $signed(
-          {{(SUM_W - 16) {lane_weight_row[31]}}, lane_weight_row[31:16]}) <<< forward_shift;
+          {{(SUM_W - 16) {lane_weight_row[31]}}, lane_weight_row[31:16]}
+      ) <<< forward_shift;
       wire signed [SUM_W-1:0] row_re = $signed(
-          {{(SUM_W - VALUE_W) {lane_forward_row[VALUE_W-1]}}, lane_forward_row[VALUE_W-1:0]});
+          {{(SUM_W - VALUE_W) {lane_forward_row[VALUE_W-1]}}, lane_forward_row[VALUE_W-1:0]}
+      );
       wire signed [SUM_W-1:0] row_im = $signed(
-          {{(SUM_W - VALUE_W) {lane_forward_row[2*VALUE_W-1]}}, lane_forward_row[2*VALUE_W-1:VALUE_W]});
+          {
+            {(SUM_W - VALUE_W) {lane_forward_row[2*VALUE_W-1]}},
+            lane_forward_row[2*VALUE_W-1:VALUE_W]
+          }
+      );
       wire signed [SUM_W-1:0] backward_start_re = (backward_shift > 0) ?
           (row_re + (54'sd1 <<< (backward_shift - 7'sd1))) >>> backward_shift : row_re <<< (-backward_shift);
       wire signed [SUM_W-1:0] backward_start_im = (backward_shift > 0) ?
@@ -301,32 +306,39 @@ module bw_null_engine #(
         case (op_kind)
           `BW_NULL_PIVOT: begin
             lane_valid = op_valid && (mac == 0);
-            lane_conj  = 1'b1;
-            init_re    = {{(SUM_W - VALUE_W - 23) {diagonal_reg[op_row][VALUE_W-1]}},
-                          diagonal_reg[op_row], 23'd0};
+            lane_conj = 1'b1;
+            init_re = {
+              {(SUM_W - VALUE_W - 23) {diagonal_reg[op_row][VALUE_W-1]}},
+              diagonal_reg[op_row],
+              23'd0
+            };
           end
           `BW_NULL_COLUMN: begin
             lane_valid = op_valid && lane_row_valid;
-            lane_conj  = 1'b1;
-            a_re       = lane_entry[VALUE_W-1:0];
-            a_im       = lane_entry[2*VALUE_W-1:VALUE_W];
-            init_re    = {{(SUM_W - VALUE_W - 23) {lane_start[VALUE_W-1]}},
-                          lane_start[VALUE_W-1:0], 23'd0};
-            init_im    = {{(SUM_W - VALUE_W - 23) {lane_start[2*VALUE_W-1]}},
-                          lane_start[2*VALUE_W-1:VALUE_W], 23'd0};
+            lane_conj = 1'b1;
+            a_re = lane_entry[VALUE_W-1:0];
+            a_im = lane_entry[2*VALUE_W-1:VALUE_W];
+            init_re = {
+              {(SUM_W - VALUE_W - 23) {lane_start[VALUE_W-1]}}, lane_start[VALUE_W-1:0], 23'd0
+            };
+            init_im = {
+              {(SUM_W - VALUE_W - 23) {lane_start[2*VALUE_W-1]}},
+              lane_start[2*VALUE_W-1:VALUE_W],
+              23'd0
+            };
           end
           `BW_NULL_FORWARD: begin
             a_re    = lane_forward[VALUE_W-1:0];
             a_im    = lane_forward[2*VALUE_W-1:VALUE_W];
-            init_re = forward_start_re;
-            init_im = forward_start_im;
+            init_re = $unsigned(forward_start_re);
+            init_im = $unsigned(forward_start_im);
           end
           `BW_NULL_BACKWARD: begin
             lane_conj = 1'b1;
             a_re      = lane_backward[VALUE_W-1:0];
             a_im      = lane_backward[2*VALUE_W-1:VALUE_W];
-            init_re   = backward_start_re;
-            init_im   = backward_start_im;
+            init_re   = $unsigned(backward_start_re);
+            init_im   = $unsigned(backward_start_im);
           end
           default: begin
           end
@@ -352,9 +364,7 @@ module bw_null_engine #(
           .b_im        (b_im),
           .pivot_r     (lane_r),
           .pivot_k     (lane_k),
-          .sum_valid   (lane_sum_valid[mac]),
           .sum_re      (lane_sum_re[mac]),
-          .sum_im      (lane_sum_im[mac]),
           .scaled_valid(lane_scaled_valid[mac]),
           .scaled_re   (lane_scaled_re[mac]),
           .scaled_im   (lane_scaled_im[mac])
@@ -365,7 +375,7 @@ module bw_null_engine #(
 
   // Write the loaded matrix and the results of every lane
   integer lane;
-  reg [3:0] write_row [0:MACS-1];
+  reg [3:0] write_row[0:MACS-1];
   always @(*) begin
     for (lane = 0; lane < MACS; lane = lane + 1) begin
       write_row[lane] = scaled_base + lane[3:0];
@@ -383,20 +393,33 @@ module bw_null_engine #(
       for (index = 0; index < 16; index = index + 1) begin
         diagonal_reg[index] <= rescale(
             {{8{diagonal_reg[index][VALUE_W-1]}}, diagonal_reg[index]} + {{4{delta_reg[27]}}, delta_reg},
-            7'sd0);
+            7'sd0
+        );
       end
     end
     for (writer = 0; writer < MACS; writer = writer + 1) begin
       if (scaled_event && lane_scaled_valid[writer]) begin
         case (scaled_kind)
           `BW_NULL_FORWARD: begin
-            forward_reg[writer*16+{28'd0, scaled_row}] <= {lane_scaled_im[writer], lane_scaled_re[writer]};
+            forward_reg[{
+              writer[MAC_W-1:0], scaled_row
+            }] <= {
+              lane_scaled_im[writer], lane_scaled_re[writer]
+            };
           end
           `BW_NULL_BACKWARD: begin
             if (scaled_bank) begin
-              solution_odd_reg[writer*16+{28'd0, scaled_row}] <= {lane_scaled_im[writer], lane_scaled_re[writer]};
+              solution_odd_reg[{
+                writer[MAC_W-1:0], scaled_row
+              }] <= {
+                lane_scaled_im[writer], lane_scaled_re[writer]
+              };
             end else begin
-              solution_even_reg[writer*16+{28'd0, scaled_row}] <= {lane_scaled_im[writer], lane_scaled_re[writer]};
+              solution_even_reg[{
+                writer[MAC_W-1:0], scaled_row
+              }] <= {
+                lane_scaled_im[writer], lane_scaled_re[writer]
+              };
             end
           end
           default: begin
@@ -410,11 +433,13 @@ module bw_null_engine #(
   wire [6:0] load_index = triangle(entry_col, entry_row);
   wire load_write = entry_valid && (entry_row != entry_col);
   wire [MACS-1:0] column_write;
-  wire [6:0] column_index [0:MACS-1];
+  wire [6:0] column_index[0:MACS-1];
 
   genvar writer_index;
   generate
-    for (writer_index = 0; writer_index < MACS; writer_index = writer_index + 1) begin : g_column_write
+    for (
+        writer_index = 0; writer_index < MACS; writer_index = writer_index + 1
+    ) begin : g_column_write
       assign column_write[writer_index] = scaled_event && lane_scaled_valid[writer_index] &&
           (scaled_kind == `BW_NULL_COLUMN) && ({1'b0, scaled_base} + writer_index < 16);
       assign column_index[writer_index] = triangle(write_row[writer_index], scaled_row);

@@ -15,9 +15,7 @@ module bw_null_mac (
     input  wire [23:0] b_im,
     input  wire [23:0] pivot_r,
     input  wire [ 4:0] pivot_k,
-    output wire        sum_valid,
     output wire [53:0] sum_re,
-    output wire [53:0] sum_im,
     output wire        scaled_valid,
     output wire [23:0] scaled_re,
     output wire [23:0] scaled_im
@@ -54,10 +52,10 @@ module bw_null_mac (
     operand_first_reg <= op_first;
     operand_last_reg  <= op_last;
     operand_conj_reg  <= op_conj;
-    a_re_reg          <= a_re;
-    a_im_reg          <= a_im;
-    b_re_reg          <= b_re;
-    b_im_reg          <= b_im;
+    a_re_reg          <= $signed(a_re);
+    a_im_reg          <= $signed(a_im);
+    b_re_reg          <= $signed(b_re);
+    b_im_reg          <= $signed(b_im);
     init_re_reg       <= init_re;
     init_im_reg       <= init_im;
     operand_r_reg     <= pivot_r;
@@ -101,20 +99,20 @@ module bw_null_mac (
   end
 
   // Combine into a complex product, conjugating b on request
-  reg                      combine_valid_reg;
-  reg                      combine_first_reg;
-  reg                      combine_last_reg;
+  reg combine_valid_reg;
+  reg combine_first_reg;
+  reg combine_last_reg;
   reg signed [SUM_W-1:0] combine_re_reg;
   reg signed [SUM_W-1:0] combine_im_reg;
-  reg        [SUM_W-1:0] combine_init_re_reg;
-  reg        [SUM_W-1:0] combine_init_im_reg;
-  reg        [VALUE_W-1:0] combine_r_reg;
-  reg        [        4:0] combine_k_reg;
+  reg [SUM_W-1:0] combine_init_re_reg;
+  reg [SUM_W-1:0] combine_init_im_reg;
+  reg [VALUE_W-1:0] combine_r_reg;
+  reg [4:0] combine_k_reg;
 
-  wire signed [SUM_W-1:0] ac_wide = {{(SUM_W - PRODUCT_W) {ac_reg[PRODUCT_W-1]}}, ac_reg};
-  wire signed [SUM_W-1:0] bd_wide = {{(SUM_W - PRODUCT_W) {bd_reg[PRODUCT_W-1]}}, bd_reg};
-  wire signed [SUM_W-1:0] ad_wide = {{(SUM_W - PRODUCT_W) {ad_reg[PRODUCT_W-1]}}, ad_reg};
-  wire signed [SUM_W-1:0] bc_wide = {{(SUM_W - PRODUCT_W) {bc_reg[PRODUCT_W-1]}}, bc_reg};
+  wire signed [SUM_W-1:0] ac_wide = $signed({{(SUM_W - PRODUCT_W) {ac_reg[PRODUCT_W-1]}}, ac_reg});
+  wire signed [SUM_W-1:0] bd_wide = $signed({{(SUM_W - PRODUCT_W) {bd_reg[PRODUCT_W-1]}}, bd_reg});
+  wire signed [SUM_W-1:0] ad_wide = $signed({{(SUM_W - PRODUCT_W) {ad_reg[PRODUCT_W-1]}}, ad_reg});
+  wire signed [SUM_W-1:0] bc_wide = $signed({{(SUM_W - PRODUCT_W) {bc_reg[PRODUCT_W-1]}}, bc_reg});
 
   always @(posedge clk) begin
     if (rst) begin
@@ -136,14 +134,14 @@ module bw_null_mac (
   end
 
   // Accumulate, restarting from the initial term on the first product
-  reg                      sum_valid_reg;
-  reg signed [SUM_W-1:0] acc_re_reg;
-  reg signed [SUM_W-1:0] acc_im_reg;
-  reg        [VALUE_W-1:0] sum_r_reg;
-  reg        [        4:0] sum_k_reg;
+  reg                       sum_valid_reg;
+  reg signed  [  SUM_W-1:0] acc_re_reg;
+  reg signed  [  SUM_W-1:0] acc_im_reg;
+  reg         [VALUE_W-1:0] sum_r_reg;
+  reg         [        4:0] sum_k_reg;
 
-  wire signed [SUM_W-1:0] base_re = combine_first_reg ? $signed(combine_init_re_reg) : acc_re_reg;
-  wire signed [SUM_W-1:0] base_im = combine_first_reg ? $signed(combine_init_im_reg) : acc_im_reg;
+  wire signed [  SUM_W-1:0] base_re = combine_first_reg ? $signed(combine_init_re_reg) : acc_re_reg;
+  wire signed [  SUM_W-1:0] base_im = combine_first_reg ? $signed(combine_init_im_reg) : acc_im_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -165,14 +163,14 @@ module bw_null_mac (
   end
 
   // Shift by the pivot exponent, one bit short of the rounding
-  reg                        shift_valid_reg;
-  reg signed [SHIFT_W-1:0] shift_re_reg;
-  reg signed [SHIFT_W-1:0] shift_im_reg;
-  reg        [VALUE_W-1:0] shift_r_reg;
+  reg                       shift_valid_reg;
+  reg signed  [SHIFT_W-1:0] shift_re_reg;
+  reg signed  [SHIFT_W-1:0] shift_im_reg;
+  reg         [VALUE_W-1:0] shift_r_reg;
 
-  wire [4:0] shift_amount = 5'd22 - sum_k_reg;
-  wire signed [SUM_W-1:0] shifted_re = acc_re_reg >>> shift_amount;
-  wire signed [SUM_W-1:0] shifted_im = acc_im_reg >>> shift_amount;
+  wire        [        4:0] shift_amount = 5'd22 - sum_k_reg;
+  wire signed [  SUM_W-1:0] shifted_re = acc_re_reg >>> shift_amount;
+  wire signed [  SUM_W-1:0] shifted_im = acc_im_reg >>> shift_amount;
 
   function [SHIFT_W-1:0] clamp_shifted;
     input [SUM_W-1:0] value;
@@ -196,13 +194,13 @@ module bw_null_mac (
   end
 
   always @(posedge clk) begin
-    shift_re_reg <= clamp_shifted(shifted_re);
-    shift_im_reg <= clamp_shifted(shifted_im);
+    shift_re_reg <= $signed(clamp_shifted($unsigned(shifted_re)));
+    shift_im_reg <= $signed(clamp_shifted($unsigned(shifted_im)));
     shift_r_reg  <= sum_r_reg;
   end
 
   // Round half up and saturate to 24 bits
-  reg                        round_valid_reg;
+  reg                      round_valid_reg;
   reg signed [VALUE_W-1:0] round_re_reg;
   reg signed [VALUE_W-1:0] round_im_reg;
   reg        [VALUE_W-1:0] round_r_reg;
@@ -211,7 +209,7 @@ module bw_null_mac (
     input [SHIFT_W-1:0] value;
     reg [SHIFT_W-1:0] rounded;
     begin
-      rounded = $signed(value + {{(SHIFT_W - 1) {1'b0}}, 1'b1}) >>> 1;
+      rounded = $unsigned($signed(value + {{(SHIFT_W - 1) {1'b0}}, 1'b1}) >>> 1);
       if (value == {1'b0, {(SHIFT_W - 1) {1'b1}}}) begin
         rounded = {2'b00, {(SHIFT_W - 2) {1'b1}}};
       end
@@ -234,17 +232,17 @@ module bw_null_mac (
   end
 
   always @(posedge clk) begin
-    round_re_reg <= round_saturate(shift_re_reg);
-    round_im_reg <= round_saturate(shift_im_reg);
+    round_re_reg <= $signed(round_saturate($unsigned(shift_re_reg)));
+    round_im_reg <= $signed(round_saturate($unsigned(shift_im_reg)));
     round_r_reg  <= shift_r_reg;
   end
 
   // Multiply by the reciprocal square root
-  reg                          pivot_valid_reg;
-  reg signed [PRODUCT_W:0] pivot_re_reg;
-  reg signed [PRODUCT_W:0] pivot_im_reg;
+  reg                       pivot_valid_reg;
+  reg signed  [PRODUCT_W:0] pivot_re_reg;
+  reg signed  [PRODUCT_W:0] pivot_im_reg;
 
-  wire signed [VALUE_W:0] r_signed = {1'b0, round_r_reg};
+  wire signed [  VALUE_W:0] r_signed = $signed({1'b0, round_r_reg});
 
   always @(posedge clk) begin
     if (rst) begin
@@ -255,8 +253,8 @@ module bw_null_mac (
   end
 
   always @(posedge clk) begin
-    pivot_re_reg <= round_re_reg * r_signed;
-    pivot_im_reg <= round_im_reg * r_signed;
+    pivot_re_reg <= $signed({round_re_reg[VALUE_W-1], round_re_reg}) * r_signed;
+    pivot_im_reg <= $signed({round_im_reg[VALUE_W-1], round_im_reg}) * r_signed;
   end
 
   // Round by 22 bits and saturate
@@ -268,7 +266,7 @@ module bw_null_mac (
     input [PRODUCT_W:0] value;
     reg [PRODUCT_W:0] rounded;
     begin
-      rounded = $signed(value + {{(PRODUCT_W - 21) {1'b0}}, 1'b1, 21'd0}) >>> 22;
+      rounded = $unsigned($signed(value + {{(PRODUCT_W - 21) {1'b0}}, 1'b1, 21'd0}) >>> 22);
       if (&rounded[PRODUCT_W:VALUE_W-1] || ~|rounded[PRODUCT_W:VALUE_W-1]) begin
         round_pivot = rounded[VALUE_W-1:0];
       end else if (rounded[PRODUCT_W]) begin
@@ -288,13 +286,11 @@ module bw_null_mac (
   end
 
   always @(posedge clk) begin
-    scaled_re_reg <= round_pivot(pivot_re_reg);
-    scaled_im_reg <= round_pivot(pivot_im_reg);
+    scaled_re_reg <= round_pivot($unsigned(pivot_re_reg));
+    scaled_im_reg <= round_pivot($unsigned(pivot_im_reg));
   end
 
-  assign sum_valid    = sum_valid_reg;
-  assign sum_re       = acc_re_reg;
-  assign sum_im       = acc_im_reg;
+  assign sum_re       = $unsigned(acc_re_reg);
   assign scaled_valid = scaled_valid_reg;
   assign scaled_re    = scaled_re_reg;
   assign scaled_im    = scaled_im_reg;

@@ -68,11 +68,11 @@ module bw_null_scale #(
     operand_first_reg   <= back_first;
     operand_output_reg  <= back_output;
     operand_mac_reg     <= back_mac;
-    w_re_reg            <= back_weight[15:0];
-    w_im_reg            <= back_weight[31:16];
-    u_re_reg            <= back_solution[VALUE_W-1:0];
-    u_im_reg            <= back_solution[2*VALUE_W-1:VALUE_W];
-    scale_value_reg     <= {1'b0, scale_reg[back_mac]};
+    w_re_reg            <= $signed(back_weight[15:0]);
+    w_im_reg            <= $signed(back_weight[31:16]);
+    u_re_reg            <= $signed(back_solution[VALUE_W-1:0]);
+    u_im_reg            <= $signed(back_solution[2*VALUE_W-1:VALUE_W]);
+    scale_value_reg     <= $signed({1'b0, scale_reg[back_mac]});
     operand_shift_reg   <= shift_reg[back_mac];
     operand_adapted_reg <= !fallback && pass_reg[back_mac];
   end
@@ -104,12 +104,12 @@ module bw_null_scale #(
     product_first_reg   <= operand_first_reg;
     product_output_reg  <= operand_output_reg;
     product_mac_reg     <= operand_mac_reg;
-    wu_re_reg           <= w_re_reg * u_re_reg;
-    wu_im_reg           <= w_im_reg * u_im_reg;
+    wu_re_reg           <= $signed({{8{w_re_reg[15]}}, w_re_reg}) * u_re_reg;
+    wu_im_reg           <= $signed({{8{w_im_reg[15]}}, w_im_reg}) * u_im_reg;
     ww_re_reg           <= w_re_reg * w_re_reg;
     ww_im_reg           <= w_im_reg * w_im_reg;
-    out_re_reg          <= u_re_reg * scale_value_reg;
-    out_im_reg          <= u_im_reg * scale_value_reg;
+    out_re_reg          <= $signed({u_re_reg[VALUE_W-1], u_re_reg}) * scale_value_reg;
+    out_im_reg          <= $signed({u_im_reg[VALUE_W-1], u_im_reg}) * scale_value_reg;
     product_shift_reg   <= operand_shift_reg;
     product_adapted_reg <= operand_adapted_reg;
     product_weight_reg  <= {w_im_reg, w_re_reg};
@@ -132,10 +132,10 @@ module bw_null_scale #(
     input [7:0] shift;
     reg signed [63:0] value;
     reg signed [63:0] scaled;
-    reg signed [7:0] signed_shift;
+    reg signed [ 7:0] signed_shift;
     begin
       value = $signed({{(63 - PRODUCT_W) {product[PRODUCT_W]}}, product});
-      signed_shift = shift;
+      signed_shift = $signed(shift);
       if (signed_shift <= 0) begin
         scaled = value <<< (-signed_shift);
       end else if (signed_shift >= 8'sd62) begin
@@ -153,8 +153,8 @@ module bw_null_scale #(
     end
   endfunction
 
-  wire [16:0] rounded_re = round_weight(out_re_reg, product_shift_reg);
-  wire [16:0] rounded_im = round_weight(out_im_reg, product_shift_reg);
+  wire [16:0] rounded_re = round_weight($unsigned(out_re_reg), product_shift_reg);
+  wire [16:0] rounded_im = round_weight($unsigned(out_im_reg), product_shift_reg);
 
   reg [31:0] weight_reg;
   reg weight_saturated_reg;

@@ -1,0 +1,12 @@
+`verilator_config
+
+// The weights do not change when an estimate is scaled, so the solver
+// normalizes each matrix itself and never reads the record exponents.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/null/bw_null.v" -match "*'round_exponent'*"
+
+// The triangle index is formed in 8 bits and always fits in 7, and the
+// Newton operands and the pivot exponent fit in fewer bits than the sums
+// they are taken from.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/null/bw_null_engine.v" -match "*'row_start'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/null/bw_null_pivot.v" -match "*'rounded'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/null/bw_null_pivot.v" -match "*'k_wide'*"
