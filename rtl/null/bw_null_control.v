@@ -99,7 +99,7 @@ module bw_null_control #(
 
   // Waits between steps, in clocks less two
   localparam [4:0] WAIT_EXPONENT = 5'd0;
-  localparam [4:0] WAIT_LOAD = 5'd3;
+  localparam [4:0] WAIT_LOAD = 5'd4;
   localparam [4:0] WAIT_PIVOT = 5'd20;
   localparam [4:0] WAIT_COLUMN = 5'd7;
   localparam [4:0] WAIT_FORM = 5'd1;

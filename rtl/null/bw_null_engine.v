@@ -64,6 +64,35 @@ module bw_null_engine #(
   localparam GUARD_FORWARD = 4;
   localparam GUARD_BACKWARD = 1;
 
+  // Register the estimate reads ahead of their scaling
+  reg trace_valid_reg;
+  reg exponent_valid_reg;
+  reg entry_valid_reg;
+  reg load_valid_reg;
+  reg [3:0] entry_row_reg;
+  reg [3:0] entry_col_reg;
+  reg [63:0] entry_data_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      trace_valid_reg    <= 1'b0;
+      exponent_valid_reg <= 1'b0;
+      entry_valid_reg    <= 1'b0;
+      load_valid_reg     <= 1'b0;
+    end else begin
+      trace_valid_reg    <= trace_valid;
+      exponent_valid_reg <= exponent_valid;
+      entry_valid_reg    <= entry_valid;
+      load_valid_reg     <= load_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    entry_row_reg  <= entry_row;
+    entry_col_reg  <= entry_col;
+    entry_data_reg <= entry_data;
+  end
+
   // Position of entry (row, col), col < row, in the lower triangle
   function [6:0] triangle;
     input [3:0] row;
@@ -129,8 +158,8 @@ module bw_null_engine #(
     end
   endfunction
 
-  wire [VALUE_W-1:0] entry_re = rescale(entry_data[31:0], exponent_reg);
-  wire [VALUE_W-1:0] entry_im = rescale(entry_data[63:32], exponent_reg);
+  wire [VALUE_W-1:0] entry_re = rescale(entry_data_reg[31:0], exponent_reg);
+  wire [VALUE_W-1:0] entry_im = rescale(entry_data_reg[63:32], exponent_reg);
   wire [4:0] load_shift = 5'd4 + {1'b0, cfg_loading};
   wire signed [27:0] delta_value = (trace_loaded_reg + (28'sd1 <<< (load_shift - 5'd1))) >>> load_shift;
   reg signed [27:0] delta_reg;
@@ -149,13 +178,13 @@ module bw_null_engine #(
       trace_loaded_reg <= 28'sd0;
       exponent_reg     <= 7'sd0;
     end else begin
-      if (trace_valid) begin
-        trace_reg <= trace_reg + $signed({{4{entry_data[31]}}, entry_data[31:0]});
+      if (trace_valid_reg) begin
+        trace_reg <= trace_reg + $signed({{4{entry_data_reg[31]}}, entry_data_reg[31:0]});
       end
-      if (exponent_valid) begin
+      if (exponent_valid_reg) begin
         exponent_reg <= $signed({1'b0, trace_msb($unsigned(trace_reg))}) - 7'sd21;
       end
-      if (entry_valid && entry_row == entry_col) begin
+      if (entry_valid_reg && entry_row_reg == entry_col_reg) begin
         trace_loaded_reg <= trace_loaded_reg + $signed({{4{entry_re[VALUE_W-1]}}, entry_re});
       end
     end
@@ -218,7 +247,7 @@ module bw_null_engine #(
       fallback_reg <= 1'b0;
       block_k_reg  <= 5'd0;
     end else begin
-      if (exponent_valid && trace_reg <= 36'sd0) begin
+      if (exponent_valid_reg && trace_reg <= 36'sd0) begin
         fallback_reg <= 1'b1;
       end
       if (pivot_done && !pivot_recip_reg) begin
@@ -384,12 +413,12 @@ module bw_null_engine #(
 
   integer writer;
   always @(posedge clk) begin
-    if (entry_valid) begin
-      if (entry_row == entry_col) begin
-        diagonal_reg[entry_row] <= entry_re;
+    if (entry_valid_reg) begin
+      if (entry_row_reg == entry_col_reg) begin
+        diagonal_reg[entry_row_reg] <= entry_re;
       end
     end
-    if (load_valid) begin
+    if (load_valid_reg) begin
       for (index = 0; index < 16; index = index + 1) begin
         diagonal_reg[index] <= rescale(
             {{8{diagonal_reg[index][VALUE_W-1]}}, diagonal_reg[index]} + {{4{delta_reg[27]}}, delta_reg},
@@ -430,8 +459,8 @@ module bw_null_engine #(
   end
 
   // Factor entries as single registers, written by the load or by the lanes
-  wire [6:0] load_index = triangle(entry_col, entry_row);
-  wire load_write = entry_valid && (entry_row != entry_col);
+  wire [6:0] load_index = triangle(entry_col_reg, entry_row_reg);
+  wire load_write = entry_valid_reg && (entry_row_reg != entry_col_reg);
   wire [MACS-1:0] column_write;
   wire [6:0] column_index[0:MACS-1];
 
