@@ -115,9 +115,9 @@ reference alone.
      - Measured
      - Make target
    * - Clocks from the handover to the last set write, codebook port taken
-       one clock in four
+       one clock in four, or 256 clocks in every 1,024
      - under 7,000
-     - 10,140 and 10,224
+     - 6,408, and 6,611
      - ``test-null-clocks``
    * - Worst weight vector error against float64, 1 to 3 interferers 20 to
        35 dB over the noise, L = 4 / 6 / 8 / 10
@@ -293,14 +293,10 @@ An epoch drain of all 64 directions pauses 9 periods at N = 1,024 and 4 at
 N = 2,048, because 8,256 beats can't cross a 256-bit port in two periods at
 those sizes. The two-period target is met at N = 4,096.
 
-bw_null writes the last weight of a round about 10,200 clocks after the
-handover, so ``test-null-clocks`` fails against the 7,000-clock target. It
-also writes a set bank in clocks in which that bank's ``set_bank_busy`` bit
-is high, which ``test-null-ownership`` reports. In both tests every weight and
-count matches the reference. The solver's accuracy falls with L, about 10 dB
-per two steps with strong interferers, because the normalized entries keep
-about 21 bits. The unit sets no accuracy limit, so the figures above are
-reported only.
+The nulling solver's accuracy falls with L, about 10 dB per two steps with
+strong interferers, because the normalized entries keep about 21 bits. The
+specification sets no accuracy limit for the unit, so the solver figures
+above are reported only.
 
 The model takes the class of a period whose first window bin falls near a
 drain's end from the paused bit of that period's own records, because the

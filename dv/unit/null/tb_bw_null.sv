@@ -178,6 +178,7 @@ module tb_bw_null;
   int late_handover;
   int stall_percent;
   int stall_period;
+  int stall_burst;
   int busy_percent;
 
   // Expected round
@@ -261,6 +262,8 @@ module tb_bw_null;
   always @(posedge clk) begin
     if (in_reset) begin
       null_cb_ready <= 1'b0;
+    end else if (stall_burst > 0) begin
+      null_cb_ready <= (cycle % (4 * stall_burst)) >= stall_burst;
     end else if (stall_period > 0) begin
       null_cb_ready <= (cycle % stall_period) != 0;
     end else begin
@@ -640,6 +643,10 @@ module tb_bw_null;
         check_solve_target = 1'b1;
         run_round("clocks, no mask", seed, KIND_WELL, 6, 0, 2, 256, 0);
         run_round("clocks, one lane masked", seed + 1, KIND_WELL, 6, 'h0002, 2, 256, 0);
+        stall_period = 0;
+        stall_burst = 256;
+        run_round("clocks, port taken 256 clocks in every 1,024", seed + 2, KIND_WELL, 6, 0, 2, 256, 0);
+        stall_burst = 0;
       end
       "ownership": begin
         // Applied set in bank 0, so the set goes to bank 1, whose busy bit pulses
@@ -712,6 +719,7 @@ module tb_bw_null;
     late_handover = 0;
     stall_percent = 25;
     stall_period = 0;
+    stall_burst = 0;
     busy_percent = 0;
     round_open = 1'b0;
     round_abandoned = 1'b0;
