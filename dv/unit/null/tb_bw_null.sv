@@ -357,7 +357,7 @@ module tb_bw_null;
     // Completion
     if (set_done) begin
       if (!round_open || round_abandoned || done_seen) begin
-        fail("set_done without a elapsed");
+        fail("set_done without a solve");
       end else begin
         done_seen = 1'b1;
         done_cycle = cycle;
@@ -437,15 +437,17 @@ module tb_bw_null;
   endtask
 
   // Wait for set_done and the fallback pulses, then check the round
-  task automatic finish_round(input string name);
+  task automatic finish_round(input string name, input bit next_at_once = 1'b0);
     int identity_failures;
     int words;
     int elapsed;
     int expect_done;
     while (!done_seen && cycle - handover_cycle < ROUND_WATCHDOG) @(negedge clk);
     if (!done_seen) $fatal(1, "tb_bw_null: watchdog, no set_done %0d clocks after the handover", ROUND_WATCHDOG);
-    repeat (SUBBANDS + 4) @(negedge clk);
-    if (status_solving) fail("status_solving high after set_done");
+    if (!next_at_once) begin
+      repeat (SUBBANDS + 4) @(negedge clk);
+      if (status_solving) fail("status_solving high after set_done");
+    end
 
     // Timing of the completion
     elapsed = int'(last_write_cycle - handover_cycle);
@@ -527,13 +529,29 @@ module tb_bw_null;
     finish_round(name);
   endtask
 
-  // Abandon a elapsed with the discard pulse after a given number of clocks
+  // Rounds without fallbacks, each handed over in the clock after the previous set_done
+  task automatic back_to_back(input int rounds);
+    int half;
+    int host_bank;
+    for (int index = 0; index < rounds; index++) begin
+      half = index % 2;
+      host_bank = (index / 2) % 2;
+      $display("tb_bw_null: round back-to-back-%0d, half %0d, host bank %0d", index, half, host_bank);
+      load_round(seed * 20 + index, KIND_WELL, 6, 0, 2, 256, 0, half, host_bank);
+      hand_over(6, 0, half, host_bank, index > 0);
+      finish_round($sformatf("back-to-back-%0d", index), 1'b1);
+    end
+    repeat (SUBBANDS + 4) @(negedge clk);
+    if (status_solving) fail("status_solving high after set_done");
+  endtask
+
+  // Abandon a solve with the discard pulse after a given number of clocks
   task automatic discard_round(input int case_seed, input int after);
     int half;
     int host_bank;
     half = $urandom % 2;
     host_bank = $urandom % 2;
-    $display("tb_bw_null: discard %0d clocks after the handover", after);
+    $display("tb_bw_null: discard %0d clocks after the handover", after + 1);
     load_round(case_seed, KIND_WELL, 6, 0, 2, 256, 0, half, host_bank);
     hand_over(6, 0, half, host_bank);
     repeat (after) @(negedge clk);
@@ -648,6 +666,14 @@ module tb_bw_null;
         run_round("clocks, port taken 256 clocks in every 1,024", seed + 2, KIND_WELL, 6, 0, 2, 256, 0);
         stall_burst = 0;
       end
+      "discard_done": begin
+        // A discard in the clock in which set_done would come
+        discard_round(seed, SOLVE_CLOCKS - 1);
+        run_round("after the discard", seed + 1, KIND_WELL, 6, 0, 2, 256, 0);
+      end
+      "back_to_back": begin
+        back_to_back(3);
+      end
       "ownership": begin
         // Applied set in bank 0, so the set goes to bank 1, whose busy bit pulses
         set_applied_valid = 1'b1;
@@ -672,13 +698,14 @@ module tb_bw_null;
         discard_round(seed, 0);
         discard_round(seed + 1, 150);
         discard_round(seed + 2, 3000);
+        discard_round(seed + 4, SOLVE_CLOCKS - 401);
         run_round("after the discards", seed + 3, KIND_WELL, 6, 0, 2, 256, 0);
       end
       "reset": begin
         int half;
         int host_bank;
 
-        // Reset in the middle of a elapsed
+        // Reset in the middle of a solve
         half = 0;
         host_bank = 1;
         load_round(seed, KIND_WELL, 6, 0, 2, 256, 0, half, host_bank);

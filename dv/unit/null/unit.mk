@@ -6,7 +6,7 @@ NULL_TB := +incdir+dv/models dv/unit/null/tb_bw_null.sv dv/unit/null/bw_null_sti
 	--top tb_bw_null
 NULL_SIM = $(SIM_RUN) $(NULL_SOURCES) $(NULL_TB)
 
-NULL_CASES := pair well interferers ill masked zero saturate extremes identity random clocks ownership discard reset
+NULL_CASES := pair well interferers ill masked zero saturate extremes identity random clocks back_to_back ownership discard discard_done reset
 NULL_SEEDS := 7 11
 NULL_TESTS := test-null-solver-selftest test-null-reference-accuracy $(foreach case,$(NULL_CASES),test-null-$(case)) \
 	$(foreach seed,$(NULL_SEEDS),test-null-well-$(seed) test-null-random-$(seed)) \
