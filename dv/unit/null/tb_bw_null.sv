@@ -702,22 +702,24 @@ module tb_bw_null;
         run_round("after the discards", seed + 3, KIND_WELL, 6, 0, 2, 256, 0);
       end
       "reset": begin
-        int half;
-        int host_bank;
+        int points[3];
 
-        // Reset in the middle of a solve
-        half = 0;
-        host_bank = 1;
-        load_round(seed, KIND_WELL, 6, 0, 2, 256, 0, half, host_bank);
-        hand_over(6, 0, half, host_bank);
-        repeat (2000 + $urandom % 2000) @(negedge clk);
-        $display("tb_bw_null: reset at cycle %0d, during the solve", cycle);
-        apply_reset(3);
+        // Reset during the estimate reads, the substitutions, and after the last write
+        points[0] = 5;
+        points[1] = 2000 + $urandom % 2000;
+        points[2] = SOLVE_CLOCKS - 400;
+        for (int index = 0; index < 3; index++) begin
+          load_round(seed + 2 * index, KIND_WELL, 6, 0, 2, 256, 0, index % 2, 1 - index % 2);
+          hand_over(6, 0, index % 2, 1 - index % 2);
+          repeat (points[index]) @(negedge clk);
+          $display("tb_bw_null: reset %0d clocks after the handover", cycle - handover_cycle + 1);
+          apply_reset(3);
 
-        // A round in the first clock after reset
-        load_round(seed + 1, KIND_WELL, 8, 'h0004, 1, 256, 0, 1, 0);
-        hand_over(8, 'h0004, 1, 0, 1'b1);
-        finish_round("first clock after reset");
+          // A round in the first clock after reset
+          load_round(seed + 2 * index + 1, KIND_WELL, 8, 'h0004, 1, 256, 0, 1 - index % 2, index % 2);
+          hand_over(8, 'h0004, 1 - index % 2, index % 2, 1'b1);
+          finish_round($sformatf("first clock after reset %0d", index));
+        end
       end
       default: $fatal(1, "tb_bw_null: unknown test %s", test);
     endcase
