@@ -190,6 +190,7 @@ module tb_bw_null;
   longint first_read_cycle;
   int expect_set_bank;
   int expect_host_bank;
+  int expect_half;
   logic [LANES-1:0] expect_mask;
   int writes_seen;
   int saturated_seen;
@@ -308,6 +309,7 @@ module tb_bw_null;
     if (est_rd_valid) begin
       if (!round_open || (round_abandoned && cycle != discard_cycle)) fail("estimate read outside a solve");
       else if (est_rd_pair >= PAIRS) fail($sformatf("estimate read of pair %0d", est_rd_pair));
+      else if (est_rd_half !== expect_half[0]) fail($sformatf("estimate read from half %0d", est_rd_half));
       else estimate_reads++;
     end
 
@@ -409,6 +411,7 @@ module tb_bw_null;
     round_valid = 1'b1;
     expect_mask = mask[LANES-1:0];
     expect_host_bank = host_bank;
+    expect_half = half;
     if (set_applied_valid) expect_set_bank = !set_applied_bank;
     else if (set_bank_busy[0]) expect_set_bank = 1;
     else expect_set_bank = 0;
