@@ -172,7 +172,6 @@ module tb_bw_null;
   longint cycle;
   int errors;
   bit in_reset;
-  bit trace;
 
   // Codebook port stalls: a stall pattern per scenario
   int late_handover;
@@ -187,7 +186,6 @@ module tb_bw_null;
   longint discard_cycle;
   longint handover_cycle;
   longint last_write_cycle;
-  longint first_read_cycle;
   int expect_set_bank;
   int expect_host_bank;
   int expect_half;
@@ -299,7 +297,6 @@ module tb_bw_null;
           fail($sformatf("codebook read of masked or missing element %0d", element));
         end
         reads_seen[null_cb_addr]++;
-        if (first_read_cycle < 0) first_read_cycle = cycle;
       end
     end
 
@@ -419,7 +416,6 @@ module tb_bw_null;
     round_abandoned = 1'b0;
     handover_cycle = cycle;
     last_write_cycle = -1;
-    first_read_cycle = -1;
     writes_seen = 0;
     saturated_seen = 0;
     fallbacks_seen = 0;
@@ -739,7 +735,6 @@ module tb_bw_null;
   initial begin
     if (!$value$plusargs("test=%s", test)) test = "well";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    trace = $test$plusargs("trace");
     void'($urandom(seed));
     errors = 0;
     cycle = 0;
