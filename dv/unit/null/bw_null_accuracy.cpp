@@ -11,7 +11,7 @@ int null_expected_fallbacks();
 double null_worst_error_db();
 double null_total_error_db();
 double null_mean_depth_db();
-double null_case_depth_worst();
+double null_shallowest_depth_db();
 int null_vectors();
 int null_depths();
 int null_identity_words();
@@ -67,7 +67,7 @@ int main() {
   std::printf("bw_null_accuracy: %d vectors, worst %.1f dB, all %.1f dB; interferer response mean %.1f dB, "
               "shallowest %.1f dB; identity %d weights, %d not equal to w\n",
               null_vectors(), null_worst_error_db(), null_total_error_db(), null_mean_depth_db(),
-              null_case_depth_worst(), null_identity_words(), null_identity_inexact());
+              null_shallowest_depth_db(), null_identity_words(), null_identity_inexact());
   if (failures) {
     std::printf("bw_null_accuracy: FAIL, %d checks\n", failures);
     return 1;

@@ -49,7 +49,6 @@ struct Case {
   std::vector<Interferer> interferers;
   bw::SolverSet expected;
   bw::SolverSet observed;
-  std::vector<bool> seen;
 };
 
 Case current;
@@ -65,7 +64,6 @@ struct Totals {
   long depths = 0;
   long identity_words = 0;
   long identity_inexact = 0;
-  long identity_mismatches = 0;
 };
 
 Totals totals;
@@ -212,7 +210,6 @@ void null_case(int seed, int kind, int loading, int lane_mask, int interferers, 
   current.seed = seed;
   current.round.loading = loading;
   current.round.lane_mask = uint32_t(lane_mask) & 0xffffu;
-  current.seen.assign(kSolverDirections * kSolverElements * kSolverSubbands, false);
   bw::Rng rng(uint64_t(seed) * 7919u + uint64_t(kind));
 
   // Codebook
@@ -393,9 +390,6 @@ int null_expected_fallback(int subband) { return current.expected.fallback[subba
 int null_estimate_real(int subband, int entry) { return current.round.estimates[subband].real[entry]; }
 int null_estimate_imag(int subband, int entry) { return current.round.estimates[subband].imag[entry]; }
 int null_estimate_exponent(int subband) { return current.round.estimates[subband].exponent; }
-int null_entry(int row, int column) { return bw::solver_entry(row, column); }
-int null_loading() { return current.round.loading; }
-int null_lane_mask() { return int(current.round.lane_mask); }
 
 int null_quiescent(int direction, int element, int subband) {
   return int(current.round.weight(direction, element, subband));
@@ -405,17 +399,11 @@ int null_quiescent(int direction, int element, int subband) {
 void null_observe(int direction, int element, int subband, int word) {
   const int index = (direction * kSolverElements + element) * kSolverSubbands + subband;
   current.observed.weights[index] = uint32_t(word);
-  current.seen[index] = true;
 }
 
 // Take the reference's own set as observed, to measure the reference alone
 void null_observe_expected() {
   current.observed = current.expected;
-  current.seen.assign(current.seen.size(), true);
-}
-
-int null_observed_all() {
-  return std::all_of(current.seen.begin(), current.seen.end(), [](bool seen) { return seen; }) ? 1 : 0;
 }
 
 // Compare the observed set with float64 and return the number of failures.
@@ -444,7 +432,6 @@ int null_float_check(int print) {
           ++totals.identity_words;
           if (seen != expect) ++totals.identity_inexact;
           if (real_step > 1 || imag_step > 1) {
-            ++totals.identity_mismatches;
             if (++failures <= 10) {
               std::printf("null_float_check: identity d %d e %d b %d: quiescent 0x%08x, seen 0x%08x\n", direction,
                           element, subband, expect, seen);
@@ -490,7 +477,7 @@ int null_float_check(int print) {
   return failures;
 }
 
-double null_case_depth_worst() { return totals.worst_depth_db; }
+double null_shallowest_depth_db() { return totals.worst_depth_db; }
 double null_worst_error_db() { return totals.worst_error_db; }
 
 double null_total_error_db() {

@@ -74,7 +74,7 @@ module tb_bw_null;
   import "DPI-C" function real null_worst_error_db();
   import "DPI-C" function real null_total_error_db();
   import "DPI-C" function real null_mean_depth_db();
-  import "DPI-C" function real null_case_depth_worst();
+  import "DPI-C" function real null_shallowest_depth_db();
   import "DPI-C" function int null_depths();
   import "DPI-C" function int null_vectors();
   import "DPI-C" function int null_identity_words();
@@ -783,7 +783,7 @@ module tb_bw_null;
     end
     if (null_depths() > 0) begin
       $display("tb_bw_null: interferer response against the quiescent peak: mean %.1f dB, shallowest %.1f dB",
-               null_mean_depth_db(), null_case_depth_worst());
+               null_mean_depth_db(), null_shallowest_depth_db());
     end
     if (null_identity_words() > 0) begin
       $display("tb_bw_null: identity: %0d weights, %0d not equal to w", null_identity_words(), null_identity_inexact());
