@@ -76,6 +76,7 @@ module bw_csr #(
     input  wire                                               cb_ready,
     output wire                                               cb_write,
     output wire                                               cb_bank,
+    output wire                                               cb_adapted,
     output wire [                                       12:0] cb_addr,
     output wire [                                       31:0] cb_wdata,
     input  wire                                               cb_rsp_valid,
@@ -93,7 +94,7 @@ module bw_csr #(
     input  wire [                    `BW_DMA_CHANNELS*32-1:0] ring_drops,
     input  wire [                       `BW_DMA_CHANNELS-1:0] ring_stopped,
     input  wire                                               event_dma_error,
-    input  wire [                                        1:0] dma_error_channel,
+    input  wire [                                        2:0] dma_error_channel,
     input  wire [                                        1:0] dma_error_resp,
     input  wire [                                       63:0] dma_error_addr,
     input  wire [                                       31:0] coh_frequency,
@@ -105,7 +106,24 @@ module bw_csr #(
     input  wire [                                       31:0] coh_observed,
     input  wire [                                       31:0] coh_skipped,
     input  wire [                                       31:0] coh_aborted,
-    input  wire [                                       31:0] coh_written
+    input  wire [                                       31:0] coh_written,
+    output wire                                               cfg_cov_null,
+    output wire                                               cfg_cov_hold,
+    output wire [                        `BW_COV_LOAD_W-1:0] cfg_cov_load,
+    input  wire [                              `BW_SET_W-1:0] set_applied_number,
+    input  wire                                               set_waiting,
+    input  wire                                               event_set_applied,
+    input  wire [                                   32*5-1:0] framer_cov_counters,
+    input  wire                                               null_solving,
+    input  wire                                               event_fallback,
+    input  wire [                                        3:0] event_saturated,
+    input  wire [                                        3:0] cov_open,
+    input  wire [                                        3:0] cov_complete,
+    input  wire [                                       31:0] cov_started,
+    input  wire [                                       31:0] cov_blocks,
+    input  wire [                                       31:0] cov_aborted,
+    input  wire [                                       31:0] cov_trained,
+    input  wire [                                       31:0] cov_written
 );
 
 
@@ -113,7 +131,7 @@ module bw_csr #(
   localparam ENTRY_W = `BW_SWEEP_ENTRY_W;
   localparam STEPS = `BW_SCHED_STEPS;
   localparam SCHED_W = STEPS * SLOTS * ENTRY_W;
-  localparam IRQ_W = 11;
+  localparam IRQ_W = 13;
 
   // Shadowed fields, widths and positions
   `include "bw_csr_fields.vh"
@@ -139,6 +157,7 @@ module bw_csr #(
   wire                   enable;
   wire [`BW_LOG2N_W-1:0] log2n;
   wire                   host_bank;
+  wire                   host_adapted;
   wire [      IRQ_W-1:0] irq_enable;
   wire                   commit_pending;
   wire                   apply;
@@ -148,6 +167,8 @@ module bw_csr #(
   wire [      IRQ_W-1:0] irq_status;
   wire [            4:0] excise_zeroed;
   wire [`BW_INDEX_W-1:0] excise_over;
+  wire [           31:0] fallback_count;
+  wire [           31:0] saturated_count;
 
   // Front end
   wire                   window_open = host_bank != active[F_BEAM_BANK];
@@ -182,10 +203,12 @@ module bw_csr #(
       .reg_read_error (reg_read_error),
       .host_bank      (host_bank),
       .window_open    (window_open),
+      .window_adapted (host_adapted),
       .cb_valid       (cb_valid),
       .cb_ready       (cb_ready),
       .cb_write       (cb_write),
       .cb_bank        (cb_bank),
+      .cb_adapted     (cb_adapted),
       .cb_addr        (cb_addr),
       .cb_wdata       (cb_wdata),
       .cb_rsp_valid   (cb_rsp_valid),
@@ -218,6 +241,7 @@ module bw_csr #(
       .log2n          (log2n),
       .log2n_out      (cfg_log2n),
       .host_bank      (host_bank),
+      .host_adapted   (host_adapted),
       .irq_enable     (irq_enable),
       .commit_pending (commit_pending),
       .commit_apply   (cfg_commit_apply),
@@ -249,10 +273,15 @@ module bw_csr #(
       .event_epoch_drained  (event_epoch_drained),
       .event_dma_error      (event_dma_error),
       .event_coh_unlock     (event_coh_unlock),
+      .event_set_applied    (event_set_applied),
+      .event_fallback       (event_fallback),
+      .event_saturated      (event_saturated),
       .excise_stat_valid    (excise_stat_valid),
       .excise_stat_zeroed   (excise_stat_zeroed),
       .excise_stat_over     (excise_stat_over),
       .irq_status           (irq_status),
+      .fallback_count       (fallback_count),
+      .saturated_count      (saturated_count),
       .excise_zeroed        (excise_zeroed),
       .excise_over          (excise_over),
       .irq                  (irq),
@@ -276,6 +305,7 @@ module bw_csr #(
       .log2n                (log2n),
       .commit_pending       (commit_pending),
       .host_bank            (host_bank),
+      .host_adapted         (host_adapted),
       .recip_value          (recip_value),
       .recip_ready          (recip_ready),
       .irq_status           (irq_status),
@@ -316,7 +346,20 @@ module bw_csr #(
       .coh_observed         (coh_observed),
       .coh_skipped          (coh_skipped),
       .coh_aborted          (coh_aborted),
-      .coh_written          (coh_written)
+      .coh_written          (coh_written),
+      .set_applied_number   (set_applied_number),
+      .set_waiting          (set_waiting),
+      .null_solving         (null_solving),
+      .cov_open             (cov_open),
+      .cov_complete         (cov_complete),
+      .cov_started          (cov_started),
+      .cov_blocks           (cov_blocks),
+      .cov_aborted          (cov_aborted),
+      .cov_written          (cov_written),
+      .cov_trained          (cov_trained),
+      .framer_cov_counters  (framer_cov_counters),
+      .fallback_count       (fallback_count),
+      .saturated_count      (saturated_count)
   );
 
   // Period configuration from the applied registers
@@ -369,5 +412,8 @@ module bw_csr #(
   assign cfg_epoch_len = active[F_EPOCH_LEN+:W_EPOCH_LEN];
   assign cfg_coh_lock_threshold = active[F_COH_THRESHOLD+:W_COH_THRESHOLD];
   assign cfg_coh_lock_count = active[F_COH_COUNT+:W_COH_COUNT];
+  assign cfg_cov_null = active[F_COV_NULL];
+  assign cfg_cov_hold = active[F_COV_HOLD];
+  assign cfg_cov_load = active[F_COV_LOAD+:W_COV_LOAD];
 
 endmodule

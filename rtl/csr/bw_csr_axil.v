@@ -32,10 +32,12 @@ module bw_csr_axil (
     input  wire        reg_read_error,
     input  wire        host_bank,
     input  wire        window_open,
+    input  wire        window_adapted,
     output wire        cb_valid,
     input  wire        cb_ready,
     output wire        cb_write,
     output wire        cb_bank,
+    output wire        cb_adapted,
     output wire [12:0] cb_addr,
     output wire [31:0] cb_wdata,
     input  wire        cb_rsp_valid,
@@ -65,6 +67,7 @@ module bw_csr_axil (
   reg read_wait_reg;
   reg read_issued_reg;
   reg [CB_ADDR_W-1:0] read_cb_addr_reg;
+  reg read_adapted_reg;
 
   // Codebook port
   reg cb_valid_reg;
@@ -73,12 +76,14 @@ module bw_csr_axil (
   reg prefer_write_reg;
   reg cb_write_reg;
   reg cb_bank_reg;
+  reg cb_adapted_reg;
   reg [CB_ADDR_W-1:0] cb_addr_reg;
   reg [31:0] cb_wdata_reg;
 
   // Pick the next codebook access
   wire b_free = ~bvalid_reg | s_axil_bready;
-  wire write_to_window = aw_addr_reg[WINDOW_BIT] & (w_strb_reg == FULL_STROBE) & window_open;
+  wire write_to_window = aw_addr_reg[WINDOW_BIT] & (w_strb_reg == FULL_STROBE) & window_open &
+                         ~window_adapted;
   wire write_present = aw_full_reg & w_full_reg & b_free & ~write_wait_reg;
   wire cb_write_want = write_present & write_to_window;
   wire cb_read_want = read_wait_reg & ~read_issued_reg;
@@ -93,7 +98,7 @@ module bw_csr_axil (
   wire r_free = ~rvalid_reg | s_axil_rready;
   wire ar_ready = ~rst & ~read_wait_reg & r_free;
   wire ar_take = s_axil_arvalid & ar_ready;
-  wire read_to_window = s_axil_araddr[WINDOW_BIT] & window_open;
+  wire read_to_window = s_axil_araddr[WINDOW_BIT] & (window_open | window_adapted);
   wire read_reg_go = ar_take & ~read_to_window;
 
   wire cb_answer_write = cb_rsp_valid & cb_owner_write_reg;
@@ -179,6 +184,7 @@ module bw_csr_axil (
   always @(posedge clk) begin
     if (ar_take) begin
       read_cb_addr_reg <= s_axil_araddr[14:2];
+      read_adapted_reg <= window_adapted;
     end
     if (read_reg_go) begin
       rdata_reg <= reg_read_data;
@@ -215,6 +221,7 @@ module bw_csr_axil (
     if (grant_read || grant_write) begin
       cb_write_reg <= grant_write;
       cb_bank_reg  <= host_bank;
+      cb_adapted_reg <= ~grant_write & read_adapted_reg;
       cb_addr_reg  <= grant_write ? aw_addr_reg[14:2] : read_cb_addr_reg;
       cb_wdata_reg <= w_data_reg;
     end
@@ -239,6 +246,7 @@ module bw_csr_axil (
   assign cb_valid = cb_valid_reg & ~rst;
   assign cb_write = cb_write_reg;
   assign cb_bank = cb_bank_reg;
+  assign cb_adapted = cb_adapted_reg;
   assign cb_addr = cb_addr_reg;
   assign cb_wdata = cb_wdata_reg;
 

@@ -13,7 +13,7 @@ module bw_csr_events #(
     input  wire [                 3:0] reg_write_strb,
     input  wire                        apply,
     input  wire                        window_ok,
-    input  wire [                10:0] irq_enable,
+    input  wire [                12:0] irq_enable,
     input  wire                        event_slip,
     input  wire                        event_cancel,
     input  wire                        event_table_full,
@@ -22,10 +22,15 @@ module bw_csr_events #(
     input  wire                        event_epoch_drained,
     input  wire                        event_dma_error,
     input  wire                        event_coh_unlock,
+    input  wire                        event_set_applied,
+    input  wire                        event_fallback,
+    input  wire [                 3:0] event_saturated,
     input  wire                        excise_stat_valid,
     input  wire [                 4:0] excise_stat_zeroed,
     input  wire [     `BW_INDEX_W-1:0] excise_stat_over,
-    output wire [                10:0] irq_status,
+    output wire [                12:0] irq_status,
+    output wire [                31:0] fallback_count,
+    output wire [                31:0] saturated_count,
     output wire [                 4:0] excise_zeroed,
     output wire [     `BW_INDEX_W-1:0] excise_over,
     output wire                        irq,
@@ -36,7 +41,7 @@ module bw_csr_events #(
 
   // Addresses and bits of the commands
   localparam CH = `BW_DMA_CHANNELS;
-  localparam IRQ_W = 11;
+  localparam IRQ_W = 13;
   localparam [15:0] A_CTRL = 16'h008;
   localparam [15:0] A_IRQ_STATUS = 16'h010;
   localparam [15:0] A_LANE_UNMASK = 16'h064;
@@ -55,6 +60,8 @@ module bw_csr_events #(
   localparam IRQ_WINDOW_REFUSED = 8;
   localparam IRQ_EXCISE_OVER = 9;
   localparam IRQ_COH_UNLOCK = 10;
+  localparam IRQ_SET_APPLIED = 11;
+  localparam IRQ_FALLBACK = 12;
 
   reg [IRQ_W-1:0] irq_status_reg;
   reg [4:0] excise_zeroed_reg;
@@ -62,6 +69,8 @@ module bw_csr_events #(
   reg epoch_end_reg;
   reg [CH-1:0] restart_reg;
   reg [LANES-1:0] unmask_reg;
+  reg [31:0] fallback_count_reg;
+  reg [31:0] saturated_count_reg;
 
   // Decode the command writes, which are never refused
   wire [15:0] write_addr = {reg_write_word, 2'b00};
@@ -98,6 +107,8 @@ module bw_csr_events #(
   assign irq_events[IRQ_WINDOW_REFUSED] = apply & ~window_ok;
   assign irq_events[IRQ_EXCISE_OVER] = excise_stat_valid & (|excise_stat_over);
   assign irq_events[IRQ_COH_UNLOCK] = event_coh_unlock;
+  assign irq_events[IRQ_SET_APPLIED] = event_set_applied;
+  assign irq_events[IRQ_FALLBACK] = event_fallback;
 
   wire [IRQ_W-1:0] irq_clear =
       (reg_write && write_addr == A_IRQ_STATUS) ? write_bits[IRQ_W-1:0] : {IRQ_W{1'b0}};
@@ -116,7 +127,20 @@ module bw_csr_events #(
     end
   end
 
+  // Count the solver's fallbacks and saturated weights
+  always @(posedge clk) begin
+    if (rst) begin
+      fallback_count_reg  <= 32'd0;
+      saturated_count_reg <= 32'd0;
+    end else begin
+      fallback_count_reg  <= fallback_count_reg + {31'd0, event_fallback};
+      saturated_count_reg <= saturated_count_reg + {28'd0, event_saturated};
+    end
+  end
+
   assign irq_status = irq_status_reg;
+  assign fallback_count = fallback_count_reg;
+  assign saturated_count = saturated_count_reg;
   assign excise_zeroed = excise_zeroed_reg;
   assign excise_over = excise_over_reg;
   assign irq = |(irq_status_reg & irq_enable);

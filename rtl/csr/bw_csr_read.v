@@ -16,10 +16,11 @@ module bw_csr_read #(
     input  wire [        `BW_LOG2N_W-1:0] log2n,
     input  wire                           commit_pending,
     input  wire                           host_bank,
+    input  wire                           host_adapted,
     input  wire [                   31:0] recip_value,
     input  wire                           recip_ready,
-    input  wire [                   10:0] irq_status,
-    input  wire [                   10:0] irq_enable,
+    input  wire [                   12:0] irq_status,
+    input  wire [                   12:0] irq_enable,
     input  wire [                    4:0] excise_zeroed,
     input  wire [        `BW_INDEX_W-1:0] excise_over,
     input  wire [`BW_DMA_CHANNELS*64-1:0] ring_base,
@@ -45,7 +46,7 @@ module bw_csr_read #(
     input  wire [`BW_DMA_CHANNELS*32-1:0] ring_admit,
     input  wire [`BW_DMA_CHANNELS*32-1:0] ring_drops,
     input  wire [   `BW_DMA_CHANNELS-1:0] ring_stopped,
-    input  wire [                    1:0] dma_error_channel,
+    input  wire [                    2:0] dma_error_channel,
     input  wire [                    1:0] dma_error_resp,
     input  wire [                   63:0] dma_error_addr,
     input  wire [                   31:0] coh_frequency,
@@ -56,14 +57,28 @@ module bw_csr_read #(
     input  wire [                   31:0] coh_observed,
     input  wire [                   31:0] coh_skipped,
     input  wire [                   31:0] coh_aborted,
-    input  wire [                   31:0] coh_written
+    input  wire [                   31:0] coh_written,
+    input  wire [           `BW_SET_W-1:0] set_applied_number,
+    input  wire                           set_waiting,
+    input  wire                           null_solving,
+    input  wire [                    3:0] cov_open,
+    input  wire [                    3:0] cov_complete,
+    input  wire [                   31:0] cov_started,
+    input  wire [                   31:0] cov_blocks,
+    input  wire [                   31:0] cov_aborted,
+    input  wire [                   31:0] cov_written,
+    input  wire [                   31:0] cov_trained,
+    input  wire [               32*5-1:0] framer_cov_counters,
+    input  wire [                   31:0] fallback_count,
+    input  wire [                   31:0] saturated_count
 );
 
   // Register map
   localparam CH = `BW_DMA_CHANNELS;
   localparam ENTRY_W = `BW_SWEEP_ENTRY_W;
   localparam STEPS = `BW_SCHED_STEPS;
-  localparam IRQ_W = 11;
+  localparam IRQ_W = 13;
+  localparam RINGS = 5;
   localparam DEPTH = `BW_TABLE_DEPTH;
   localparam [4:0] LANE_COUNT = LANES[4:0];
   localparam [4:0] SLOT_COUNT = SLOTS[4:0];
@@ -95,6 +110,20 @@ module bw_csr_read #(
   localparam [15:0] A_COH_SKIPPED = 16'h1A8;
   localparam [15:0] A_COH_ABORTED = 16'h1AC;
   localparam [15:0] A_COH_WRITTEN = 16'h1B0;
+  localparam [15:0] A_COV_SET = 16'h1C8;
+  localparam [15:0] A_COV_STATUS = 16'h1CC;
+  localparam [15:0] A_COV_STARTED = 16'h1D0;
+  localparam [15:0] A_COV_BLOCKS = 16'h1D4;
+  localparam [15:0] A_COV_ABORTED = 16'h1D8;
+  localparam [15:0] A_COV_WRITTEN = 16'h1DC;
+  localparam [15:0] A_COV_TRAINED = 16'h1E0;
+  localparam [15:0] A_COV_QUIET_PERIODS = 16'h1E4;
+  localparam [15:0] A_COV_SETS_APPLIED = 16'h1E8;
+  localparam [15:0] A_COV_SETS_DISCARDED = 16'h1EC;
+  localparam [15:0] A_COV_FALLBACK = 16'h1F0;
+  localparam [15:0] A_COV_SATURATED = 16'h1F4;
+  localparam [15:0] A_COV_ADAPTED = 16'h1F8;
+  localparam [15:0] A_COV_SETS = 16'h1FC;
   localparam [15:0] A_DMA_ERROR = 16'h260;
   localparam [15:0] A_DMA_ERROR_ADDR_LO = 16'h264;
   localparam [15:0] A_DMA_ERROR_ADDR_HI = 16'h268;
@@ -139,7 +168,7 @@ module bw_csr_read #(
   endgenerate
 
   // Words of the composite registers
-  wire [3:0] stopped_word;
+  wire [RINGS-1:0] stopped_word;
   wire [31:0] word_tone_ctrl = {
     20'd0,
     shadow[F_TONE_PERIODS+:W_TONE_PERIODS],
@@ -165,10 +194,22 @@ module bw_csr_read #(
     3'd0,
     shadow[F_COH_LOCKED_KP+:W_COH_SHIFT]
   };
+  wire [31:0] word_cov_ctrl = {
+    20'd0,
+    shadow[F_COV_LOAD+:W_COV_LOAD],
+    1'b0,
+    shadow[F_COV_M+:W_COV_M],
+    shadow[F_COV_MODE],
+    shadow[F_COV_HOLD],
+    shadow[F_COV_NULL],
+    shadow[F_COV_ESTIMATE]
+  };
+  wire [31:0] word_cov_status = {20'd0, cov_complete, cov_open, 2'd0, set_waiting, null_solving};
   wire [31:0] word_status = {
-    18'd0,
+    17'd0,
+    stopped_word[4],
     tone_state,
-    stopped_word,
+    stopped_word[3:0],
     1'b0,
     beam_bank_busy,
     pdap_draining,
@@ -180,12 +221,12 @@ module bw_csr_read #(
   wire [31:0] word_params = {8'd0, DEPTH[3:0], LOG2N_MAX[3:0], SLOTS[7:0], LANES[7:0]};
 
   // Ring words and stopped bits of each channel
-  wire [31:0] ring_word[0:31];
+  wire [31:0] ring_word[0:63];
 
   genvar channel;
   generate
     for (channel = 0; channel < CH; channel = channel + 1) begin : g_ring
-      localparam [1:0] CHANNEL = channel;
+      localparam [2:0] CHANNEL = channel;
       assign ring_word[{CHANNEL, RING_BASE_LO}] = ring_base[channel*64+:32];
       assign ring_word[{CHANNEL, RING_BASE_HI}] = ring_base[channel*64+32+:32];
       assign ring_word[{CHANNEL, RING_SIZE}] = ring_size[channel*32+:32];
@@ -196,9 +237,11 @@ module bw_csr_read #(
       assign ring_word[{CHANNEL, 3'd7}] = 32'd0;
       assign stopped_word[channel] = ring_stopped[channel];
     end
-    for (channel = CH; channel < 4; channel = channel + 1) begin : g_no_ring
-      localparam [1:0] CHANNEL = channel;
-      assign stopped_word[channel] = 1'b0;
+    for (channel = CH; channel < 8; channel = channel + 1) begin : g_no_ring
+      localparam [2:0] CHANNEL = channel;
+      if (channel < RINGS) begin : g_stopped
+        assign stopped_word[channel] = 1'b0;
+      end
       genvar field;
       for (field = 0; field < 8; field = field + 1) begin : g_field
         localparam [2:0] FIELD = field;
@@ -211,7 +254,7 @@ module bw_csr_read #(
   // Decode the read
   wire [15:0] read_addr = {reg_read_word, 2'b00};
   wire [13:0] read_sched_offset = reg_read_word - A_SCHED_STEP[15:2];
-  wire [1:0] read_channel = ring_channel(read_addr[7:5]);
+  wire [2:0] read_channel = ring_channel(read_addr[7:5]);
   wire [2:0] read_ring_field = read_addr[4:2];
   wire [3:0] read_lane = read_addr[7:4];
   wire [1:0] read_lane_field = read_addr[3:2];
@@ -295,7 +338,7 @@ module bw_csr_read #(
         end
         A_BEAM_BANK: reg_read_data = {31'd0, shadow[F_BEAM_BANK]};
         A_BEAM_SHIFT: reg_read_data = {28'd0, shadow[F_BEAM_SHIFT+:W_BEAM_SHIFT]};
-        A_HOST_BANK: reg_read_data = {31'd0, host_bank};
+        A_HOST_BANK: reg_read_data = {30'd0, host_adapted, host_bank};
         A_SCHED_LEN: reg_read_data = {29'd0, shadow[F_SCHED_LEN+:W_SCHED_LEN]};
         A_ZC_ROOT: reg_read_data = {20'd0, shadow[F_ZC_ROOT+:W_ZC]};
         A_ZC_PRIME: reg_read_data = {20'd0, shadow[F_ZC_PRIME+:W_ZC]};
@@ -312,7 +355,7 @@ module bw_csr_read #(
         A_PATH_COUNT: reg_read_data = detect_path_count;
         A_EPOCH_COUNT: reg_read_data = pdap_epoch_count;
         A_PDAP_SAT_COUNT: reg_read_data = pdap_saturation_count;
-        A_DMA_ERROR: reg_read_data = {26'd0, dma_error_resp, 2'd0, dma_error_channel};
+        A_DMA_ERROR: reg_read_data = {26'd0, dma_error_resp, 1'b0, dma_error_channel};
         A_DMA_ERROR_ADDR_LO: reg_read_data = dma_error_addr[31:0];
         A_DMA_ERROR_ADDR_HI: reg_read_data = dma_error_addr[63:32];
         A_COH_CTRL: reg_read_data = word_coh_ctrl;
@@ -330,6 +373,22 @@ module bw_csr_read #(
         A_COH_WRITTEN: reg_read_data = coh_written;
         A_COH_GATE: reg_read_data = {16'd0, shadow[F_COH_GATE+:W_COH_GATE]};
         A_COH_LOOP_LOCKED: reg_read_data = word_coh_loop_locked;
+        A_COV_CTRL: reg_read_data = word_cov_ctrl;
+        A_COV_QUIET: reg_read_data = {31'd0, shadow[F_COV_QUIET]};
+        A_COV_SET: reg_read_data = {{(32 - `BW_SET_W) {1'b0}}, set_applied_number};
+        A_COV_STATUS: reg_read_data = word_cov_status;
+        A_COV_STARTED: reg_read_data = cov_started;
+        A_COV_BLOCKS: reg_read_data = cov_blocks;
+        A_COV_ABORTED: reg_read_data = cov_aborted;
+        A_COV_WRITTEN: reg_read_data = cov_written;
+        A_COV_TRAINED: reg_read_data = cov_trained;
+        A_COV_QUIET_PERIODS: reg_read_data = framer_cov_counters[0+:32];
+        A_COV_SETS_APPLIED: reg_read_data = framer_cov_counters[32+:32];
+        A_COV_SETS_DISCARDED: reg_read_data = framer_cov_counters[64+:32];
+        A_COV_FALLBACK: reg_read_data = fallback_count;
+        A_COV_SATURATED: reg_read_data = saturated_count;
+        A_COV_ADAPTED: reg_read_data = framer_cov_counters[128+:32];
+        A_COV_SETS: reg_read_data = framer_cov_counters[96+:32];
         default: reg_read_error = 1'b1;
       endcase
     end

@@ -26,7 +26,8 @@ module bw_csr_regs #(
     output wire [        `BW_LOG2N_W-1:0] log2n,
     output wire [        `BW_LOG2N_W-1:0] log2n_out,
     output wire                           host_bank,
-    output wire [                   10:0] irq_enable,
+    output wire                           host_adapted,
+    output wire [                   12:0] irq_enable,
     output wire                           commit_pending,
     output wire                           commit_apply,
     output wire                           apply,
@@ -41,7 +42,7 @@ module bw_csr_regs #(
   localparam ENTRY_W = `BW_SWEEP_ENTRY_W;
   localparam STEPS = `BW_SCHED_STEPS;
   localparam SCHED_W = STEPS * SLOTS * ENTRY_W;
-  localparam IRQ_W = 11;
+  localparam IRQ_W = 13;
   localparam [2:0] CHANNEL_COUNT = CH[2:0];
   localparam [`BW_LOG2N_W-1:0] LOG2N_LIMIT = LOG2N_MAX[`BW_LOG2N_W-1:0];
 
@@ -110,6 +111,7 @@ module bw_csr_regs #(
   reg  [`BW_LOG2N_W-1:0] log2n_reg;
   reg  [`BW_LOG2N_W-1:0] log2n_out_reg;
   reg                    host_bank_reg;
+  reg                    host_adapted_reg;
   reg  [      IRQ_W-1:0] irq_enable_reg;
   reg                    recip_start_reg;
 
@@ -134,7 +136,7 @@ module bw_csr_regs #(
   };
   wire [13:0] sched_offset = reg_write_word - A_SCHED_STEP[15:2];
   wire write_sched = sched_offset < 14'd8;
-  wire [1:0] write_channel = ring_channel(write_addr[7:5]);
+  wire [2:0] write_channel = ring_channel(write_addr[7:5]);
   wire [2:0] write_ring_field = write_addr[4:2];
   wire write_ring = ring_hit(write_addr[15:5], CHANNEL_COUNT) && (write_ring_field <= RING_READ);
 
@@ -196,6 +198,16 @@ module bw_csr_regs #(
     3'd0,
     shadow_reg[F_COH_LOCKED_KP+:W_COH_SHIFT]
   };
+  wire [31:0] word_cov_ctrl = {
+    20'd0,
+    shadow_reg[F_COV_LOAD+:W_COV_LOAD],
+    1'b0,
+    shadow_reg[F_COV_M+:W_COV_M],
+    shadow_reg[F_COV_MODE],
+    shadow_reg[F_COV_HOLD],
+    shadow_reg[F_COV_NULL],
+    shadow_reg[F_COV_ESTIMATE]
+  };
 
   // Check the new FFT size and the window rule
   wire [31:0] size_merged = blend({28'd0, log2n_reg}, reg_write_data, write_mask);
@@ -220,7 +232,7 @@ module bw_csr_regs #(
         A_EXCISE_RATIO, A_BEAM_BANK, A_BEAM_SHIFT, A_HOST_BANK, A_SCHED_LEN, A_ZC_ROOT,
         A_ZC_PRIME, A_ZC_K0, A_ZC_LEN, A_ZC_SHIFT, A_ZC_AMP, A_WIN_START, A_DET_CTRL,
         A_DET_THRESH, A_SNAP_SEL, A_EPOCH_LEN, A_COH_CTRL, A_COH_SEED, A_COH_LOOP,
-        A_COH_LOCK, A_COH_GATE, A_COH_LOOP_LOCKED: begin
+        A_COH_LOCK, A_COH_GATE, A_COH_LOOP_LOCKED, A_COV_CTRL, A_COV_QUIET: begin
           reg_write_error = 1'b0;
         end
         A_FFT_SIZE: begin
@@ -431,6 +443,20 @@ module bw_csr_regs #(
                 word_coh_loop_locked, reg_write_data, write_mask
             ) [16];
           end
+          A_COV_CTRL: begin
+            shadow_reg[F_COV_ESTIMATE] <= blend(word_cov_ctrl, reg_write_data, write_mask) [0];
+            shadow_reg[F_COV_NULL] <= blend(word_cov_ctrl, reg_write_data, write_mask) [1];
+            shadow_reg[F_COV_HOLD] <= blend(word_cov_ctrl, reg_write_data, write_mask) [2];
+            shadow_reg[F_COV_MODE] <= blend(word_cov_ctrl, reg_write_data, write_mask) [3];
+            shadow_reg[F_COV_M+:W_COV_M] <= blend(word_cov_ctrl, reg_write_data, write_mask) [6:4];
+            shadow_reg[F_COV_LOAD+:W_COV_LOAD] <= blend(
+                word_cov_ctrl, reg_write_data, write_mask
+            ) [11:8];
+          end
+          A_COV_QUIET: begin
+            shadow_reg[F_COV_QUIET] <=
+                blend({31'd0, shadow_reg[F_COV_QUIET]}, reg_write_data, write_mask) [0];
+          end
           default: begin
           end
         endcase
@@ -451,6 +477,7 @@ module bw_csr_regs #(
       log2n_reg <= LOG2N_LIMIT;
       log2n_out_reg <= LOG2N_LIMIT;
       host_bank_reg <= 1'b1;
+      host_adapted_reg <= 1'b0;
       irq_enable_reg <= {IRQ_W{1'b0}};
     end else begin
       if (reg_write && write_addr == A_CTRL) begin
@@ -463,6 +490,7 @@ module bw_csr_regs #(
       end
       if (reg_write && write_addr == A_HOST_BANK) begin
         host_bank_reg <= blend({31'd0, host_bank_reg}, reg_write_data, write_mask) [0];
+        host_adapted_reg <= blend({30'd0, host_adapted_reg, 1'b0}, reg_write_data, write_mask) [1];
       end
       if (reg_write && write_addr == A_IRQ_ENABLE) begin
         irq_enable_reg <=
@@ -476,7 +504,7 @@ module bw_csr_regs #(
   genvar channel;
   generate
     for (channel = 0; channel < CH; channel = channel + 1) begin : g_ring
-      localparam [1:0] CHANNEL = channel;
+      localparam [2:0] CHANNEL = channel;
       reg  [31:0] base_lo_reg;
       reg  [31:0] base_hi_reg;
       reg  [31:0] size_reg;
@@ -513,6 +541,7 @@ module bw_csr_regs #(
   assign log2n = log2n_reg;
   assign log2n_out = log2n_out_reg;
   assign host_bank = host_bank_reg;
+  assign host_adapted = host_adapted_reg;
   assign irq_enable = irq_enable_reg;
   assign commit_pending = commit_pending_reg;
   assign commit_apply = commit_apply_reg;

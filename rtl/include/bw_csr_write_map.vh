@@ -41,6 +41,8 @@ localparam [15:0] A_COH_LOOP = 16'h188;
 localparam [15:0] A_COH_LOCK = 16'h18C;
 localparam [15:0] A_COH_GATE = 16'h1B4;
 localparam [15:0] A_COH_LOOP_LOCKED = 16'h1B8;
+localparam [15:0] A_COV_CTRL = 16'h1C0;
+localparam [15:0] A_COV_QUIET = 16'h1C4;
 localparam [15:0] A_RING = 16'h200;
 
 // Ring register words
@@ -49,13 +51,13 @@ localparam [2:0] RING_BASE_HI = 3'd1;
 localparam [2:0] RING_SIZE = 3'd2;
 localparam [2:0] RING_READ = 3'd3;
 
-// Channel of a ring address, at 0x200 + 0x20 c for the first three and at
-// 0x280 for the coherent channel, because 0x260 holds DMA_ERROR. The page is
-// addr[15:5] and the row addr[7:5].
-function [1:0] ring_channel;
+// Channel of a ring address, at 0x200 + 0x20 c for the first three and one
+// row higher for the coherent and covariance channels, because 0x260 holds
+// DMA_ERROR. The page is addr[15:5] and the row addr[7:5].
+function [2:0] ring_channel;
   input [2:0] row;
   begin
-    ring_channel = row[2] ? 2'd3 : row[1:0];
+    ring_channel = row[2] ? row - 3'd1 : row;
   end
 endfunction
 
@@ -63,7 +65,7 @@ function ring_hit;
   input [10:0] page;
   input [2:0] channel_count;
   begin
-    ring_hit = (page[10:3] == A_RING[15:8]) && ({1'b0, ring_channel(page[2:0])} < channel_count) &&
-               (page[2] ? (page[1:0] == 2'd0) : (page[1:0] != 2'd3));
+    ring_hit = (page[10:3] == A_RING[15:8]) && (page[2:0] != 3'd3) && (page[2:0] <= 3'd5) &&
+               (ring_channel(page[2:0]) < channel_count);
   end
 endfunction

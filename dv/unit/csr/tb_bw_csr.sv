@@ -37,7 +37,12 @@ module tb_bw_csr #(
   localparam int COH_BLOCKS = 'h1A0, COH_OBSERVED = 'h1A4, COH_SKIPPED = 'h1A8;
   localparam int COH_ABORTED = 'h1AC, COH_WRITTEN = 'h1B0, COH_GATE = 'h1B4, COH_LOOP_LOCKED = 'h1B8;
   localparam int RING = 'h200, DMA_ERROR = 'h260, DMA_ERROR_ADDR_LO = 'h264, DMA_ERROR_ADDR_HI = 'h268;
-  localparam int RING_COH = 'h280;
+  localparam int COV_CTRL = 'h1C0, COV_QUIET = 'h1C4, COV_SET = 'h1C8, COV_STATUS = 'h1CC;
+  localparam int COV_STARTED = 'h1D0, COV_BLOCKS = 'h1D4, COV_ABORTED = 'h1D8, COV_WRITTEN = 'h1DC;
+  localparam int COV_TRAINED = 'h1E0, COV_QUIET_PERIODS = 'h1E4, COV_SETS_APPLIED = 'h1E8;
+  localparam int COV_SETS_DISCARDED = 'h1EC, COV_FALLBACK = 'h1F0, COV_SATURATED = 'h1F4;
+  localparam int COV_ADAPTED = 'h1F8, COV_SETS = 'h1FC;
+  localparam int RING_COH = 'h280, RING_COV = 'h2A0;
   localparam int COUNTERS = 'h300, LANE_STATS = 'h400, SLOT_FLOOR = 'h500, WINDOW = 'h8000;
 
   logic clk = 1'b0;
@@ -86,7 +91,7 @@ module tb_bw_csr #(
   logic [4:0] excise_stat_zeroed;
   logic [11:0] excise_stat_over;
   logic [1:0] beam_bank_busy;
-  logic cb_valid, cb_ready, cb_write, cb_bank;
+  logic cb_valid, cb_ready, cb_write, cb_bank, cb_adapted;
   logic [12:0] cb_addr;
   logic [31:0] cb_wdata;
   logic cb_rsp_valid;
@@ -99,7 +104,8 @@ module tb_bw_csr #(
   logic [CH*32-1:0] ring_write, ring_admit, ring_drops;
   logic [CH-1:0] ring_stopped;
   logic event_dma_error;
-  logic [1:0] dma_error_channel, dma_error_resp;
+  logic [2:0] dma_error_channel;
+  logic [1:0] dma_error_resp;
   logic [63:0] dma_error_addr;
   logic [15:0] cfg_coh_lock_threshold;
   logic [7:0] cfg_coh_lock_count;
@@ -107,6 +113,13 @@ module tb_bw_csr #(
   logic [15:0] coh_error;
   logic coh_locked, event_coh_unlock;
   logic [31:0] coh_blocks, coh_observed, coh_skipped, coh_aborted, coh_written;
+  logic cfg_cov_null, cfg_cov_hold;
+  logic [3:0] cfg_cov_load;
+  logic [7:0] set_applied_number;
+  logic set_waiting, event_set_applied, null_solving, event_fallback;
+  logic [3:0] event_saturated, cov_open, cov_complete;
+  logic [159:0] framer_cov_counters;
+  logic [31:0] cov_started, cov_blocks, cov_aborted, cov_trained, cov_written;
 
   bw_csr #(
       .LANES    (LANES),
@@ -180,6 +193,7 @@ module tb_bw_csr #(
       .cb_ready(cb_ready),
       .cb_write(cb_write),
       .cb_bank(cb_bank),
+      .cb_adapted(cb_adapted),
       .cb_addr(cb_addr),
       .cb_wdata(cb_wdata),
       .cb_rsp_valid(cb_rsp_valid),
@@ -211,7 +225,24 @@ module tb_bw_csr #(
       .coh_observed(coh_observed),
       .coh_skipped(coh_skipped),
       .coh_aborted(coh_aborted),
-      .coh_written(coh_written)
+      .coh_written(coh_written),
+      .cfg_cov_null(cfg_cov_null),
+      .cfg_cov_hold(cfg_cov_hold),
+      .cfg_cov_load(cfg_cov_load),
+      .set_applied_number(set_applied_number),
+      .set_waiting(set_waiting),
+      .event_set_applied(event_set_applied),
+      .framer_cov_counters(framer_cov_counters),
+      .null_solving(null_solving),
+      .event_fallback(event_fallback),
+      .event_saturated(event_saturated),
+      .cov_open(cov_open),
+      .cov_complete(cov_complete),
+      .cov_started(cov_started),
+      .cov_blocks(cov_blocks),
+      .cov_aborted(cov_aborted),
+      .cov_trained(cov_trained),
+      .cov_written(cov_written)
   );
 
   longint now;
@@ -235,8 +266,11 @@ module tb_bw_csr #(
   bit                      pending;
   bit          [      3:0] log2n;
   bit                      host_bank;
-  bit          [     10:0] irq_enable_val;
-  bit          [     10:0] irq_status_val;
+  bit                      host_adapted;
+  bit          [     12:0] irq_enable_val;
+  bit          [     12:0] irq_status_val;
+  bit          [     31:0] fallback_val;
+  bit          [     31:0] saturated_val;
   int unsigned             ring_val          [int];
   bit          [     31:0] recip_active;
   bit          [     31:0] recip_now;
@@ -299,6 +333,8 @@ module tb_bw_csr #(
     define_shadow(COH_LOCK, 'hFF_FFFF, (8 << 16) | 546);
     define_shadow(COH_GATE, 'hFFFF, 0);
     define_shadow(COH_LOOP_LOCKED, 'h1_1F1F, 'h0302);
+    define_shadow(COV_CTRL, 'hF7F, 0);
+    define_shadow(COV_QUIET, 'h1, 0);
   endfunction
 
   function automatic void model_reset();
@@ -310,8 +346,11 @@ module tb_bw_csr #(
     pending = 0;
     log2n = LOG2N_MAX;
     host_bank = 1;
+    host_adapted = 0;
     irq_enable_val = 0;
     irq_status_val = 0;
+    fallback_val = 0;
+    saturated_val = 0;
     for (int c = 0; c < CH; c++) for (int f = 0; f < 4; f++) ring_val[ring_addr(c)+4*f] = 0;
     recip_active = 0;
     recip_now = 0;
@@ -336,9 +375,9 @@ module tb_bw_csr #(
     return nzc == 0 ? 32'h03FF_FFFF : (32'd1 << 25) / nzc;
   endfunction
 
-  // Channels 0 to 2 at RING + 32 c, channel 3 at RING_COH
+  // Channels 0 to 2 at RING + 32 c, channels 3 and 4 at RING_COH and RING_COV
   function automatic int ring_addr(input int channel);
-    return channel == 3 ? RING_COH : RING + 32 * channel;
+    return channel == 4 ? RING_COV : channel == 3 ? RING_COH : RING + 32 * channel;
   endfunction
 
   function automatic bit is_ring(input int addr, output int channel, output int field);
@@ -391,6 +430,7 @@ module tb_bw_csr #(
       CTRL: value = {pending, enable};
       STATUS:
       value = {
+        1'(5'(ring_stopped) >> 4),
         tone_state,
         4'(ring_stopped),
         1'b0,
@@ -409,12 +449,12 @@ module tb_bw_csr #(
       LANE_MASK: value = lane_mask;
       LANE_UNMASK: value = 0;
       EXCISE_STAT: value = {excise_over_val, 11'd0, excise_zeroed_val};
-      HOST_BANK: value = host_bank;
+      HOST_BANK: value = {host_adapted, host_bank};
       ZC_RECIP: value = recip_now;
       PATH_COUNT: value = detect_path_count;
       EPOCH_COUNT: value = pdap_epoch_count;
       PDAP_SAT_COUNT: value = pdap_saturation_count;
-      DMA_ERROR: value = {dma_error_resp, 2'd0, dma_error_channel};
+      DMA_ERROR: value = {dma_error_resp, 1'd0, dma_error_channel};
       DMA_ERROR_ADDR_LO: value = dma_error_addr[31:0];
       DMA_ERROR_ADDR_HI: value = dma_error_addr[63:32];
       COH_FREQ: value = coh_frequency;
@@ -426,6 +466,20 @@ module tb_bw_csr #(
       COH_SKIPPED: value = coh_skipped;
       COH_ABORTED: value = coh_aborted;
       COH_WRITTEN: value = coh_written;
+      COV_SET: value = set_applied_number;
+      COV_STATUS: value = {cov_complete, cov_open, 2'd0, set_waiting, null_solving};
+      COV_STARTED: value = cov_started;
+      COV_BLOCKS: value = cov_blocks;
+      COV_ABORTED: value = cov_aborted;
+      COV_WRITTEN: value = cov_written;
+      COV_TRAINED: value = cov_trained;
+      COV_QUIET_PERIODS: value = framer_cov_counters[0+:32];
+      COV_SETS_APPLIED: value = framer_cov_counters[32+:32];
+      COV_SETS_DISCARDED: value = framer_cov_counters[64+:32];
+      COV_SETS: value = framer_cov_counters[96+:32];
+      COV_ADAPTED: value = framer_cov_counters[128+:32];
+      COV_FALLBACK: value = fallback_val;
+      COV_SATURATED: value = saturated_val;
       default: return 0;
     endcase
     return 1;
@@ -461,9 +515,12 @@ module tb_bw_csr #(
         expect_epoch_end = bits[2];
         expect_restart   = bits[4+:CH];
       end
-      IRQ_STATUS: irq_status_val &= ~bits[10:0];
-      IRQ_ENABLE: irq_enable_val = ((irq_enable_val & ~mask) | bits) & 11'h7FF;
-      HOST_BANK: host_bank = strb[0] ? data[0] : host_bank;
+      IRQ_STATUS: irq_status_val &= ~bits[12:0];
+      IRQ_ENABLE: irq_enable_val = ((irq_enable_val & ~mask) | bits) & 13'h1FFF;
+      HOST_BANK: begin
+        host_bank = strb[0] ? data[0] : host_bank;
+        host_adapted = strb[0] ? data[1] : host_adapted;
+      end
       LANE_UNMASK: expect_unmask = bits[LANES-1:0];
       FFT_SIZE: begin
         bit [31:0] size = (log2n & ~mask) | bits;
@@ -478,8 +535,8 @@ module tb_bw_csr #(
   endfunction
 
   // Commit application in this clock, returning its interrupt events
-  function automatic bit [10:0] model_apply(input bit opening);
-    bit [10:0] events = 0;
+  function automatic bit [12:0] model_apply(input bit opening);
+    bit [12:0] events = 0;
     if (pending && recip_ready() && (opening || !enable)) begin
       bit keep_window = !window_ok(shadow_val[WIN_START]);
       int unsigned window = active_val[WIN_START];
@@ -525,6 +582,11 @@ module tb_bw_csr #(
     cfg[`BW_CFG_COH_LOCKED_EN] = active_val[COH_LOOP_LOCKED] >> 16;
     cfg[`BW_CFG_COH_LOCKED_KP] = active_val[COH_LOOP_LOCKED];
     cfg[`BW_CFG_COH_LOCKED_KI] = active_val[COH_LOOP_LOCKED] >> 8;
+    cfg[`BW_CFG_COV_EST] = active_val[COV_CTRL];
+    cfg[`BW_CFG_COV_NULL] = active_val[COV_CTRL] >> 1;
+    cfg[`BW_CFG_COV_MODE] = active_val[COV_CTRL] >> 3;
+    cfg[`BW_CFG_COV_M] = active_val[COV_CTRL] >> 4;
+    cfg[`BW_CFG_COV_QUIET] = active_val[COV_QUIET];
     for (int t = 0; t < 4; t++) begin
       for (int s = 0; s < SLOTS; s++) begin
         sched[(t*SLOTS+s)*ENTRY_W+:ENTRY_W] = active_val[SCHED_STEP+8*t+4*(s/8)] >> (4 * (s % 8));
@@ -548,6 +610,9 @@ module tb_bw_csr #(
     if (cfg_epoch_len !== 16'(active_val[EPOCH_LEN])) fail("cfg_epoch_len");
     if (cfg_coh_lock_threshold !== 16'(active_val[COH_LOCK])) fail("cfg_coh_lock_threshold");
     if (cfg_coh_lock_count !== 8'(active_val[COH_LOCK] >> 16)) fail("cfg_coh_lock_count");
+    if (cfg_cov_null !== active_val[COV_CTRL][1]) fail("cfg_cov_null");
+    if (cfg_cov_hold !== active_val[COV_CTRL][2]) fail("cfg_cov_hold");
+    if (cfg_cov_load !== 4'(active_val[COV_CTRL] >> 8)) fail("cfg_cov_load");
     for (int c = 0; c < CH; c++) begin
       if (cfg_ring_base[c*64+:64] !== {ring_val[ring_addr(c)+4], ring_val[ring_addr(c)]})
         fail("ring base");
@@ -673,7 +738,7 @@ module tb_bw_csr #(
   task automatic observe();
     bit b_free = !s_axil_bvalid || s_axil_bready;
     bit [31:0] value;
-    bit [10:0] apply_events;
+    bit [12:0] apply_events;
 
     // Responses
     if (s_axil_bvalid && s_axil_bready) begin
@@ -711,7 +776,7 @@ module tb_bw_csr #(
     if (s_axil_arvalid && s_axil_arready) begin
       read_t   op = ar_queue.pop_front();
       answer_t want;
-      want.from_window = op.addr >= WINDOW && host_bank != active_val[BEAM_BANK];
+      want.from_window = op.addr >= WINDOW && (host_adapted || host_bank != active_val[BEAM_BANK]);
       want.resp = model_read(op.addr & 'hFFFC, value) ? OKAY : SLVERR;
       want.data = value;
       r_expect.push_back(want);
@@ -720,11 +785,14 @@ module tb_bw_csr #(
 
     // Codebook requests
     if (cb_valid && cb_ready) begin
-      int key = {cb_bank, cb_addr};
+      int key = {cb_adapted, cb_bank, cb_addr};
       cb_forwarded++;
       if (cb_bank !== host_bank) fail("codebook request to the wrong bank");
+      if (cb_adapted && cb_write) fail("write forwarded to the applied set");
+      if (!cb_write && cb_adapted !== host_adapted) fail("cb_adapted differs from HOST_BANK");
       cb_answer_pending = 1;
-      cb_answer_error = beam_bank_busy[cb_bank] || $urandom_range(99) < cb_error_rate;
+      cb_answer_error = (!cb_adapted && beam_bank_busy[cb_bank]) ||
+          $urandom_range(99) < cb_error_rate;
       cb_answer_at = now + (cb_answer_error ? 2 : 3);
       cb_answer_data = 0;
       if (!cb_answer_error) begin
@@ -743,7 +811,8 @@ module tb_bw_csr #(
       write_t  aw = held_aw.pop_front();
       write_t  w = held_w.pop_front();
       answer_t want;
-      want.from_window = aw.addr >= WINDOW && w.strb == 4'hF && host_bank != active_val[BEAM_BANK];
+      want.from_window = aw.addr >= WINDOW && w.strb == 4'hF && !host_adapted &&
+          host_bank != active_val[BEAM_BANK];
       want.resp = want.from_window ? OKAY : model_write(aw.addr & 'hFFFC, w.data, w.strb);
       want.data = 0;
       b_expect.push_back(want);
@@ -762,6 +831,8 @@ module tb_bw_csr #(
     // Events and statistics
     irq_status_val |= apply_events;
     irq_status_val |= {
+      event_fallback,
+      event_set_applied,
       event_coh_unlock,
       excise_stat_valid && excise_stat_over != 0,
       2'b00,
@@ -777,6 +848,8 @@ module tb_bw_csr #(
       excise_zeroed_val = excise_stat_zeroed;
       excise_over_val   = excise_stat_over;
     end
+    fallback_val += event_fallback;
+    saturated_val += event_saturated;
     if (recip_start_at + RECIP_BUSY_CLOCKS == now) recip_now = reciprocal(shadow_val[ZC_PRIME]);
   endtask
 
@@ -806,6 +879,9 @@ module tb_bw_csr #(
     event_dma_error = $urandom_range(999) < event_rate;
     excise_stat_valid = $urandom_range(999) < event_rate;
     event_coh_unlock = $urandom_range(999) < event_rate;
+    event_set_applied = $urandom_range(999) < event_rate;
+    event_fallback = $urandom_range(999) < event_rate;
+    event_saturated = $urandom_range(99) < 20 ? $urandom_range(8) : 0;
     excise_stat_zeroed = $urandom;
     excise_stat_over = $urandom_range(99) < 50 ? 0 : $urandom;
     if ($urandom_range(99) < 5) begin
@@ -843,6 +919,17 @@ module tb_bw_csr #(
       coh_skipped = $urandom;
       coh_aborted = $urandom;
       coh_written = $urandom;
+      set_applied_number = $urandom;
+      set_waiting = $urandom;
+      null_solving = $urandom;
+      cov_open = $urandom;
+      cov_complete = $urandom;
+      for (int w = 0; w < 5; w++) framer_cov_counters[w*32+:32] = $urandom;
+      cov_started = $urandom;
+      cov_blocks = $urandom;
+      cov_aborted = $urandom;
+      cov_trained = $urandom;
+      cov_written = $urandom;
     end
   endtask
 
@@ -933,7 +1020,8 @@ module tb_bw_csr #(
     mapped.push_back(DMA_ERROR_ADDR_LO);
     mapped.push_back(DMA_ERROR_ADDR_HI);
     for (int a = COH_FREQ; a <= COH_WRITTEN; a += 4) mapped.push_back(a);
-    for (int c = 0; c < 4; c++) for (int f = 0; f < 8; f++) mapped.push_back(ring_addr(c) + 4 * f);
+    for (int a = COV_SET; a <= COV_SETS; a += 4) mapped.push_back(a);
+    for (int c = 0; c < 5; c++) for (int f = 0; f < 8; f++) mapped.push_back(ring_addr(c) + 4 * f);
     for (int w = 0; w < 8; w++) mapped.push_back(COUNTERS + 4 * w);
     for (int l = 0; l < 16; l++)
     for (int w = 0; w < 4; w++) mapped.push_back(LANE_STATS + 16 * l + 4 * w);
@@ -1237,6 +1325,21 @@ module tb_bw_csr #(
       settle();
       if (cb_forwarded != forwarded) fail("access to the applied beam bank was forwarded");
     end
+    // The applied set is read through the window and never written
+    axi_write(HOST_BANK, 3);
+    settle();
+    for (int i = 0; i < 20; i++) begin
+      int forwarded = cb_forwarded;
+      axi_write(WINDOW + 4 * $urandom_range(8191), $urandom);
+      settle();
+      if (cb_forwarded != forwarded) fail("write to the applied set was forwarded");
+      axi_read(WINDOW + 4 * $urandom_range(8191), $urandom_range(3));
+      settle();
+    end
+    axi_write(HOST_BANK, 2);
+    settle();
+    for (int i = 0; i < 10; i++) axi_read(WINDOW + 4 * $urandom_range(8191));
+    settle();
     axi_write(HOST_BANK, 1);
     settle();
     $display("[%0d] codebook window, %0d accesses forwarded", now, cb_forwarded);
@@ -1345,6 +1448,20 @@ module tb_bw_csr #(
     coh_aborted = 0;
     coh_written = 0;
     event_coh_unlock = 0;
+    set_applied_number = 0;
+    set_waiting = 0;
+    null_solving = 0;
+    cov_open = 0;
+    cov_complete = 0;
+    framer_cov_counters = 0;
+    cov_started = 0;
+    cov_blocks = 0;
+    cov_aborted = 0;
+    cov_trained = 0;
+    cov_written = 0;
+    event_set_applied = 0;
+    event_fallback = 0;
+    event_saturated = 0;
     model_init();
     model_reset();
     list_registers();
