@@ -184,6 +184,38 @@ module bw_top #(
   wire [             DEPTH-1:0] table_invalid;
   wire [             DEPTH-1:0] table_paused;
   wire [             DEPTH-1:0] table_break;
+  wire [DEPTH*`BW_SET_W-1:0] table_set;
+  wire [             DEPTH-1:0] table_set_bank;
+  wire [             DEPTH-1:0] table_set_ready;
+  wire [             DEPTH-1:0] table_element_fault;
+  wire [             DEPTH-1:0] table_cov_abort;
+
+  // Covariance estimation, solver and sets
+  wire                      cfg_cov_null;
+  wire                      cfg_cov_hold;
+  wire [`BW_COV_LOAD_W-1:0] cfg_cov_load;
+  wire                      cb_adapted;
+  wire                      set_discard;
+  wire                      set_applied_valid;
+  wire                      set_applied_bank;
+  wire [     `BW_SET_W-1:0] set_applied_number;
+  wire                      set_waiting;
+  wire                      event_set_applied;
+  wire [          32*5-1:0] framer_cov_counters;
+  wire                      set_done;
+  wire                      set_done_bank;
+  wire                      set_done_host_bank;
+  wire [         LANES-1:0] set_done_mask;
+  wire                      null_solving;
+  wire                      event_fallback;
+  wire [               3:0] event_saturated;
+  wire [               3:0] cov_open;
+  wire [               3:0] cov_complete;
+  wire [              31:0] cov_started;
+  wire [              31:0] cov_blocks;
+  wire [              31:0] cov_aborted;
+  wire [              31:0] cov_trained;
+  wire [              31:0] cov_written;
 
   // Unit posts to the period table
   wire                 mask_post_valid;
@@ -284,6 +316,22 @@ module bw_top #(
   wire                 coh_last;
   wire [`BW_REC_W-1:0] coh_data;
 
+  // Solver and estimator ports until their units are in
+  assign set_done = 1'b0;
+  assign set_done_bank = 1'b0;
+  assign set_done_host_bank = 1'b0;
+  assign set_done_mask = {LANES{1'b0}};
+  assign null_solving = 1'b0;
+  assign event_fallback = 1'b0;
+  assign event_saturated = 4'd0;
+  assign cov_open = 4'd0;
+  assign cov_complete = 4'd0;
+  assign cov_started = 32'd0;
+  assign cov_blocks = 32'd0;
+  assign cov_aborted = 32'd0;
+  assign cov_trained = 32'd0;
+  assign cov_written = 32'd0;
+
   // Registers, shadowing, counters and interrupt
   bw_csr #(
       .LANES    (LANES),
@@ -359,6 +407,7 @@ module bw_top #(
       .cb_ready                (cb_ready),
       .cb_write                (cb_write),
       .cb_bank                 (cb_bank),
+      .cb_adapted              (cb_adapted),
       .cb_addr                 (cb_addr),
       .cb_wdata                (cb_wdata),
       .cb_rsp_valid            (cb_rsp_valid),
@@ -376,7 +425,7 @@ module bw_top #(
       .ring_drops              (ring_drops),
       .ring_stopped            (ring_stopped),
       .event_dma_error         (event_dma_error),
-      .dma_error_channel       (dma_error_channel),
+      .dma_error_channel       ({1'b0, dma_error_channel}),
       .dma_error_resp          (dma_error_resp),
       .dma_error_addr          (dma_error_addr),
       .coh_frequency           (coh_frequency),
@@ -388,7 +437,24 @@ module bw_top #(
       .coh_observed            (coh_observed),
       .coh_skipped             (coh_skipped),
       .coh_aborted             (coh_aborted),
-      .coh_written             (coh_written)
+      .coh_written             (coh_written),
+      .cfg_cov_null            (cfg_cov_null),
+      .cfg_cov_hold            (cfg_cov_hold),
+      .cfg_cov_load            (cfg_cov_load),
+      .set_applied_number      (set_applied_number),
+      .set_waiting             (set_waiting),
+      .event_set_applied       (event_set_applied),
+      .framer_cov_counters     (framer_cov_counters),
+      .null_solving            (null_solving),
+      .event_fallback          (event_fallback),
+      .event_saturated         (event_saturated),
+      .cov_open                (cov_open),
+      .cov_complete            (cov_complete),
+      .cov_started             (cov_started),
+      .cov_blocks              (cov_blocks),
+      .cov_aborted             (cov_aborted),
+      .cov_trained             (cov_trained),
+      .cov_written             (cov_written)
   );
 
   // Period counting, trigger tolerance and the period table
@@ -454,7 +520,24 @@ module bw_top #(
       .pdap_release_valid   (pdap_release_valid),
       .pdap_release_tag     (pdap_release_tag),
       .dma_release_valid    (dma_release_valid),
-      .dma_release_tag      (dma_release_tag)
+      .dma_release_tag      (dma_release_tag),
+      .cfg_cov_hold         (cfg_cov_hold),
+      .set_done             (set_done),
+      .set_done_bank        (set_done_bank),
+      .set_done_host_bank   (set_done_host_bank),
+      .set_done_mask        (set_done_mask),
+      .set_discard          (set_discard),
+      .set_applied_valid    (set_applied_valid),
+      .set_applied_bank     (set_applied_bank),
+      .set_applied_number   (set_applied_number),
+      .set_waiting          (set_waiting),
+      .table_set            (table_set),
+      .table_set_bank       (table_set_bank),
+      .table_set_ready      (table_set_ready),
+      .table_element_fault  (table_element_fault),
+      .table_cov_abort      (table_cov_abort),
+      .event_set_applied    (event_set_applied),
+      .cov_counters         (framer_cov_counters)
   );
 
   // Lane conditioning, statistics, health and tone cancelling

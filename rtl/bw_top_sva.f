@@ -6,6 +6,7 @@ rtl/beam/bw_beam_checker.sv
 rtl/zc/bw_zc_checker.sv
 rtl/zc/bw_zc_recip_checker.sv
 rtl/framer/bw_framer_checker.sv
+rtl/framer/bw_framer_sets_checker.sv
 rtl/csr/bw_csr_axil_checker.sv
 rtl/csr/bw_csr_commit_checker.sv
 rtl/detect/bw_detect_checker.sv

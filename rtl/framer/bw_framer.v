@@ -64,7 +64,24 @@ module bw_framer #(
     input  wire                                               pdap_release_valid,
     input  wire [                              `BW_TAG_W-1:0] pdap_release_tag,
     input  wire                                               dma_release_valid,
-    input  wire [                              `BW_TAG_W-1:0] dma_release_tag
+    input  wire [                              `BW_TAG_W-1:0] dma_release_tag,
+    input  wire                                               cfg_cov_hold,
+    input  wire                                               set_done,
+    input  wire                                               set_done_bank,
+    input  wire                                               set_done_host_bank,
+    input  wire [                                  LANES-1:0] set_done_mask,
+    output wire                                               set_discard,
+    output wire                                               set_applied_valid,
+    output wire                                               set_applied_bank,
+    output wire [                              `BW_SET_W-1:0] set_applied_number,
+    output wire                                               set_waiting,
+    output wire [              `BW_TABLE_DEPTH*`BW_SET_W-1:0] table_set,
+    output wire [                        `BW_TABLE_DEPTH-1:0] table_set_bank,
+    output wire [                        `BW_TABLE_DEPTH-1:0] table_set_ready,
+    output wire [                        `BW_TABLE_DEPTH-1:0] table_element_fault,
+    output wire [                        `BW_TABLE_DEPTH-1:0] table_cov_abort,
+    output wire                                               event_set_applied,
+    output wire [                                   32*5-1:0] cov_counters
 );
 
   localparam TAG_W = `BW_TAG_W;
@@ -117,6 +134,7 @@ module bw_framer #(
   reg [DEPTH-1:0] classed_reg;
   reg [DEPTH-1:0] paused_reg;
   reg [DEPTH-1:0] break_reg;
+  reg [DEPTH-1:0] quiet_reg;
   reg [DEPTH*RELEASES-1:0] release_reg;
   reg [DEPTH*LANES-1:0] fault_reg;
   reg [DEPTH*LANES-1:0] mask_reg;
@@ -139,6 +157,8 @@ module bw_framer #(
   reg inc_slip_reg;
   reg inc_cancel_reg;
   reg inc_full_reg;
+  reg [2:0] inc_quiet_reg;
+  reg [COUNT_W-1:0] quiet_count_reg;
 
   // Flywheel zones of this clock
   wire at_wrap = locked_reg & (index_reg == {COUNT_BITS{1'b0}});
@@ -210,6 +230,7 @@ module bw_framer #(
   wire [DEPTH*LANES-1:0] fault_next;
   wire [DEPTH*RELEASES-1:0] release_next;
   wire [DEPTH-1:0] invalid_now;
+  wire [DEPTH-1:0] element_fault;
 
   genvar e;
   generate
@@ -240,7 +261,8 @@ module bw_framer #(
       assign release_next[e*RELEASES+:RELEASES] = release_reg[e*RELEASES+:RELEASES] | release_hit;
       assign freeing[e] = open_reg[e] & (&release_next[e*RELEASES+:RELEASES]);
       assign free_invalid[e] = freeing[e] & triggered_reg[e] & ~classed_reg[e] & ~class_hit[e];
-      assign invalid_now[e] = mark_reg[e] | unit_sat_reg[e] | (|(fault & ~mask)) | (&mask);
+      assign element_fault[e] = mark_reg[e] | (|(fault & ~mask)) | (&mask);
+      assign invalid_now[e] = element_fault[e] | unit_sat_reg[e] | quiet_reg[e];
     end
   endgenerate
 
@@ -252,13 +274,17 @@ module bw_framer #(
   wire class_valid = class_counted & ~invalid_now[pdap_class_tag] & ~pdap_class_paused;
 
   reg [2:0] free_invalid_count;
+  reg [2:0] free_quiet_count;
   integer k;
   always @(*) begin
     free_invalid_count = 3'd0;
+    free_quiet_count = 3'd0;
     for (k = 0; k < DEPTH; k = k + 1) begin
       free_invalid_count = free_invalid_count + {2'd0, free_invalid[k]};
+      free_quiet_count = free_quiet_count + {2'd0, free_invalid[k] & quiet_reg[k]};
     end
   end
+  wire class_quiet = class_invalid & quiet_reg[pdap_class_tag];
 
   // Advance the flywheel
   always @(posedge clk) begin
@@ -324,6 +350,7 @@ module bw_framer #(
       classed_reg <= {DEPTH{1'b0}};
       paused_reg <= {DEPTH{1'b0}};
       break_reg <= {DEPTH{1'b0}};
+      quiet_reg <= {DEPTH{1'b0}};
       release_reg <= {(DEPTH * RELEASES) {1'b0}};
       fault_reg <= {(DEPTH * LANES) {1'b0}};
       mask_reg <= {(DEPTH * LANES) {1'b0}};
@@ -338,6 +365,7 @@ module bw_framer #(
           classed_reg[i] <= 1'b0;
           paused_reg[i] <= 1'b0;
           break_reg[i] <= trig_open;
+          quiet_reg[i] <= 1'b0;
           release_reg[i*RELEASES+:RELEASES] <= {RELEASES{1'b0}};
           fault_reg[i*LANES+:LANES] <= {LANES{1'b0}};
           mask_reg[i*LANES+:LANES] <= {LANES{1'b0}};
@@ -356,6 +384,9 @@ module bw_framer #(
           // in, so its break is written with the period settings
           if (cfg_hit[i] & cfg_commit_apply) begin
             break_reg[i] <= 1'b1;
+          end
+          if (cfg_hit[i]) begin
+            quiet_reg[i] <= cfg_entry[`BW_CFG_COV_QUIET];
           end
 
           // Take the posts
@@ -430,6 +461,8 @@ module bw_framer #(
       inc_slip_reg <= 1'b0;
       inc_cancel_reg <= 1'b0;
       inc_full_reg <= 1'b0;
+      inc_quiet_reg <= 3'd0;
+      quiet_count_reg <= {COUNT_W{1'b0}};
       count_reg <= {(COUNT_W * 8) {1'b0}};
     end else begin
       inc_trigger_reg <= trig;
@@ -440,6 +473,8 @@ module bw_framer #(
       inc_slip_reg <= slip;
       inc_cancel_reg <= cancel;
       inc_full_reg <= refused;
+      inc_quiet_reg <= free_quiet_count + {2'd0, class_quiet};
+      quiet_count_reg <= quiet_count_reg + {29'd0, inc_quiet_reg};
       count_reg[CNT_TRIGGERS*COUNT_W+:COUNT_W] <=
           count_reg[CNT_TRIGGERS*COUNT_W+:COUNT_W] + {31'd0, inc_trigger_reg};
       count_reg[CNT_VALID*COUNT_W+:COUNT_W] <=
@@ -457,6 +492,49 @@ module bw_framer #(
       count_reg[CNT_LAST_PERIOD*COUNT_W+:COUNT_W] <= number_reg;
     end
   end
+
+  // Decide the weights of each period
+  wire [DEPTH-1:0] set_break;
+  wire [COUNT_W*4-1:0] set_counters;
+
+  bw_framer_sets #(
+      .LANES(LANES)
+  ) u_sets (
+      .clk               (clk),
+      .rst               (rst),
+      .open_valid        (do_open),
+      .open_tag          (next_tag_reg),
+      .open_restart      (trig_open),
+      .cfg_valid         (open_d_reg),
+      .cfg_tag           (open_tag_d_reg),
+      .cfg_estimate      (cfg_entry[`BW_CFG_COV_EST]),
+      .cfg_mode          (cfg_entry[`BW_CFG_COV_MODE]),
+      .cfg_null          (cfg_entry[`BW_CFG_COV_NULL]),
+      .cfg_bank          (cfg_entry[`BW_CFG_BEAM_BANK]),
+      .applied_null      (cfg_period[`BW_CFG_COV_NULL]),
+      .applied_bank      (cfg_period[`BW_CFG_BEAM_BANK]),
+      .applied_hold      (cfg_cov_hold),
+      .mask_valid        (mask_post_valid),
+      .mask_tag          (mask_post_tag),
+      .mask_lanes        (mask_post_lanes),
+      .entry_mask        (mask_reg),
+      .set_done          (set_done),
+      .set_done_bank     (set_done_bank),
+      .set_done_host_bank(set_done_host_bank),
+      .set_done_mask     (set_done_mask),
+      .set_discard       (set_discard),
+      .set_applied_valid (set_applied_valid),
+      .set_applied_bank  (set_applied_bank),
+      .set_applied_number(set_applied_number),
+      .set_waiting       (set_waiting),
+      .table_set         (table_set),
+      .table_set_bank    (table_set_bank),
+      .table_set_ready   (table_set_ready),
+      .table_set_break   (set_break),
+      .table_cov_abort   (table_cov_abort),
+      .event_set_applied (event_set_applied),
+      .counters          (set_counters)
+  );
 
   // Outputs
   assign period_open = do_open & ~rst;
@@ -477,6 +555,8 @@ module bw_framer #(
   assign table_period = period_reg;
   assign table_invalid = invalid_now;
   assign table_paused = paused_reg;
-  assign table_break = break_reg;
+  assign table_break = break_reg | set_break;
+  assign table_element_fault = element_fault;
+  assign cov_counters = {set_counters, quiet_count_reg};
 
 endmodule

@@ -164,7 +164,24 @@ module tb_bw_framer #(
       .pdap_release_valid  (pdap_release_valid),
       .pdap_release_tag    (pdap_release_tag),
       .dma_release_valid   (dma_release_valid),
-      .dma_release_tag     (dma_release_tag)
+      .dma_release_tag     (dma_release_tag),
+      .cfg_cov_hold        (1'b0),
+      .set_done            (1'b0),
+      .set_done_bank       (1'b0),
+      .set_done_host_bank  (1'b0),
+      .set_done_mask       ({LANES{1'b0}}),
+      .set_discard         (),
+      .set_applied_valid   (),
+      .set_applied_bank    (),
+      .set_applied_number  (),
+      .set_waiting         (),
+      .table_set           (),
+      .table_set_bank      (),
+      .table_set_ready     (),
+      .table_element_fault (),
+      .table_cov_abort     (),
+      .event_set_applied   (),
+      .cov_counters        ()
   );
 
   // ---------------------------------------------------------------------

@@ -1,6 +1,6 @@
 # Framer
 
-FRAMER_SIM = $(SIM_RUN) -f rtl/framer.f rtl/framer/bw_framer_checker.sv \
+FRAMER_SIM = $(SIM_RUN) -f rtl/framer.f rtl/framer/bw_framer_checker.sv rtl/framer/bw_framer_sets_checker.sv \
 	dv/unit/framer/tb_bw_framer.sv --top tb_bw_framer
 
 FRAMER_TESTS := test-framer-reduced test-framer-random-start test-framer-full
