@@ -261,15 +261,12 @@ and decides, period by period, which weights each period uses.
      - 1, 1, 1, 256
      - covariance records into bw_dma channel 4, 35 beats on consecutive
        clocks, no ready
-   * - ``event_started``, ``event_completed``, ``event_trained``
+   * - ``count_started``, ``count_blocks``, ``count_aborted``,
+       ``count_trained``
      - out
-     - 1, 1, 1
-     - one-clock pulses for the counters
-   * - ``event_aborted``
-     - out
-     - 4
-     - blocks aborted in the clock, 0 to 8
-   * - ``status_open``, ``status_complete``
+     - 32 each
+     - ``COV_STARTED``, ``COV_BLOCKS``, ``COV_ABORTED`` and ``COV_TRAINED``
+   * - ``count_open``, ``count_complete``
      - out
      - 4, 4
      - open blocks, and complete blocks of the round being built
@@ -375,15 +372,15 @@ first bin while the previous period's sums are added.
      - out
      - 8, 8
      - flags for bw_cov
-   * - ``quiet_count``
+   * - ``cov_counters``
      - out
-     - 32
-     - ``COV_QUIET_PERIODS``, kept beside ``INVALID``
-   * - ``event_set_completed``, ``event_set_applied``,
-       ``event_set_discarded``, ``event_adapted``
+     - 5 x 32
+     - ``COV_QUIET_PERIODS``, ``COV_SETS_APPLIED``, ``COV_SETS_DISCARDED``,
+       ``COV_SETS`` and ``COV_ADAPTED``, in this order from bit 0
+   * - ``event_set_applied``
      - out
-     - 1 each
-     - one-clock pulses for the counters and the ``SET_APPLIED`` status bit
+     - 1
+     - one-clock pulse for ``IRQ_STATUS.SET_APPLIED``
 
 ``table_break`` keeps its meaning and also rises at a change of set number
 between consecutive periods. bw_framer keeps the last posted lane mask and the
@@ -396,5 +393,6 @@ weights). The loader reads the set bank of a period whose ``table_set`` is not
 zero in place of the codebook. The solver's codebook reads take the RAM only
 in clocks that the loader and the host leave free. bw_dma gains channel 4 with
 its FIFO of 70 beats (see Record writer), and bw_csr gains the covariance
-registers, the counters fed by the pulses above, ring 4 and the two status
-bits.
+registers, ring 4 and the two status bits. It counts the solver's fallback
+and saturation pulses itself, and reads every other covariance counter from
+the unit that keeps it. bw_framer keeps the set logic in ``bw_framer_sets``.

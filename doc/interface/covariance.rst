@@ -251,12 +251,13 @@ rises and ``IRQ_STATUS.SET_APPLIED`` is set.
 
 Each period takes the set that is applied when it opens. It uses that set if
 its ``BW_CFG_COV_NULL`` is set, its ``BW_CFG_BEAM_BANK`` is the set's host
-bank and its lane mask is the set's mask. Otherwise, or when no set is
+bank, its lane mask is the set's mask, and the set is still applied in the
+clock in which the decision is written. Otherwise, or when no set is
 applied, it uses its quiescent weights. bw_framer writes the decision into the
 entry (``table_set``, the set number or 0) at the end of clock t+1 for a
-period opened in clock t when the period has no set to use or its nulling bit
-is clear, and otherwise at the end of the clock in which bw_ingress posts the
-period's lane mask. Every period that uses a set raises ``COV_ADAPTED``. Path
+period opened in clock t when the period has no set to use, its nulling bit
+is clear or its bank differs from the set's host bank, and otherwise at the
+end of the clock in which bw_ingress posts the period's lane mask. Every period that uses a set raises ``COV_ADAPTED``. Path
 records, snapshots and the period's entry carry its set number.
 
 The applied set, a waiting set and the set being solved are discarded when
@@ -274,12 +275,18 @@ may have changed:
      - the clock after the commit applies
    * - a lane mask post that differs from the previous post, or from the
        applied set's mask
-     - the clock after the post
+     - the clock of the post
+
+A discard that acts in clock x leaves no applied or waiting set from clock
+x+1, and bw_framer pulses ``set_discard`` to bw_null in clock x+1. An opening
+in clock x takes no set.
 
 A discarded waiting set is counted in ``COV_SETS_DISCARDED``. A discarded
 applied set is released, and ``COV_SET`` reads 0. bw_null abandons the set
-that it is solving, stops reading the codebook in the clock of the discard,
-and takes the next round. The periods then use their quiescent weights until
+that it is solving, reads no codebook word after the clock of the
+``set_discard`` pulse, and takes the next round. A lane mask post that
+differs from the applied set's mask but not from the previous post discards
+only the applied set. The periods then use their quiescent weights until
 the next round has been solved. Note that the set of a period that opened
 with the swapping commit is already decided as quiescent, because the discard
 follows in the next clock and the period's bank differs from the set's.
@@ -336,9 +343,9 @@ Abort against a completing block
    The previous period's completions stand (see Aborts).
 
 Swap against a solve
-   bw_null stops reading the old bank in the clock after the commit applies,
-   so a host write to that bank, which bw_beam accepts only after the bank
-   stops being busy for the period loads, never meets a solver read.
+   The solve is abandoned, so a weight that the host writes into the old bank
+   after the swap never reaches a set, even if the solver reads it before
+   the ``set_discard`` pulse.
 
 Host read against a set change
    The read returns the weight of the set that is applied in the clock of
