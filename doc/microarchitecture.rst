@@ -261,12 +261,15 @@ and decides, period by period, which weights each period uses.
      - 1, 1, 1, 256
      - covariance records into bw_dma channel 4, 35 beats on consecutive
        clocks, no ready
-   * - ``count_started``, ``count_blocks``, ``count_aborted``,
-       ``count_trained``
+   * - ``event_started``, ``event_completed``, ``event_trained``
      - out
-     - 32 each
-     - ``COV_STARTED``, ``COV_BLOCKS``, ``COV_ABORTED`` and ``COV_TRAINED``
-   * - ``count_open``, ``count_complete``
+     - 1, 1, 1
+     - one-clock pulses for the counters
+   * - ``event_aborted``
+     - out
+     - 4
+     - blocks aborted in the clock, 0 to 8
+   * - ``status_open``, ``status_complete``
      - out
      - 4, 4
      - open blocks, and complete blocks of the round being built
@@ -274,7 +277,11 @@ and decides, period by period, which weights each period uses.
 The estimate memory holds two halves, one per round, and each half is eight
 RAMs of 136 words of 64 bits, one per subband. bw_cov writes the half that is
 being built, at most one subband at a time, and bw_null reads the other half
-with the same address in all eight RAMs. The two never meet on one RAM. The
+with the same address in all eight RAMs. The two never meet on one RAM.
+The last block of a round completes in the clock of its handover, so its
+record can't be read from the half that the solver then owns. bw_cov
+therefore also writes every block's scaled pairs into a record buffer of its
+own (34 words of 256 bits, 8.7 kbit), from which the record streams. The
 block accumulators (8 x 136 pairs of 49-bit I and Q) are RAM as well, and the
 period sums are staged so that the next period's products can start at its
 first bin while the previous period's sums are added.
@@ -393,6 +400,5 @@ weights). The loader reads the set bank of a period whose ``table_set`` is not
 zero in place of the codebook. The solver's codebook reads take the RAM only
 in clocks that the loader and the host leave free. bw_dma gains channel 4 with
 its FIFO of 70 beats (see Record writer), and bw_csr gains the covariance
-registers, ring 4 and the two status bits. It counts the solver's fallback
-and saturation pulses itself, and reads every other covariance counter from
-the unit that keeps it. bw_framer keeps the set logic in ``bw_framer_sets``.
+registers, ring 4 and the two status bits. It counts the pulses of bw_cov
+and bw_null itself, and reads the set counters from bw_framer. bw_framer keeps the set logic in ``bw_framer_sets``.

@@ -211,10 +211,10 @@ module bw_top #(
   wire [               3:0] event_saturated;
   wire [               3:0] cov_open;
   wire [               3:0] cov_complete;
-  wire [              31:0] cov_started;
-  wire [              31:0] cov_blocks;
-  wire [              31:0] cov_aborted;
-  wire [              31:0] cov_trained;
+  wire                      cov_event_started;
+  wire                      cov_event_completed;
+  wire                      cov_event_trained;
+  wire [               3:0] cov_event_aborted;
   wire [              31:0] cov_written;
 
   // Unit posts to the period table
@@ -326,10 +326,10 @@ module bw_top #(
   assign event_saturated = 4'd0;
   assign cov_open = 4'd0;
   assign cov_complete = 4'd0;
-  assign cov_started = 32'd0;
-  assign cov_blocks = 32'd0;
-  assign cov_aborted = 32'd0;
-  assign cov_trained = 32'd0;
+  assign cov_event_started = 1'b0;
+  assign cov_event_completed = 1'b0;
+  assign cov_event_trained = 1'b0;
+  assign cov_event_aborted = 4'd0;
   assign cov_written = 32'd0;
 
   // Registers, shadowing, counters and interrupt
@@ -450,10 +450,10 @@ module bw_top #(
       .event_saturated         (event_saturated),
       .cov_open                (cov_open),
       .cov_complete            (cov_complete),
-      .cov_started             (cov_started),
-      .cov_blocks              (cov_blocks),
-      .cov_aborted             (cov_aborted),
-      .cov_trained             (cov_trained),
+      .cov_event_started       (cov_event_started),
+      .cov_event_completed     (cov_event_completed),
+      .cov_event_trained       (cov_event_trained),
+      .cov_event_aborted       (cov_event_aborted),
       .cov_written             (cov_written)
   );
 

@@ -119,10 +119,10 @@ module bw_csr #(
     input  wire [                                        3:0] event_saturated,
     input  wire [                                        3:0] cov_open,
     input  wire [                                        3:0] cov_complete,
-    input  wire [                                       31:0] cov_started,
-    input  wire [                                       31:0] cov_blocks,
-    input  wire [                                       31:0] cov_aborted,
-    input  wire [                                       31:0] cov_trained,
+    input  wire                                               cov_event_started,
+    input  wire                                               cov_event_completed,
+    input  wire                                               cov_event_trained,
+    input  wire [                                        3:0] cov_event_aborted,
     input  wire [                                       31:0] cov_written
 );
 
@@ -169,6 +169,7 @@ module bw_csr #(
   wire [`BW_INDEX_W-1:0] excise_over;
   wire [           31:0] fallback_count;
   wire [           31:0] saturated_count;
+  wire [         32*4-1:0] cov_counts;
 
   // Front end
   wire                   window_open = host_bank != active[F_BEAM_BANK];
@@ -276,12 +277,17 @@ module bw_csr #(
       .event_set_applied    (event_set_applied),
       .event_fallback       (event_fallback),
       .event_saturated      (event_saturated),
+      .cov_event_started    (cov_event_started),
+      .cov_event_completed  (cov_event_completed),
+      .cov_event_trained    (cov_event_trained),
+      .cov_event_aborted    (cov_event_aborted),
       .excise_stat_valid    (excise_stat_valid),
       .excise_stat_zeroed   (excise_stat_zeroed),
       .excise_stat_over     (excise_stat_over),
       .irq_status           (irq_status),
       .fallback_count       (fallback_count),
       .saturated_count      (saturated_count),
+      .cov_counts           (cov_counts),
       .excise_zeroed        (excise_zeroed),
       .excise_over          (excise_over),
       .irq                  (irq),
@@ -352,11 +358,8 @@ module bw_csr #(
       .null_solving         (null_solving),
       .cov_open             (cov_open),
       .cov_complete         (cov_complete),
-      .cov_started          (cov_started),
-      .cov_blocks           (cov_blocks),
-      .cov_aborted          (cov_aborted),
+      .cov_counts           (cov_counts),
       .cov_written          (cov_written),
-      .cov_trained          (cov_trained),
       .framer_cov_counters  (framer_cov_counters),
       .fallback_count       (fallback_count),
       .saturated_count      (saturated_count)

@@ -25,12 +25,17 @@ module bw_csr_events #(
     input  wire                        event_set_applied,
     input  wire                        event_fallback,
     input  wire [                 3:0] event_saturated,
+    input  wire                        cov_event_started,
+    input  wire                        cov_event_completed,
+    input  wire                        cov_event_trained,
+    input  wire [                 3:0] cov_event_aborted,
     input  wire                        excise_stat_valid,
     input  wire [                 4:0] excise_stat_zeroed,
     input  wire [     `BW_INDEX_W-1:0] excise_stat_over,
     output wire [                12:0] irq_status,
     output wire [                31:0] fallback_count,
     output wire [                31:0] saturated_count,
+    output wire [              32*4-1:0] cov_counts,
     output wire [                 4:0] excise_zeroed,
     output wire [     `BW_INDEX_W-1:0] excise_over,
     output wire                        irq,
@@ -71,6 +76,10 @@ module bw_csr_events #(
   reg [LANES-1:0] unmask_reg;
   reg [31:0] fallback_count_reg;
   reg [31:0] saturated_count_reg;
+  reg [31:0] started_count_reg;
+  reg [31:0] completed_count_reg;
+  reg [31:0] aborted_count_reg;
+  reg [31:0] trained_count_reg;
 
   // Decode the command writes, which are never refused
   wire [15:0] write_addr = {reg_write_word, 2'b00};
@@ -127,20 +136,29 @@ module bw_csr_events #(
     end
   end
 
-  // Count the solver's fallbacks and saturated weights
+  // Count the estimator's and the solver's events
   always @(posedge clk) begin
     if (rst) begin
       fallback_count_reg  <= 32'd0;
       saturated_count_reg <= 32'd0;
+      started_count_reg   <= 32'd0;
+      completed_count_reg <= 32'd0;
+      aborted_count_reg   <= 32'd0;
+      trained_count_reg   <= 32'd0;
     end else begin
       fallback_count_reg  <= fallback_count_reg + {31'd0, event_fallback};
       saturated_count_reg <= saturated_count_reg + {28'd0, event_saturated};
+      started_count_reg   <= started_count_reg + {31'd0, cov_event_started};
+      completed_count_reg <= completed_count_reg + {31'd0, cov_event_completed};
+      aborted_count_reg   <= aborted_count_reg + {28'd0, cov_event_aborted};
+      trained_count_reg   <= trained_count_reg + {31'd0, cov_event_trained};
     end
   end
 
   assign irq_status = irq_status_reg;
   assign fallback_count = fallback_count_reg;
   assign saturated_count = saturated_count_reg;
+  assign cov_counts = {trained_count_reg, aborted_count_reg, completed_count_reg, started_count_reg};
   assign excise_zeroed = excise_zeroed_reg;
   assign excise_over = excise_over_reg;
   assign irq = |(irq_status_reg & irq_enable);

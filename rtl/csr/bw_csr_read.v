@@ -63,11 +63,8 @@ module bw_csr_read #(
     input  wire                           null_solving,
     input  wire [                    3:0] cov_open,
     input  wire [                    3:0] cov_complete,
-    input  wire [                   31:0] cov_started,
-    input  wire [                   31:0] cov_blocks,
-    input  wire [                   31:0] cov_aborted,
+    input  wire [               32*4-1:0] cov_counts,
     input  wire [                   31:0] cov_written,
-    input  wire [                   31:0] cov_trained,
     input  wire [               32*5-1:0] framer_cov_counters,
     input  wire [                   31:0] fallback_count,
     input  wire [                   31:0] saturated_count
@@ -377,11 +374,11 @@ module bw_csr_read #(
         A_COV_QUIET: reg_read_data = {31'd0, shadow[F_COV_QUIET]};
         A_COV_SET: reg_read_data = {{(32 - `BW_SET_W) {1'b0}}, set_applied_number};
         A_COV_STATUS: reg_read_data = word_cov_status;
-        A_COV_STARTED: reg_read_data = cov_started;
-        A_COV_BLOCKS: reg_read_data = cov_blocks;
-        A_COV_ABORTED: reg_read_data = cov_aborted;
+        A_COV_STARTED: reg_read_data = cov_counts[0+:32];
+        A_COV_BLOCKS: reg_read_data = cov_counts[32+:32];
+        A_COV_ABORTED: reg_read_data = cov_counts[64+:32];
         A_COV_WRITTEN: reg_read_data = cov_written;
-        A_COV_TRAINED: reg_read_data = cov_trained;
+        A_COV_TRAINED: reg_read_data = cov_counts[96+:32];
         A_COV_QUIET_PERIODS: reg_read_data = framer_cov_counters[0+:32];
         A_COV_SETS_APPLIED: reg_read_data = framer_cov_counters[32+:32];
         A_COV_SETS_DISCARDED: reg_read_data = framer_cov_counters[64+:32];

@@ -119,7 +119,9 @@ module tb_bw_csr #(
   logic set_waiting, event_set_applied, null_solving, event_fallback;
   logic [3:0] event_saturated, cov_open, cov_complete;
   logic [159:0] framer_cov_counters;
-  logic [31:0] cov_started, cov_blocks, cov_aborted, cov_trained, cov_written;
+  logic cov_event_started, cov_event_completed, cov_event_trained;
+  logic [3:0] cov_event_aborted;
+  logic [31:0] cov_written;
 
   bw_csr #(
       .LANES    (LANES),
@@ -238,10 +240,10 @@ module tb_bw_csr #(
       .event_saturated(event_saturated),
       .cov_open(cov_open),
       .cov_complete(cov_complete),
-      .cov_started(cov_started),
-      .cov_blocks(cov_blocks),
-      .cov_aborted(cov_aborted),
-      .cov_trained(cov_trained),
+      .cov_event_started(cov_event_started),
+      .cov_event_completed(cov_event_completed),
+      .cov_event_trained(cov_event_trained),
+      .cov_event_aborted(cov_event_aborted),
       .cov_written(cov_written)
   );
 
@@ -271,6 +273,7 @@ module tb_bw_csr #(
   bit          [     12:0] irq_status_val;
   bit          [     31:0] fallback_val;
   bit          [     31:0] saturated_val;
+  bit          [     31:0] cov_count_val     [4];
   int unsigned             ring_val          [int];
   bit          [     31:0] recip_active;
   bit          [     31:0] recip_now;
@@ -351,6 +354,7 @@ module tb_bw_csr #(
     irq_status_val = 0;
     fallback_val = 0;
     saturated_val = 0;
+    cov_count_val = '{0, 0, 0, 0};
     for (int c = 0; c < CH; c++) for (int f = 0; f < 4; f++) ring_val[ring_addr(c)+4*f] = 0;
     recip_active = 0;
     recip_now = 0;
@@ -468,11 +472,11 @@ module tb_bw_csr #(
       COH_WRITTEN: value = coh_written;
       COV_SET: value = set_applied_number;
       COV_STATUS: value = {cov_complete, cov_open, 2'd0, set_waiting, null_solving};
-      COV_STARTED: value = cov_started;
-      COV_BLOCKS: value = cov_blocks;
-      COV_ABORTED: value = cov_aborted;
+      COV_STARTED: value = cov_count_val[0];
+      COV_BLOCKS: value = cov_count_val[1];
+      COV_ABORTED: value = cov_count_val[2];
       COV_WRITTEN: value = cov_written;
-      COV_TRAINED: value = cov_trained;
+      COV_TRAINED: value = cov_count_val[3];
       COV_QUIET_PERIODS: value = framer_cov_counters[0+:32];
       COV_SETS_APPLIED: value = framer_cov_counters[32+:32];
       COV_SETS_DISCARDED: value = framer_cov_counters[64+:32];
@@ -850,6 +854,10 @@ module tb_bw_csr #(
     end
     fallback_val += event_fallback;
     saturated_val += event_saturated;
+    cov_count_val[0] += cov_event_started;
+    cov_count_val[1] += cov_event_completed;
+    cov_count_val[2] += cov_event_aborted;
+    cov_count_val[3] += cov_event_trained;
     if (recip_start_at + RECIP_BUSY_CLOCKS == now) recip_now = reciprocal(shadow_val[ZC_PRIME]);
   endtask
 
@@ -882,6 +890,10 @@ module tb_bw_csr #(
     event_set_applied = $urandom_range(999) < event_rate;
     event_fallback = $urandom_range(999) < event_rate;
     event_saturated = $urandom_range(99) < 20 ? $urandom_range(8) : 0;
+    cov_event_started = $urandom_range(99) < 10;
+    cov_event_completed = $urandom_range(99) < 10;
+    cov_event_trained = $urandom_range(99) < 10;
+    cov_event_aborted = $urandom_range(99) < 10 ? $urandom_range(8) : 0;
     excise_stat_zeroed = $urandom;
     excise_stat_over = $urandom_range(99) < 50 ? 0 : $urandom;
     if ($urandom_range(99) < 5) begin
@@ -925,10 +937,6 @@ module tb_bw_csr #(
       cov_open = $urandom;
       cov_complete = $urandom;
       for (int w = 0; w < 5; w++) framer_cov_counters[w*32+:32] = $urandom;
-      cov_started = $urandom;
-      cov_blocks = $urandom;
-      cov_aborted = $urandom;
-      cov_trained = $urandom;
       cov_written = $urandom;
     end
   endtask
@@ -1454,10 +1462,10 @@ module tb_bw_csr #(
     cov_open = 0;
     cov_complete = 0;
     framer_cov_counters = 0;
-    cov_started = 0;
-    cov_blocks = 0;
-    cov_aborted = 0;
-    cov_trained = 0;
+    cov_event_started = 0;
+    cov_event_completed = 0;
+    cov_event_trained = 0;
+    cov_event_aborted = 0;
     cov_written = 0;
     event_set_applied = 0;
     event_fallback = 0;
