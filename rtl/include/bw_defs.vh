@@ -56,13 +56,32 @@
 `define BW_CFG_COH_KP        253:249
 `define BW_CFG_COH_KI        258:254
 `define BW_CFG_COH_SEED      290:259
-`define BW_CFG_W             291
+`define BW_CFG_COV_EST       291
+`define BW_CFG_COV_NULL      292
+`define BW_CFG_COV_MODE      293
+`define BW_CFG_COV_QUIET     294
+`define BW_CFG_COV_M         297:295
+`define BW_CFG_W             298
 
 // Coherent tracker modes
 `define BW_COH_MODE_OFF      2'd0
 `define BW_COH_MODE_FIXED    2'd1
 `define BW_COH_MODE_TRACK    2'd2
 `define BW_COH_K_MAX         8
+
+// Covariance estimation and nulling
+`define BW_COV_PAIRS         136
+`define BW_COV_PAIR_W        8
+`define BW_COV_VALUE_W       32
+`define BW_COV_EXP_W         5
+`define BW_COV_M_W           3
+`define BW_COV_LOAD_W        4
+`define BW_COV_DONE_DELAY    384
+`define BW_COV_RECORD_BEATS  35
+`define BW_COV_BYTES         1120
+`define BW_NULL_SOLVE_CLOCKS 7000
+`define BW_SET_W             8
+`define BW_SET_ADDR_W        10
 
 // Sweep entry of one slot
 `define BW_SWEEP_EN          2
@@ -81,6 +100,7 @@
 `define BW_REC_TYPE_DRAIN    4'd2
 `define BW_REC_TYPE_SNAP     4'd3
 `define BW_REC_TYPE_COH      4'd4
+`define BW_REC_TYPE_COV      4'd5
 `define BW_REC_SLOT          7:4
 `define BW_REC_DIR           13:8
 
@@ -117,6 +137,18 @@
 `define BW_COH_FIRST_TS      159:96
 `define BW_COH_LAST_TS       223:160
 `define BW_COH_FREQUENCY     255:224
+
+// Covariance record header
+`define BW_COV_SUBBAND       6:4
+`define BW_COV_M             10:8
+`define BW_COV_MODE          12
+`define BW_COV_EXPONENT      20:16
+`define BW_COV_LOG2N         27:24
+`define BW_COV_FIRST_PERIOD  63:32
+`define BW_COV_LAST_PERIOD   95:64
+`define BW_COV_MASK          111:96
+`define BW_COV_FIRST_TS      191:128
+`define BW_COV_LAST_TS       255:192
 
 // Record sizes in beats
 `define BW_BODY_BEATS        128
