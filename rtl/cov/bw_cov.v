@@ -10,15 +10,15 @@ module bw_cov #(
     input wire rst,
 
     // Period table
-    input wire [              `BW_LOG2N_W-1:0] cfg_log2n,
+    input wire [                 `BW_LOG2N_W-1:0] cfg_log2n,
     // verilator lint_off UNUSEDSIGNAL
-    input wire [`BW_TABLE_DEPTH*`BW_CFG_W-1:0] table_cfg,
+    input wire [   `BW_TABLE_DEPTH*`BW_CFG_W-1:0] table_cfg,
     // verilator lint_on UNUSEDSIGNAL
-    input wire [    `BW_TABLE_DEPTH*LANES-1:0] table_mask,
-    input wire [ `BW_TABLE_DEPTH*`BW_TS_W-1:0] table_timestamp,
+    input wire [       `BW_TABLE_DEPTH*LANES-1:0] table_mask,
+    input wire [    `BW_TABLE_DEPTH*`BW_TS_W-1:0] table_timestamp,
     input wire [`BW_TABLE_DEPTH*`BW_PERIOD_W-1:0] table_period,
-    input wire [          `BW_TABLE_DEPTH-1:0] table_element_fault,
-    input wire [          `BW_TABLE_DEPTH-1:0] table_cov_abort,
+    input wire [             `BW_TABLE_DEPTH-1:0] table_element_fault,
+    input wire [             `BW_TABLE_DEPTH-1:0] table_cov_abort,
 
     // Excised element bins
     input wire                        s_valid,
@@ -94,30 +94,30 @@ module bw_cov #(
   endgenerate
 
   // Settings of a period at its start
-  wire             take = s_valid && s_sop;
+  wire take = s_valid && s_sop;
   wire [CFG_W-1:0] sop_cfg = entry_cfg[s_tag];
-  wire             sop_abort = table_cov_abort[s_tag];
+  wire sop_abort = table_cov_abort[s_tag];
   wire             sop_training = sop_cfg[`BW_CFG_COV_EST] &&
                                   (!sop_cfg[`BW_CFG_COV_MODE] || sop_cfg[`BW_CFG_COV_QUIET]);
 
   // Frame in progress at the tap
-  reg                  live_reg;
-  reg                  training_reg;
-  reg  [          2:0] subband_reg;
-  reg  [    TAG_W-1:0] tag_reg;
-  reg  [      M_W-1:0] m_reg;
-  reg                  mode_reg;
-  reg  [    LANES-1:0] mask_reg;
-  reg  [LOG2N_MAX-1:0] position_reg;
-  reg                  seen_reg;
-  reg  [          2:0] order_reg;
+  reg live_reg;
+  reg training_reg;
+  reg [2:0] subband_reg;
+  reg [TAG_W-1:0] tag_reg;
+  reg [M_W-1:0] m_reg;
+  reg mode_reg;
+  reg [LANES-1:0] mask_reg;
+  reg [LOG2N_MAX-1:0] position_reg;
+  reg seen_reg;
+  reg [2:0] order_reg;
 
-  wire [          2:0] sop_subband = sop_abort ? 3'd0 : order_reg;
-  wire                 in_frame = s_valid && (take || live_reg);
-  wire                 frame_training = take ? sop_training : training_reg;
-  wire [          2:0] frame_subband = take ? sop_subband : subband_reg;
-  wire [    TAG_W-1:0] frame_tag = take ? s_tag : tag_reg;
-  wire [    LANES-1:0] frame_mask = take ? entry_mask[s_tag] : mask_reg;
+  wire [2:0] sop_subband = sop_abort ? 3'd0 : order_reg;
+  wire in_frame = s_valid && (take || live_reg);
+  wire frame_training = take ? sop_training : training_reg;
+  wire [2:0] frame_subband = take ? sop_subband : subband_reg;
+  wire [TAG_W-1:0] frame_tag = take ? s_tag : tag_reg;
+  wire [LANES-1:0] frame_mask = take ? entry_mask[s_tag] : mask_reg;
   wire [LOG2N_MAX-1:0] position = take ? {LOG2N_MAX{1'b0}} : position_reg + 1'b1;
 
   // Subband of the bin from the top three bits of k
@@ -162,12 +162,12 @@ module bw_cov #(
   end
 
   // Register the trained bins with the masked lanes zeroed
-  reg                      bin_valid_reg;
-  reg                      bin_first_reg;
-  reg                      bin_last_reg;
-  reg  [        TAG_W-1:0] bin_tag_reg;
+  reg                     bin_valid_reg;
+  reg                     bin_first_reg;
+  reg                     bin_last_reg;
+  reg  [       TAG_W-1:0] bin_tag_reg;
   reg  [LANES*CPLX_W-1:0] bin_data_reg;
-  wire                     bin_lost;
+  wire                    bin_lost;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -194,10 +194,10 @@ module bw_cov #(
   end
 
   // Products of the trained bins
-  wire                 capture_done;
-  wire [    TAG_W-1:0] capture_tag;
-  wire                 drain;
-  wire [  4*SUM_W-1:0] drain_data;
+  wire               capture_done;
+  wire [  TAG_W-1:0] capture_tag;
+  wire               drain;
+  wire [4*SUM_W-1:0] drain_data;
 
   bw_cov_mac #(
       .LANES    (LANES),
@@ -263,24 +263,24 @@ module bw_cov #(
   wire end_clean = !table_element_fault[end_tag_reg] && !end_lost;
 
   // Block of every subband
-  reg  [       1:0] block_state_reg  [0:SUBBANDS-1];
-  reg  [ COUNT_W-1:0] block_count_reg[0:SUBBANDS-1];
-  reg  [     M_W-1:0] block_m_reg    [0:SUBBANDS-1];
-  reg                 block_mode_reg [0:SUBBANDS-1];
-  reg  [PERIOD_W-1:0] block_period_reg[0:SUBBANDS-1];
-  reg  [    TS_W-1:0] block_ts_reg   [0:SUBBANDS-1];
+  reg [1:0] block_state_reg[0:SUBBANDS-1];
+  reg [COUNT_W-1:0] block_count_reg[0:SUBBANDS-1];
+  reg [M_W-1:0] block_m_reg[0:SUBBANDS-1];
+  reg block_mode_reg[0:SUBBANDS-1];
+  reg [PERIOD_W-1:0] block_period_reg[0:SUBBANDS-1];
+  reg [TS_W-1:0] block_ts_reg[0:SUBBANDS-1];
 
-  wire [       1:0] end_state = block_state_reg[end_subband_reg];
-  wire              end_empty = (end_state == BLOCK_EMPTY);
-  wire              add = end_reg && end_training_reg && end_clean && (end_state != BLOCK_COMPLETE);
-  wire [     M_W-1:0] add_m = end_empty ? end_m_reg : block_m_reg[end_subband_reg];
-  wire                add_mode = end_empty ? end_mode_reg : block_mode_reg[end_subband_reg];
+  wire [1:0] end_state = block_state_reg[end_subband_reg];
+  wire end_empty = (end_state == BLOCK_EMPTY);
+  wire add = end_reg && end_training_reg && end_clean && (end_state != BLOCK_COMPLETE);
+  wire [M_W-1:0] add_m = end_empty ? end_m_reg : block_m_reg[end_subband_reg];
+  wire add_mode = end_empty ? end_mode_reg : block_mode_reg[end_subband_reg];
   wire [ COUNT_W-1:0] add_count = end_empty ? {{(COUNT_W - 1) {1'b0}}, 1'b1} :
                                               block_count_reg[end_subband_reg] + 1'b1;
-  wire [ COUNT_W-1:0] add_target = {{(COUNT_W - 1) {1'b0}}, 1'b1} << add_m;
-  wire                add_complete = add && (add_count == add_target);
+  wire [COUNT_W-1:0] add_target = {{(COUNT_W - 1) {1'b0}}, 1'b1} << add_m;
+  wire add_complete = add && (add_count == add_target);
   wire [PERIOD_W-1:0] end_period = entry_period[end_tag_reg];
-  wire [    TS_W-1:0] end_ts = entry_timestamp[end_tag_reg];
+  wire [TS_W-1:0] end_ts = entry_timestamp[end_tag_reg];
 
   // Abort in the clock after the start of a period that asks for it
   reg abort_reg;
@@ -313,12 +313,12 @@ module bw_cov #(
   always @(posedge clk) begin
     if (rst) begin
       for (band = 0; band < SUBBANDS; band = band + 1) begin
-        block_state_reg[band] <= BLOCK_EMPTY;
-        block_count_reg[band] <= {COUNT_W{1'b0}};
-        block_m_reg[band]     <= {M_W{1'b0}};
-        block_mode_reg[band]  <= 1'b0;
+        block_state_reg[band]  <= BLOCK_EMPTY;
+        block_count_reg[band]  <= {COUNT_W{1'b0}};
+        block_m_reg[band]      <= {M_W{1'b0}};
+        block_mode_reg[band]   <= 1'b0;
         block_period_reg[band] <= {PERIOD_W{1'b0}};
-        block_ts_reg[band]    <= {TS_W{1'b0}};
+        block_ts_reg[band]     <= {TS_W{1'b0}};
       end
     end else if (abort_reg || round_end) begin
       for (band = 0; band < SUBBANDS; band = band + 1) begin
@@ -354,12 +354,12 @@ module bw_cov #(
   end
 
   // Build each round in the slot that the solver does not hold
-  reg             build_slot_reg;
-  reg             owner_valid_reg;
-  reg             owner_slot_reg;
-  wire            other_held = owner_valid_reg && (owner_slot_reg != build_slot_reg);
-  wire            hand_over = round_end && !other_held;
-  wire            handover_now;
+  reg  build_slot_reg;
+  reg  owner_valid_reg;
+  reg  owner_slot_reg;
+  wire other_held = owner_valid_reg && (owner_slot_reg != build_slot_reg);
+  wire hand_over = round_end && !other_held;
+  wire handover_now;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -401,13 +401,13 @@ module bw_cov #(
   );
 
   // Complete the block a fixed delay after its last period's end
-  reg [  DELAY_W-1:0] delay_reg;
-  reg                 pending_reg;
-  reg                 pending_round_reg;
-  reg                 pending_slot_reg;
-  reg [        2:0] pending_subband_reg;
-  reg [  LANES-1:0] pending_mask_reg;
-  wire                complete_now = pending_reg && (delay_reg == {DELAY_W{1'b0}});
+  reg  [DELAY_W-1:0] delay_reg;
+  reg                pending_reg;
+  reg                pending_round_reg;
+  reg                pending_slot_reg;
+  reg  [        2:0] pending_subband_reg;
+  reg  [  LANES-1:0] pending_mask_reg;
+  wire               complete_now = pending_reg && (delay_reg == {DELAY_W{1'b0}});
 
   always @(posedge clk) begin
     if (rst) begin
@@ -506,7 +506,7 @@ module bw_cov #(
   reg [31:0] blocks_reg;
   reg [31:0] aborted_reg;
   reg [31:0] trained_reg;
-  reg [ 3:0] open_reg;
+  reg [3:0] open_reg;
 
   integer open_index;
   reg [3:0] open_now;

@@ -7,23 +7,23 @@ module bw_cov_block #(
     parameter LOG2N_MAX = 12,
 
     // Derived
-    parameter PRODUCTS  = LANES * (LANES + 1) / 2,
-    parameter SUM_W     = 2 * `BW_SAMPLE_W + 1 + LOG2N_MAX - 3,
-    parameter WORDS     = (PRODUCTS + 1) / 2,
-    parameter EST_WORDS = (PRODUCTS + 3) / 4,
+    parameter PRODUCTS   = LANES * (LANES + 1) / 2,
+    parameter SUM_W      = 2 * `BW_SAMPLE_W + 1 + LOG2N_MAX - 3,
+    parameter WORDS      = (PRODUCTS + 1) / 2,
+    parameter EST_WORDS  = (PRODUCTS + 3) / 4,
     parameter EST_ADDR_W = $clog2(`BW_SUBBANDS * EST_WORDS)
 ) (
     input wire clk,
     input wire rst,
 
     // One job per added period
-    input  wire                 job_valid,
-    input  wire [          2:0] job_subband,
-    input  wire                 job_first,
-    input  wire                 job_complete,
-    input  wire                 job_slot,
-    input  wire [`BW_TAG_W-1:0] job_tag,
-    input  wire [`BW_REC_W-1:0] job_header,
+    input wire                 job_valid,
+    input wire [          2:0] job_subband,
+    input wire                 job_first,
+    input wire                 job_complete,
+    input wire                 job_slot,
+    input wire [`BW_TAG_W-1:0] job_tag,
+    input wire [`BW_REC_W-1:0] job_header,
 
     // Period sums
     input  wire                 capture_done,
@@ -273,12 +273,12 @@ module bw_cov_block #(
   );
 
   // Round to nearest at the exponent, halves up
-  reg  [          2:0] norm_valid_reg;
-  reg  [          2:0] norm_last_reg;
-  reg  [          2:0] norm_odd_reg;
-  reg  [   WORD_W-1:0] rounded_reg;
-  reg  [4*OUT_W-1:0] shifted_reg;
-  reg  [2*2*OUT_W-1:0] low_pair_reg;
+  reg [2:0] norm_valid_reg;
+  reg [2:0] norm_last_reg;
+  reg [2:0] norm_odd_reg;
+  reg [WORD_W-1:0] rounded_reg;
+  reg [4*OUT_W-1:0] shifted_reg;
+  reg [2*2*OUT_W-1:0] low_pair_reg;
   wire [    ACC_W-1:0] half = (exponent_reg == {EXP_W{1'b0}}) ? {ACC_W{1'b0}} :
                               ({{(ACC_W - 1) {1'b0}}, 1'b1} << (exponent_reg - 1'b1));
 
@@ -324,10 +324,10 @@ module bw_cov_block #(
   end
 
   reg                  write_reg;
-  reg  [EST_ADDR_W-1:0] write_addr_reg;
-  reg  [     REC_W-1:0] write_data_reg;
+  reg [EST_ADDR_W-1:0] write_addr_reg;
+  reg [     REC_W-1:0] write_data_reg;
   reg                  write_last_reg;
-  reg  [EST_ADDR_W-1:0] est_base_reg;
+  reg [EST_ADDR_W-1:0] est_base_reg;
 
   always @(posedge clk) begin
     if (rst) begin

@@ -82,19 +82,19 @@ module bw_cov_estimate #(
   endgenerate
 
   wire [PLACE_W-1:0] place = place_table[est_entry];
-  wire               absent = (place == ABSENT);
+  wire absent = (place == ABSENT);
   wire [EST_ADDR_W-1:0] solver_base = EST_WORDS_PER_SUBBAND * {{(EST_ADDR_W - 3) {1'b0}}, est_subband};
   wire [EST_ADDR_W+PLACE_W-1:0] solver_word = {{(EST_ADDR_W + 2) {1'b0}}, place[PLACE_W-1:2]};
   wire [EST_ADDR_W-1:0] solver_addr = solver_base + solver_word[EST_ADDR_W-1:0];
 
   // Solver first, then the normalizer, then the record
-  wire [REC_W-1:0] slot_rdata   [0:SLOTS-1];
+  wire [REC_W-1:0] slot_rdata[0:SLOTS-1];
   wire [SLOTS-1:0] record_taken;
 
   genvar slot;
   generate
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_slot
-      wire solver_read = solver_owns && (solver_slot == slot) && est_read && (est_slot == slot);
+      wire solver_read = solver_owns && (solver_slot == slot) && est_read && (est_slot == slot) && !absent;
       wire write_here = write && (write_slot == slot);
       wire record_here = record_read && (record_slot == slot) && !solver_read && !write_here;
 
@@ -147,7 +147,7 @@ module bw_cov_estimate #(
     end
   end
 
-  wire [  REC_W-1:0] est_word = slot_rdata[est_slot_reg];
+  wire [REC_W-1:0] est_word = slot_rdata[est_slot_reg];
   wire [ENTRY_W-1:0] est_entries[0:3];
 
   genvar lane;

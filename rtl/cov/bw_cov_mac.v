@@ -15,18 +15,18 @@ module bw_cov_mac #(
     input wire rst,
 
     // Trained bins, masked lanes already zero
-    input  wire                         bin_valid,
-    input  wire                         bin_first,
-    input  wire                         bin_last,
-    input  wire [        `BW_TAG_W-1:0] bin_tag,
+    input  wire                        bin_valid,
+    input  wire                        bin_first,
+    input  wire                        bin_last,
+    input  wire [       `BW_TAG_W-1:0] bin_tag,
     input  wire [LANES*`BW_CPLX_W-1:0] bin_data,
-    output wire                         bin_lost,
+    output wire                        bin_lost,
 
     // Period sums, two entries per drain step
-    output wire                   capture_done,
-    output wire [  `BW_TAG_W-1:0] capture_tag,
-    input  wire                   drain,
-    output wire [4*SUM_W-1:0] drain_data
+    output wire                 capture_done,
+    output wire [`BW_TAG_W-1:0] capture_tag,
+    input  wire                 drain,
+    output wire [  4*SUM_W-1:0] drain_data
 );
 
   localparam CPLX_W = `BW_CPLX_W;
@@ -69,29 +69,28 @@ module bw_cov_mac #(
   endfunction
 
   // Hold the bin in service and one waiting bin
-  reg                    run_valid_reg;
-  reg  [            2:0] phase_reg;
-  reg                    run_first_reg;
-  reg                    run_last_reg;
-  reg  [      TAG_W-1:0] run_tag_reg;
-  reg  [LANES*CPLX_W-1:0] run_data_reg;
-  reg                    wait_valid_reg;
-  reg                    wait_first_reg;
-  reg                    wait_last_reg;
-  reg  [      TAG_W-1:0] wait_tag_reg;
-  reg  [LANES*CPLX_W-1:0] wait_data_reg;
+  reg run_valid_reg;
+  reg [2:0] phase_reg;
+  reg run_first_reg;
+  reg run_last_reg;
+  reg [TAG_W-1:0] run_tag_reg;
+  reg [LANES*CPLX_W-1:0] run_data_reg;
+  reg wait_valid_reg;
+  reg wait_first_reg;
+  reg wait_last_reg;
+  reg [TAG_W-1:0] wait_tag_reg;
+  reg [LANES*CPLX_W-1:0] wait_data_reg;
 
-  wire                   run_end = run_valid_reg && (phase_reg == 3'd7);
-  wire                   run_free = !run_valid_reg || run_end;
-  wire                   take_wait = run_free && wait_valid_reg;
-  wire                   take_new = run_free && !wait_valid_reg && bin_valid;
-  wire                   park_new = bin_valid && !take_new && (!wait_valid_reg || take_wait);
-  wire                   run_valid_next = take_wait || take_new || (run_valid_reg && !run_end);
+  wire run_end = run_valid_reg && (phase_reg == 3'd7);
+  wire run_free = !run_valid_reg || run_end;
+  wire take_wait = run_free && wait_valid_reg;
+  wire take_new = run_free && !wait_valid_reg && bin_valid;
+  wire park_new = bin_valid && !take_new && (!wait_valid_reg || take_wait);
+  wire run_valid_next = take_wait || take_new || (run_valid_reg && !run_end);
   wire [            2:0] phase_next = (take_wait || take_new) ? 3'd0 :
                                       run_valid_reg ? phase_reg + 3'd1 : phase_reg;
-  wire                   run_first_next = take_wait ? wait_first_reg :
-                                          take_new ? bin_first : run_first_reg;
-  wire                   run_last_next = take_wait ? wait_last_reg : take_new ? bin_last : run_last_reg;
+  wire run_first_next = take_wait ? wait_first_reg : take_new ? bin_first : run_first_reg;
+  wire run_last_next = take_wait ? wait_last_reg : take_new ? bin_last : run_last_reg;
 
   assign bin_lost = bin_valid && !take_new && !park_new;
 
@@ -170,12 +169,12 @@ module bw_cov_mac #(
   genvar mac, step;
   generate
     for (mac = 0; mac < MACS; mac = mac + 1) begin : g_mac
-      (* keep *) reg       valid_copy_reg;
-      (* keep *) reg       first_copy_reg;
-      (* keep *) reg       last_copy_reg;
-      (* keep *) reg [2:0] phase_copy_reg;
-      wire [CPLX_W-1:0] row_option   [0:PHASES-1];
-      wire [CPLX_W-1:0] column_option[0:PHASES-1];
+      (* keep *)reg               valid_copy_reg;
+      (* keep *)reg               first_copy_reg;
+      (* keep *)reg               last_copy_reg;
+      (* keep *)reg  [       2:0] phase_copy_reg;
+      wire [CPLX_W-1:0] row_option     [0:PHASES-1];
+      wire [CPLX_W-1:0] column_option  [0:PHASES-1];
 
       always @(posedge clk) begin
         if (rst) begin
@@ -221,7 +220,7 @@ module bw_cov_mac #(
   // Stage the period sums in a chain in entry order, and shift it two entries
   // at a time into the block accumulators. The shift enable is copied per
   // group of eight entries and acts one clock after drain.
-  reg  [        GROUPS-1:0] drain_copy_reg;
+  reg  [       GROUPS-1:0] drain_copy_reg;
   wire [CHAIN*ENTRY_W-1:0] chain;
 
   always @(posedge clk) begin
@@ -237,7 +236,7 @@ module bw_cov_mac #(
     for (entry = 0; entry < CHAIN; entry = entry + 1) begin : g_chain
       localparam integer MAC = entry % MACS;
       localparam integer PHASE = entry / MACS;
-      reg [ENTRY_W-1:0] entry_reg;
+      reg  [ENTRY_W-1:0] entry_reg;
       wire [ENTRY_W-1:0] shifted;
 
       if (entry + 2 < CHAIN) begin : g_inner

@@ -13,7 +13,7 @@ module bw_cov_mac_lane #(
     input  wire [           2:0] phase,
     input  wire [`BW_CPLX_W-1:0] row_lane,
     input  wire [`BW_CPLX_W-1:0] column_lane,
-    output wire [     2*SUM_W-1:0] sum,
+    output wire [   2*SUM_W-1:0] sum,
     output wire [           7:0] capture
 );
 
@@ -24,10 +24,10 @@ module bw_cov_mac_lane #(
   localparam [7:0] PHASE_ONE = 8'd1;
 
   // Control of each stage
-  reg        [2:0] valid_reg;
-  reg        [2:0] first_reg;
-  reg        [2:0] last_reg;
-  reg        [2:0] phase_reg [0:2];
+  reg [2:0] valid_reg;
+  reg [2:0] first_reg;
+  reg [2:0] last_reg;
+  reg [2:0] phase_reg [0:2];
 
   always @(posedge clk) begin
     if (rst) begin
@@ -83,11 +83,11 @@ module bw_cov_mac_lane #(
   // Accumulate into a ring of one sum per phase. The ring turns once per
   // product, and every bin takes exactly eight products, so the head of the
   // ring always holds the sum of the product's phase.
-  reg  [2*SUM_W-1:0] ring_reg[0:PHASES-1];
-  wire [  SUM_W-1:0] head_real = first_reg[2] ? {SUM_W{1'b0}} : ring_reg[0][SUM_W-1:0];
-  wire [  SUM_W-1:0] head_imag = first_reg[2] ? {SUM_W{1'b0}} : ring_reg[0][2*SUM_W-1:SUM_W];
-  wire [  SUM_W-1:0] next_real = head_real + {{(SUM_W - PAIR_W) {real_reg[PAIR_W-1]}}, real_reg};
-  wire [  SUM_W-1:0] next_imag = head_imag + {{(SUM_W - PAIR_W) {imag_reg[PAIR_W-1]}}, imag_reg};
+  reg [2*SUM_W-1:0] ring_reg[0:PHASES-1];
+  wire [SUM_W-1:0] head_real = first_reg[2] ? {SUM_W{1'b0}} : ring_reg[0][SUM_W-1:0];
+  wire [SUM_W-1:0] head_imag = first_reg[2] ? {SUM_W{1'b0}} : ring_reg[0][2*SUM_W-1:SUM_W];
+  wire [SUM_W-1:0] next_real = head_real + {{(SUM_W - PAIR_W) {real_reg[PAIR_W-1]}}, real_reg};
+  wire [SUM_W-1:0] next_imag = head_imag + {{(SUM_W - PAIR_W) {imag_reg[PAIR_W-1]}}, imag_reg};
 
   integer position;
 

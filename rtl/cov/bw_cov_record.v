@@ -14,10 +14,10 @@ module bw_cov_record #(
     input wire rst,
 
     // Block to send
-    input  wire                 start,
-    input  wire                 start_slot,
-    input  wire [          2:0] start_subband,
-    input  wire [`BW_REC_W-1:0] start_header,
+    input wire                 start,
+    input wire                 start_slot,
+    input wire [          2:0] start_subband,
+    input wire [`BW_REC_W-1:0] start_header,
 
     // Estimate words, granted when the port is free
     output wire                  read,
@@ -129,26 +129,25 @@ module bw_cov_record #(
   localparam [1:0] STATE_BODY = 2'd2;
   localparam [1:0] STATE_FINISH = 2'd3;
 
-  reg  [           1:0] state_reg;
-  reg                   slot_reg;
-  reg  [     REC_W-1:0] header_reg;
-  reg  [    BEAT_W-1:0] beat_reg;
-  reg  [EST_ADDR_W-1:0] base_reg;
-  reg                   returning_reg;
-  reg                   returning_last_reg;
-  reg  [    BEAT_W-1:0] returning_beat_reg;
+  reg [1:0] state_reg;
+  reg slot_reg;
+  reg [REC_W-1:0] header_reg;
+  reg [BEAT_W-1:0] beat_reg;
+  reg [EST_ADDR_W-1:0] base_reg;
+  reg returning_reg;
+  reg returning_last_reg;
+  reg [BEAT_W-1:0] returning_beat_reg;
 
-  wire                  fifo_ready;
-  wire [   COUNT_W-1:0] fifo_count;
-  wire                  room = fifo_ready &&
-                               (fifo_count + {{(COUNT_W - 1) {1'b0}}, returning_reg}) < FIFO_LIMIT;
-  wire                  beat_reads_word = BEAT_READS[beat_reg];
-  wire                  header_push = (state_reg == STATE_HEADER) && room;
-  wire                  body_read = (state_reg == STATE_BODY) && room && beat_reads_word;
-  wire                  zero_push = (state_reg == STATE_BODY) && room && !beat_reads_word && !returning_reg;
-  wire                  beat_done = (body_read && read_grant) || zero_push;
-  wire                  body_last = (beat_reg == LAST_BEAT);
-  wire [    WORD_W-1:0] beat_word;
+  wire fifo_ready;
+  wire [COUNT_W-1:0] fifo_count;
+  wire room = fifo_ready && (fifo_count + {{(COUNT_W - 1) {1'b0}}, returning_reg}) < FIFO_LIMIT;
+  wire beat_reads_word = BEAT_READS[beat_reg];
+  wire header_push = (state_reg == STATE_HEADER) && room;
+  wire body_read = (state_reg == STATE_BODY) && room && beat_reads_word;
+  wire zero_push = (state_reg == STATE_BODY) && room && !beat_reads_word && !returning_reg;
+  wire beat_done = (body_read && read_grant) || zero_push;
+  wire body_last = (beat_reg == LAST_BEAT);
+  wire [WORD_W-1:0] beat_word;
 
   // Send the header, then the body beats in order
   always @(posedge clk) begin
@@ -237,7 +236,7 @@ module bw_cov_record #(
   // Place the pairs of the word, zero for absent elements
   wire [4*LANE_W-1:0] returning_lanes = lane_table[returning_beat_reg];
   wire [   REC_W-1:0] body_data;
-  wire [ ENTRY_W-1:0] word_entry     [0:3];
+  wire [ ENTRY_W-1:0] word_entry                                       [0:3];
 
   genvar position;
   generate
@@ -250,7 +249,7 @@ module bw_cov_record #(
   endgenerate
 
   // Queue the beats
-  wire              fifo_push = header_push || returning_reg || zero_push;
+  wire fifo_push = header_push || returning_reg || zero_push;
   wire [FIFO_W-1:0] fifo_in = header_push ? {1'b1, 1'b0, header_reg} :
                               returning_reg ? {1'b0, returning_last_reg, body_data} :
                                               {1'b0, body_last, {REC_W{1'b0}}};

@@ -1,0 +1,781 @@
+// Covariance estimation testbench
+
+`timescale 1ns / 1ps
+
+`include "bw_defs.vh"
+
+module tb_bw_cov;
+
+  parameter LANES = 4;
+  parameter LOG2N_MAX = 10;
+
+  localparam int DEPTH = `BW_TABLE_DEPTH;
+  localparam int CFG_W = `BW_CFG_W;
+  localparam int ELEMENTS = 16;
+  localparam int PAIRS = `BW_COV_PAIRS;
+  localparam int SUBBANDS = 8;
+  localparam int DELAY = `BW_COV_DONE_DELAY;
+  localparam int BODY = PAIRS / 4;
+  localparam int EMPTY = 0;
+  localparam int OPEN = 1;
+  localparam int COMPLETE = 2;
+
+  typedef struct {
+    longint       due;
+    logic [255:0] header;
+    logic [255:0] body[BODY];
+  } record_t;
+
+  typedef struct {
+    longint           due;
+    int               slot;
+    logic [LANES-1:0] mask;
+    longint           value_re[SUBBANDS][PAIRS];
+    longint           value_im[SUBBANDS][PAIRS];
+  } round_t;
+
+  typedef struct {
+    int          state;
+    int          count;
+    int          m;
+    bit          mode;
+    int unsigned first_period;
+    longint      first_ts;
+    longint      sum_re[PAIRS];
+    longint      sum_im[PAIRS];
+  } block_t;
+
+  // Clock and ports
+  logic                   clk = 1'b0;
+  logic                   rst;
+  logic [            3:0] cfg_log2n;
+  logic [DEPTH*CFG_W-1:0] table_cfg;
+  logic [DEPTH*LANES-1:0] table_mask;
+  logic [   DEPTH*64-1:0] table_timestamp;
+  logic [   DEPTH*32-1:0] table_period;
+  logic [      DEPTH-1:0] table_element_fault;
+  logic [      DEPTH-1:0] table_cov_abort;
+  logic                   s_valid;
+  logic                   s_sop;
+  logic [            2:0] s_tag;
+  logic [           11:0] s_index;
+  logic [   LANES*32-1:0] s_data;
+  logic                   m_cov_valid;
+  logic                   m_cov_ready;
+  logic                   m_cov_first;
+  logic                   m_cov_last;
+  logic [          255:0] m_cov_data;
+  logic                   round_valid;
+  logic                   round_ready;
+  logic                   round_slot;
+  logic [      LANES-1:0] round_mask;
+  logic                   round_release;
+  logic                   est_read;
+  logic                   est_slot;
+  logic [            2:0] est_subband;
+  logic [            7:0] est_entry;
+  logic [           63:0] est_rdata;
+  logic [           31:0] count_started;
+  logic [           31:0] count_blocks;
+  logic [           31:0] count_aborted;
+  logic [           31:0] count_trained;
+  logic [            3:0] count_open;
+
+  always #1 clk = ~clk;
+
+  bw_cov #(
+      .LANES    (LANES),
+      .LOG2N_MAX(LOG2N_MAX)
+  ) dut (
+      .clk                (clk),
+      .rst                (rst),
+      .cfg_log2n          (cfg_log2n),
+      .table_cfg          (table_cfg),
+      .table_mask         (table_mask),
+      .table_timestamp    (table_timestamp),
+      .table_period       (table_period),
+      .table_element_fault(table_element_fault),
+      .table_cov_abort    (table_cov_abort),
+      .s_valid            (s_valid),
+      .s_sop              (s_sop),
+      .s_tag              (s_tag),
+      .s_index            (s_index),
+      .s_data             (s_data),
+      .m_cov_valid        (m_cov_valid),
+      .m_cov_ready        (m_cov_ready),
+      .m_cov_first        (m_cov_first),
+      .m_cov_last         (m_cov_last),
+      .m_cov_data         (m_cov_data),
+      .round_valid        (round_valid),
+      .round_ready        (round_ready),
+      .round_slot         (round_slot),
+      .round_mask         (round_mask),
+      .round_release      (round_release),
+      .est_read           (est_read),
+      .est_slot           (est_slot),
+      .est_subband        (est_subband),
+      .est_entry          (est_entry),
+      .est_rdata          (est_rdata),
+      .count_started      (count_started),
+      .count_blocks       (count_blocks),
+      .count_aborted      (count_aborted),
+      .count_trained      (count_trained),
+      .count_open         (count_open)
+  );
+
+  string       test;
+  int          seed;
+  longint      cycle;
+  int          errors;
+  int          log2n;
+  int          bin_count;
+
+  // Reference model state
+  block_t      blocks        [SUBBANDS];
+  int          order;
+  int          build_slot;
+  bit          held_valid;
+  int          held_slot;
+  record_t     records       [       $];
+  round_t      rounds        [       $];
+  int unsigned model_started;
+  int unsigned model_blocks;
+  int unsigned model_aborted;
+  int unsigned model_trained;
+  longint      blocks_due    [       $];
+  longint      round_value_re[SUBBANDS] [PAIRS];
+  longint      round_value_im[SUBBANDS] [PAIRS];
+
+  // Test settings
+  int          frames;
+  int          m_max;
+  int          fault_percent;
+  int          abort_percent;
+  int          cut_percent;
+  int          gap_max;
+  int          quiet_mode;
+  int          mask_changes;
+  int          ready_percent;
+  int          drop_percent;
+  int          take_percent;
+  int          reset_frames  [       $];
+  bit          full_scale;
+
+  task automatic fail(string what);
+    errors++;
+    if (errors <= 50) $display("ERROR at cycle %0d: %s", cycle, what);
+  endtask
+
+  function automatic int row_of(int pair);
+    int base = 0;
+    for (int row = 0; row < ELEMENTS; row++) begin
+      if (pair < base + ELEMENTS - row) return row;
+      base += ELEMENTS - row;
+    end
+    return -1;
+  endfunction
+
+  function automatic int column_of(int pair);
+    int base = 0;
+    for (int row = 0; row < ELEMENTS; row++) begin
+      if (pair < base + ELEMENTS - row) return row + pair - base;
+      base += ELEMENTS - row;
+    end
+    return -1;
+  endfunction
+
+  function automatic int bit_reverse(int value, int width);
+    int result = 0;
+    for (int b = 0; b < width; b++) if (value & (1 << b)) result |= 1 << (width - 1 - b);
+    return result;
+  endfunction
+
+  function automatic int bit_length(longint value);
+    int length = 0;
+    while (value > 0) begin
+      length++;
+      value = value >> 1;
+    end
+    return length;
+  endfunction
+
+  // Normalization of a completed block, from the specification
+  task automatic normalize(int band, output int exponent, output longint value_re[PAIRS],
+                           output longint value_im[PAIRS]);
+    longint largest = 0;
+    for (int pair = 0; pair < PAIRS; pair++) begin
+      if (row_of(pair) == column_of(pair) && blocks[band].sum_re[pair] > largest)
+        largest = blocks[band].sum_re[pair];
+    end
+    exponent = (largest < (64'sd1 << 30)) ? 0 : bit_length(largest) - 30;
+    for (int pair = 0; pair < PAIRS; pair++) begin
+      if (exponent == 0) begin
+        value_re[pair] = blocks[band].sum_re[pair];
+        value_im[pair] = blocks[band].sum_im[pair];
+      end else begin
+        value_re[pair] = (blocks[band].sum_re[pair] + (64'sd1 << (exponent - 1))) >>> exponent;
+        value_im[pair] = (blocks[band].sum_im[pair] + (64'sd1 << (exponent - 1))) >>> exponent;
+      end
+      if (value_re[pair] > (64'sd1 << 30) || value_re[pair] < -(64'sd1 << 30) ||
+          value_im[pair] > (64'sd1 << 30) || value_im[pair] < -(64'sd1 << 30))
+        fail($sformatf("reference value of pair %0d outside 2^30", pair));
+    end
+  endtask
+
+  // Period table as driven
+  logic [CFG_W-1:0] entry_cfg[DEPTH];
+
+  task automatic write_entry(int tag, bit estimate, bit mode, bit quiet, int m,
+                             logic [LANES-1:0] mask, int unsigned period, longint timestamp,
+                             bit fault, bit abort);
+    logic [CFG_W-1:0] cfg;
+    for (int w = 0; w < CFG_W; w += 32) cfg[w+:32] = $urandom;
+    cfg[`BW_CFG_COV_EST] = estimate;
+    cfg[`BW_CFG_COV_MODE] = mode;
+    cfg[`BW_CFG_COV_QUIET] = quiet;
+    cfg[`BW_CFG_COV_M] = 3'(m);
+    table_cfg[tag*CFG_W+:CFG_W] = cfg;
+    table_mask[tag*LANES+:LANES] = mask;
+    table_period[tag*32+:32] = period;
+    table_timestamp[tag*64+:64] = timestamp;
+    table_element_fault[tag] = fault;
+    table_cov_abort[tag] = abort;
+  endtask
+
+  task automatic tick();
+    @(posedge clk);
+    #0.1;
+    cycle++;
+  endtask
+
+  task automatic idle_inputs();
+    s_valid = 1'b0;
+    s_sop   = 1'b0;
+    s_tag   = 3'd0;
+    s_index = 12'd0;
+    s_data  = {LANES * 32{1'b0}};
+  endtask
+
+  task automatic model_reset();
+    for (int band = 0; band < SUBBANDS; band++) blocks[band].state = EMPTY;
+    order = 0;
+    build_slot = 0;
+    held_valid = 0;
+    records.delete();
+    rounds.delete();
+    blocks_due.delete();
+    model_started = 0;
+    model_blocks  = 0;
+    model_aborted = 0;
+    model_trained = 0;
+  endtask
+
+  // One period on the stream, with the reference updated as the
+  // specification says
+  task automatic run_frame(int frame, int tag, bit estimate, bit mode, bit quiet, int m,
+                           logic [LANES-1:0] mask, bit fault, bit abort, int cut_at, int amplitude);
+    bit training;
+    int band;
+    longint frame_re[PAIRS];
+    longint frame_im[PAIRS];
+    int unsigned period = frame + 1;
+    longint timestamp = {$urandom, $urandom};
+    int lane_i[ELEMENTS];
+    int lane_q[ELEMENTS];
+    bit full = (cut_at < 0);
+
+    write_entry(tag, estimate, mode, quiet, m, mask, period, timestamp, fault, abort);
+
+    // Start of the period
+    if (abort) begin
+      for (int b = 0; b < SUBBANDS; b++) begin
+        if (blocks[b].state == OPEN) model_aborted++;
+        blocks[b].state = EMPTY;
+      end
+      order = 0;
+    end
+    training = estimate && (!mode || quiet);
+    band = order;
+    if (training) order = (order + 1) % SUBBANDS;
+    for (int pair = 0; pair < PAIRS; pair++) begin
+      frame_re[pair] = 0;
+      frame_im[pair] = 0;
+    end
+
+    // Bins in bit-reversed order
+    for (int position = 0; position < bin_count; position++) begin
+      int k = bit_reverse(position, log2n);
+      if (!full && position == cut_at) break;
+      s_valid = 1'b1;
+      s_sop   = (position == 0);
+      s_tag   = 3'(tag);
+      s_index = 12'(k);
+      for (int e = 0; e < ELEMENTS; e++) begin
+        lane_i[e] = 0;
+        lane_q[e] = 0;
+      end
+      for (int lane = 0; lane < LANES; lane++) begin
+        int value_i = $urandom_range(0, 2 * amplitude) - amplitude;
+        int value_q = $urandom_range(0, 2 * amplitude) - amplitude;
+        if (full_scale && $urandom_range(0, 3) == 0) begin
+          value_i = -32768;
+          value_q = -32768;
+        end
+        if (value_i > 32767) value_i = 32767;
+        if (value_q > 32767) value_q = 32767;
+        if (value_i < -32768) value_i = -32768;
+        if (value_q < -32768) value_q = -32768;
+        s_data[lane*32+:32] = {16'(value_q), 16'(value_i)};
+        if (!mask[lane]) begin
+          lane_i[lane] = value_i;
+          lane_q[lane] = value_q;
+        end
+      end
+      if (training && (k >> (log2n - 3)) == band) begin
+        for (int pair = 0; pair < PAIRS; pair++) begin
+          int i = row_of(pair);
+          int j = column_of(pair);
+          frame_re[pair] += longint'(lane_i[i]) * lane_i[j] + longint'(lane_q[i]) * lane_q[j];
+          frame_im[pair] += longint'(lane_q[i]) * lane_i[j] - longint'(lane_i[i]) * lane_q[j];
+        end
+      end
+      tick();
+    end
+
+    // End of the period, in the clock of its last bin
+    if (full) judge(band, training, fault, m, mode, mask, period, timestamp, frame_re, frame_im);
+  endtask
+
+  task automatic judge(int band, bit training, bit fault, int m, bit mode, logic [LANES-1:0] mask,
+                       int unsigned period, longint timestamp, longint frame_re[PAIRS],
+                       longint frame_im[PAIRS]);
+    longint end_clock = cycle - 1;
+    record_t record;
+    int exponent;
+    longint value_re[PAIRS];
+    longint value_im[PAIRS];
+    bit round_end;
+
+    if (!training || fault || blocks[band].state == COMPLETE) return;
+    if (blocks[band].state == EMPTY) begin
+      blocks[band].state = OPEN;
+      blocks[band].count = 0;
+      blocks[band].m = m;
+      blocks[band].mode = mode;
+      blocks[band].first_period = period;
+      blocks[band].first_ts = timestamp;
+      for (int pair = 0; pair < PAIRS; pair++) begin
+        blocks[band].sum_re[pair] = 0;
+        blocks[band].sum_im[pair] = 0;
+      end
+      model_started++;
+    end
+    for (int pair = 0; pair < PAIRS; pair++) begin
+      blocks[band].sum_re[pair] += frame_re[pair];
+      blocks[band].sum_im[pair] += frame_im[pair];
+    end
+    blocks[band].count++;
+    model_trained++;
+    if (blocks[band].count != (1 << blocks[band].m)) return;
+
+    // The block completes, and its record leaves a fixed delay later
+    blocks[band].state = COMPLETE;
+    model_blocks++;
+    blocks_due.push_back(end_clock + DELAY);
+    normalize(band, exponent, value_re, value_im);
+    record.due = end_clock + DELAY;
+    record.header = '0;
+    record.header[`BW_REC_TYPE] = `BW_REC_TYPE_COV;
+    record.header[`BW_COV_SUBBAND] = 3'(band);
+    record.header[`BW_COV_M] = 3'(blocks[band].m);
+    record.header[`BW_COV_MODE] = blocks[band].mode;
+    record.header[`BW_COV_EXPONENT] = 5'(exponent);
+    record.header[`BW_COV_LOG2N] = 4'(log2n);
+    record.header[`BW_COV_FIRST_PERIOD] = blocks[band].first_period;
+    record.header[`BW_COV_LAST_PERIOD] = period;
+    record.header[`BW_COV_MASK] = 16'(mask);
+    record.header[`BW_COV_FIRST_TS] = blocks[band].first_ts;
+    record.header[`BW_COV_LAST_TS] = timestamp;
+    for (int beat = 0; beat < BODY; beat++) begin
+      for (int slot = 0; slot < 4; slot++) begin
+        record.body[beat][64*slot+:32] = 32'(value_re[4*beat+slot]);
+        record.body[beat][64*slot+32+:32] = 32'(value_im[4*beat+slot]);
+      end
+    end
+    records.push_back(record);
+    for (int pair = 0; pair < PAIRS; pair++) begin
+      round_value_re[band][pair] = value_re[pair];
+      round_value_im[band][pair] = value_im[pair];
+    end
+
+    // The eighth block ends the round
+    round_end = 1;
+    for (int b = 0; b < SUBBANDS; b++) if (blocks[b].state != COMPLETE) round_end = 0;
+    if (!round_end) return;
+    if (!(held_valid && held_slot != build_slot)) begin
+      round_t round;
+      round.due = end_clock + DELAY;
+      round.slot = build_slot;
+      round.mask = mask;
+      round.value_re = round_value_re;
+      round.value_im = round_value_im;
+      rounds.push_back(round);
+      build_slot = 1 - build_slot;
+    end
+    for (int b = 0; b < SUBBANDS; b++) blocks[b].state = EMPTY;
+  endtask
+
+  // Record port: compare every record with the reference
+  int             beat_count;
+  logic   [255:0] beats              [BODY+1];
+  int             records_seen;
+  int             records_dropped;
+  bit             drop_this;
+  longint         record_first_clock;
+
+  // Solver: take rounds and read every pair back
+  bit             solving;
+  int             solve_slot;
+  round_t         solve_round;
+  int             read_subband;
+  int             read_pair;
+  int             reads_done;
+  int             expect_pair        [     $];
+  int             expect_subband     [     $];
+  longint         expect_clock       [     $];
+  int             rounds_seen;
+  int             rounds_taken;
+
+  task automatic monitor();
+    // Blocks complete a fixed delay after the end of their last period
+    if (blocks_due.size() > 0 && cycle == blocks_due[0] + 1) begin
+      void'(blocks_due.pop_front());
+      if (count_blocks !== model_blocks - blocks_due.size())
+        fail($sformatf(
+             "COV_BLOCKS %0d, expected %0d", count_blocks, model_blocks - blocks_due.size()));
+    end
+
+    // Records, with the ready that the unit samples at the end of this clock
+    m_cov_ready = ($urandom_range(1, 100) <= ready_percent);
+    if (m_cov_valid && m_cov_ready) begin
+      if (beat_count == 0) begin
+        record_first_clock = cycle;
+        drop_this = ($urandom_range(1, 100) <= drop_percent);
+        if (!m_cov_first) fail("record does not start with its first beat");
+      end
+      beats[beat_count] = m_cov_data;
+      if (m_cov_last != (beat_count == BODY)) fail($sformatf("last flag on beat %0d", beat_count));
+      beat_count++;
+      if (m_cov_last || beat_count == BODY + 1) begin
+        if (records.size() == 0) begin
+          fail("record with none expected");
+        end else begin
+          record_t expected = records.pop_front();
+          if (drop_this) begin
+            records_dropped++;
+          end else begin
+            if (record_first_clock < expected.due + 2)
+              fail($sformatf(
+                   "record sent at %0d before its completion at %0d",
+                   record_first_clock,
+                   expected.due
+                   ));
+            if (beats[0] !== expected.header)
+              fail($sformatf("header %h, expected %h", beats[0], expected.header));
+            for (int beat = 0; beat < BODY; beat++) begin
+              if (beats[beat+1] !== expected.body[beat])
+                fail($sformatf(
+                     "record subband %0d beat %0d: %h, expected %h",
+                     expected.header[6:4],
+                     beat,
+                     beats[beat+1],
+                     expected.body[beat]
+                     ));
+            end
+          end
+          records_seen++;
+        end
+        beat_count = 0;
+      end
+    end
+
+    // Rounds arrive exactly at their completion
+    round_release = 1'b0;
+    round_ready   = ($urandom_range(1, 100) <= take_percent);
+    if (round_valid) begin
+      rounds_seen++;
+      if (rounds.size() == 0) begin
+        fail("round handed over with none expected");
+      end else begin
+        round_t expected = rounds.pop_front();
+        if (cycle != expected.due)
+          fail($sformatf("round at %0d, expected %0d", cycle, expected.due));
+        if (round_slot !== expected.slot[0]) fail("round slot");
+        if (round_mask !== expected.mask) fail("round mask");
+        if (round_ready) begin
+          solving = 1;
+          held_valid = 1;
+          held_slot = expected.slot;
+          solve_slot = expected.slot;
+          solve_round = expected;
+          read_subband = 0;
+          read_pair = 0;
+          rounds_taken++;
+        end
+      end
+    end
+
+    // Pairs return two clocks after their read
+    if (expect_clock.size() > 0 && expect_clock[0] == cycle) begin
+      int band = expect_subband.pop_front();
+      int pair = expect_pair.pop_front();
+      void'(expect_clock.pop_front());
+      if (est_rdata !== {32'(solve_round.value_im[band][pair]), 32'(solve_round.value_re[band][pair])})
+        fail($sformatf("solver read of subband %0d pair %0d: %h", band, pair, est_rdata));
+      reads_done++;
+    end
+    est_read = 1'b0;
+    if (solving && !round_valid) begin
+      if (read_subband == SUBBANDS) begin
+        if (expect_clock.size() == 0) begin
+          solving = 0;
+          held_valid = 0;
+          round_release = 1'b1;
+        end
+      end else if ($urandom_range(0, 3) != 0) begin
+        est_read = 1'b1;
+        est_slot = 1'(solve_slot);
+        est_subband = 3'(read_subband);
+        est_entry = 8'(read_pair);
+        expect_subband.push_back(read_subband);
+        expect_pair.push_back(read_pair);
+        expect_clock.push_back(cycle + 2);
+        read_pair++;
+        if (read_pair == PAIRS) begin
+          read_pair = 0;
+          read_subband++;
+        end
+      end
+    end
+  endtask
+
+  always @(posedge clk) begin
+    #0.2;
+    if (!rst) monitor();
+  end
+
+  task automatic apply_reset();
+    rst = 1'b1;
+    idle_inputs();
+    repeat (4) tick();
+    rst = 1'b0;
+    model_reset();
+    beat_count = 0;
+    solving = 0;
+    expect_clock.delete();
+    expect_pair.delete();
+    expect_subband.delete();
+  endtask
+
+  task automatic check_counts(string when);
+    if (count_started !== model_started)
+      fail($sformatf("%s: COV_STARTED %0d, expected %0d", when, count_started, model_started));
+    if (count_blocks !== model_blocks)
+      fail($sformatf("%s: COV_BLOCKS %0d, expected %0d", when, count_blocks, model_blocks));
+    if (count_aborted !== model_aborted)
+      fail($sformatf("%s: COV_ABORTED %0d, expected %0d", when, count_aborted, model_aborted));
+    if (count_trained !== model_trained)
+      fail($sformatf("%s: COV_TRAINED %0d, expected %0d", when, count_trained, model_trained));
+  endtask
+
+  // Settings of each case
+  task automatic configure();
+    frames = 40;
+    m_max = 1;
+    fault_percent = 0;
+    abort_percent = 0;
+    cut_percent = 0;
+    gap_max = 0;
+    quiet_mode = 0;
+    mask_changes = 0;
+    ready_percent = 100;
+    drop_percent = 0;
+    take_percent = 100;
+    full_scale = 0;
+    case (test)
+      "basic": begin
+      end
+      "masked": begin
+        mask_changes = 3;
+        frames = 56;
+      end
+      "faults": begin
+        fault_percent = 25;
+        cut_percent = 10;
+        gap_max = 40;
+        frames = 56;
+      end
+      "quiet": begin
+        quiet_mode = 1;
+        frames = 64;
+      end
+      "aborts": begin
+        abort_percent = 12;
+        m_max = 2;
+        frames = 64;
+      end
+      "records": begin
+        ready_percent = 60;
+        drop_percent = 30;
+        take_percent = 50;
+        full_scale = 1;
+        m_max = 0;
+        frames = 48;
+      end
+      "reset": begin
+        reset_frames.push_back(13);
+        reset_frames.push_back(30);
+        frames = 48;
+      end
+      "random": begin
+        fault_percent = 10;
+        abort_percent = 5;
+        cut_percent = 5;
+        gap_max = 20;
+        quiet_mode = 1;
+        mask_changes = 2;
+        ready_percent = 80;
+        drop_percent = 10;
+        take_percent = 80;
+        full_scale = 1;
+        m_max = 1;
+        frames = 120;
+      end
+      default: begin
+        $display("FAIL: unknown test %s", test);
+        $fatal(1);
+      end
+    endcase
+  endtask
+
+  initial begin
+    logic [LANES-1:0] mask;
+    logic [LANES-1:0] previous_mask;
+    bit previous_estimate;
+    bit previous_mode;
+    int m;
+    bit estimate;
+    int amplitude;
+
+    if (!$value$plusargs("test=%s", test)) test = "basic";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    configure();
+    log2n = 10;
+    bin_count = 1 << log2n;
+    cfg_log2n = 4'(log2n);
+    table_cfg = '0;
+    table_mask = '0;
+    table_timestamp = '0;
+    table_period = '0;
+    table_element_fault = '0;
+    table_cov_abort = '0;
+    m_cov_ready = 1'b1;
+    round_ready = 1'b1;
+    round_release = 1'b0;
+    est_read = 1'b0;
+    est_slot = 1'b0;
+    est_subband = 3'd0;
+    est_entry = 8'd0;
+    cycle = 0;
+    $display("test %s, seed %0d, %0d lanes, N = %0d", test, seed, LANES, bin_count);
+    apply_reset();
+
+    mask = '0;
+    previous_mask = '0;
+    previous_estimate = 0;
+    previous_mode = 0;
+    m = $urandom_range(0, m_max);
+    for (int frame = 0; frame < frames; frame++) begin
+      bit quiet;
+      bit mode;
+      bit fault;
+      bit abort;
+      int cut_at;
+
+      if (reset_frames.size() > 0 && reset_frames[0] == frame) begin
+        void'(reset_frames.pop_front());
+        $display("cycle %0d: reset in mid-traffic", cycle);
+        apply_reset();
+        previous_mask = '0;
+        previous_estimate = 0;
+        previous_mode = 0;
+      end
+
+      // Settings, with the aborts that the framer would set
+      if (mask_changes > 0 && $urandom_range(0, frames / (mask_changes + 1)) == 0) begin
+        mask = LANES'($urandom);
+        if (&mask) mask[0] = 1'b0;
+        mask_changes--;
+      end
+      if ($urandom_range(0, 15) == 0) m = $urandom_range(0, m_max);
+      estimate = (test == "random") ? ($urandom_range(0, 15) != 0) : 1'b1;
+      mode = quiet_mode && (frame >= frames / 3);
+      quiet = $urandom_range(0, 1);
+      fault = ($urandom_range(1, 100) <= fault_percent);
+      cut_at = ($urandom_range(1, 100) <= cut_percent) ? $urandom_range(1, bin_count - 1) : -1;
+      abort = (frame == 0) || (mask != previous_mask) || (estimate != previous_estimate) ||
+              (mode != previous_mode) || ($urandom_range(1, 100) <= abort_percent);
+      if (cut_at >= 0) fault = 1;
+      previous_mask = mask;
+      previous_estimate = estimate;
+      previous_mode = mode;
+      case ($urandom_range(
+          0, 2
+      ))
+        0: amplitude = 100;
+        1: amplitude = 4000;
+        default: amplitude = 30000;
+      endcase
+
+      run_frame(frame, frame % DEPTH, estimate, mode, quiet, m, mask, fault, abort, cut_at,
+                amplitude);
+      if (gap_max > 0 && $urandom_range(0, 3) == 0) begin
+        idle_inputs();
+        repeat ($urandom_range(1, gap_max)) tick();
+      end
+      if (frame % 8 == 7) begin
+        $display("cycle %0d: %0d periods, %0d blocks, %0d records, %0d rounds", cycle, frame + 1,
+                 model_blocks, records_seen, rounds_seen);
+      end
+    end
+
+    // Let the last completions and records leave
+    idle_inputs();
+    repeat (DELAY + 2 * 1200) tick();
+    check_counts("end");
+    if (records.size() != 0) fail($sformatf("%0d records never sent", records.size()));
+    if (rounds.size() != 0) fail($sformatf("%0d rounds never handed over", rounds.size()));
+    if (count_open != 4'(count_started - count_blocks - count_aborted))
+      fail("COV_STARTED differs from COV_BLOCKS + COV_ABORTED + open");
+    $display(
+        "%0d records (%0d dropped by the consumer), %0d rounds (%0d taken, %0d pairs read back)",
+        records_seen, records_dropped, rounds_seen, rounds_taken, reads_done);
+    if (model_blocks == 0) fail("no block completed, so the case checked nothing");
+    if (errors == 0) begin
+      $display("PASS");
+    end else begin
+      $display("FAIL: %0d errors", errors);
+      $fatal(1);
+    end
+    $finish;
+  end
+
+  // Cycle watchdog
+  initial begin
+    #(2 * 3000000);
+    $display("FAIL: watchdog at cycle %0d", cycle);
+    $fatal(1);
+  end
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/cov/bw_cov_checker.sv
