@@ -56,12 +56,16 @@
 `define BW_CFG_COH_KP        253:249
 `define BW_CFG_COH_KI        258:254
 `define BW_CFG_COH_SEED      290:259
-`define BW_CFG_COV_EST       291
-`define BW_CFG_COV_NULL      292
-`define BW_CFG_COV_MODE      293
-`define BW_CFG_COV_QUIET     294
-`define BW_CFG_COV_M         297:295
-`define BW_CFG_W             298
+`define BW_CFG_COH_GATE      306:291
+`define BW_CFG_COH_LOCKED_EN 307
+`define BW_CFG_COH_LOCKED_KP 312:308
+`define BW_CFG_COH_LOCKED_KI 317:313
+`define BW_CFG_COV_EST       318
+`define BW_CFG_COV_NULL      319
+`define BW_CFG_COV_MODE      320
+`define BW_CFG_COV_QUIET     321
+`define BW_CFG_COV_M         324:322
+`define BW_CFG_W             325
 
 // Coherent tracker modes
 `define BW_COH_MODE_OFF      2'd0
@@ -114,6 +118,7 @@
 `define BW_PATH_POWER        191:160
 `define BW_PATH_FLOOR        223:192
 `define BW_PATH_COUNT        227:224
+`define BW_PATH_SET          31:24
 
 // Drain record header
 `define BW_DRAIN_EPOCH       63:32
@@ -126,6 +131,7 @@
 `define BW_SNAP_PERIOD       63:32
 `define BW_SNAP_TIMESTAMP    127:64
 `define BW_SNAP_WIN_START    139:128
+`define BW_SNAP_SET          31:24
 
 // Coherent record header
 `define BW_COH_MODE          15:14
@@ -161,6 +167,7 @@
 `define BW_DMA_CH_DRAIN      2'd1
 `define BW_DMA_CH_SNAP       2'd2
 `define BW_DMA_CH_COH        2'd3
+`define BW_DMA_CH_COV        3'd4
 
 // AXI responses
 `define BW_RESP_OKAY         2'b00
