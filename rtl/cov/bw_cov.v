@@ -27,31 +27,29 @@ module bw_cov #(
     input wire [     `BW_INDEX_W-1:0] s_index,
     input wire [LANES*`BW_CPLX_W-1:0] s_data,
 
-    // Covariance records
+    // Covariance records, 35 beats on consecutive clocks
     output wire                 m_cov_valid,
-    input  wire                 m_cov_ready,
     output wire                 m_cov_first,
     output wire                 m_cov_last,
     output wire [`BW_REC_W-1:0] m_cov_data,
 
     // Rounds to the solver
-    output wire             round_valid,
-    input  wire             round_ready,
-    output wire             round_slot,
-    output wire [LANES-1:0] round_mask,
-    input  wire             round_release,
-    input  wire             est_read,
-    input  wire             est_slot,
-    input  wire [      2:0] est_subband,
-    input  wire [      7:0] est_entry,
-    output wire [     63:0] est_rdata,
+    output wire                                      round_valid,
+    output wire                                      round_half,
+    output wire [                         LANES-1:0] round_mask,
+    output wire [    `BW_SUBBANDS*`BW_COV_EXP_W-1:0] round_exponent,
+    input  wire                                      est_rd_valid,
+    input  wire                                      est_rd_half,
+    input  wire [                               7:0] est_rd_pair,
+    output wire [`BW_SUBBANDS*2*`BW_COV_VALUE_W-1:0] est_rd_data,
 
-    // Counters
-    output wire [31:0] count_started,
-    output wire [31:0] count_blocks,
-    output wire [31:0] count_aborted,
-    output wire [31:0] count_trained,
-    output wire [ 3:0] count_open
+    // Counter events and status
+    output wire       event_started,
+    output wire       event_completed,
+    output wire       event_trained,
+    output wire [3:0] event_aborted,
+    output wire [3:0] status_open,
+    output wire [3:0] status_complete
 );
 
   localparam DEPTH = `BW_TABLE_DEPTH;
@@ -69,7 +67,9 @@ module bw_cov #(
   localparam PRODUCTS = LANES * (LANES + 1) / 2;
   localparam SUM_W = 2 * `BW_SAMPLE_W + 1 + LOG2N_MAX - 3;
   localparam EST_WORDS = (PRODUCTS + 3) / 4;
-  localparam EST_ADDR_W = $clog2(SUBBANDS * EST_WORDS);
+  localparam PAIR_W = $clog2(PRODUCTS);
+  localparam RECORD_W = $clog2(EST_WORDS);
+  localparam EXP_W = `BW_COV_EXP_W;
   localparam [DELAY_W-1:0] DELAY_START = DELAY - 1;
 
   // Block states
@@ -197,7 +197,7 @@ module bw_cov #(
   wire               capture_done;
   wire [  TAG_W-1:0] capture_tag;
   wire               drain;
-  wire [4*SUM_W-1:0] drain_data;
+  wire [8*SUM_W-1:0] drain_data;
 
   bw_cov_mac #(
       .LANES    (LANES),
@@ -296,6 +296,7 @@ module bw_cov #(
   // The round ends with the block that leaves no other block incomplete
   wire [SUBBANDS-1:0] complete_others;
   wire [SUBBANDS-1:0] open_blocks;
+  wire [SUBBANDS-1:0] complete_blocks;
 
   genvar subband;
   generate
@@ -303,6 +304,7 @@ module bw_cov #(
       assign complete_others[subband] = (block_state_reg[subband] == BLOCK_COMPLETE) ||
                                         (end_subband_reg == subband);
       assign open_blocks[subband] = (block_state_reg[subband] == BLOCK_OPEN);
+      assign complete_blocks[subband] = (block_state_reg[subband] == BLOCK_COMPLETE);
     end
   endgenerate
 
@@ -353,75 +355,79 @@ module bw_cov #(
     header[`BW_COV_LAST_TS]      = end_ts;
   end
 
-  // Build each round in the slot that the solver does not hold
-  reg  build_slot_reg;
-  reg  owner_valid_reg;
-  reg  owner_slot_reg;
-  wire other_held = owner_valid_reg && (owner_slot_reg != build_slot_reg);
-  wire hand_over = round_end && !other_held;
-  wire handover_now;
+  // Build each round in the half that was not handed over last
+  reg build_half_reg;
 
   always @(posedge clk) begin
     if (rst) begin
-      build_slot_reg <= 1'b0;
-    end else if (hand_over) begin
-      build_slot_reg <= !build_slot_reg;
+      build_half_reg <= 1'b0;
+    end else if (round_end) begin
+      build_half_reg <= !build_half_reg;
     end
   end
 
-  // Accumulate, and normalize a completed block
-  wire                  est_write;
-  wire                  est_write_slot;
-  wire [EST_ADDR_W-1:0] est_write_addr;
-  wire [     REC_W-1:0] est_write_data;
-  wire [     REC_W-1:0] record_header;
+  // Accumulate, and scale a completed block
+  wire                est_write;
+  wire                est_write_half;
+  wire [         2:0] est_write_subband;
+  wire [  PAIR_W-1:0] est_write_pair;
+  wire [        63:0] est_write_data;
+  wire                record_write;
+  wire [RECORD_W-1:0] record_write_addr;
+  wire [   REC_W-1:0] record_write_data;
+  wire [   EXP_W-1:0] exponent;
 
   bw_cov_block #(
       .LANES    (LANES),
       .LOG2N_MAX(LOG2N_MAX)
   ) u_block (
-      .clk           (clk),
-      .rst           (rst),
-      .job_valid     (add),
-      .job_subband   (end_subband_reg),
-      .job_first     (end_empty),
-      .job_complete  (add_complete),
-      .job_slot      (build_slot_reg),
-      .job_tag       (end_tag_reg),
-      .job_header    (header),
-      .capture_done  (capture_done),
-      .capture_tag   (capture_tag),
-      .drain         (drain),
-      .drain_data    (drain_data),
-      .est_write     (est_write),
-      .est_write_slot(est_write_slot),
-      .est_write_addr(est_write_addr),
-      .est_write_data(est_write_data),
-      .record_header (record_header)
+      .clk              (clk),
+      .rst              (rst),
+      .job_valid        (add),
+      .job_subband      (end_subband_reg),
+      .job_first        (end_empty),
+      .job_complete     (add_complete),
+      .job_half         (build_half_reg),
+      .job_tag          (end_tag_reg),
+      .capture_done     (capture_done),
+      .capture_tag      (capture_tag),
+      .drain            (drain),
+      .drain_data       (drain_data),
+      .est_write        (est_write),
+      .est_write_half   (est_write_half),
+      .est_write_subband(est_write_subband),
+      .est_write_pair   (est_write_pair),
+      .est_write_data   (est_write_data),
+      .record_write     (record_write),
+      .record_write_addr(record_write_addr),
+      .record_write_data(record_write_data),
+      .exponent         (exponent)
   );
 
   // Complete the block a fixed delay after its last period's end
   reg  [DELAY_W-1:0] delay_reg;
   reg                pending_reg;
   reg                pending_round_reg;
-  reg                pending_slot_reg;
+  reg                pending_half_reg;
   reg  [        2:0] pending_subband_reg;
   reg  [  LANES-1:0] pending_mask_reg;
+  reg  [  REC_W-1:0] pending_header_reg;
   wire               complete_now = pending_reg && (delay_reg == {DELAY_W{1'b0}});
+  wire               record_start = pending_reg && (delay_reg == {{(DELAY_W - 1) {1'b0}}, 1'b1});
 
   always @(posedge clk) begin
     if (rst) begin
       pending_reg         <= 1'b0;
       delay_reg           <= {DELAY_W{1'b0}};
       pending_round_reg   <= 1'b0;
-      pending_slot_reg    <= 1'b0;
+      pending_half_reg    <= 1'b0;
       pending_subband_reg <= 3'd0;
       pending_mask_reg    <= {LANES{1'b0}};
     end else if (add_complete) begin
       pending_reg         <= 1'b1;
       delay_reg           <= DELAY_START - 1'b1;
-      pending_round_reg   <= hand_over;
-      pending_slot_reg    <= build_slot_reg;
+      pending_round_reg   <= round_end;
+      pending_half_reg    <= build_half_reg;
       pending_subband_reg <= end_subband_reg;
       pending_mask_reg    <= end_mask_reg;
     end else if (complete_now) begin
@@ -431,121 +437,121 @@ module bw_cov #(
     end
   end
 
-  assign handover_now = complete_now && pending_round_reg;
-
-  // Track the slot that the solver reads
   always @(posedge clk) begin
-    if (rst) begin
-      owner_valid_reg <= 1'b0;
-      owner_slot_reg  <= 1'b0;
-    end else if (handover_now && round_ready) begin
-      owner_valid_reg <= 1'b1;
-      owner_slot_reg  <= pending_slot_reg;
-    end else if (round_release) begin
-      owner_valid_reg <= 1'b0;
+    if (add_complete) begin
+      pending_header_reg <= header;
     end
   end
 
-  assign round_valid = handover_now;
-  assign round_slot  = pending_slot_reg;
-  assign round_mask  = pending_mask_reg;
+  // Keep the exponent of every block of the round, and hand the round over
+  reg [SUBBANDS*EXP_W-1:0] exponents_reg;
+  reg [SUBBANDS*EXP_W-1:0] round_exponent_reg;
+  reg                      round_half_reg;
+  reg [         LANES-1:0] round_mask_reg;
+  reg [SUBBANDS*EXP_W-1:0] exponents_now;
 
-  // Send the record
-  wire                  record_read;
-  wire                  record_grant;
-  wire                  record_slot;
-  wire [EST_ADDR_W-1:0] record_addr;
-  wire [     REC_W-1:0] record_data;
+  genvar exponent_band;
+  generate
+    for (
+        exponent_band = 0; exponent_band < SUBBANDS; exponent_band = exponent_band + 1
+    ) begin : g_exponent
+      always @(*) begin
+        exponents_now[exponent_band*EXP_W+:EXP_W] = (pending_subband_reg == exponent_band) ? exponent :
+            exponents_reg[exponent_band*EXP_W+:EXP_W];
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (rst) begin
+      exponents_reg      <= {SUBBANDS * EXP_W{1'b0}};
+      round_exponent_reg <= {SUBBANDS * EXP_W{1'b0}};
+      round_half_reg     <= 1'b0;
+      round_mask_reg     <= {LANES{1'b0}};
+    end else if (complete_now) begin
+      exponents_reg <= exponents_now;
+      if (pending_round_reg) begin
+        round_exponent_reg <= exponents_now;
+        round_half_reg     <= pending_half_reg;
+        round_mask_reg     <= pending_mask_reg;
+      end
+    end
+  end
+
+  assign round_valid    = complete_now && pending_round_reg;
+  assign round_half     = complete_now ? pending_half_reg : round_half_reg;
+  assign round_mask     = complete_now ? pending_mask_reg : round_mask_reg;
+  assign round_exponent = complete_now ? exponents_now : round_exponent_reg;
+
+  // Send the record from its buffer, header first
+  reg [REC_W-1:0] record_header;
+
+  always @(*) begin
+    record_header = pending_header_reg;
+    record_header[`BW_COV_EXPONENT] = exponent;
+  end
+
+  wire                record_read;
+  wire [RECORD_W-1:0] record_read_addr;
+  wire [   REC_W-1:0] record_read_data;
 
   bw_cov_record #(
       .LANES(LANES)
   ) u_record (
-      .clk          (clk),
-      .rst          (rst),
-      .start        (complete_now),
-      .start_slot   (pending_slot_reg),
-      .start_subband(pending_subband_reg),
-      .start_header (record_header),
-      .read         (record_read),
-      .read_grant   (record_grant),
-      .read_slot    (record_slot),
-      .read_addr    (record_addr),
-      .read_data    (record_data),
-      .m_cov_valid  (m_cov_valid),
-      .m_cov_ready  (m_cov_ready),
-      .m_cov_first  (m_cov_first),
-      .m_cov_last   (m_cov_last),
-      .m_cov_data   (m_cov_data)
+      .clk         (clk),
+      .rst         (rst),
+      .start       (record_start),
+      .start_header(record_header),
+      .read        (record_read),
+      .read_addr   (record_read_addr),
+      .read_data   (record_read_data),
+      .m_cov_valid (m_cov_valid),
+      .m_cov_first (m_cov_first),
+      .m_cov_last  (m_cov_last),
+      .m_cov_data  (m_cov_data)
   );
 
   bw_cov_estimate #(
       .LANES(LANES)
   ) u_estimate (
-      .clk         (clk),
-      .rst         (rst),
-      .write       (est_write),
-      .write_slot  (est_write_slot),
-      .write_addr  (est_write_addr),
-      .write_data  (est_write_data),
-      .record_read (record_read),
-      .record_grant(record_grant),
-      .record_slot (record_slot),
-      .record_addr (record_addr),
-      .record_data (record_data),
-      .solver_owns (owner_valid_reg),
-      .solver_slot (owner_slot_reg),
-      .est_read    (est_read),
-      .est_slot    (est_slot),
-      .est_subband (est_subband),
-      .est_entry   (est_entry),
-      .est_rdata   (est_rdata)
+      .clk              (clk),
+      .rst              (rst),
+      .write            (est_write),
+      .write_half       (est_write_half),
+      .write_subband    (est_write_subband),
+      .write_pair       (est_write_pair),
+      .write_data       (est_write_data),
+      .record_write     (record_write),
+      .record_write_addr(record_write_addr),
+      .record_write_data(record_write_data),
+      .record_read      (record_read),
+      .record_read_addr (record_read_addr),
+      .record_read_data (record_read_data),
+      .est_rd_valid     (est_rd_valid),
+      .est_rd_half      (est_rd_half),
+      .est_rd_pair      (est_rd_pair),
+      .est_rd_data      (est_rd_data)
   );
 
   // Count the blocks
-  reg [31:0] started_reg;
-  reg [31:0] blocks_reg;
-  reg [31:0] aborted_reg;
-  reg [31:0] trained_reg;
-  reg [3:0] open_reg;
-
   integer open_index;
   reg [3:0] open_now;
+  reg [3:0] complete_count;
 
   always @(*) begin
-    open_now = 4'd0;
+    open_now       = 4'd0;
+    complete_count = 4'd0;
     for (open_index = 0; open_index < SUBBANDS; open_index = open_index + 1) begin
-      open_now = open_now + {3'd0, open_blocks[open_index]};
+      open_now       = open_now + {3'd0, open_blocks[open_index]};
+      complete_count = complete_count + {3'd0, complete_blocks[open_index]};
     end
   end
 
-  always @(posedge clk) begin
-    if (rst) begin
-      started_reg <= 32'd0;
-      blocks_reg  <= 32'd0;
-      aborted_reg <= 32'd0;
-      trained_reg <= 32'd0;
-      open_reg    <= 4'd0;
-    end else begin
-      open_reg <= open_now;
-      if (abort_reg) begin
-        aborted_reg <= aborted_reg + {28'd0, open_now};
-      end
-      if (add) begin
-        trained_reg <= trained_reg + 1'b1;
-      end
-      if (add && end_empty) begin
-        started_reg <= started_reg + 1'b1;
-      end
-      if (complete_now) begin
-        blocks_reg <= blocks_reg + 1'b1;
-      end
-    end
-  end
-
-  assign count_started = started_reg;
-  assign count_blocks  = blocks_reg;
-  assign count_aborted = aborted_reg;
-  assign count_trained = trained_reg;
-  assign count_open    = open_reg;
+  assign event_started   = add && end_empty;
+  assign event_completed = complete_now;
+  assign event_trained   = add;
+  assign event_aborted   = abort_reg ? open_now : 4'd0;
+  assign status_open     = open_now;
+  assign status_complete = complete_count;
 
 endmodule

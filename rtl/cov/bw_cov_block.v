@@ -7,11 +7,12 @@ module bw_cov_block #(
     parameter LOG2N_MAX = 12,
 
     // Derived
-    parameter PRODUCTS   = LANES * (LANES + 1) / 2,
-    parameter SUM_W      = 2 * `BW_SAMPLE_W + 1 + LOG2N_MAX - 3,
-    parameter WORDS      = (PRODUCTS + 1) / 2,
-    parameter EST_WORDS  = (PRODUCTS + 3) / 4,
-    parameter EST_ADDR_W = $clog2(`BW_SUBBANDS * EST_WORDS)
+    parameter PRODUCTS  = LANES * (LANES + 1) / 2,
+    parameter SUM_W     = 2 * `BW_SAMPLE_W + 1 + LOG2N_MAX - 3,
+    parameter WORDS     = (PRODUCTS + 1) / 2,
+    parameter EST_WORDS = (PRODUCTS + 3) / 4,
+    parameter PAIR_W    = $clog2(PRODUCTS),
+    parameter RECORD_W  = $clog2(EST_WORDS)
 ) (
     input wire clk,
     input wire rst,
@@ -21,49 +22,50 @@ module bw_cov_block #(
     input wire [          2:0] job_subband,
     input wire                 job_first,
     input wire                 job_complete,
-    input wire                 job_slot,
+    input wire                 job_half,
     input wire [`BW_TAG_W-1:0] job_tag,
-    input wire [`BW_REC_W-1:0] job_header,
 
     // Period sums
     input  wire                 capture_done,
     input  wire [`BW_TAG_W-1:0] capture_tag,
     output wire                 drain,
-    input  wire [  4*SUM_W-1:0] drain_data,
+    input  wire [  8*SUM_W-1:0] drain_data,
 
-    // Normalized estimate words
-    output wire                  est_write,
-    output wire                  est_write_slot,
-    output wire [EST_ADDR_W-1:0] est_write_addr,
-    output wire [ `BW_REC_W-1:0] est_write_data,
-
-    // Header of the last completed block
-    output wire [`BW_REC_W-1:0] record_header
+    // Scaled pairs into the estimate half, and words into the record buffer
+    output wire                     est_write,
+    output wire                     est_write_half,
+    output wire [              2:0] est_write_subband,
+    output wire [       PAIR_W-1:0] est_write_pair,
+    output wire [             63:0] est_write_data,
+    output wire                     record_write,
+    output wire [     RECORD_W-1:0] record_write_addr,
+    output wire [    `BW_REC_W-1:0] record_write_data,
+    output wire [`BW_COV_EXP_W-1:0] exponent
 );
 
   localparam TAG_W = `BW_TAG_W;
-  localparam REC_W = `BW_REC_W;
   localparam M_MAX = 7;
   localparam ACC_W = SUM_W + M_MAX;
   localparam WORD_W = 4 * ACC_W;
-  localparam WORD_INDEX_W = $clog2(WORDS + 1);
+  localparam WORD_INDEX_W = $clog2(WORDS + 2);
   localparam ADDR_W = $clog2(`BW_SUBBANDS * WORDS);
-  localparam OUT_W = 32;
-  localparam EXP_W = 5;
+  localparam OUT_W = `BW_COV_VALUE_W;
+  localparam EXP_W = `BW_COV_EXP_W;
   localparam HEADROOM = 30;
   localparam integer LAST_WORD_INDEX = WORDS - 1;
   localparam [WORD_INDEX_W-1:0] LAST_WORD = LAST_WORD_INDEX[WORD_INDEX_W-1:0];
   localparam integer WORDS_INDEX = WORDS;
   localparam [ADDR_W-1:0] WORDS_PER_SUBBAND = WORDS_INDEX[ADDR_W-1:0];
-  localparam integer EST_WORDS_INDEX = EST_WORDS;
-  localparam [EST_ADDR_W-1:0] EST_WORDS_PER_SUBBAND = EST_WORDS_INDEX[EST_ADDR_W-1:0];
+  localparam [WORD_INDEX_W-1:0] TWO_WORDS = 2;
+  localparam integer PAIR_COUNT_INDEX = PRODUCTS;
+  localparam [PAIR_W:0] PAIR_COUNT = PAIR_COUNT_INDEX[PAIR_W:0];
 
   // Diagonal entries, row by row
-  function [2*WORDS-1:0] diagonal_entries;
+  function [2*WORDS+1:0] diagonal_entries;
     input integer lanes;
     integer row, base;
     begin
-      diagonal_entries = {2 * WORDS{1'b0}};
+      diagonal_entries = {2 * WORDS + 2{1'b0}};
       base = 0;
       for (row = 0; row < lanes; row = row + 1) begin
         diagonal_entries[base] = 1'b1;
@@ -72,33 +74,39 @@ module bw_cov_block #(
     end
   endfunction
 
-  localparam [2*WORDS-1:0] DIAGONAL = diagonal_entries(LANES);
+  localparam [2*WORDS+1:0] DIAGONAL = diagonal_entries(LANES);
 
-  // Engine states
+  // Engine states. The add pass takes two words in four clocks: read both,
+  // then write both, so the single port never reads and writes at once.
   localparam [2:0] STATE_IDLE = 3'd0;
   localparam [2:0] STATE_WAIT = 3'd1;
-  localparam [2:0] STATE_READ = 3'd2;
-  localparam [2:0] STATE_SUM = 3'd3;
-  localparam [2:0] STATE_WRITE = 3'd4;
-  localparam [2:0] STATE_EXPONENT = 3'd5;
-  localparam [2:0] STATE_NORMALIZE = 3'd6;
+  localparam [2:0] STATE_READ_LOW = 3'd2;
+  localparam [2:0] STATE_READ_HIGH = 3'd3;
+  localparam [2:0] STATE_WRITE_LOW = 3'd4;
+  localparam [2:0] STATE_WRITE_HIGH = 3'd5;
+  localparam [2:0] STATE_EXPONENT = 3'd6;
+  localparam [2:0] STATE_NORMALIZE = 3'd7;
 
-  reg  [             2:0] state_reg;
-  reg                     first_reg;
-  reg                     complete_reg;
-  reg                     slot_reg;
-  reg  [       TAG_W-1:0] tag_reg;
-  reg  [       REC_W-1:0] header_reg;
-  reg  [WORD_INDEX_W-1:0] word_reg;
-  reg  [      ADDR_W-1:0] addr_reg;
-  reg  [      ADDR_W-1:0] base_reg;
-  reg  [      WORD_W-1:0] sum_reg;
-  reg  [       ACC_W-1:0] largest_reg;
-  reg  [       EXP_W-1:0] exponent_reg;
+  reg [2:0] state_reg;
+  reg first_reg;
+  reg complete_reg;
+  reg half_reg;
+  reg [2:0] subband_reg;
+  reg [TAG_W-1:0] tag_reg;
+  reg [WORD_INDEX_W-1:0] word_reg;
+  reg [ADDR_W-1:0] base_reg;
+  reg [2*ACC_W*2-1:0] low_sum_reg;
+  reg [2*ACC_W*2-1:0] high_sum_reg;
+  reg [ACC_W-1:0] largest_reg;
+  reg [EXP_W-1:0] exponent_reg;
+  reg last_word_read;
+  reg normalize_step_reg;
 
-  reg                     last_word_read;
-  wire                    last_word = (word_reg == LAST_WORD);
-  wire                    normalize_done;
+  wire captured = (state_reg == STATE_WAIT) && capture_done && (capture_tag == tag_reg);
+  wire high_present = (word_reg + 1'b1 <= LAST_WORD);
+  wire last_group = (word_reg + TWO_WORDS > LAST_WORD);
+  wire last_word = (word_reg == LAST_WORD);
+  wire normalize_done;
 
   // Step through one job
   always @(posedge clk) begin
@@ -112,19 +120,22 @@ module bw_cov_block #(
           end
         end
         STATE_WAIT: begin
-          if (capture_done && capture_tag == tag_reg) begin
-            state_reg <= STATE_READ;
+          if (captured) begin
+            state_reg <= STATE_READ_LOW;
           end
         end
-        STATE_READ: begin
-          state_reg <= STATE_SUM;
+        STATE_READ_LOW: begin
+          state_reg <= STATE_READ_HIGH;
         end
-        STATE_SUM: begin
-          state_reg <= STATE_WRITE;
+        STATE_READ_HIGH: begin
+          state_reg <= STATE_WRITE_LOW;
         end
-        STATE_WRITE: begin
-          if (!last_word) begin
-            state_reg <= STATE_READ;
+        STATE_WRITE_LOW: begin
+          state_reg <= STATE_WRITE_HIGH;
+        end
+        STATE_WRITE_HIGH: begin
+          if (!last_group) begin
+            state_reg <= STATE_READ_LOW;
           end else if (complete_reg) begin
             state_reg <= STATE_EXPONENT;
           end else begin
@@ -134,13 +145,10 @@ module bw_cov_block #(
         STATE_EXPONENT: begin
           state_reg <= STATE_NORMALIZE;
         end
-        STATE_NORMALIZE: begin
+        default: begin
           if (normalize_done) begin
             state_reg <= STATE_IDLE;
           end
-        end
-        default: begin
-          state_reg <= STATE_IDLE;
         end
       endcase
     end
@@ -151,45 +159,54 @@ module bw_cov_block #(
     if (rst) begin
       first_reg    <= 1'b0;
       complete_reg <= 1'b0;
-      slot_reg     <= 1'b0;
+      half_reg     <= 1'b0;
+      subband_reg  <= 3'd0;
       tag_reg      <= {TAG_W{1'b0}};
-      header_reg   <= {REC_W{1'b0}};
       base_reg     <= {ADDR_W{1'b0}};
     end else if (state_reg == STATE_IDLE && job_valid) begin
       first_reg    <= job_first;
       complete_reg <= job_complete;
-      slot_reg     <= job_slot;
+      half_reg     <= job_half;
+      subband_reg  <= job_subband;
       tag_reg      <= job_tag;
-      header_reg   <= job_header;
       base_reg     <= WORDS_PER_SUBBAND * {{(ADDR_W - 3) {1'b0}}, job_subband};
     end
   end
 
   // Walk the words of the subband
-  wire start_walk = (state_reg == STATE_WAIT && capture_done && capture_tag == tag_reg) ||
-                    (state_reg == STATE_EXPONENT);
+  wire start_walk = captured || (state_reg == STATE_EXPONENT);
+  wire normalize_read = (state_reg == STATE_NORMALIZE) && !last_word_read && !normalize_step_reg;
 
   always @(posedge clk) begin
-    if (rst) begin
+    if (rst || start_walk) begin
       word_reg <= {WORD_INDEX_W{1'b0}};
-      addr_reg <= {ADDR_W{1'b0}};
-    end else if (start_walk) begin
-      word_reg <= {WORD_INDEX_W{1'b0}};
-      addr_reg <= base_reg;
-    end else if (state_reg == STATE_WRITE || (state_reg == STATE_NORMALIZE && !last_word_read)) begin
+    end else if (state_reg == STATE_WRITE_HIGH) begin
+      word_reg <= word_reg + TWO_WORDS;
+    end else if (normalize_read) begin
       word_reg <= word_reg + 1'b1;
-      addr_reg <= addr_reg + 1'b1;
     end
   end
 
-  // Add the two staged entries to the word that was read, or start the
-  // block with them
-  wire [WORD_W-1:0] block_rdata;
-  wire [WORD_W-1:0] staged;
+  always @(posedge clk) begin
+    if (rst || start_walk) begin
+      last_word_read     <= 1'b0;
+      normalize_step_reg <= 1'b0;
+    end else if (state_reg == STATE_NORMALIZE) begin
+      normalize_step_reg <= !normalize_step_reg;
+      if (normalize_read && last_word) begin
+        last_word_read <= 1'b1;
+      end
+    end
+  end
+
+  // Add the staged pairs to the words that were read, or start the block
+  // with them
+  wire [  WORD_W-1:0] block_rdata;
+  wire [2*WORD_W-1:0] staged;
 
   genvar part;
   generate
-    for (part = 0; part < 4; part = part + 1) begin : g_part
+    for (part = 0; part < 8; part = part + 1) begin : g_part
       wire [SUM_W-1:0] staged_value = drain_data[part*SUM_W+:SUM_W];
       assign staged[part*ACC_W+:ACC_W] = {{M_MAX{staged_value[SUM_W-1]}}, staged_value};
     end
@@ -198,27 +215,38 @@ module bw_cov_block #(
   integer component;
 
   always @(posedge clk) begin
-    if (state_reg == STATE_SUM) begin
-      for (component = 0; component < 4; component = component + 1) begin
-        sum_reg[component*ACC_W+:ACC_W] <= staged[component*ACC_W+:ACC_W] +
+    for (component = 0; component < 4; component = component + 1) begin
+      if (state_reg == STATE_READ_HIGH) begin
+        low_sum_reg[component*ACC_W+:ACC_W] <= staged[component*ACC_W+:ACC_W] +
+            (first_reg ? {ACC_W{1'b0}} : block_rdata[component*ACC_W+:ACC_W]);
+      end
+      if (state_reg == STATE_WRITE_LOW) begin
+        high_sum_reg[component*ACC_W+:ACC_W] <= staged[(component+4)*ACC_W+:ACC_W] +
             (first_reg ? {ACC_W{1'b0}} : block_rdata[component*ACC_W+:ACC_W]);
       end
     end
   end
 
-  assign drain = (state_reg == STATE_SUM);
+  assign drain = (state_reg == STATE_WRITE_LOW);
 
   // Track the largest diagonal entry of the block
-  wire [1:0] diagonal_pair = DIAGONAL[{word_reg, 1'b0}+:2];
-  wire [ACC_W-1:0] low_real = sum_reg[ACC_W-1:0];
-  wire [ACC_W-1:0] high_real = sum_reg[2*ACC_W+:ACC_W];
-  wire [ACC_W-1:0] low_largest = (diagonal_pair[0] && low_real > largest_reg) ? low_real : largest_reg;
-  wire [ACC_W-1:0] pair_largest = (diagonal_pair[1] && high_real > low_largest) ? high_real : low_largest;
+  wire writing_high = (state_reg == STATE_WRITE_HIGH);
+  wire [3:0] diagonal_group = DIAGONAL[{word_reg, 1'b0}+:4];
+  wire [1:0] diagonal_pair = writing_high ? diagonal_group[3:2] : diagonal_group[1:0];
+  wire [WORD_W-1:0] written = writing_high ? high_sum_reg : low_sum_reg;
+  wire [ACC_W-1:0] low_real = written[ACC_W-1:0];
+  wire [ACC_W-1:0] high_real = written[2*ACC_W+:ACC_W];
+  wire [ ACC_W-1:0] low_largest =
+      (diagonal_pair[0] && low_real > largest_reg) ? low_real : largest_reg;
+  wire [ ACC_W-1:0] pair_largest =
+      (diagonal_pair[1] && high_real > low_largest) ? high_real : low_largest;
+  wire write_low = (state_reg == STATE_WRITE_LOW);
+  wire write_high = writing_high && high_present;
 
   always @(posedge clk) begin
-    if (rst || start_walk) begin
+    if (rst || captured) begin
       largest_reg <= {ACC_W{1'b0}};
-    end else if (state_reg == STATE_WRITE) begin
+    end else if (write_low || write_high) begin
       largest_reg <= pair_largest;
     end
   end
@@ -240,47 +268,40 @@ module bw_cov_block #(
   always @(posedge clk) begin
     if (rst) begin
       exponent_reg <= {EXP_W{1'b0}};
-    end else if (state_reg == STATE_WRITE && last_word) begin
-      exponent_reg <= exponent_of(pair_largest);
+    end else if (state_reg == STATE_EXPONENT) begin
+      exponent_reg <= exponent_of(largest_reg);
     end
   end
 
-  // Read the block for normalization, one word per clock
-  wire normalize_read = (state_reg == STATE_NORMALIZE) && !last_word_read;
-
-  always @(posedge clk) begin
-    if (rst || start_walk) begin
-      last_word_read <= 1'b0;
-    end else if (normalize_read && last_word) begin
-      last_word_read <= 1'b1;
-    end
-  end
-
-  // Block accumulators, two entries per word
-  wire ram_read = (state_reg == STATE_READ && !first_reg) || normalize_read;
-  wire ram_write = (state_reg == STATE_WRITE);
+  // Block accumulators, two pairs per word
+  wire read_low = (state_reg == STATE_READ_LOW) && !first_reg;
+  wire read_high = (state_reg == STATE_READ_HIGH) && !first_reg && high_present;
+  wire ram_read = read_low || read_high || normalize_read;
+  wire ram_write = write_low || write_high;
+  wire [WORD_INDEX_W-1:0] word_offset = word_reg + {{(WORD_INDEX_W - 1) {1'b0}},
+                                                    (read_high || writing_high)};
+  wire [ADDR_W+WORD_INDEX_W-1:0] word_wide = {{ADDR_W{1'b0}}, word_offset};
 
   bw_ram_sp #(
       .DEPTH(`BW_SUBBANDS * WORDS),
       .WIDTH(WORD_W)
   ) u_accumulators (
       .clk  (clk),
-      .en   (ram_read || ram_write),
+      .en   (!rst && (ram_read || ram_write)),
       .we   (ram_write),
-      .addr (addr_reg),
-      .wdata(sum_reg),
+      .addr (base_reg + word_wide[ADDR_W-1:0]),
+      .wdata(written),
       .rdata(block_rdata)
   );
 
-  // Round to nearest at the exponent, halves up
+  // Round to nearest at the exponent, halves up, then shift and keep the low
+  // 32 bits, which hold the whole value
   reg [2:0] norm_valid_reg;
   reg [2:0] norm_last_reg;
-  reg [2:0] norm_odd_reg;
   reg [WORD_W-1:0] rounded_reg;
   reg [4*OUT_W-1:0] shifted_reg;
-  reg [2*2*OUT_W-1:0] low_pair_reg;
-  wire [    ACC_W-1:0] half = (exponent_reg == {EXP_W{1'b0}}) ? {ACC_W{1'b0}} :
-                              ({{(ACC_W - 1) {1'b0}}, 1'b1} << (exponent_reg - 1'b1));
+  wire [ACC_W-1:0] half = (exponent_reg == {EXP_W{1'b0}}) ? {ACC_W{1'b0}} :
+      ({{(ACC_W - 1) {1'b0}}, 1'b1} << (exponent_reg - 1'b1));
 
   always @(posedge clk) begin
     if (rst || start_walk) begin
@@ -292,16 +313,11 @@ module bw_cov_block #(
 
   always @(posedge clk) begin
     norm_last_reg <= {norm_last_reg[1:0], last_word};
-    norm_odd_reg  <= {norm_odd_reg[1:0], word_reg[0]};
-  end
-
-  always @(posedge clk) begin
     for (component = 0; component < 4; component = component + 1) begin
       rounded_reg[component*ACC_W+:ACC_W] <= block_rdata[component*ACC_W+:ACC_W] + half;
     end
   end
 
-  // Shift, and keep the low 32 bits, which hold the whole value
   generate
     for (part = 0; part < 4; part = part + 1) begin : g_shift
       wire signed [ACC_W-1:0] shifted = $signed(rounded_reg[part*ACC_W+:ACC_W]) >>> exponent_reg;
@@ -312,66 +328,63 @@ module bw_cov_block #(
     end
   endgenerate
 
-  // Pair two block words into one estimate word
+  // Write the word's two pairs into the subband's estimate RAM, one per
+  // clock, and every two words into the record buffer
   wire gather = norm_valid_reg[2];
-  wire gather_odd = norm_odd_reg[2];
   wire gather_last = norm_last_reg[2];
-
-  always @(posedge clk) begin
-    if (gather && !gather_odd) begin
-      low_pair_reg <= shifted_reg;
-    end
-  end
-
-  reg                  write_reg;
-  reg [EST_ADDR_W-1:0] write_addr_reg;
-  reg [     REC_W-1:0] write_data_reg;
-  reg                  write_last_reg;
-  reg [EST_ADDR_W-1:0] est_base_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      est_base_reg <= {EST_ADDR_W{1'b0}};
-    end else if (state_reg == STATE_IDLE && job_valid) begin
-      est_base_reg <= EST_WORDS_PER_SUBBAND * {{(EST_ADDR_W - 3) {1'b0}}, job_subband};
-    end
-  end
+  reg [2*OUT_W-1:0] second_pair_reg;
+  reg second_valid_reg;
+  reg second_last_reg;
+  reg [PAIR_W:0] pair_reg;
+  reg [2*2*OUT_W-1:0] low_words_reg;
+  reg odd_word_reg;
+  reg [RECORD_W:0] record_addr_reg;
 
   always @(posedge clk) begin
     if (rst || start_walk) begin
-      write_reg      <= 1'b0;
-      write_last_reg <= 1'b0;
-      write_addr_reg <= {EST_ADDR_W{1'b0}};
+      second_valid_reg <= 1'b0;
+      second_last_reg  <= 1'b0;
+      pair_reg         <= {(PAIR_W + 1) {1'b0}};
+      odd_word_reg     <= 1'b0;
+      record_addr_reg  <= {(RECORD_W + 1) {1'b0}};
     end else begin
-      write_reg      <= gather && (gather_odd || gather_last);
-      write_last_reg <= gather && gather_last;
-      if (write_reg) begin
-        write_addr_reg <= write_addr_reg + 1'b1;
+      second_valid_reg <= gather;
+      second_last_reg  <= gather && gather_last;
+      if (gather || second_valid_reg) begin
+        pair_reg <= pair_reg + 1'b1;
+      end
+      if (gather) begin
+        odd_word_reg <= !odd_word_reg;
+        if (odd_word_reg || gather_last) begin
+          record_addr_reg <= record_addr_reg + 1'b1;
+        end
       end
     end
   end
 
   always @(posedge clk) begin
     if (gather) begin
-      write_data_reg <= gather_odd ? {shifted_reg, low_pair_reg} :
-                                     {{(2 * 2 * OUT_W) {1'b0}}, shifted_reg};
+      second_pair_reg <= shifted_reg[2*OUT_W+:2*OUT_W];
+      if (!odd_word_reg) begin
+        low_words_reg <= shifted_reg;
+      end
     end
   end
 
-  assign normalize_done = write_reg && write_last_reg;
-  assign est_write      = write_reg;
-  assign est_write_slot = slot_reg;
-  assign est_write_addr = est_base_reg + write_addr_reg;
-  assign est_write_data = write_data_reg;
+  // The pair count runs past the last pair in a build with an odd count,
+  // so the second write of that word is dropped
+  wire second_present = (pair_reg < PAIR_COUNT);
 
-  // Put the exponent into the header
-  reg [REC_W-1:0] record_header_reg;
-
-  always @(posedge clk) begin
-    record_header_reg <= header_reg;
-    record_header_reg[`BW_COV_EXPONENT] <= exponent_reg;
-  end
-
-  assign record_header = record_header_reg;
+  assign normalize_done = second_valid_reg && second_last_reg;
+  assign est_write = gather || (second_valid_reg && second_present);
+  assign est_write_half = half_reg;
+  assign est_write_subband = subband_reg;
+  assign est_write_pair = pair_reg[PAIR_W-1:0];
+  assign est_write_data = gather ? shifted_reg[2*OUT_W-1:0] : second_pair_reg;
+  assign record_write = gather && (odd_word_reg || gather_last);
+  assign record_write_addr = record_addr_reg[RECORD_W-1:0];
+  assign record_write_data = odd_word_reg ? {shifted_reg, low_words_reg} :
+                                            {{(2 * 2 * OUT_W) {1'b0}}, shifted_reg};
+  assign exponent = exponent_reg;
 
 endmodule

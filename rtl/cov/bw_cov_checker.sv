@@ -6,31 +6,28 @@ module bw_cov_checker (
     input logic         clk,
     input logic         rst,
     input logic         m_cov_valid,
-    input logic         m_cov_ready,
     input logic         m_cov_first,
     input logic         m_cov_last,
-    input logic [255:0] m_cov_data,
+    input logic [  3:0] m_cov_type,
     input logic         add,
     input logic         add_complete,
     input logic         abort,
     input logic         round_end,
-    input logic         other_held,
     input logic         complete_now,
+    input logic         record_start,
     input logic         pending,
     input logic [ 15:0] block_states,
     input logic [  3:0] open_count,
-    input logic         owner_valid,
-    input logic         owner_slot,
     input logic         round_valid,
-    input logic         round_ready,
-    input logic         round_release,
-    input logic         est_read,
-    input logic         est_slot,
+    input logic         round_half,
+    input logic         est_rd_valid,
+    input logic         est_rd_half,
     input logic         est_write,
-    input logic         est_write_slot,
+    input logic         est_write_half,
+    input logic         record_write,
+    input logic         record_read,
     input logic [  2:0] engine_state,
     input logic         capture_done,
-    input logic [  1:0] record_state,
     input logic         bin_lost,
     input logic         normalized_valid,
     input logic [127:0] normalized
@@ -46,34 +43,26 @@ module bw_cov_checker (
   always_ff @(posedge clk) begin
     if (rst) begin
       beat <= 0;
-    end else if (m_cov_valid && m_cov_ready) begin
+    end else if (m_cov_valid) begin
       beat <= m_cov_last ? 0 : beat + 1;
     end
   end
 
-  // A beat holds until it is taken
-  cov_beat_holds :
-  assert property (@(posedge clk) disable iff (rst)
-      m_cov_valid && !m_cov_ready |=> m_cov_valid && $stable(
-      m_cov_data
-  ) && $stable(
-      m_cov_first
-  ) && $stable(
-      m_cov_last
-  ));
-
+  // A record is a header of type 5 and 34 body beats on consecutive clocks
   no_cov_beat_in_reset :
   assert property (@(posedge clk) rst |=> !m_cov_valid);
 
-  // A record is a header of type 5 and 34 body beats
   cov_first_is_header :
   assert property (@(posedge clk) disable iff (rst)
       m_cov_valid |-> m_cov_first == (beat == 0) &&
-      (!m_cov_first || m_cov_data[3:0] == `BW_REC_TYPE_COV));
+      (!m_cov_first || m_cov_type == `BW_REC_TYPE_COV));
 
   cov_last_beat :
   assert property (@(posedge clk) disable iff (rst)
       m_cov_valid |-> m_cov_last == (beat == BEATS - 1));
+
+  cov_no_gap_in_record :
+  assert property (@(posedge clk) disable iff (rst) beat != 0 |-> m_cov_valid);
 
   // Every block state is empty, open or complete
   for (genvar band = 0; band < 8; band++) begin : g_band
@@ -81,51 +70,65 @@ module bw_cov_checker (
     assert property (@(posedge clk) disable iff (rst) block_states[2*band+:2] != 2'd3);
   end
 
+  cov_open_count :
+  assert property (@(posedge clk) disable iff (rst) open_count <= 4'd8);
+
   // An abort and a period's judgment never meet, so their order is fixed
   cov_abort_apart_from_add :
   assert property (@(posedge clk) disable iff (rst) !(abort && add));
 
   // The engine has finished the previous period before the next is judged,
-  // and has normalized a block before it completes
+  // and has scaled a block before its record starts
   cov_engine_idle_at_add :
   assert property (@(posedge clk) disable iff (rst) add |-> engine_state == ENGINE_IDLE);
 
-  cov_engine_idle_at_completion :
-  assert property (@(posedge clk) disable iff (rst) complete_now |-> engine_state == ENGINE_IDLE);
+  cov_engine_idle_at_record :
+  assert property (@(posedge clk) disable iff (rst) record_start |-> engine_state == ENGINE_IDLE);
 
   // Sums are captured only while the engine does not drain them
   cov_capture_while_free :
   assert property (@(posedge clk) disable iff (rst)
       capture_done |-> engine_state == ENGINE_IDLE || engine_state == ENGINE_WAIT);
 
-  // One completion at a time, and one record at a time
+  // One completion at a time, so records never overlap
   cov_one_completion :
   assert property (@(posedge clk) disable iff (rst) add_complete |-> !pending || complete_now);
 
-  cov_record_source_free :
-  assert property (@(posedge clk) disable iff (rst) complete_now |-> record_state == 2'd0);
+  cov_record_after_record :
+  assert property (@(posedge clk) disable iff (rst) record_start |-> beat == 0);
 
-  // A round never ends while the solver holds the other slot
-  cov_round_slot_free :
-  assert property (@(posedge clk) disable iff (rst) round_end |-> !other_held);
+  // The record buffer is never written while a record reads it
+  cov_record_buffer_apart :
+  assert property (@(posedge clk) disable iff (rst) !(record_write && record_read));
 
-  // Nothing writes the slot that the solver reads, and the solver reads
-  // only the slot that it holds
-  cov_no_write_to_held_slot :
+  // The half that was handed over last is never written, and the solver
+  // reads only that half, so the two never meet on one RAM
+  logic handed_valid;
+  logic handed_half;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      handed_valid <= 1'b0;
+      handed_half  <= 1'b0;
+    end else if (round_valid) begin
+      handed_valid <= 1'b1;
+      handed_half  <= round_half;
+    end
+  end
+
+  cov_no_write_to_handed_half :
   assert property (@(posedge clk) disable iff (rst)
-      est_write |-> !(owner_valid && owner_slot == est_write_slot));
+      est_write && handed_valid |-> est_write_half != handed_half);
 
-  cov_solver_reads_held_slot :
+  cov_solver_reads_handed_half :
   assert property (@(posedge clk) disable iff (rst)
-      est_read |-> owner_valid && est_slot == owner_slot);
+      est_rd_valid |-> (round_valid && est_rd_half == round_half) ||
+      (handed_valid && est_rd_half == handed_half));
 
-  cov_handover_is_pulse :
-  assert property (@(posedge clk) disable iff (rst) round_valid |=> !round_valid);
+  cov_handover_with_round_end :
+  assert property (@(posedge clk) disable iff (rst) round_end |-> add_complete);
 
-  cov_release_only_when_held :
-  assert property (@(posedge clk) disable iff (rst) round_release |-> owner_valid);
-
-  // Every normalized value lies within -2^30 to 2^30
+  // Every scaled value lies within -2^30 to 2^30
   for (genvar part = 0; part < 4; part++) begin : g_part
     cov_value_in_range :
     assert property (@(posedge clk) disable iff (rst) normalized_valid |-> $signed(
@@ -135,24 +138,18 @@ module bw_cov_checker (
     ) >= -(32'sd1 <<< 30));
   end
 
-  cov_open_count :
-  assert property (@(posedge clk) disable iff (rst) open_count <= 4'd8);
-
   // Coverage
-  cov_record_backpressure :
-  cover property (@(posedge clk) disable iff (rst) m_cov_valid && !m_cov_ready);
-
-  cov_round_taken :
-  cover property (@(posedge clk) disable iff (rst) round_valid && round_ready);
-
-  cov_round_refused :
-  cover property (@(posedge clk) disable iff (rst) round_valid && !round_ready);
+  cov_round_handed_over :
+  cover property (@(posedge clk) disable iff (rst) round_valid);
 
   cov_abort_with_open_block :
   cover property (@(posedge clk) disable iff (rst) abort && open_count != 4'd0);
 
   cov_solver_meets_record :
-  cover property (@(posedge clk) disable iff (rst) est_read && record_state != 2'd0);
+  cover property (@(posedge clk) disable iff (rst) est_rd_valid && m_cov_valid);
+
+  cov_solver_meets_write :
+  cover property (@(posedge clk) disable iff (rst) est_rd_valid && est_write);
 
   cov_bin_lost :
   cover property (@(posedge clk) disable iff (rst) bin_lost);
@@ -163,16 +160,15 @@ bind bw_cov bw_cov_checker u_cov_checker (
     .clk(clk),
     .rst(rst),
     .m_cov_valid(m_cov_valid),
-    .m_cov_ready(m_cov_ready),
     .m_cov_first(m_cov_first),
     .m_cov_last(m_cov_last),
-    .m_cov_data(m_cov_data),
+    .m_cov_type(m_cov_data[3:0]),
     .add(add),
     .add_complete(add_complete),
     .abort(abort_reg),
     .round_end(round_end),
-    .other_held(other_held),
     .complete_now(complete_now),
+    .record_start(record_start),
     .pending(pending_reg),
     .block_states({
       block_state_reg[7],
@@ -185,18 +181,16 @@ bind bw_cov bw_cov_checker u_cov_checker (
       block_state_reg[0]
     }),
     .open_count(open_now),
-    .owner_valid(owner_valid_reg),
-    .owner_slot(owner_slot_reg),
     .round_valid(round_valid),
-    .round_ready(round_ready),
-    .round_release(round_release),
-    .est_read(est_read),
-    .est_slot(est_slot),
+    .round_half(round_half),
+    .est_rd_valid(est_rd_valid),
+    .est_rd_half(est_rd_half),
     .est_write(est_write),
-    .est_write_slot(est_write_slot),
+    .est_write_half(est_write_half),
+    .record_write(record_write),
+    .record_read(record_read),
     .engine_state(u_block.state_reg),
     .capture_done(capture_done),
-    .record_state(u_record.state_reg),
     .bin_lost(bin_lost),
     .normalized_valid(u_block.gather),
     .normalized(u_block.shifted_reg)

@@ -1,4 +1,4 @@
-// Covariance estimates of two rounds
+// Covariance estimates of two rounds and the record buffer
 
 `include "bw_defs.vh"
 
@@ -6,44 +6,43 @@ module bw_cov_estimate #(
     parameter LANES = 16,
 
     // Derived
-    parameter PRODUCTS   = LANES * (LANES + 1) / 2,
-    parameter EST_WORDS  = (PRODUCTS + 3) / 4,
-    parameter EST_ADDR_W = $clog2(`BW_SUBBANDS * EST_WORDS)
+    parameter PRODUCTS  = LANES * (LANES + 1) / 2,
+    parameter EST_WORDS = (PRODUCTS + 3) / 4,
+    parameter PAIR_W    = $clog2(PRODUCTS),
+    parameter RECORD_W  = $clog2(EST_WORDS)
 ) (
     input wire clk,
     input wire rst,
 
-    // Normalized blocks
-    input wire                  write,
-    input wire                  write_slot,
-    input wire [EST_ADDR_W-1:0] write_addr,
-    input wire [ `BW_REC_W-1:0] write_data,
+    // Scaled pairs of the half being built
+    input wire              write,
+    input wire              write_half,
+    input wire [       2:0] write_subband,
+    input wire [PAIR_W-1:0] write_pair,
+    input wire [      63:0] write_data,
 
-    // Record reads, in clocks that the other users leave free
-    input  wire                  record_read,
-    output wire                  record_grant,
-    input  wire                  record_slot,
-    input  wire [EST_ADDR_W-1:0] record_addr,
-    output wire [ `BW_REC_W-1:0] record_data,
+    // Record buffer
+    input  wire                 record_write,
+    input  wire [ RECORD_W-1:0] record_write_addr,
+    input  wire [`BW_REC_W-1:0] record_write_data,
+    input  wire                 record_read,
+    input  wire [ RECORD_W-1:0] record_read_addr,
+    output wire [`BW_REC_W-1:0] record_read_data,
 
-    // Solver reads of the slot that it holds
-    input  wire        solver_owns,
-    input  wire        solver_slot,
-    input  wire        est_read,
-    input  wire        est_slot,
-    input  wire [ 2:0] est_subband,
-    input  wire [ 7:0] est_entry,
-    output wire [63:0] est_rdata
+    // Solver reads of one pair of every subband
+    input  wire                                      est_rd_valid,
+    input  wire                                      est_rd_half,
+    input  wire [                               7:0] est_rd_pair,
+    output wire [`BW_SUBBANDS*2*`BW_COV_VALUE_W-1:0] est_rd_data
 );
 
   localparam REC_W = `BW_REC_W;
+  localparam SUBBANDS = `BW_SUBBANDS;
   localparam ENTRY_W = 2 * `BW_COV_VALUE_W;
   localparam ELEMENTS = 16;
   localparam PAIRS = `BW_COV_PAIRS;
   localparam PLACE_W = 8;
-  localparam SLOTS = 2;
-  localparam integer EST_WORDS_INDEX = EST_WORDS;
-  localparam [EST_ADDR_W-1:0] EST_WORDS_PER_SUBBAND = EST_WORDS_INDEX[EST_ADDR_W-1:0];
+  localparam HALVES = 2;
 
   // Place of pair n among the pairs of this build, all ones for a pair with
   // an element that the build does not have
@@ -81,86 +80,74 @@ module bw_cov_estimate #(
     end
   endgenerate
 
-  wire [PLACE_W-1:0] place = place_table[est_entry];
-  wire absent = (place == ABSENT);
-  wire [EST_ADDR_W-1:0] solver_base = EST_WORDS_PER_SUBBAND * {{(EST_ADDR_W - 3) {1'b0}}, est_subband};
-  wire [EST_ADDR_W+PLACE_W-1:0] solver_word = {{(EST_ADDR_W + 2) {1'b0}}, place[PLACE_W-1:2]};
-  wire [EST_ADDR_W-1:0] solver_addr = solver_base + solver_word[EST_ADDR_W-1:0];
+  wire [PLACE_W-1:0] place = place_table[est_rd_pair];
+  wire               absent = (place == ABSENT);
 
-  // Solver first, then the normalizer, then the record
-  wire [REC_W-1:0] slot_rdata[0:SLOTS-1];
-  wire [SLOTS-1:0] record_taken;
+  // One RAM per half and subband, so that writing one subband never touches
+  // the others and the solver reads all eight at once
+  wire [ENTRY_W-1:0] pair_rdata                       [0:HALVES*SUBBANDS-1];
 
-  genvar slot;
+  genvar half, subband;
   generate
-    for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_slot
-      wire solver_read = solver_owns && (solver_slot == slot) && est_read && (est_slot == slot) && !absent;
-      wire write_here = write && (write_slot == slot);
-      wire record_here = record_read && (record_slot == slot) && !solver_read && !write_here;
+    for (half = 0; half < HALVES; half = half + 1) begin : g_half
+      for (subband = 0; subband < SUBBANDS; subband = subband + 1) begin : g_subband
+        wire solver_read = !rst && est_rd_valid && (est_rd_half == half) && !absent;
+        wire write_here = !rst && write && (write_half == half) && (write_subband == subband) &&
+            !solver_read;
 
-      bw_ram_sp #(
-          .DEPTH(`BW_SUBBANDS * EST_WORDS),
-          .WIDTH(REC_W)
-      ) u_ram (
-          .clk  (clk),
-          .en   (solver_read || write_here || record_here),
-          .we   (write_here && !solver_read),
-          .addr (solver_read ? solver_addr : write_here ? write_addr : record_addr),
-          .wdata(write_data),
-          .rdata(slot_rdata[slot])
-      );
-
-      assign record_taken[slot] = record_here;
+        bw_ram_sp #(
+            .DEPTH(PRODUCTS),
+            .WIDTH(ENTRY_W)
+        ) u_ram (
+            .clk  (clk),
+            .en   (solver_read || write_here),
+            .we   (write_here),
+            .addr (solver_read ? place[PAIR_W-1:0] : write_pair),
+            .wdata(write_data),
+            .rdata(pair_rdata[half*SUBBANDS+subband])
+        );
+      end
     end
   endgenerate
 
-  assign record_grant = |record_taken;
-
-  // Return a record word in the clock after its read
-  reg record_slot_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      record_slot_reg <= 1'b0;
-    end else if (record_grant) begin
-      record_slot_reg <= record_slot;
-    end
-  end
-
-  assign record_data = slot_rdata[record_slot_reg];
-
-  // Return a solver pair two clocks after its read
-  reg               est_slot_reg;
-  reg [        1:0] est_lane_reg;
-  reg               est_absent_reg;
-  reg [ENTRY_W-1:0] est_rdata_reg;
+  // Return every subband's pair two clocks after the read
+  reg                        read_half_reg;
+  reg                        read_absent_reg;
+  reg [SUBBANDS*ENTRY_W-1:0] est_rd_data_reg;
 
   always @(posedge clk) begin
     if (rst) begin
-      est_slot_reg   <= 1'b0;
-      est_lane_reg   <= 2'd0;
-      est_absent_reg <= 1'b1;
-    end else if (est_read) begin
-      est_slot_reg   <= est_slot;
-      est_lane_reg   <= place[1:0];
-      est_absent_reg <= absent;
+      read_half_reg   <= 1'b0;
+      read_absent_reg <= 1'b1;
+    end else if (est_rd_valid) begin
+      read_half_reg   <= est_rd_half;
+      read_absent_reg <= absent;
     end
   end
 
-  wire [REC_W-1:0] est_word = slot_rdata[est_slot_reg];
-  wire [ENTRY_W-1:0] est_entries[0:3];
-
-  genvar lane;
-  generate
-    for (lane = 0; lane < 4; lane = lane + 1) begin : g_lane
-      assign est_entries[lane] = est_word[lane*ENTRY_W+:ENTRY_W];
-    end
-  endgenerate
+  integer band;
 
   always @(posedge clk) begin
-    est_rdata_reg <= est_absent_reg ? {ENTRY_W{1'b0}} : est_entries[est_lane_reg];
+    for (band = 0; band < SUBBANDS; band = band + 1) begin
+      est_rd_data_reg[band*ENTRY_W+:ENTRY_W] <= read_absent_reg ? {ENTRY_W{1'b0}} :
+          pair_rdata[{read_half_reg, band[2:0]}];
+    end
   end
 
-  assign est_rdata = est_rdata_reg;
+  assign est_rd_data = est_rd_data_reg;
+
+  // Record buffer, written before the block completes and read while its
+  // record leaves
+  bw_ram_sp #(
+      .DEPTH(EST_WORDS),
+      .WIDTH(REC_W)
+  ) u_record (
+      .clk  (clk),
+      .en   (!rst && (record_write || record_read)),
+      .we   (record_write),
+      .addr (record_write ? record_write_addr : record_read_addr),
+      .wdata(record_write_data),
+      .rdata(record_read_data)
+  );
 
 endmodule

@@ -22,18 +22,18 @@ module bw_cov_mac #(
     input  wire [LANES*`BW_CPLX_W-1:0] bin_data,
     output wire                        bin_lost,
 
-    // Period sums, two entries per drain step
+    // Period sums, four entries per drain step
     output wire                 capture_done,
     output wire [`BW_TAG_W-1:0] capture_tag,
     input  wire                 drain,
-    output wire [  4*SUM_W-1:0] drain_data
+    output wire [  8*SUM_W-1:0] drain_data
 );
 
   localparam CPLX_W = `BW_CPLX_W;
   localparam TAG_W = `BW_TAG_W;
   localparam ENTRY_W = 2 * SUM_W;
   localparam PHASES = 8;
-  localparam CHAIN = 2 * ((PRODUCTS + 1) / 2);
+  localparam CHAIN = 4 * ((PRODUCTS + 3) / 4);
   localparam GROUP = 8;
   localparam GROUPS = (CHAIN + GROUP - 1) / GROUP;
 
@@ -217,7 +217,7 @@ module bw_cov_mac #(
     end
   endgenerate
 
-  // Stage the period sums in a chain in entry order, and shift it two entries
+  // Stage the period sums in a chain in entry order, and shift it four entries
   // at a time into the block accumulators. The shift enable is copied per
   // group of eight entries and acts one clock after drain.
   reg  [       GROUPS-1:0] drain_copy_reg;
@@ -236,16 +236,17 @@ module bw_cov_mac #(
     for (entry = 0; entry < CHAIN; entry = entry + 1) begin : g_chain
       localparam integer MAC = entry % MACS;
       localparam integer PHASE = entry / MACS;
-      reg  [ENTRY_W-1:0] entry_reg;
-      wire [ENTRY_W-1:0] shifted;
-
-      if (entry + 2 < CHAIN) begin : g_inner
-        assign shifted = chain[(entry+2)*ENTRY_W+:ENTRY_W];
-      end else begin : g_tail
-        assign shifted = {ENTRY_W{1'b0}};
-      end
 
       if (entry < PRODUCTS) begin : g_product
+        reg  [ENTRY_W-1:0] entry_reg;
+        wire [ENTRY_W-1:0] shifted;
+
+        if (entry + 4 < CHAIN) begin : g_inner
+          assign shifted = chain[(entry+4)*ENTRY_W+:ENTRY_W];
+        end else begin : g_tail
+          assign shifted = {ENTRY_W{1'b0}};
+        end
+
         always @(posedge clk) begin
           if (lane_capture[MAC*8+PHASE]) begin
             entry_reg <= lane_sum[MAC*2*SUM_W+:2*SUM_W];
@@ -253,16 +254,14 @@ module bw_cov_mac #(
             entry_reg <= shifted;
           end
         end
-      end else begin : g_pad
-        always @(posedge clk) begin
-          entry_reg <= {ENTRY_W{1'b0}};
-        end
-      end
 
-      assign chain[entry*ENTRY_W+:ENTRY_W] = entry_reg;
+        assign chain[entry*ENTRY_W+:ENTRY_W] = entry_reg;
+      end else begin : g_pad
+        assign chain[entry*ENTRY_W+:ENTRY_W] = {ENTRY_W{1'b0}};
+      end
     end
   endgenerate
 
-  assign drain_data = chain[2*ENTRY_W-1:0];
+  assign drain_data = chain[4*ENTRY_W-1:0];
 
 endmodule

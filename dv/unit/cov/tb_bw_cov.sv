@@ -28,8 +28,9 @@ module tb_bw_cov;
 
   typedef struct {
     longint           due;
-    int               slot;
+    int               half;
     logic [LANES-1:0] mask;
+    int               exponent[SUBBANDS];
     longint           value_re[SUBBANDS][PAIRS];
     longint           value_im[SUBBANDS][PAIRS];
   } round_t;
@@ -61,25 +62,23 @@ module tb_bw_cov;
   logic [           11:0] s_index;
   logic [   LANES*32-1:0] s_data;
   logic                   m_cov_valid;
-  logic                   m_cov_ready;
   logic                   m_cov_first;
   logic                   m_cov_last;
   logic [          255:0] m_cov_data;
   logic                   round_valid;
-  logic                   round_ready;
-  logic                   round_slot;
+  logic                   round_half;
   logic [      LANES-1:0] round_mask;
-  logic                   round_release;
-  logic                   est_read;
-  logic                   est_slot;
-  logic [            2:0] est_subband;
-  logic [            7:0] est_entry;
-  logic [           63:0] est_rdata;
-  logic [           31:0] count_started;
-  logic [           31:0] count_blocks;
-  logic [           31:0] count_aborted;
-  logic [           31:0] count_trained;
-  logic [            3:0] count_open;
+  logic [           39:0] round_exponent;
+  logic                   est_rd_valid;
+  logic                   est_rd_half;
+  logic [            7:0] est_rd_pair;
+  logic [          511:0] est_rd_data;
+  logic                   event_started;
+  logic                   event_completed;
+  logic                   event_trained;
+  logic [            3:0] event_aborted;
+  logic [            3:0] status_open;
+  logic [            3:0] status_complete;
 
   always #1 clk = ~clk;
 
@@ -102,25 +101,23 @@ module tb_bw_cov;
       .s_index            (s_index),
       .s_data             (s_data),
       .m_cov_valid        (m_cov_valid),
-      .m_cov_ready        (m_cov_ready),
       .m_cov_first        (m_cov_first),
       .m_cov_last         (m_cov_last),
       .m_cov_data         (m_cov_data),
       .round_valid        (round_valid),
-      .round_ready        (round_ready),
-      .round_slot         (round_slot),
+      .round_half         (round_half),
       .round_mask         (round_mask),
-      .round_release      (round_release),
-      .est_read           (est_read),
-      .est_slot           (est_slot),
-      .est_subband        (est_subband),
-      .est_entry          (est_entry),
-      .est_rdata          (est_rdata),
-      .count_started      (count_started),
-      .count_blocks       (count_blocks),
-      .count_aborted      (count_aborted),
-      .count_trained      (count_trained),
-      .count_open         (count_open)
+      .round_exponent     (round_exponent),
+      .est_rd_valid       (est_rd_valid),
+      .est_rd_half        (est_rd_half),
+      .est_rd_pair        (est_rd_pair),
+      .est_rd_data        (est_rd_data),
+      .event_started      (event_started),
+      .event_completed    (event_completed),
+      .event_trained      (event_trained),
+      .event_aborted      (event_aborted),
+      .status_open        (status_open),
+      .status_complete    (status_complete)
   );
 
   string       test;
@@ -131,20 +128,23 @@ module tb_bw_cov;
   int          bin_count;
 
   // Reference model state
-  block_t      blocks        [SUBBANDS];
+  block_t      blocks         [SUBBANDS];
   int          order;
-  int          build_slot;
-  bit          held_valid;
-  int          held_slot;
-  record_t     records       [       $];
-  round_t      rounds        [       $];
+  int          build_half;
+  record_t     records        [       $];
+  round_t      rounds         [       $];
   int unsigned model_started;
   int unsigned model_blocks;
   int unsigned model_aborted;
   int unsigned model_trained;
-  longint      blocks_due    [       $];
-  longint      round_value_re[SUBBANDS] [PAIRS];
-  longint      round_value_im[SUBBANDS] [PAIRS];
+  longint      blocks_due     [       $];
+  longint      round_value_re [SUBBANDS] [PAIRS];
+  longint      round_value_im [SUBBANDS] [PAIRS];
+  int          round_exponents[SUBBANDS];
+  int unsigned seen_started;
+  int unsigned seen_blocks;
+  int unsigned seen_aborted;
+  int unsigned seen_trained;
 
   // Test settings
   int          frames;
@@ -155,10 +155,8 @@ module tb_bw_cov;
   int          gap_max;
   int          quiet_mode;
   int          mask_changes;
-  int          ready_percent;
-  int          drop_percent;
   int          take_percent;
-  int          reset_frames  [       $];
+  int          reset_frames   [       $];
   bit          full_scale;
 
   task automatic fail(string what);
@@ -259,8 +257,7 @@ module tb_bw_cov;
   task automatic model_reset();
     for (int band = 0; band < SUBBANDS; band++) blocks[band].state = EMPTY;
     order = 0;
-    build_slot = 0;
-    held_valid = 0;
+    build_half = 0;
     records.delete();
     rounds.delete();
     blocks_due.delete();
@@ -268,6 +265,10 @@ module tb_bw_cov;
     model_blocks  = 0;
     model_aborted = 0;
     model_trained = 0;
+    seen_started  = 0;
+    seen_blocks   = 0;
+    seen_aborted  = 0;
+    seen_trained  = 0;
   endtask
 
   // One period on the stream, with the reference updated as the
@@ -407,61 +408,66 @@ module tb_bw_cov;
       round_value_re[band][pair] = value_re[pair];
       round_value_im[band][pair] = value_im[pair];
     end
+    round_exponents[band] = exponent;
 
     // The eighth block ends the round
     round_end = 1;
     for (int b = 0; b < SUBBANDS; b++) if (blocks[b].state != COMPLETE) round_end = 0;
     if (!round_end) return;
-    if (!(held_valid && held_slot != build_slot)) begin
+    begin
       round_t round;
       round.due = end_clock + DELAY;
-      round.slot = build_slot;
+      round.half = build_half;
       round.mask = mask;
+      round.exponent = round_exponents;
       round.value_re = round_value_re;
       round.value_im = round_value_im;
       rounds.push_back(round);
-      build_slot = 1 - build_slot;
+      build_half = 1 - build_half;
     end
     for (int b = 0; b < SUBBANDS; b++) blocks[b].state = EMPTY;
   endtask
 
-  // Record port: compare every record with the reference
+  // Record port: every record leaves on consecutive clocks from its
+  // completion and matches the reference
   int             beat_count;
   logic   [255:0] beats              [BODY+1];
   int             records_seen;
-  int             records_dropped;
-  bit             drop_this;
   longint         record_first_clock;
 
-  // Solver: take rounds and read every pair back
+  // Solver: read every pair of the rounds that it takes
   bit             solving;
-  int             solve_slot;
   round_t         solve_round;
-  int             read_subband;
   int             read_pair;
   int             reads_done;
   int             expect_pair        [     $];
-  int             expect_subband     [     $];
   longint         expect_clock       [     $];
   int             rounds_seen;
   int             rounds_taken;
 
   task automatic monitor();
-    // Blocks complete a fixed delay after the end of their last period
-    if (blocks_due.size() > 0 && cycle == blocks_due[0] + 1) begin
-      void'(blocks_due.pop_front());
-      if (count_blocks !== model_blocks - blocks_due.size())
-        fail($sformatf(
-             "COV_BLOCKS %0d, expected %0d", count_blocks, model_blocks - blocks_due.size()));
+    // Counter events
+    if (event_started) seen_started++;
+    if (event_trained) seen_trained++;
+    seen_aborted += event_aborted;
+    if (event_completed) begin
+      seen_blocks++;
+      if (blocks_due.size() == 0) begin
+        fail("block completed with none expected");
+      end else begin
+        longint due = blocks_due.pop_front();
+        if (cycle != due) fail($sformatf("block completed at %0d, expected %0d", cycle, due));
+      end
     end
 
-    // Records, with the ready that the unit samples at the end of this clock
-    m_cov_ready = ($urandom_range(1, 100) <= ready_percent);
-    if (m_cov_valid && m_cov_ready) begin
+    // Records
+    if (beat_count > 0 && !m_cov_valid) fail("gap inside a record");
+    if (m_cov_valid) begin
       if (beat_count == 0) begin
         record_first_clock = cycle;
-        drop_this = ($urandom_range(1, 100) <= drop_percent);
         if (!m_cov_first) fail("record does not start with its first beat");
+      end else if (m_cov_first) begin
+        fail("first flag inside a record");
       end
       beats[beat_count] = m_cov_data;
       if (m_cov_last != (beat_count == BODY)) fail($sformatf("last flag on beat %0d", beat_count));
@@ -471,27 +477,19 @@ module tb_bw_cov;
           fail("record with none expected");
         end else begin
           record_t expected = records.pop_front();
-          if (drop_this) begin
-            records_dropped++;
-          end else begin
-            if (record_first_clock < expected.due + 2)
+          if (record_first_clock != expected.due)
+            fail($sformatf("record header at %0d, expected %0d", record_first_clock, expected.due));
+          if (beats[0] !== expected.header)
+            fail($sformatf("header %h, expected %h", beats[0], expected.header));
+          for (int beat = 0; beat < BODY; beat++) begin
+            if (beats[beat+1] !== expected.body[beat])
               fail($sformatf(
-                   "record sent at %0d before its completion at %0d",
-                   record_first_clock,
-                   expected.due
+                   "record subband %0d beat %0d: %h, expected %h",
+                   expected.header[6:4],
+                   beat,
+                   beats[beat+1],
+                   expected.body[beat]
                    ));
-            if (beats[0] !== expected.header)
-              fail($sformatf("header %h, expected %h", beats[0], expected.header));
-            for (int beat = 0; beat < BODY; beat++) begin
-              if (beats[beat+1] !== expected.body[beat])
-                fail($sformatf(
-                     "record subband %0d beat %0d: %h, expected %h",
-                     expected.header[6:4],
-                     beat,
-                     beats[beat+1],
-                     expected.body[beat]
-                     ));
-            end
           end
           records_seen++;
         end
@@ -500,8 +498,6 @@ module tb_bw_cov;
     end
 
     // Rounds arrive exactly at their completion
-    round_release = 1'b0;
-    round_ready   = ($urandom_range(1, 100) <= take_percent);
     if (round_valid) begin
       rounds_seen++;
       if (rounds.size() == 0) begin
@@ -510,51 +506,49 @@ module tb_bw_cov;
         round_t expected = rounds.pop_front();
         if (cycle != expected.due)
           fail($sformatf("round at %0d, expected %0d", cycle, expected.due));
-        if (round_slot !== expected.slot[0]) fail("round slot");
+        if (round_half !== expected.half[0]) fail("round half");
         if (round_mask !== expected.mask) fail("round mask");
-        if (round_ready) begin
+        for (int band = 0; band < SUBBANDS; band++) begin
+          if (round_exponent[5*band+:5] !== 5'(expected.exponent[band]))
+            fail($sformatf(
+                 "round exponent of subband %0d: %0d, expected %0d",
+                 band,
+                 round_exponent[5*band+:5],
+                 expected.exponent[band]
+                 ));
+        end
+        if ($urandom_range(1, 100) <= take_percent) begin
           solving = 1;
-          held_valid = 1;
-          held_slot = expected.slot;
-          solve_slot = expected.slot;
           solve_round = expected;
-          read_subband = 0;
           read_pair = 0;
           rounds_taken++;
         end
       end
     end
 
-    // Pairs return two clocks after their read
+    // Pairs of every subband return two clocks after their read
     if (expect_clock.size() > 0 && expect_clock[0] == cycle) begin
-      int band = expect_subband.pop_front();
       int pair = expect_pair.pop_front();
       void'(expect_clock.pop_front());
-      if (est_rdata !== {32'(solve_round.value_im[band][pair]), 32'(solve_round.value_re[band][pair])})
-        fail($sformatf("solver read of subband %0d pair %0d: %h", band, pair, est_rdata));
+      for (int band = 0; band < SUBBANDS; band++) begin
+        if (est_rd_data[64*band+:64] !== {32'(solve_round.value_im[band][pair]),
+                                          32'(solve_round.value_re[band][pair])})
+          fail($sformatf(
+               "solver read of subband %0d pair %0d: %h", band, pair, est_rd_data[64*band+:64]));
+      end
       reads_done++;
     end
-    est_read = 1'b0;
-    if (solving && !round_valid) begin
-      if (read_subband == SUBBANDS) begin
-        if (expect_clock.size() == 0) begin
-          solving = 0;
-          held_valid = 0;
-          round_release = 1'b1;
-        end
+    est_rd_valid = 1'b0;
+    if (solving) begin
+      if (read_pair == PAIRS) begin
+        solving = 0;
       end else if ($urandom_range(0, 3) != 0) begin
-        est_read = 1'b1;
-        est_slot = 1'(solve_slot);
-        est_subband = 3'(read_subband);
-        est_entry = 8'(read_pair);
-        expect_subband.push_back(read_subband);
+        est_rd_valid = 1'b1;
+        est_rd_half  = 1'(solve_round.half);
+        est_rd_pair  = 8'(read_pair);
         expect_pair.push_back(read_pair);
         expect_clock.push_back(cycle + 2);
         read_pair++;
-        if (read_pair == PAIRS) begin
-          read_pair = 0;
-          read_subband++;
-        end
       end
     end
   endtask
@@ -572,20 +566,29 @@ module tb_bw_cov;
     model_reset();
     beat_count = 0;
     solving = 0;
+    est_rd_valid = 1'b0;
     expect_clock.delete();
     expect_pair.delete();
-    expect_subband.delete();
   endtask
 
   task automatic check_counts(string when);
-    if (count_started !== model_started)
-      fail($sformatf("%s: COV_STARTED %0d, expected %0d", when, count_started, model_started));
-    if (count_blocks !== model_blocks)
-      fail($sformatf("%s: COV_BLOCKS %0d, expected %0d", when, count_blocks, model_blocks));
-    if (count_aborted !== model_aborted)
-      fail($sformatf("%s: COV_ABORTED %0d, expected %0d", when, count_aborted, model_aborted));
-    if (count_trained !== model_trained)
-      fail($sformatf("%s: COV_TRAINED %0d, expected %0d", when, count_trained, model_trained));
+    if (seen_started != model_started)
+      fail($sformatf("%s: %0d blocks started, expected %0d", when, seen_started, model_started));
+    if (seen_blocks != model_blocks)
+      fail($sformatf("%s: %0d blocks completed, expected %0d", when, seen_blocks, model_blocks));
+    if (seen_aborted != model_aborted)
+      fail($sformatf("%s: %0d blocks aborted, expected %0d", when, seen_aborted, model_aborted));
+    if (seen_trained != model_trained)
+      fail($sformatf("%s: %0d periods trained, expected %0d", when, seen_trained, model_trained));
+    if (seen_started != seen_blocks + seen_aborted + status_open)
+      fail($sformatf(
+           "%s: started %0d differs from completed %0d + aborted %0d + open %0d",
+           when,
+           seen_started,
+           seen_blocks,
+           seen_aborted,
+           status_open
+           ));
   endtask
 
   // Settings of each case
@@ -598,8 +601,6 @@ module tb_bw_cov;
     gap_max = 0;
     quiet_mode = 0;
     mask_changes = 0;
-    ready_percent = 100;
-    drop_percent = 0;
     take_percent = 100;
     full_scale = 0;
     case (test)
@@ -620,13 +621,11 @@ module tb_bw_cov;
         frames = 64;
       end
       "aborts": begin
-        abort_percent = 12;
-        m_max = 2;
-        frames = 64;
+        abort_percent = 4;
+        m_max = 1;
+        frames = 140;
       end
       "records": begin
-        ready_percent = 60;
-        drop_percent = 30;
         take_percent = 50;
         full_scale = 1;
         m_max = 0;
@@ -639,17 +638,15 @@ module tb_bw_cov;
       end
       "random": begin
         fault_percent = 10;
-        abort_percent = 5;
+        abort_percent = 2;
         cut_percent = 5;
         gap_max = 20;
         quiet_mode = 1;
         mask_changes = 2;
-        ready_percent = 80;
-        drop_percent = 10;
         take_percent = 80;
         full_scale = 1;
         m_max = 1;
-        frames = 120;
+        frames = 160;
       end
       default: begin
         $display("FAIL: unknown test %s", test);
@@ -680,13 +677,9 @@ module tb_bw_cov;
     table_period = '0;
     table_element_fault = '0;
     table_cov_abort = '0;
-    m_cov_ready = 1'b1;
-    round_ready = 1'b1;
-    round_release = 1'b0;
-    est_read = 1'b0;
-    est_slot = 1'b0;
-    est_subband = 3'd0;
-    est_entry = 8'd0;
+    est_rd_valid = 1'b0;
+    est_rd_half = 1'b0;
+    est_rd_pair = 8'd0;
     cycle = 0;
     $display("test %s, seed %0d, %0d lanes, N = %0d", test, seed, LANES, bin_count);
     apply_reset();
@@ -719,7 +712,7 @@ module tb_bw_cov;
         mask_changes--;
       end
       if ($urandom_range(0, 15) == 0) m = $urandom_range(0, m_max);
-      estimate = (test == "random") ? ($urandom_range(0, 15) != 0) : 1'b1;
+      estimate = (test == "random") ? ($urandom_range(0, 63) != 0) : 1'b1;
       mode = quiet_mode && (frame >= frames / 3);
       quiet = $urandom_range(0, 1);
       fault = ($urandom_range(1, 100) <= fault_percent);
@@ -756,11 +749,10 @@ module tb_bw_cov;
     check_counts("end");
     if (records.size() != 0) fail($sformatf("%0d records never sent", records.size()));
     if (rounds.size() != 0) fail($sformatf("%0d rounds never handed over", rounds.size()));
-    if (count_open != 4'(count_started - count_blocks - count_aborted))
-      fail("COV_STARTED differs from COV_BLOCKS + COV_ABORTED + open");
-    $display(
-        "%0d records (%0d dropped by the consumer), %0d rounds (%0d taken, %0d pairs read back)",
-        records_seen, records_dropped, rounds_seen, rounds_taken, reads_done);
+    if (status_complete != 4'd0 && rounds_seen == 0 && model_blocks >= 8)
+      fail("blocks complete but no round ever handed over");
+    $display("%0d records, %0d rounds (%0d read back by the solver, %0d reads)", records_seen,
+             rounds_seen, rounds_taken, reads_done);
     if (model_blocks == 0) fail("no block completed, so the case checked nothing");
     if (errors == 0) begin
       $display("PASS");
