@@ -12,5 +12,7 @@
 -f rtl/detect.f
 -f rtl/pdap.f
 -f rtl/coherent.f
+-f rtl/cov.f
+-f rtl/null.f
 -f rtl/dma.f
 rtl/bw_top.v

@@ -216,6 +216,30 @@ module bw_top #(
   wire                      cov_event_trained;
   wire [               3:0] cov_event_aborted;
   wire [              31:0] cov_written;
+  wire                      cov_valid;
+  wire                      cov_first;
+  wire                      cov_last;
+  wire [     `BW_REC_W-1:0] cov_data;
+  wire                      round_valid;
+  wire                      round_half;
+  wire [         LANES-1:0] round_mask;
+  wire [`BW_SUBBANDS*`BW_COV_EXP_W-1:0] round_exponent;
+  wire                      est_rd_valid;
+  wire                      est_rd_half;
+  wire [               7:0] est_rd_pair;
+  wire [`BW_SUBBANDS*2*`BW_COV_VALUE_W-1:0] est_rd_data;
+  wire                      null_cb_valid;
+  wire                      null_cb_ready;
+  wire                      null_cb_bank;
+  wire [`BW_SET_ADDR_W-1:0] null_cb_addr;
+  wire                      null_cb_rvalid;
+  wire [`BW_SUBBANDS*`BW_CPLX_W-1:0] null_cb_rdata;
+  wire                      set_wr_valid;
+  wire                      set_wr_bank;
+  wire [  `BW_SUBBANDS-1:0] set_wr_enable;
+  wire [`BW_SET_ADDR_W-1:0] set_wr_addr;
+  wire [`BW_SUBBANDS*`BW_CPLX_W-1:0] set_wr_data;
+  wire [               1:0] set_bank_busy;
 
   // Unit posts to the period table
   wire                 mask_post_valid;
@@ -315,22 +339,6 @@ module bw_top #(
   wire                 coh_first;
   wire                 coh_last;
   wire [`BW_REC_W-1:0] coh_data;
-
-  // Solver and estimator ports until their units are in
-  assign set_done = 1'b0;
-  assign set_done_bank = 1'b0;
-  assign set_done_host_bank = 1'b0;
-  assign set_done_mask = {LANES{1'b0}};
-  assign null_solving = 1'b0;
-  assign event_fallback = 1'b0;
-  assign event_saturated = 4'd0;
-  assign cov_open = 4'd0;
-  assign cov_complete = 4'd0;
-  assign cov_event_started = 1'b0;
-  assign cov_event_completed = 1'b0;
-  assign cov_event_trained = 1'b0;
-  assign cov_event_aborted = 4'd0;
-  assign cov_written = 32'd0;
 
   // Registers, shadowing, counters and interrupt
   bw_csr #(
@@ -675,6 +683,94 @@ module bw_top #(
       .cb_rsp_valid   (cb_rsp_valid),
       .cb_rsp_rdata   (cb_rsp_rdata),
       .cb_rsp_error   (cb_rsp_error)
+  );
+
+  // Beam and record writer ports of the feature until those units take them
+  assign null_cb_ready = 1'b0;
+  assign null_cb_rvalid = 1'b0;
+  assign null_cb_rdata = {(`BW_SUBBANDS * `BW_CPLX_W) {1'b0}};
+  assign set_bank_busy = {set_applied_valid & set_applied_bank, set_applied_valid & ~set_applied_bank};
+  assign cov_written = 32'd0;
+
+  // Covariance of the excised element bins
+  bw_cov #(
+      .LANES    (LANES),
+      .LOG2N_MAX(LOG2N_MAX)
+  ) u_cov (
+      .clk                (clk),
+      .rst                (rst),
+      .cfg_log2n          (cfg_log2n),
+      .table_cfg          (table_cfg),
+      .table_mask         (table_mask),
+      .table_timestamp    (table_timestamp),
+      .table_period       (table_period),
+      .table_element_fault(table_element_fault),
+      .table_cov_abort    (table_cov_abort),
+      .s_valid            (exc_valid),
+      .s_sop              (exc_sop),
+      .s_tag              (exc_tag),
+      .s_index            (exc_index),
+      .s_data             (exc_data),
+      .m_cov_valid        (cov_valid),
+      .m_cov_first        (cov_first),
+      .m_cov_last         (cov_last),
+      .m_cov_data         (cov_data),
+      .round_valid        (round_valid),
+      .round_half         (round_half),
+      .round_mask         (round_mask),
+      .round_exponent     (round_exponent),
+      .est_rd_valid       (est_rd_valid),
+      .est_rd_half        (est_rd_half),
+      .est_rd_pair        (est_rd_pair),
+      .est_rd_data        (est_rd_data),
+      .event_started      (cov_event_started),
+      .event_completed    (cov_event_completed),
+      .event_trained      (cov_event_trained),
+      .event_aborted      (cov_event_aborted),
+      .status_open        (cov_open),
+      .status_complete    (cov_complete)
+  );
+
+  // Adapted weights from each round of estimates
+  bw_null #(
+      .LANES(LANES)
+  ) u_null (
+      .clk               (clk),
+      .rst               (rst),
+      .cfg_null          (cfg_cov_null),
+      .cfg_load          (cfg_cov_load),
+      .cfg_bank          (cfg_period[`BW_CFG_BEAM_BANK]),
+      .round_valid       (round_valid),
+      .round_half        (round_half),
+      .round_mask        (round_mask),
+      .round_exponent    (round_exponent),
+      .est_rd_valid      (est_rd_valid),
+      .est_rd_half       (est_rd_half),
+      .est_rd_pair       (est_rd_pair),
+      .est_rd_data       (est_rd_data),
+      .null_cb_valid     (null_cb_valid),
+      .null_cb_ready     (null_cb_ready),
+      .null_cb_bank      (null_cb_bank),
+      .null_cb_addr      (null_cb_addr),
+      .null_cb_rvalid    (null_cb_rvalid),
+      .null_cb_rdata     (null_cb_rdata),
+      .set_wr_valid      (set_wr_valid),
+      .set_wr_bank       (set_wr_bank),
+      .set_wr_enable     (set_wr_enable),
+      .set_wr_addr       (set_wr_addr),
+      .set_wr_data       (set_wr_data),
+      .set_bank_busy     (set_bank_busy),
+      .set_applied_valid (set_applied_valid),
+      .set_applied_bank  (set_applied_bank),
+      .set_waiting       (set_waiting),
+      .set_discard       (set_discard),
+      .set_done          (set_done),
+      .set_done_bank     (set_done_bank),
+      .set_done_host_bank(set_done_host_bank),
+      .set_done_mask     (set_done_mask),
+      .event_fallback    (event_fallback),
+      .event_saturated   (event_saturated),
+      .status_solving    (null_solving)
   );
 
   // Zadoff-Chu reference multiply. Its reference runs from the sideband at

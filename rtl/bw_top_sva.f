@@ -13,6 +13,7 @@ rtl/detect/bw_detect_checker.sv
 rtl/pdap/bw_pdap_bank_checker.sv
 rtl/pdap/bw_pdap_checker.sv
 -f rtl/coherent_sva.f
+-f rtl/cov_sva.f
 rtl/fft/bw_fft_checker.sv
 rtl/ifft/bw_ifft_checker.sv
 rtl/dma/bw_dma_checker.sv
