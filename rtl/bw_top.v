@@ -456,6 +456,8 @@ module bw_top #(
       .null_solving            (null_solving),
       .event_fallback          (event_fallback),
       .event_saturated         (event_saturated),
+      .set_done                (set_done),
+      .set_discard             (set_discard),
       .cov_open                (cov_open),
       .cov_complete            (cov_complete),
       .cov_event_started       (cov_event_started),

@@ -212,8 +212,13 @@ the weight, so the output power of a beam is ``w^H conj(R) w``. Then
 equals ``w``. Nulling solver gives every width and rounding of this
 computation, bit for bit. A subband whose factorization meets a pivot that is
 zero or negative is written as a copy of its quiescent weights, with masked
-elements zero, and counted once in ``COV_FALLBACK``. A weight whose I or Q is
-limited to 16 bits is counted once in ``COV_SATURATED``.
+elements zero, and counts as one fallback. A weight whose I or Q is limited
+to 16 bits counts as one saturated weight. bw_csr adds a set's fallbacks to
+``COV_FALLBACK`` and its saturated weights to ``COV_SATURATED`` in the clock
+in which bw_null reports the set complete, and sets
+``IRQ_STATUS.FALLBACK`` in that clock if the set had a fallback. This holds
+whether the set is then kept or discarded at once. A solve that is abandoned
+counts nothing.
 
 An adapted weight keeps the quiescent beam's gain in its own direction, but
 its elements can grow well past the quiescent ones. With a codebook at full
@@ -281,6 +286,9 @@ A discard that acts in clock x leaves no applied or waiting set from clock
 x+1, and bw_framer pulses ``set_discard`` to bw_null in clock x+1. An opening
 in clock x takes no set.
 
+bw_ingress posts the lane mask of every period that opens, so every period
+gets its decision, including a period that is cut short.
+
 A discarded waiting set is counted in ``COV_SETS_DISCARDED``. A discarded
 applied set is released, and ``COV_SET`` reads 0. bw_null abandons the set
 that it is solving, reads no codebook word after the clock of the
@@ -312,7 +320,9 @@ A coherent average over a change of weights would mix two beam patterns.
 bw_framer therefore also sets ``table_break`` of a period whose set number
 differs from that of the period opened before it, when it writes the
 decision. bw_coherent aborts its blocks at that period as at a commit (see
-Coherent averaging, Aborts). A period that follows one that produced no
+Coherent averaging, Aborts). Coherent records carry no set number, because
+their header has no free bit. Every observation of a coherent block used the
+weights of the block's first period. A period that follows one that produced no
 window always opens with a lock or a slip and has the break anyway, so the
 rule is the same as a comparison with the previous window start.
 

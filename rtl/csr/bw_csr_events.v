@@ -25,6 +25,8 @@ module bw_csr_events #(
     input  wire                        event_set_applied,
     input  wire                        event_fallback,
     input  wire [                 3:0] event_saturated,
+    input  wire                        set_done,
+    input  wire                        set_discard,
     input  wire                        cov_event_started,
     input  wire                        cov_event_completed,
     input  wire                        cov_event_trained,
@@ -80,6 +82,8 @@ module bw_csr_events #(
   reg [31:0] completed_count_reg;
   reg [31:0] aborted_count_reg;
   reg [31:0] trained_count_reg;
+  reg [3:0] pending_fallback_reg;
+  reg [13:0] pending_saturated_reg;
 
   // Decode the command writes, which are never refused
   wire [15:0] write_addr = {reg_write_word, 2'b00};
@@ -103,6 +107,23 @@ module bw_csr_events #(
     end
   end
 
+  // Hold the solver's counts until its set completes, so that an abandoned
+  // solve counts nothing
+  wire [3:0] fallback_total = pending_fallback_reg + {3'd0, event_fallback};
+  wire [13:0] saturated_total = pending_saturated_reg + {10'd0, event_saturated};
+  wire [3:0] fallback_flush = set_done ? fallback_total : 4'd0;
+  wire [13:0] saturated_flush = set_done ? saturated_total : 14'd0;
+
+  always @(posedge clk) begin
+    if (rst || set_done || set_discard) begin
+      pending_fallback_reg  <= 4'd0;
+      pending_saturated_reg <= 14'd0;
+    end else begin
+      pending_fallback_reg  <= fallback_total;
+      pending_saturated_reg <= saturated_total;
+    end
+  end
+
   // Collect the interrupt events
   wire [IRQ_W-1:0] irq_events;
   assign irq_events[IRQ_SLIP] = event_slip;
@@ -117,7 +138,7 @@ module bw_csr_events #(
   assign irq_events[IRQ_EXCISE_OVER] = excise_stat_valid & (|excise_stat_over);
   assign irq_events[IRQ_COH_UNLOCK] = event_coh_unlock;
   assign irq_events[IRQ_SET_APPLIED] = event_set_applied;
-  assign irq_events[IRQ_FALLBACK] = event_fallback;
+  assign irq_events[IRQ_FALLBACK] = fallback_flush != 4'd0;
 
   wire [IRQ_W-1:0] irq_clear =
       (reg_write && write_addr == A_IRQ_STATUS) ? write_bits[IRQ_W-1:0] : {IRQ_W{1'b0}};
@@ -146,8 +167,8 @@ module bw_csr_events #(
       aborted_count_reg   <= 32'd0;
       trained_count_reg   <= 32'd0;
     end else begin
-      fallback_count_reg  <= fallback_count_reg + {31'd0, event_fallback};
-      saturated_count_reg <= saturated_count_reg + {28'd0, event_saturated};
+      fallback_count_reg  <= fallback_count_reg + {28'd0, fallback_flush};
+      saturated_count_reg <= saturated_count_reg + {18'd0, saturated_flush};
       started_count_reg   <= started_count_reg + {31'd0, cov_event_started};
       completed_count_reg <= completed_count_reg + {31'd0, cov_event_completed};
       aborted_count_reg   <= aborted_count_reg + {28'd0, cov_event_aborted};

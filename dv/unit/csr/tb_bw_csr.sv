@@ -118,6 +118,7 @@ module tb_bw_csr #(
   logic [7:0] set_applied_number;
   logic set_waiting, event_set_applied, null_solving, event_fallback;
   logic [3:0] event_saturated, cov_open, cov_complete;
+  logic set_done, set_discard;
   logic [159:0] framer_cov_counters;
   logic cov_event_started, cov_event_completed, cov_event_trained;
   logic [3:0] cov_event_aborted;
@@ -238,6 +239,8 @@ module tb_bw_csr #(
       .null_solving(null_solving),
       .event_fallback(event_fallback),
       .event_saturated(event_saturated),
+      .set_done(set_done),
+      .set_discard(set_discard),
       .cov_open(cov_open),
       .cov_complete(cov_complete),
       .cov_event_started(cov_event_started),
@@ -274,6 +277,8 @@ module tb_bw_csr #(
   bit          [     31:0] fallback_val;
   bit          [     31:0] saturated_val;
   bit          [     31:0] cov_count_val     [4];
+  int unsigned             pending_fallback;
+  int unsigned             pending_saturated;
   int unsigned             ring_val          [int];
   bit          [     31:0] recip_active;
   bit          [     31:0] recip_now;
@@ -355,6 +360,8 @@ module tb_bw_csr #(
     fallback_val = 0;
     saturated_val = 0;
     cov_count_val = '{0, 0, 0, 0};
+    pending_fallback = 0;
+    pending_saturated = 0;
     for (int c = 0; c < CH; c++) for (int f = 0; f < 4; f++) ring_val[ring_addr(c)+4*f] = 0;
     recip_active = 0;
     recip_now = 0;
@@ -834,8 +841,10 @@ module tb_bw_csr #(
 
     // Events and statistics
     irq_status_val |= apply_events;
+    pending_fallback += event_fallback;
+    pending_saturated += event_saturated;
     irq_status_val |= {
-      event_fallback,
+      set_done && pending_fallback != 0,
       event_set_applied,
       event_coh_unlock,
       excise_stat_valid && excise_stat_over != 0,
@@ -852,8 +861,14 @@ module tb_bw_csr #(
       excise_zeroed_val = excise_stat_zeroed;
       excise_over_val   = excise_stat_over;
     end
-    fallback_val += event_fallback;
-    saturated_val += event_saturated;
+    if (set_done) begin
+      fallback_val += pending_fallback;
+      saturated_val += pending_saturated;
+    end
+    if (set_done || set_discard) begin
+      pending_fallback = 0;
+      pending_saturated = 0;
+    end
     cov_count_val[0] += cov_event_started;
     cov_count_val[1] += cov_event_completed;
     cov_count_val[2] += cov_event_aborted;
@@ -890,6 +905,8 @@ module tb_bw_csr #(
     event_set_applied = $urandom_range(999) < event_rate;
     event_fallback = $urandom_range(999) < event_rate;
     event_saturated = $urandom_range(99) < 20 ? $urandom_range(8) : 0;
+    set_done = $urandom_range(99) < 3;
+    set_discard = $urandom_range(99) < 2;
     cov_event_started = $urandom_range(99) < 10;
     cov_event_completed = $urandom_range(99) < 10;
     cov_event_trained = $urandom_range(99) < 10;
@@ -1470,6 +1487,8 @@ module tb_bw_csr #(
     event_set_applied = 0;
     event_fallback = 0;
     event_saturated = 0;
+    set_done = 0;
+    set_discard = 0;
     model_init();
     model_reset();
     list_registers();
