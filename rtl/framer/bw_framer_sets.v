@@ -63,7 +63,6 @@ module bw_framer_sets #(
   reg [LANES-1:0] last_mask_reg;
   reg             last_estimate_reg;
   reg             last_mode_reg;
-  reg [SET_W-1:0] last_set_reg;
   reg             seen_null_reg;
   reg             seen_bank_reg;
   reg             discard_pulse_reg;
@@ -90,12 +89,14 @@ module bw_framer_sets #(
 
   // Split the entries
   wire [SET_W-1:0] candidate_of[0:DEPTH-1];
+  wire [SET_W-1:0] previous_of[0:DEPTH-1];
   wire [LANES-1:0] mask_of[0:DEPTH-1];
 
   genvar entry;
   generate
     for (entry = 0; entry < DEPTH; entry = entry + 1) begin : g_split
       assign candidate_of[entry] = candidate_reg[entry*SET_W+:SET_W];
+      assign previous_of[entry] = set_reg[((entry+DEPTH-1)%DEPTH)*SET_W+:SET_W];
       assign mask_of[entry] = entry_mask[entry*LANES+:LANES];
     end
   endgenerate
@@ -133,9 +134,10 @@ module bw_framer_sets #(
   wire cfg_decides = cfg_valid & (~cfg_matching | cfg_posted);
   wire [SET_W-1:0] cfg_set = cfg_uses ? applied_number_reg : {SET_W{1'b0}};
 
-  // Order the two decisions of one clock, the posted entry being the older
-  wire [SET_W-1:0] post_previous = last_set_reg;
-  wire [SET_W-1:0] cfg_previous = post_awaiting ? post_set : last_set_reg;
+  // Compare with the period opened before. Only a period that opens with a
+  // lock or a slip can be decided before that one, and it breaks anyway.
+  wire [SET_W-1:0] post_previous = previous_of[mask_tag];
+  wire [SET_W-1:0] cfg_previous = previous_of[cfg_tag];
 
   // Choose the set of an opening
   wire [SET_W-1:0] open_candidate = discard_all ? {SET_W{1'b0}} :
@@ -199,7 +201,6 @@ module bw_framer_sets #(
       last_mask_reg <= {LANES{1'b0}};
       last_estimate_reg <= 1'b0;
       last_mode_reg <= 1'b0;
-      last_set_reg <= {SET_W{1'b0}};
     end else begin
       if (mask_valid) begin
         last_mask_reg <= mask_lanes;
@@ -207,11 +208,6 @@ module bw_framer_sets #(
       if (cfg_valid) begin
         last_estimate_reg <= cfg_estimate;
         last_mode_reg <= cfg_mode;
-      end
-      if (cfg_decides) begin
-        last_set_reg <= cfg_set;
-      end else if (post_awaiting) begin
-        last_set_reg <= post_set;
       end
     end
   end
