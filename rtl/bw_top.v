@@ -842,6 +842,7 @@ module bw_top #(
       .table_period     (table_period),
       .table_invalid    (table_invalid),
       .table_paused     (table_paused),
+      .table_set        (table_set),
       .s_valid          (win_valid),
       .s_sop            (win_sop),
       .s_tag            (win_tag),

@@ -14,6 +14,7 @@ module bw_detect #(
     input wire [`BW_TABLE_DEPTH*`BW_PERIOD_W-1:0] table_period,
     input wire [             `BW_TABLE_DEPTH-1:0] table_invalid,
     input wire [             `BW_TABLE_DEPTH-1:0] table_paused,
+    input wire [   `BW_TABLE_DEPTH*`BW_SET_W-1:0] table_set,
 
     // Window stream
     input wire                        s_valid,
@@ -82,6 +83,7 @@ module bw_detect #(
   wire                           entry_enable   [0:TABLE_DEPTH-1];
   wire [           PERIOD_W-1:0] entry_period   [0:TABLE_DEPTH-1];
   wire [               TS_W-1:0] entry_timestamp[0:TABLE_DEPTH-1];
+  wire [          `BW_SET_W-1:0] entry_set      [0:TABLE_DEPTH-1];
 
   genvar table_entry;
   generate
@@ -97,6 +99,7 @@ module bw_detect #(
       assign entry_enable[table_entry]    = cfg[`BW_CFG_DET_EN];
       assign entry_period[table_entry]    = table_period[table_entry*PERIOD_W+:PERIOD_W];
       assign entry_timestamp[table_entry] = table_timestamp[table_entry*TS_W+:TS_W];
+      assign entry_set[table_entry]       = table_set[table_entry*`BW_SET_W+:`BW_SET_W];
     end
   endgenerate
 
@@ -303,6 +306,7 @@ module bw_detect #(
   reg     [            START_W-1:0] start_reg;
   reg     [           PERIOD_W-1:0] period_reg;
   reg     [               TS_W-1:0] timestamp_reg;
+  reg     [          `BW_SET_W-1:0] set_reg;
 
   wire    [SLOTS*SWEEP_ENTRY_W-1:0] close_sweep = entry_sweep[close_tag_reg];
   integer                           slot_index;
@@ -316,6 +320,7 @@ module bw_detect #(
       start_reg        <= entry_start[close_tag_reg];
       period_reg       <= entry_period[close_tag_reg];
       timestamp_reg    <= entry_timestamp[close_tag_reg];
+      set_reg          <= entry_set[close_tag_reg];
       for (slot_index = 0; slot_index < SLOTS; slot_index = slot_index + 1) begin
         slot_enable_reg[slot_index]  <= close_sweep[slot_index*SWEEP_ENTRY_W+`BW_SWEEP_EN];
         slot_hi_reg[slot_index*2+:2] <= close_sweep[slot_index*SWEEP_ENTRY_W+:2];
@@ -474,6 +479,7 @@ module bw_detect #(
     record[`BW_PATH_POWER]     = emit_power;
     record[`BW_PATH_FLOOR]     = slot_floor[emit_slot_reg];
     record[`BW_PATH_COUNT]     = emit_count;
+    record[`BW_PATH_SET]       = set_reg;
   end
 
   reg             path_valid_reg;

@@ -18,6 +18,7 @@ package bw_detect_model_pkg;
     int unsigned     power;
     int unsigned     floor;
     int unsigned     count;
+    int unsigned     set;
   } path_t;
 
   // Settings of one period, as the period table holds them
@@ -32,6 +33,7 @@ package bw_detect_model_pkg;
     int unsigned     slot_hi[MAX_SLOTS];
     int unsigned     period;
     longint unsigned timestamp;
+    int unsigned     set;
   } period_t;
 
   function automatic int unsigned power_of(int i, int q);
@@ -46,6 +48,7 @@ package bw_detect_model_pkg;
     beat[13:8]    = 6'(path.direction);
     beat[16:14]   = 3'(path.rank);
     beat[17]      = path.paused;
+    beat[31:24]   = 8'(path.set);
     beat[63:32]   = path.period;
     beat[127:64]  = path.timestamp;
     beat[137:128] = 10'(path.bin);
@@ -122,6 +125,7 @@ package bw_detect_model_pkg;
           path.direction = 16 * setup.slot_hi[s] + s;
           path.rank      = r;
           path.paused    = setup.paused;
+          path.set       = setup.set;
           path.period    = setup.period;
           path.timestamp = setup.timestamp;
           path.bin       = list_bin[r];

@@ -25,6 +25,7 @@ module tb_bw_detect;
   logic [   DEPTH*32-1:0] table_period;
   logic [      DEPTH-1:0] table_invalid;
   logic [      DEPTH-1:0] table_paused;
+  logic [    DEPTH*8-1:0] table_set;
   logic                   s_valid;
   logic                   s_sop;
   logic [            2:0] s_tag;
@@ -60,6 +61,7 @@ module tb_bw_detect;
       .table_period       (table_period),
       .table_invalid      (table_invalid),
       .table_paused       (table_paused),
+      .table_set          (table_set),
       .s_valid            (s_valid),
       .s_sop              (s_sop),
       .s_tag              (s_tag),
@@ -156,6 +158,7 @@ module tb_bw_detect;
       table_period[d*32+:32] = setups[d].period;
       table_invalid[d] = setups[d].invalid;
       table_paused[d] = setups[d].paused;
+      table_set[d*8+:8] = 8'(setups[d].set);
     end
   endtask
 
@@ -302,6 +305,7 @@ module tb_bw_detect;
     setups[tag].w0        = $urandom_range(0, 3072);
     setups[tag].period    = next_period++;
     setups[tag].timestamp = {$urandom(), $urandom()};
+    setups[tag].set       = $urandom_range(0, 3) == 0 ? 0 : $urandom_range(1, 255);
     for (int s = 0; s < 16; s++) begin
       setups[tag].slot_enable[s] = 1;
       setups[tag].slot_hi[s]     = $urandom_range(0, 3);
