@@ -256,8 +256,8 @@ rises and ``IRQ_STATUS.SET_APPLIED`` is set.
 
 Each period takes the set that is applied when it opens. It uses that set if
 its ``BW_CFG_COV_NULL`` is set, its ``BW_CFG_BEAM_BANK`` is the set's host
-bank, its lane mask is the set's mask, and the set is still applied in the
-clock in which the decision is written. Otherwise, or when no set is
+bank, its lane mask is the set's mask, and the set is applied in the clock in
+which the decision is written and not discarded in that clock. Otherwise, or when no set is
 applied, it uses its quiescent weights. bw_framer writes the decision into the
 entry (``table_set``, the set number or 0) at the end of clock t+1 for a
 period opened in clock t when the period has no set to use, its nulling bit

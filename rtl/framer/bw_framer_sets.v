@@ -118,7 +118,7 @@ module bw_framer_sets #(
 
   // Decide at the mask post of an entry that waits for it
   wire post_awaiting = mask_valid & awaiting_reg[mask_tag];
-  wire post_uses = post_awaiting & applied_valid_reg &
+  wire post_uses = post_awaiting & applied_valid_reg & ~discard_all &
                    (applied_number_reg == candidate_of[mask_tag]) &
                    (mask_lanes == applied_mask_reg);
   wire [SET_W-1:0] post_set = post_uses ? applied_number_reg : {SET_W{1'b0}};
@@ -129,7 +129,7 @@ module bw_framer_sets #(
                       (cfg_candidate != {SET_W{1'b0}}) & cfg_null &
                       (cfg_bank == applied_host_reg);
   wire cfg_posted = posted_reg[cfg_tag];
-  wire cfg_uses = cfg_matching & cfg_posted &
+  wire cfg_uses = cfg_matching & cfg_posted & ~discard_all &
                   (mask_of[cfg_tag] == applied_mask_reg);
   wire cfg_decides = cfg_valid & (~cfg_matching | cfg_posted);
   wire [SET_W-1:0] cfg_set = cfg_uses ? applied_number_reg : {SET_W{1'b0}};

@@ -53,6 +53,23 @@ module tb_bw_framer #(
   logic [`BW_LOG2N_W-1:0] cfg_log2n;
   logic [            7:0] cfg_tolerance;
   logic [      CFG_W-1:0] cfg_period;
+  logic                   cfg_cov_hold;
+  logic                   set_done;
+  logic                   set_done_bank;
+  logic                   set_done_host_bank;
+  logic [      LANES-1:0] set_done_mask;
+  logic                   set_discard;
+  logic                   set_applied_valid;
+  logic                   set_applied_bank;
+  logic [            7:0] set_applied_number;
+  logic                   set_waiting;
+  logic [    DEPTH*8-1:0] table_set;
+  logic [      DEPTH-1:0] table_set_bank;
+  logic [      DEPTH-1:0] table_set_ready;
+  logic [      DEPTH-1:0] table_element_fault;
+  logic [      DEPTH-1:0] table_cov_abort;
+  logic                   event_set_applied;
+  logic [        5*32-1:0] cov_counters;
   logic [    SCHED_W-1:0] cfg_sched;
   logic [            2:0] cfg_sched_len;
   logic                   cfg_commit_apply;
@@ -74,6 +91,7 @@ module tb_bw_framer #(
   logic [   DEPTH*32-1:0] table_period;
   logic [      DEPTH-1:0] table_invalid;
   logic [      DEPTH-1:0] table_paused;
+  logic [      DEPTH-1:0] table_break;
   logic                   mask_post_valid;
   logic [      TAG_W-1:0] mask_post_tag;
   logic [      LANES-1:0] mask_post_lanes;
@@ -137,6 +155,7 @@ module tb_bw_framer #(
       .table_period        (table_period),
       .table_invalid       (table_invalid),
       .table_paused        (table_paused),
+      .table_break         (table_break),
       .mask_post_valid     (mask_post_valid),
       .mask_post_tag       (mask_post_tag),
       .mask_post_lanes     (mask_post_lanes),
@@ -165,23 +184,23 @@ module tb_bw_framer #(
       .pdap_release_tag    (pdap_release_tag),
       .dma_release_valid   (dma_release_valid),
       .dma_release_tag     (dma_release_tag),
-      .cfg_cov_hold        (1'b0),
-      .set_done            (1'b0),
-      .set_done_bank       (1'b0),
-      .set_done_host_bank  (1'b0),
-      .set_done_mask       ({LANES{1'b0}}),
-      .set_discard         (),
-      .set_applied_valid   (),
-      .set_applied_bank    (),
-      .set_applied_number  (),
-      .set_waiting         (),
-      .table_set           (),
-      .table_set_bank      (),
-      .table_set_ready     (),
-      .table_element_fault (),
-      .table_cov_abort     (),
-      .event_set_applied   (),
-      .cov_counters        ()
+      .cfg_cov_hold        (cfg_cov_hold),
+      .set_done            (set_done),
+      .set_done_bank       (set_done_bank),
+      .set_done_host_bank  (set_done_host_bank),
+      .set_done_mask       (set_done_mask),
+      .set_discard         (set_discard),
+      .set_applied_valid   (set_applied_valid),
+      .set_applied_bank    (set_applied_bank),
+      .set_applied_number  (set_applied_number),
+      .set_waiting         (set_waiting),
+      .table_set           (table_set),
+      .table_set_bank      (table_set_bank),
+      .table_set_ready     (table_set_ready),
+      .table_element_fault (table_element_fault),
+      .table_cov_abort     (table_cov_abort),
+      .event_set_applied   (event_set_applied),
+      .cov_counters        (cov_counters)
   );
 
   // ---------------------------------------------------------------------
@@ -226,6 +245,7 @@ module tb_bw_framer #(
   bit                 model_open_d;
   int                 model_open_d_tag;
   bit      [    31:0] model_count        [    8];
+  bit      [    31:0] model_quiet;
   bit                 model_opened;
   bit                 model_event_slip;
   bit                 model_event_cancel;
@@ -233,7 +253,8 @@ module tb_bw_framer #(
   sample_t            model_sample;
 
   function automatic bit entry_invalid(input entry_t entry);
-    return entry.marked || entry.unit_sat || (|(entry.fault & ~entry.mask)) || (&entry.mask);
+    return entry.marked || entry.unit_sat || (|(entry.fault & ~entry.mask)) || (&entry.mask) ||
+        entry.cfg[`BW_CFG_COV_QUIET];
   endfunction
 
   function automatic bit model_table_empty();
@@ -257,6 +278,7 @@ module tb_bw_framer #(
     model_open_d = 0;
     model_open_d_tag = 0;
     for (int c = 0; c < 8; c++) model_count[c] = 0;
+    model_quiet = 0;
     model_opened = 0;
     model_event_slip = 0;
     model_event_cancel = 0;
@@ -429,8 +451,10 @@ module tb_bw_framer #(
     if (pdap_class_valid) begin
       entry_t entry = model_entry[pdap_class_tag];
       if (entry.triggered && !entry.classed) begin
-        if (entry_invalid(entry)) model_count[C_INVALID]++;
-        else if (pdap_class_paused) model_count[C_PAUSED]++;
+        if (entry_invalid(entry)) begin
+          model_count[C_INVALID]++;
+          if (entry.cfg[`BW_CFG_COV_QUIET]) model_quiet++;
+        end else if (pdap_class_paused) model_count[C_PAUSED]++;
         else model_count[C_VALID]++;
       end
       model_entry[pdap_class_tag].classed = 1;
@@ -442,7 +466,10 @@ module tb_bw_framer #(
     for (int e = 0; e < DEPTH; e++) begin
       if (model_entry[e].open && &model_entry[e].released) begin
         model_entry[e].open = 0;
-        if (model_entry[e].triggered && !model_entry[e].classed) model_count[C_INVALID]++;
+        if (model_entry[e].triggered && !model_entry[e].classed) begin
+          model_count[C_INVALID]++;
+          if (model_entry[e].cfg[`BW_CFG_COV_QUIET]) model_quiet++;
+        end
       end
     end
   endfunction
@@ -647,6 +674,7 @@ module tb_bw_framer #(
   bit      [TS_W-1:0] timestamp_base;
   int                 errors;
   int                 commit_rate;
+  int                 quiet_rate;
   bit                 commit_next;
   longint             commits_applied;
   longint             periods_seen;
@@ -731,6 +759,7 @@ module tb_bw_framer #(
     trigger_timestamp = timestamp_base + TS_W'(now);
     if (commit_next) begin
       cfg_period = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+      cfg_period[`BW_CFG_COV_QUIET] = $urandom_range(99) < quiet_rate;
       for (int w = 0; w < SCHED_W; w += 32) cfg_sched[w+:32] = $urandom;
       cfg_sched_len = $urandom_range(7);
       cfg_tolerance = $urandom_range(12);
@@ -810,6 +839,8 @@ module tb_bw_framer #(
       if (now > WATCHDOG) $fatal(1, "watchdog while draining");
     end
     run(4);
+    if (cov_counters[31:0] !== model_quiet)
+      fail($sformatf("%s: quiet periods %0d, model %0d", name, cov_counters[31:0], model_quiet));
     if (counters[C_VALID*32+:32] + counters[C_INVALID*32+:32] + counters[C_PAUSED*32+:32] !==
         counters[C_TRIGGERS*32+:32])
       fail($sformatf(
@@ -821,10 +852,10 @@ module tb_bw_framer #(
            counters[C_TRIGGERS*32+:32]
            ));
     $display(
-        "[%0d] %s: triggers %0d valid %0d invalid %0d paused %0d slips %0d cancelled %0d full %0d",
+        "[%0d] %s: triggers %0d valid %0d invalid %0d paused %0d slips %0d cancelled %0d full %0d quiet %0d",
         now, name, counters[C_TRIGGERS*32+:32], counters[C_VALID*32+:32],
         counters[C_INVALID*32+:32], counters[C_PAUSED*32+:32], counters[C_SLIPS*32+:32],
-        counters[C_CANCELLED*32+:32], counters[C_TABLE_FULL*32+:32]);
+        counters[C_CANCELLED*32+:32], counters[C_TABLE_FULL*32+:32], cov_counters[31:0]);
   endtask
 
   // Delta of one counter across a scenario
@@ -1092,6 +1123,98 @@ module tb_bw_framer #(
     drain_and_check("reset in mid-traffic");
   endtask
 
+  // Sets of adapted weights: completion, application at the next opening,
+  // the decision at the mask post, the weights break, discards on a mask
+  // change, hold and a bank mismatch, and the set counters
+  int discard_pulses = 0;
+  always @(posedge clk) if (!rst && set_discard) discard_pulses <= discard_pulses + 1;
+
+  task automatic pulse_set_done(input bit bank, input bit host_bank);
+    set_done = 1;
+    set_done_bank = bank;
+    set_done_host_bank = host_bank;
+    set_done_mask = '0;
+    run(1);
+    set_done = 0;
+  endtask
+
+  function automatic int last_tag();
+    return (model_next_tag + DEPTH - 1) % DEPTH;
+  endfunction
+
+  task automatic expect_decision(input string name, input int set, input bit bank,
+                                 input bit brk);
+    int tag = last_tag();
+    if (!table_set_ready[tag]) fail($sformatf("%s: entry %0d undecided", name, tag));
+    if (table_set[tag*8+:8] !== 8'(set))
+      fail($sformatf("%s: entry %0d uses set %0d, expected %0d", name, tag, table_set[tag*8+:8], set));
+    if (set != 0 && table_set_bank[tag] !== bank) fail($sformatf("%s: set bank", name));
+    if (table_break[tag] !== brk)
+      fail($sformatf("%s: break %b, expected %b", name, table_break[tag], brk));
+  endtask
+
+  task automatic scenario_sets();
+    longint wrap;
+    int n = period_n();
+    int discards = discard_pulses;
+    bit [31:0] start_counts[5];
+    for (int c = 0; c < 5; c++) start_counts[c] = cov_counters[c*32+:32];
+    fault_rate = 0;
+    mask_mode = 1;
+    commit_rate = 0;
+    cfg_period[`BW_CFG_COV_NULL] = 1;
+    cfg_period[`BW_CFG_BEAM_BANK] = 0;
+    cfg_period[`BW_CFG_COV_QUIET] = 0;
+    start_locked(4, wrap);
+    for (int p = 1; p <= 6; p++) trigger_at(wrap + p * n);
+    run(wrap + 60 - now);
+    expect_decision("no set yet", 0, 0, 1);
+    pulse_set_done(1, 0);
+    if (!set_waiting || set_applied_valid) fail("completed set does not wait");
+
+    // Applied at the next opening and used after the mask post
+    run(wrap + n + 60 - now);
+    if (!set_applied_valid || set_applied_number !== 8'd1 || set_applied_bank !== 1'b1)
+      fail("set 1 not applied at the opening after it completed");
+    expect_decision("first period with set 1", 1, 1, 1);
+    run(n);
+    expect_decision("second period with set 1", 1, 1, 0);
+
+    // A lane mask change discards it
+    mask_mode = 2;
+    run(wrap + 3 * n + 60 - now);
+    if (set_applied_valid || set_applied_number !== 8'd0) fail("mask change kept the set");
+    if (discard_pulses == discards) fail("mask change sent no discard");
+    if (!table_cov_abort[last_tag()]) fail("mask change did not abort estimation");
+    expect_decision("period after the mask change", 0, 0, 1);
+    mask_mode = 1;
+    run(wrap + 4 * n + 60 - now);
+    expect_decision("period after the mask returns", 0, 0, 0);
+
+    // Hold and a bank mismatch discard a completed set at once
+    cfg_cov_hold = 1;
+    pulse_set_done(0, 0);
+    if (set_waiting) fail("set kept under hold");
+    cfg_cov_hold = 0;
+    pulse_set_done(0, 1);
+    if (set_waiting) fail("set of another host bank kept");
+    pulse_set_done(0, 0);
+    if (!set_waiting) fail("set 4 does not wait");
+    run(wrap + 5 * n + 60 - now);
+    if (set_applied_number !== 8'd4) fail("set 4 not applied");
+    expect_decision("period with set 4", 4, 0, 1);
+    run(wrap + 6 * n + 60 - now);
+    expect_decision("last period with set 4", 4, 0, 0);
+    drain_and_check("sets of adapted weights");
+    if (cov_counters[32+:32] - start_counts[1] != 2) fail("sets applied");
+    if (cov_counters[64+:32] - start_counts[2] != 2) fail("sets discarded");
+    if (cov_counters[96+:32] - start_counts[3] != 4) fail("sets completed");
+    if (cov_counters[128+:32] - start_counts[4] != 4) fail("periods that used a set");
+    cfg_period[`BW_CFG_COV_NULL] = 0;
+    mask_mode = 0;
+    $display("[%0d] sets: %0d discard pulses", now, discard_pulses - discards);
+  endtask
+
   task automatic scenario_random(input int periods, input longint reset_after = 0);
     longint wrap;
     longint next;
@@ -1100,6 +1223,7 @@ module tb_bw_framer #(
     start_locked(tol, wrap);
     next = wrap;
     commit_rate = 20;
+    quiet_rate = 20;
     for (int p = 1; p <= periods; p++) begin
       int draw = $urandom_range(99);
       next += n;
@@ -1152,6 +1276,12 @@ module tb_bw_framer #(
     cfg_log2n = LOG2N_MAX;
     cfg_tolerance = 4;
     cfg_period = '0;
+    cfg_cov_hold = 0;
+    set_done = 0;
+    set_done_bank = 0;
+    set_done_host_bank = 0;
+    set_done_mask = '0;
+    quiet_rate = 0;
     cfg_sched = '0;
     cfg_sched_len = 1;
     cfg_commit_apply = 0;
@@ -1198,6 +1328,7 @@ module tb_bw_framer #(
     scenario_two_early();
     scenario_slip_marks();
     scenario_all_masked();
+    scenario_sets();
     scenario_late();
     scenario_missing();
     scenario_bounce();
