@@ -156,7 +156,10 @@ rule:
 * a slip, which opens its period with a slip,
 * a disable, after which the first trigger with the block enabled again locks
   or slips, so the first period after it carries the break,
-* a change of the lane mask, which is compared at the window start.
+* a change of the lane mask, which is compared at the window start,
+* a change of the period's weights, for which bw_framer also sets
+  ``table_break`` (see Covariance estimation and adaptive nulling, Weights and
+  coherent averaging).
 
 The lane mask of the previous window start is 0 after reset.
 
