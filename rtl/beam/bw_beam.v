@@ -14,6 +14,9 @@ module bw_beam #(
     input  wire [          `BW_TABLE_DEPTH-1:0] table_open,
     input  wire [`BW_TABLE_DEPTH*`BW_CFG_W-1:0] table_cfg,
     input  wire [    `BW_TABLE_DEPTH*LANES-1:0] table_mask,
+    input  wire [`BW_TABLE_DEPTH*`BW_SET_W-1:0] table_set,
+    input  wire [          `BW_TABLE_DEPTH-1:0] table_set_bank,
+    input  wire [          `BW_TABLE_DEPTH-1:0] table_set_ready,
     input  wire                                 s_valid,
     input  wire                                 s_sop,
     input  wire [                `BW_TAG_W-1:0] s_tag,
@@ -32,11 +35,26 @@ module bw_beam #(
     output wire                                 cb_ready,
     input  wire                                 cb_write,
     input  wire                                 cb_bank,
+    input  wire                                 cb_adapted,
     input  wire [                         12:0] cb_addr,
     input  wire [                         31:0] cb_wdata,
     output wire                                 cb_rsp_valid,
     output wire [                         31:0] cb_rsp_rdata,
-    output wire                                 cb_rsp_error
+    output wire                                 cb_rsp_error,
+    input  wire                                 set_applied_valid,
+    input  wire                                 set_applied_bank,
+    input  wire                                 set_wr_valid,
+    input  wire                                 set_wr_bank,
+    input  wire [             `BW_SUBBANDS-1:0] set_wr_enable,
+    input  wire [           `BW_SET_ADDR_W-1:0] set_wr_addr,
+    input  wire [  `BW_SUBBANDS*`BW_CPLX_W-1:0] set_wr_data,
+    output wire [                          1:0] set_bank_busy,
+    input  wire                                 null_cb_valid,
+    output wire                                 null_cb_ready,
+    input  wire                                 null_cb_bank,
+    input  wire [           `BW_SET_ADDR_W-1:0] null_cb_addr,
+    output wire                                 null_cb_rvalid,
+    output wire [  `BW_SUBBANDS*`BW_CPLX_W-1:0] null_cb_rdata
 );
 
   localparam DEPTH = `BW_TABLE_DEPTH;
@@ -99,8 +117,8 @@ module bw_beam #(
   // Take the subband from the top three bits of k
   localparam [`BW_LOG2N_W-1:0] SUBBAND_BITS = 3;
 
-  wire [LOG2N_MAX-1:0] bin = s_index[LOG2N_MAX-1:0];
-  wire [LOG2N_MAX-1:0] subband_index = bin >> (cfg_log2n - SUBBAND_BITS);
+  wire [          LOG2N_MAX-1:0] bin = s_index[LOG2N_MAX-1:0];
+  wire [          LOG2N_MAX-1:0] subband_index = bin >> (cfg_log2n - SUBBAND_BITS);
 
   // Give every group of slots its own copy of the lanes and the shift, and
   // every slot its own subband, to bound the fan-out of each register. The
@@ -112,8 +130,8 @@ module bw_beam #(
   genvar group;
   generate
     for (group = 0; group < GROUPS; group = group + 1) begin : g_group
-      (* keep *) reg [LANES*CPLX_W-1:0] lanes_copy_reg;
-      (* keep *) reg [             3:0] shift_copy_reg;
+      (* keep *)reg [LANES*CPLX_W-1:0] lanes_copy_reg;
+      (* keep *)reg [             3:0] shift_copy_reg;
 
       always @(posedge clk) begin
         lanes_copy_reg <= lanes_reg;
@@ -145,7 +163,14 @@ module bw_beam #(
   wire              load_read;
   wire              load_bank;
   wire [ADDR_W-1:0] load_addr;
-  wire [WORD_W-1:0] load_rdata;
+  wire              load_from_set;
+  wire [       1:0] set_host_active;
+  wire [WORD_W-1:0] codebook_load_rdata;
+  wire [WORD_W-1:0] set_load_rdata;
+  wire              set_host_read;
+  wire              set_host_bank;
+  wire [ADDR_W-1:0] set_host_addr;
+  wire [WORD_W-1:0] set_host_rdata;
   wire              stage_write;
   wire [SLOT_W-1:0] stage_slot;
   wire [LANE_W-1:0] stage_lane;
@@ -155,48 +180,91 @@ module bw_beam #(
       .LANES(LANES),
       .SLOTS(SLOTS)
   ) u_loader (
-      .clk        (clk),
-      .rst        (rst),
-      .cfg_bank   (cfg_bank),
-      .table_open (table_open),
-      .table_cfg  (table_cfg),
-      .sop_take   (take),
-      .sop_tag    (s_tag),
-      .sop_ready  (sop_ready),
-      .bank_busy  (bank_busy),
-      .host_hold  (host_hold),
-      .host_active(host_active),
-      .load_read  (load_read),
-      .load_bank  (load_bank),
-      .load_addr  (load_addr),
-      .load_rdata (load_rdata),
-      .stage_write(stage_write),
-      .stage_slot (stage_slot),
-      .stage_lane (stage_lane),
-      .stage_word (stage_word)
+      .clk              (clk),
+      .rst              (rst),
+      .cfg_bank         (cfg_bank),
+      .table_open       (table_open),
+      .table_cfg        (table_cfg),
+      .table_set        (table_set),
+      .table_set_bank   (table_set_bank),
+      .table_set_ready  (table_set_ready),
+      .set_applied_valid(set_applied_valid),
+      .set_applied_bank (set_applied_bank),
+      .set_host_active  (set_host_active),
+      .set_bank_busy    (set_bank_busy),
+      .load_from_set    (load_from_set),
+      .sop_take         (take),
+      .sop_tag          (s_tag),
+      .sop_ready        (sop_ready),
+      .bank_busy        (bank_busy),
+      .host_hold        (host_hold),
+      .host_active      (host_active),
+      .load_read        (load_read),
+      .load_bank        (load_bank),
+      .load_addr        (load_addr),
+      .load_rdata       (load_from_set ? set_load_rdata : codebook_load_rdata),
+      .stage_write      (stage_write),
+      .stage_slot       (stage_slot),
+      .stage_lane       (stage_lane),
+      .stage_word       (stage_word)
   );
 
   bw_beam_codebook #(
       .LANES(LANES)
   ) u_codebook (
-      .clk         (clk),
-      .rst         (rst),
-      .host_hold   (host_hold),
-      .bank_busy   (bank_busy),
-      .cb_valid    (cb_valid),
-      .cb_ready    (cb_ready),
-      .cb_write    (cb_write),
-      .cb_bank     (cb_bank),
-      .cb_addr     (cb_addr),
-      .cb_wdata    (cb_wdata),
-      .cb_rsp_valid(cb_rsp_valid),
-      .cb_rsp_rdata(cb_rsp_rdata),
-      .cb_rsp_error(cb_rsp_error),
-      .host_active (host_active),
-      .load_read   (load_read),
-      .load_bank   (load_bank),
-      .load_addr   (load_addr),
-      .load_rdata  (load_rdata)
+      .clk              (clk),
+      .rst              (rst),
+      .host_hold        (host_hold),
+      .bank_busy        (bank_busy),
+      .cb_valid         (cb_valid),
+      .cb_ready         (cb_ready),
+      .cb_write         (cb_write),
+      .cb_bank          (cb_bank),
+      .cb_adapted       (cb_adapted),
+      .cb_addr          (cb_addr),
+      .cb_wdata         (cb_wdata),
+      .cb_rsp_valid     (cb_rsp_valid),
+      .cb_rsp_rdata     (cb_rsp_rdata),
+      .cb_rsp_error     (cb_rsp_error),
+      .host_active      (host_active),
+      .load_read        (load_read && !load_from_set),
+      .load_bank        (load_bank),
+      .load_addr        (load_addr),
+      .load_rdata       (codebook_load_rdata),
+      .set_applied_valid(set_applied_valid),
+      .set_applied_bank (set_applied_bank),
+      .set_host_active  (set_host_active),
+      .set_host_read    (set_host_read),
+      .set_host_bank    (set_host_bank),
+      .set_host_addr    (set_host_addr),
+      .set_host_rdata   (set_host_rdata),
+      .null_cb_valid    (null_cb_valid),
+      .null_cb_ready    (null_cb_ready),
+      .null_cb_bank     (null_cb_bank),
+      .null_cb_addr     (null_cb_addr),
+      .null_cb_rvalid   (null_cb_rvalid),
+      .null_cb_rdata    (null_cb_rdata)
+  );
+
+  // Set banks of adapted weights
+  bw_beam_sets #(
+      .LANES(LANES)
+  ) u_sets (
+      .clk          (clk),
+      .rst          (rst),
+      .set_wr_valid (set_wr_valid),
+      .set_wr_bank  (set_wr_bank),
+      .set_wr_enable(set_wr_enable),
+      .set_wr_addr  (set_wr_addr),
+      .set_wr_data  (set_wr_data),
+      .load_read    (load_read && load_from_set),
+      .load_bank    (load_bank),
+      .load_addr    (load_addr),
+      .load_rdata   (set_load_rdata),
+      .host_read    (set_host_read),
+      .host_bank    (set_host_bank),
+      .host_addr    (set_host_addr),
+      .host_rdata   (set_host_rdata)
   );
 
   // Switch to the staged weights on the period start
@@ -287,10 +355,10 @@ module bw_beam #(
       .flag_saturation(flag_saturation)
   );
 
-  assign m_valid         = valid_pipe_reg[LATENCY-1];
-  assign m_sop           = sop_pipe_reg[LATENCY-1];
-  assign m_tag           = out_tag_reg;
-  assign m_index         = out_index_reg;
-  assign m_data          = beams;
+  assign m_valid = valid_pipe_reg[LATENCY-1];
+  assign m_sop   = sop_pipe_reg[LATENCY-1];
+  assign m_tag   = out_tag_reg;
+  assign m_index = out_index_reg;
+  assign m_data  = beams;
 
 endmodule

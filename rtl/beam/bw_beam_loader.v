@@ -11,6 +11,14 @@ module bw_beam_loader #(
     input  wire                                 cfg_bank,
     input  wire [          `BW_TABLE_DEPTH-1:0] table_open,
     input  wire [`BW_TABLE_DEPTH*`BW_CFG_W-1:0] table_cfg,
+    input  wire [`BW_TABLE_DEPTH*`BW_SET_W-1:0] table_set,
+    input  wire [          `BW_TABLE_DEPTH-1:0] table_set_bank,
+    input  wire [          `BW_TABLE_DEPTH-1:0] table_set_ready,
+    input  wire                                 set_applied_valid,
+    input  wire                                 set_applied_bank,
+    input  wire [                          1:0] set_host_active,
+    output wire [                          1:0] set_bank_busy,
+    output wire                                 load_from_set,
     input  wire                                 sop_take,
     input  wire [                `BW_TAG_W-1:0] sop_tag,
     output wire                                 sop_ready,
@@ -40,14 +48,17 @@ module bw_beam_loader #(
   localparam [DEPTH-1:0] ONE_HOT = 1;
 
   // Split the period table by entry
-  wire [CFG_W-1:0] entry_cfg  [0:DEPTH-1];
+  wire [CFG_W-1:0] entry_cfg[0:DEPTH-1];
   wire [DEPTH-1:0] entry_bank;
+  wire [DEPTH-1:0] entry_adapted;
 
   genvar entry;
   generate
     for (entry = 0; entry < DEPTH; entry = entry + 1) begin : g_entry
-      assign entry_cfg[entry]  = table_cfg[entry*CFG_W+:CFG_W];
+      assign entry_cfg[entry] = table_cfg[entry*CFG_W+:CFG_W];
       assign entry_bank[entry] = table_cfg[entry*CFG_W+`BW_CFG_BEAM_BANK];
+      assign entry_adapted[entry] = table_set_ready[entry] &&
+          (table_set[entry*`BW_SET_W+:`BW_SET_W] != {`BW_SET_W{1'b0}});
     end
   endgenerate
 
@@ -104,6 +115,15 @@ module bw_beam_loader #(
   assign bank_busy[1] = (newest_open && newest_bank) || (|(reading & entry_bank));
   assign host_hold    = |rise;
 
+  // A set bank is in use while it holds the applied set, while a period
+  // still to load has chosen it, and during a host read of it
+  wire [DEPTH-1:0] reading_set = reading & entry_adapted;
+
+  assign set_bank_busy[0] = (set_applied_valid && !set_applied_bank) ||
+                            (|(reading_set & ~table_set_bank)) || set_host_active[0];
+  assign set_bank_busy[1] = (set_applied_valid && set_applied_bank) ||
+                            (|(reading_set & table_set_bank)) || set_host_active[1];
+
   // Loader state
   reg [TAG_W-1:0] target_reg;
   reg staged_reg;
@@ -111,6 +131,7 @@ module bw_beam_loader #(
   reg loading_reg;
   reg [COUNT_W-1:0] count_reg;
   reg bank_reg;
+  reg source_reg;
   reg [SWEEP_W-1:0] sweep_reg;
   reg [TAG_W-1:0] load_tag_reg;
   reg fetch_valid_reg;
@@ -125,12 +146,13 @@ module bw_beam_loader #(
 
   wire [CFG_W-1:0] target_cfg = entry_cfg[target_reg];
   wire in_flight = loading_reg || fetch_valid_reg || write_valid_reg;
-  wire start = !sop_take && !staged_reg && !in_flight && need_reg[target_reg];
+  wire start = !sop_take && !staged_reg && !in_flight && need_reg[target_reg] &&
+      table_set_ready[target_reg];
   wire [SLOT_W-1:0] slot = count_reg[COUNT_W-1:LANE_W];
   wire [ENTRY_W-1:0] sweep_entry[0:SLOTS-1];
   wire [ENTRY_W-1:0] slot_entry = sweep_entry[slot];
   wire slot_enabled = slot_entry[`BW_SWEEP_EN];
-  wire issue = loading_reg && !host_active[bank_reg];
+  wire issue = loading_reg && !(source_reg ? set_host_active[bank_reg] : host_active[bank_reg]);
   wire finish = write_valid_reg && write_last_reg;
 
   genvar column;
@@ -152,6 +174,7 @@ module bw_beam_loader #(
       loading_reg    <= 1'b0;
       count_reg      <= {COUNT_W{1'b0}};
       bank_reg       <= 1'b0;
+      source_reg     <= 1'b0;
       sweep_reg      <= {SWEEP_W{1'b0}};
       load_tag_reg   <= {TAG_W{1'b0}};
     end else if (sop_take) begin
@@ -159,10 +182,12 @@ module bw_beam_loader #(
       staged_reg  <= 1'b0;
       loading_reg <= 1'b0;
     end else if (start) begin
-      loading_reg  <= 1'b1;
-      count_reg    <= {COUNT_W{1'b0}};
-      bank_reg     <= target_cfg[`BW_CFG_BEAM_BANK];
-      sweep_reg    <= target_cfg[`BW_CFG_SWEEP_LSB+:SWEEP_W];
+      loading_reg <= 1'b1;
+      count_reg <= {COUNT_W{1'b0}};
+      bank_reg     <= entry_adapted[target_reg] ? table_set_bank[target_reg] :
+                                                  target_cfg[`BW_CFG_BEAM_BANK];
+      source_reg <= entry_adapted[target_reg];
+      sweep_reg <= target_cfg[`BW_CFG_SWEEP_LSB+:SWEEP_W];
       load_tag_reg <= target_reg;
     end else begin
       if (issue) begin
@@ -203,12 +228,13 @@ module bw_beam_loader #(
   wire [`BW_DIR_W-1:0] direction = {slot_entry[`BW_SWEEP_DIR_HI], 4'd0} |
       {{(`BW_DIR_W - SLOT_W) {1'b0}}, slot};
 
-  assign load_read   = issue && slot_enabled;
-  assign load_bank   = bank_reg;
-  assign load_addr   = {direction, count_reg[LANE_W-1:0]};
+  assign load_read = issue && slot_enabled;
+  assign load_bank = bank_reg;
+  assign load_from_set = source_reg;
+  assign load_addr = {direction, count_reg[LANE_W-1:0]};
   assign stage_write = write_valid_reg;
-  assign stage_slot  = write_count_reg[COUNT_W-1:LANE_W];
-  assign stage_lane  = write_count_reg[LANE_W-1:0];
-  assign stage_word  = write_zero_reg ? {WORD_W{1'b0}} : write_word_reg;
+  assign stage_slot = write_count_reg[COUNT_W-1:LANE_W];
+  assign stage_lane = write_count_reg[LANE_W-1:0];
+  assign stage_word = write_zero_reg ? {WORD_W{1'b0}} : write_word_reg;
 
 endmodule

@@ -87,7 +87,25 @@ module tb_bw_beam;
       .cb_wdata       (cb_wdata),
       .cb_rsp_valid   (cb_rsp_valid),
       .cb_rsp_rdata   (cb_rsp_rdata),
-      .cb_rsp_error   (cb_rsp_error)
+      .cb_rsp_error   (cb_rsp_error),
+      .cb_adapted       (1'b0),
+      .table_set        ({DEPTH * `BW_SET_W{1'b0}}),
+      .table_set_bank   ({DEPTH{1'b0}}),
+      .table_set_ready  ({DEPTH{1'b1}}),
+      .set_applied_valid(1'b0),
+      .set_applied_bank (1'b0),
+      .set_wr_valid     (1'b0),
+      .set_wr_bank      (1'b0),
+      .set_wr_enable    (8'd0),
+      .set_wr_addr      (10'd0),
+      .set_wr_data      (256'd0),
+      .set_bank_busy    (),
+      .null_cb_valid    (1'b0),
+      .null_cb_ready    (),
+      .null_cb_bank     (1'b0),
+      .null_cb_addr     (10'd0),
+      .null_cb_rvalid   (),
+      .null_cb_rdata    ()
   );
 
   // Reference model, written from the interface specification
