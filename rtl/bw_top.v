@@ -184,6 +184,62 @@ module bw_top #(
   wire [             DEPTH-1:0] table_invalid;
   wire [             DEPTH-1:0] table_paused;
   wire [             DEPTH-1:0] table_break;
+  wire [DEPTH*`BW_SET_W-1:0] table_set;
+  wire [             DEPTH-1:0] table_set_bank;
+  wire [             DEPTH-1:0] table_set_ready;
+  wire [             DEPTH-1:0] table_element_fault;
+  wire [             DEPTH-1:0] table_cov_abort;
+
+  // Covariance estimation, solver and sets
+  wire                      cfg_cov_null;
+  wire                      cfg_cov_hold;
+  wire [`BW_COV_LOAD_W-1:0] cfg_cov_load;
+  wire                      cb_adapted;
+  wire                      set_discard;
+  wire                      set_applied_valid;
+  wire                      set_applied_bank;
+  wire [     `BW_SET_W-1:0] set_applied_number;
+  wire                      set_waiting;
+  wire                      event_set_applied;
+  wire [          32*5-1:0] framer_cov_counters;
+  wire                      set_done;
+  wire                      set_done_bank;
+  wire                      set_done_host_bank;
+  wire [         LANES-1:0] set_done_mask;
+  wire                      null_solving;
+  wire                      event_fallback;
+  wire [               3:0] event_saturated;
+  wire [               3:0] cov_open;
+  wire [               3:0] cov_complete;
+  wire                      cov_event_started;
+  wire                      cov_event_completed;
+  wire                      cov_event_trained;
+  wire [               3:0] cov_event_aborted;
+  wire [              31:0] cov_written;
+  wire                      cov_valid;
+  wire                      cov_first;
+  wire                      cov_last;
+  wire [     `BW_REC_W-1:0] cov_data;
+  wire                      round_valid;
+  wire                      round_half;
+  wire [         LANES-1:0] round_mask;
+  wire [`BW_SUBBANDS*`BW_COV_EXP_W-1:0] round_exponent;
+  wire                      est_rd_valid;
+  wire                      est_rd_half;
+  wire [               7:0] est_rd_pair;
+  wire [`BW_SUBBANDS*2*`BW_COV_VALUE_W-1:0] est_rd_data;
+  wire                      null_cb_valid;
+  wire                      null_cb_ready;
+  wire                      null_cb_bank;
+  wire [`BW_SET_ADDR_W-1:0] null_cb_addr;
+  wire                      null_cb_rvalid;
+  wire [`BW_SUBBANDS*`BW_CPLX_W-1:0] null_cb_rdata;
+  wire                      set_wr_valid;
+  wire                      set_wr_bank;
+  wire [  `BW_SUBBANDS-1:0] set_wr_enable;
+  wire [`BW_SET_ADDR_W-1:0] set_wr_addr;
+  wire [`BW_SUBBANDS*`BW_CPLX_W-1:0] set_wr_data;
+  wire [               1:0] set_bank_busy;
 
   // Unit posts to the period table
   wire                 mask_post_valid;
@@ -359,6 +415,7 @@ module bw_top #(
       .cb_ready                (cb_ready),
       .cb_write                (cb_write),
       .cb_bank                 (cb_bank),
+      .cb_adapted              (cb_adapted),
       .cb_addr                 (cb_addr),
       .cb_wdata                (cb_wdata),
       .cb_rsp_valid            (cb_rsp_valid),
@@ -376,7 +433,7 @@ module bw_top #(
       .ring_drops              (ring_drops),
       .ring_stopped            (ring_stopped),
       .event_dma_error         (event_dma_error),
-      .dma_error_channel       (dma_error_channel),
+      .dma_error_channel       ({1'b0, dma_error_channel}),
       .dma_error_resp          (dma_error_resp),
       .dma_error_addr          (dma_error_addr),
       .coh_frequency           (coh_frequency),
@@ -388,7 +445,26 @@ module bw_top #(
       .coh_observed            (coh_observed),
       .coh_skipped             (coh_skipped),
       .coh_aborted             (coh_aborted),
-      .coh_written             (coh_written)
+      .coh_written             (coh_written),
+      .cfg_cov_null            (cfg_cov_null),
+      .cfg_cov_hold            (cfg_cov_hold),
+      .cfg_cov_load            (cfg_cov_load),
+      .set_applied_number      (set_applied_number),
+      .set_waiting             (set_waiting),
+      .event_set_applied       (event_set_applied),
+      .framer_cov_counters     (framer_cov_counters),
+      .null_solving            (null_solving),
+      .event_fallback          (event_fallback),
+      .event_saturated         (event_saturated),
+      .set_done                (set_done),
+      .set_discard             (set_discard),
+      .cov_open                (cov_open),
+      .cov_complete            (cov_complete),
+      .cov_event_started       (cov_event_started),
+      .cov_event_completed     (cov_event_completed),
+      .cov_event_trained       (cov_event_trained),
+      .cov_event_aborted       (cov_event_aborted),
+      .cov_written             (cov_written)
   );
 
   // Period counting, trigger tolerance and the period table
@@ -454,7 +530,24 @@ module bw_top #(
       .pdap_release_valid   (pdap_release_valid),
       .pdap_release_tag     (pdap_release_tag),
       .dma_release_valid    (dma_release_valid),
-      .dma_release_tag      (dma_release_tag)
+      .dma_release_tag      (dma_release_tag),
+      .cfg_cov_hold         (cfg_cov_hold),
+      .set_done             (set_done),
+      .set_done_bank        (set_done_bank),
+      .set_done_host_bank   (set_done_host_bank),
+      .set_done_mask        (set_done_mask),
+      .set_discard          (set_discard),
+      .set_applied_valid    (set_applied_valid),
+      .set_applied_bank     (set_applied_bank),
+      .set_applied_number   (set_applied_number),
+      .set_waiting          (set_waiting),
+      .table_set            (table_set),
+      .table_set_bank       (table_set_bank),
+      .table_set_ready      (table_set_ready),
+      .table_element_fault  (table_element_fault),
+      .table_cov_abort      (table_cov_abort),
+      .event_set_applied    (event_set_applied),
+      .cov_counters         (framer_cov_counters)
   );
 
   // Lane conditioning, statistics, health and tone cancelling
@@ -594,6 +687,94 @@ module bw_top #(
       .cb_rsp_error   (cb_rsp_error)
   );
 
+  // Beam and record writer ports of the feature until those units take them
+  assign null_cb_ready = 1'b0;
+  assign null_cb_rvalid = 1'b0;
+  assign null_cb_rdata = {(`BW_SUBBANDS * `BW_CPLX_W) {1'b0}};
+  assign set_bank_busy = {set_applied_valid & set_applied_bank, set_applied_valid & ~set_applied_bank};
+  assign cov_written = 32'd0;
+
+  // Covariance of the excised element bins
+  bw_cov #(
+      .LANES    (LANES),
+      .LOG2N_MAX(LOG2N_MAX)
+  ) u_cov (
+      .clk                (clk),
+      .rst                (rst),
+      .cfg_log2n          (cfg_log2n),
+      .table_cfg          (table_cfg),
+      .table_mask         (table_mask),
+      .table_timestamp    (table_timestamp),
+      .table_period       (table_period),
+      .table_element_fault(table_element_fault),
+      .table_cov_abort    (table_cov_abort),
+      .s_valid            (exc_valid),
+      .s_sop              (exc_sop),
+      .s_tag              (exc_tag),
+      .s_index            (exc_index),
+      .s_data             (exc_data),
+      .m_cov_valid        (cov_valid),
+      .m_cov_first        (cov_first),
+      .m_cov_last         (cov_last),
+      .m_cov_data         (cov_data),
+      .round_valid        (round_valid),
+      .round_half         (round_half),
+      .round_mask         (round_mask),
+      .round_exponent     (round_exponent),
+      .est_rd_valid       (est_rd_valid),
+      .est_rd_half        (est_rd_half),
+      .est_rd_pair        (est_rd_pair),
+      .est_rd_data        (est_rd_data),
+      .event_started      (cov_event_started),
+      .event_completed    (cov_event_completed),
+      .event_trained      (cov_event_trained),
+      .event_aborted      (cov_event_aborted),
+      .status_open        (cov_open),
+      .status_complete    (cov_complete)
+  );
+
+  // Adapted weights from each round of estimates
+  bw_null #(
+      .LANES(LANES)
+  ) u_null (
+      .clk               (clk),
+      .rst               (rst),
+      .cfg_null          (cfg_cov_null),
+      .cfg_load          (cfg_cov_load),
+      .cfg_bank          (cfg_period[`BW_CFG_BEAM_BANK]),
+      .round_valid       (round_valid),
+      .round_half        (round_half),
+      .round_mask        (round_mask),
+      .round_exponent    (round_exponent),
+      .est_rd_valid      (est_rd_valid),
+      .est_rd_half       (est_rd_half),
+      .est_rd_pair       (est_rd_pair),
+      .est_rd_data       (est_rd_data),
+      .null_cb_valid     (null_cb_valid),
+      .null_cb_ready     (null_cb_ready),
+      .null_cb_bank      (null_cb_bank),
+      .null_cb_addr      (null_cb_addr),
+      .null_cb_rvalid    (null_cb_rvalid),
+      .null_cb_rdata     (null_cb_rdata),
+      .set_wr_valid      (set_wr_valid),
+      .set_wr_bank       (set_wr_bank),
+      .set_wr_enable     (set_wr_enable),
+      .set_wr_addr       (set_wr_addr),
+      .set_wr_data       (set_wr_data),
+      .set_bank_busy     (set_bank_busy),
+      .set_applied_valid (set_applied_valid),
+      .set_applied_bank  (set_applied_bank),
+      .set_waiting       (set_waiting),
+      .set_discard       (set_discard),
+      .set_done          (set_done),
+      .set_done_bank     (set_done_bank),
+      .set_done_host_bank(set_done_host_bank),
+      .set_done_mask     (set_done_mask),
+      .event_fallback    (event_fallback),
+      .event_saturated   (event_saturated),
+      .status_solving    (null_solving)
+  );
+
   // Zadoff-Chu reference multiply. Its reference runs from the sideband at
   // the excision input, which leads the beams by the latencies of excision
   // and beamforming. The unit's checker asserts the lead.
@@ -661,6 +842,7 @@ module bw_top #(
       .table_period     (table_period),
       .table_invalid    (table_invalid),
       .table_paused     (table_paused),
+      .table_set        (table_set),
       .s_valid          (win_valid),
       .s_sop            (win_sop),
       .s_tag            (win_tag),
