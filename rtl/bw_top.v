@@ -660,8 +660,11 @@ module bw_top #(
       .cfg_log2n      (cfg_log2n),
       .cfg_bank       (cfg_period[`BW_CFG_BEAM_BANK]),
       .table_open     (table_open),
-      .table_cfg      (table_cfg),
-      .table_mask     (table_mask),
+      .table_cfg        (table_cfg),
+      .table_mask       (table_mask),
+      .table_set        (table_set),
+      .table_set_bank   (table_set_bank),
+      .table_set_ready  (table_set_ready),
       .s_valid        (exc_valid),
       .s_sop          (exc_sop),
       .s_tag          (exc_tag),
@@ -680,18 +683,29 @@ module bw_top #(
       .cb_ready       (cb_ready),
       .cb_write       (cb_write),
       .cb_bank        (cb_bank),
+      .cb_adapted       (cb_adapted),
       .cb_addr        (cb_addr),
       .cb_wdata       (cb_wdata),
       .cb_rsp_valid   (cb_rsp_valid),
       .cb_rsp_rdata   (cb_rsp_rdata),
-      .cb_rsp_error   (cb_rsp_error)
+      .cb_rsp_error   (cb_rsp_error),
+      .set_applied_valid(set_applied_valid),
+      .set_applied_bank (set_applied_bank),
+      .set_wr_valid     (set_wr_valid),
+      .set_wr_bank      (set_wr_bank),
+      .set_wr_enable    (set_wr_enable),
+      .set_wr_addr      (set_wr_addr),
+      .set_wr_data      (set_wr_data),
+      .set_bank_busy    (set_bank_busy),
+      .null_cb_valid    (null_cb_valid),
+      .null_cb_ready    (null_cb_ready),
+      .null_cb_bank     (null_cb_bank),
+      .null_cb_addr     (null_cb_addr),
+      .null_cb_rvalid   (null_cb_rvalid),
+      .null_cb_rdata    (null_cb_rdata)
   );
 
-  // Beam and record writer ports of the feature until those units take them
-  assign null_cb_ready = 1'b0;
-  assign null_cb_rvalid = 1'b0;
-  assign null_cb_rdata = {(`BW_SUBBANDS * `BW_CPLX_W) {1'b0}};
-  assign set_bank_busy = {set_applied_valid & set_applied_bank, set_applied_valid & ~set_applied_bank};
+  // Record writer port of the feature until channel 4 takes it
   assign cov_written = 32'd0;
 
   // Covariance of the excised element bins
