@@ -231,7 +231,19 @@ module bw_cov_block #(
 
   // Track the largest diagonal entry of the block
   wire writing_high = (state_reg == STATE_WRITE_HIGH);
-  wire [3:0] diagonal_group = DIAGONAL[{word_reg, 1'b0}+:4];
+  wire [3:0] diagonal_table[0:(1<<WORD_INDEX_W)-1];
+  wire [3:0] diagonal_group = diagonal_table[word_reg];
+
+  genvar group;
+  generate
+    for (group = 0; group < (1 << WORD_INDEX_W); group = group + 1) begin : g_diagonal
+      if (2 * group + 3 < 2 * WORDS + 2) begin : g_inside
+        assign diagonal_table[group] = DIAGONAL[2*group+:4];
+      end else begin : g_outside
+        assign diagonal_table[group] = 4'd0;
+      end
+    end
+  endgenerate
   wire [1:0] diagonal_pair = writing_high ? diagonal_group[3:2] : diagonal_group[1:0];
   wire [WORD_W-1:0] written = writing_high ? high_sum_reg : low_sum_reg;
   wire [ACC_W-1:0] low_real = written[ACC_W-1:0];
