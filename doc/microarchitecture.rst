@@ -328,7 +328,8 @@ first bin while the previous period's sums are added.
      - in
      - 1
      - one-clock pulse from bw_framer. bw_null abandons its solve and reads
-       no codebook word from the next clock on.
+       no codebook word from the next clock on. ``set_done`` is low in the
+       clock of the pulse.
    * - ``set_done``, ``set_done_bank``, ``set_done_host_bank``,
        ``set_done_mask``
      - out

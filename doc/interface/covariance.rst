@@ -292,7 +292,9 @@ gets its decision, including a period that is cut short.
 A discarded waiting set is counted in ``COV_SETS_DISCARDED``. A discarded
 applied set is released, and ``COV_SET`` reads 0. bw_null abandons the set
 that it is solving, reads no codebook word after the clock of the
-``set_discard`` pulse, and takes the next round. A lane mask post that
+``set_discard`` pulse, and takes the next round. A pulse in the clock in
+which the set would complete abandons it as well, so ``set_done`` stays low
+and the set is neither completed nor counted. A lane mask post that
 differs from the applied set's mask but not from the previous post discards
 only the applied set. The periods then use their quiescent weights until
 the next round has been solved. Note that the set of a period that opened
