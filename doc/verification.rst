@@ -294,8 +294,8 @@ N = 2,048, because 8,256 beats can't cross a 256-bit port in two periods at
 those sizes. The two-period target is met at N = 4,096.
 
 ``test-null-discard_done`` fails: bw_null raises ``set_done`` in the clock of
-a discard that arrives exactly when the set is due. The solver's port
-description expects none, and the specification pages do not yet decide it.
+a discard that arrives exactly when the set is due, where Covariance
+estimation and adaptive nulling, Sets, keeps it low.
 
 The nulling solver's accuracy falls with L, about 10 dB per two steps with
 strong interferers, because the normalized entries keep about 21 bits. The
