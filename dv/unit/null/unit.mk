@@ -1,7 +1,7 @@
 # Nulling solver unit
 
 NULL_OUT := $(TEST_DIR)/null
-NULL_SOURCES := -f rtl/common.f -f rtl/macros.f -f rtl/null.f -f rtl/common_sva.f
+NULL_SOURCES := -f rtl/common.f -f rtl/macros.f -f rtl/null.f -f rtl/common_sva.f -f rtl/null_sva.f
 NULL_TB := +incdir+dv/models dv/unit/null/tb_bw_null.sv dv/unit/null/bw_null_stimulus.cpp dv/models/bw_solver.cpp \
 	--top tb_bw_null
 NULL_SIM = $(SIM_RUN) $(NULL_SOURCES) $(NULL_TB)
