@@ -99,8 +99,9 @@ estimates to the unit, answers its estimate and codebook reads from
 behavioural memories, drops the codebook port's ready at random, and checks
 every set write bit for bit against a C++ reference of Nulling solver,
 ``dv/models/bw_solver.cpp``. The reference is a stateless function of one
-round, so that the top-level transaction model can call the same code. The rounds are
-exact covariance sums of a 16-element array with noise and interferers, and
+round, so that the top-level transaction model can call the same code. The
+rounds are exact covariance sums of a 16-element array with noise and
+interferers, and
 rank-deficient, all-zero, identity, indefinite and full-range estimates,
 with masked lanes, saturating weights, discards, busy set banks and a reset
 during a solve. Each round is also compared with float64 MVDR on ``conj(R)``,
