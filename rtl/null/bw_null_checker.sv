@@ -95,7 +95,7 @@ module bw_null_checker (
 
   solve_ends_on_done_or_discard :
   assert property (@(posedge clk) disable iff (rst)
-      status_solving ##1 !status_solving |-> set_done || $past(
+      status_solving ##1 !status_solving |-> set_done || set_discard || $past(
       set_discard
   ));
 

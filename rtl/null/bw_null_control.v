@@ -674,7 +674,7 @@ module bw_null_control #(
   assign write_push         = write_out[WRITE_LINE_W-1];
   assign write_addr         = write_out[9:0];
   assign set_wr_bank        = set_bank_reg;
-  assign set_done           = finish_reg;
+  assign set_done           = finish_reg && !set_discard;
   assign set_done_bank      = set_bank_reg;
   assign set_done_host_bank = host_bank_reg;
   assign set_done_mask      = mask_reg;
