@@ -269,3 +269,30 @@ every other element zero:
        ``M_q = 10,485,760``, ``c = 4,351,993``, ``s = 26``
    * - output
      - ``w'_0 = 16384 - 8192j``, every other element zero
+
+Order and timing
+~~~~~~~~~~~~~~~~
+
+The solver reads the 16 diagonal pairs of the round first, for the trace,
+then all 136 pairs in pair order. It reads the codebook words of the host
+bank in direction order, and within a direction in element order, skipping
+the elements that are masked or do not exist. Reads start in the clock after
+the handover and run at most two groups of four directions ahead of the
+substitutions. It writes the set in direction order, and within a direction in
+element order, one write of all eight subbands per element. A write waits in a
+queue of eight while ``set_bank_busy`` of its bank is high, and the solver
+stops issuing weights while the queue is full.
+
+.. list-table:: Solve time
+   :header-rows: 1
+
+   * - Measurement
+     - Clocks after the handover
+     - Make target
+   * - last set write, codebook port taken one clock in four
+     - 6,409
+     - ``make test-null-clocks``
+   * - ``set_done``
+     - 7,000
+     - ``make test-null-clocks``
+
