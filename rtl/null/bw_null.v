@@ -57,6 +57,7 @@ module bw_null #(
   wire [15:0] element_active;
   wire [3:0] load_shift;
   wire set_done_pulse;
+  wire factored;
   wire round_clear;
   wire trace_valid;
   wire exponent_valid;
@@ -131,6 +132,7 @@ module bw_null #(
       .set_done_mask     (set_done_mask),
       .status_solving    (status_solving),
       .load_shift        (load_shift),
+      .factored          (factored),
       .element_active    (element_active),
       .round_clear       (round_clear),
       .trace_valid       (trace_valid),
@@ -266,13 +268,13 @@ module bw_null #(
 
   assign write_pop = write_waiting && write_allowed;
 
-  // Pulse once per subband that fell back, after the set is reported
+  // Pulse once per subband that fell back, once the factorizations are done
   reg [`BW_SUBBANDS-1:0] fallback_reg;
 
   always @(posedge clk) begin
-    if (rst) begin
+    if (rst || set_discard) begin
       fallback_reg <= {`BW_SUBBANDS{1'b0}};
-    end else if (set_done_pulse) begin
+    end else if (factored) begin
       fallback_reg <= engine_fallback;
     end else begin
       fallback_reg <= fallback_reg & (fallback_reg - 1'b1);

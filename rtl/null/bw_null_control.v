@@ -40,6 +40,7 @@ module bw_null_control #(
     output wire [          LANES-1:0] set_done_mask,
     output wire                       status_solving,
     output wire [                3:0] load_shift,
+    output wire                       factored,
     // Engine controls
     output wire [               15:0] element_active,
     output wire                       round_clear,
@@ -660,67 +661,69 @@ module bw_null_control #(
   wire [SCALED_LINE_W-1:0] scaled_out = scaled_line_reg[SCALED_DELAY-1];
   wire [WRITE_LINE_W-1:0] write_out = write_line_reg[WRITE_DELAY-1];
 
-  assign status_solving     = !idle;
-  assign load_shift         = load_reg;
+  assign status_solving = !idle;
+  assign load_shift = load_reg;
+  assign factored = (back_reg == BACK_IDLE) && (finished_reg == {(GROUP_W + 1) {1'b0}}) &&
+      (handed_reg != {(GROUP_W + 1) {1'b0}}) && !set_discard;
 
-  assign est_rd_valid       = est_issue;
-  assign est_rd_half        = half_reg;
-  assign est_rd_pair        = est_trace ? diagonal_entry(row_reg) : entry_reg;
+  assign est_rd_valid = est_issue;
+  assign est_rd_half = half_reg;
+  assign est_rd_pair = est_trace ? diagonal_entry(row_reg) : entry_reg;
 
-  assign null_cb_valid      = fetch_active_reg && fetch_here && !set_discard;
-  assign null_cb_bank       = host_bank_reg;
-  assign null_cb_addr       = {fetch_group_reg[GROUP_W-1:0], fetch_mac_reg, fetch_col_reg};
+  assign null_cb_valid = fetch_active_reg && fetch_here && !set_discard;
+  assign null_cb_bank = host_bank_reg;
+  assign null_cb_addr = {fetch_group_reg[GROUP_W-1:0], fetch_mac_reg, fetch_col_reg};
 
-  assign write_push         = write_out[WRITE_LINE_W-1];
-  assign write_addr         = write_out[9:0];
-  assign set_wr_bank        = set_bank_reg;
-  assign set_done           = finish_reg && !set_discard;
-  assign set_done_bank      = set_bank_reg;
+  assign write_push = write_out[WRITE_LINE_W-1];
+  assign write_addr = write_out[9:0];
+  assign set_wr_bank = set_bank_reg;
+  assign set_done = finish_reg && !set_discard;
+  assign set_done_bank = set_bank_reg;
   assign set_done_host_bank = host_bank_reg;
-  assign set_done_mask      = mask_reg;
+  assign set_done_mask = mask_reg;
 
-  assign element_active     = active_reg;
-  assign round_clear        = accept;
-  assign trace_valid        = est_data_line[11] && est_data_line[10];
-  assign exponent_valid     = exponent_reg;
-  assign entry_valid        = est_data_line[11] && !est_data_line[10];
-  assign load_valid         = loaded_late_reg;
-  assign entry_row          = est_data_line[7:4];
-  assign entry_col          = est_data_line[3:0];
+  assign element_active = active_reg;
+  assign round_clear = accept;
+  assign trace_valid = est_data_line[11] && est_data_line[10];
+  assign exponent_valid = exponent_reg;
+  assign entry_valid = est_data_line[11] && !est_data_line[10];
+  assign load_valid = loaded_late_reg;
+  assign entry_row = est_data_line[7:4];
+  assign entry_col = est_data_line[3:0];
 
-  assign word_valid         = word_data_line[WORD_LINE_W-1];
-  assign word_bank          = word_data_line[WORD_LINE_W-2];
-  assign word_mac           = word_data_line[4+:MAC_W];
-  assign word_element       = word_data_line[3:0];
+  assign word_valid = word_data_line[WORD_LINE_W-1];
+  assign word_bank = word_data_line[WORD_LINE_W-2];
+  assign word_mac = word_data_line[4+:MAC_W];
+  assign word_element = word_data_line[3:0];
 
-  assign op_valid           = issue && !set_discard;
-  assign op_first           = issue_first;
-  assign op_last            = issue_last;
-  assign op_zero            = issue_zero;
-  assign op_kind            = issue_kind;
-  assign op_row             = row_reg;
-  assign op_col             = col_reg;
-  assign op_base            = base_reg[3:0];
-  assign op_bank            = group_reg[0];
+  assign op_valid = issue && !set_discard;
+  assign op_first = issue_first;
+  assign op_last = issue_last;
+  assign op_zero = issue_zero;
+  assign op_kind = issue_kind;
+  assign op_row = row_reg;
+  assign op_col = col_reg;
+  assign op_base = base_reg[3:0];
+  assign op_bank = group_reg[0];
 
-  assign sum_event          = sum_out[SUM_LINE_W-1];
-  assign sum_kind           = sum_out[SUM_LINE_W-2-:KIND_W];
-  assign sum_row            = sum_out[3:0];
+  assign sum_event = sum_out[SUM_LINE_W-1];
+  assign sum_kind = sum_out[SUM_LINE_W-2-:KIND_W];
+  assign sum_row = sum_out[3:0];
 
-  assign scaled_event       = scaled_out[SCALED_LINE_W-1];
-  assign scaled_bank        = scaled_out[SCALED_LINE_W-2];
-  assign scaled_kind        = scaled_out[SCALED_LINE_W-3-:KIND_W];
-  assign scaled_row         = scaled_out[7:4];
-  assign scaled_base        = scaled_out[3:0];
+  assign scaled_event = scaled_out[SCALED_LINE_W-1];
+  assign scaled_bank = scaled_out[SCALED_LINE_W-2];
+  assign scaled_kind = scaled_out[SCALED_LINE_W-3-:KIND_W];
+  assign scaled_row = scaled_out[7:4];
+  assign scaled_base = scaled_out[3:0];
 
-  assign back_valid         = (back_form || back_write) && !set_discard;
-  assign back_first         = back_col_reg == 4'd0;
-  assign back_output        = back_reg == BACK_OUTPUT;
-  assign back_bank          = back_bank_value;
-  assign back_mac           = back_mac_reg;
-  assign back_element       = back_col_reg;
+  assign back_valid = (back_form || back_write) && !set_discard;
+  assign back_first = back_col_reg == 4'd0;
+  assign back_output = back_reg == BACK_OUTPUT;
+  assign back_bank = back_bank_value;
+  assign back_mac = back_mac_reg;
+  assign back_element = back_col_reg;
 
-  assign recip_start        = back_recip && !set_discard;
-  assign recip_mac          = back_mac_reg;
+  assign recip_start = back_recip && !set_discard;
+  assign recip_mac = back_mac_reg;
 
 endmodule
