@@ -244,29 +244,29 @@ module bw_null #(
   end
 
   // Hold the weights while the set bank is busy
-  localparam WRITE_W = 10 + 4 + `BW_SUBBANDS * `BW_CPLX_W;
   wire write_ready;
   wire [3:0] write_count;
-  wire write_waiting;
-  wire [WRITE_W-1:0] write_head;
-  wire write_allowed = !set_bank_busy[set_wr_bank];
 
-  bw_fifo_flop #(
-      .WIDTH(WRITE_W),
-      .DEPTH(8)
-  ) u_write_fifo (
-      .clk    (clk),
-      .rst    (rst || set_discard),
-      .s_valid(write_push),
-      .s_ready(write_ready),
-      .s_data ({write_addr, saturated_count, engine_weight}),
-      .m_valid(write_waiting),
-      .m_ready(write_allowed),
-      .m_data (write_head),
-      .count  (write_count)
+  bw_null_write #(
+      .DATA_W(`BW_SUBBANDS * `BW_CPLX_W)
+  ) u_write (
+      .clk            (clk),
+      .rst            (rst),
+      .set_discard    (set_discard),
+      .push           (write_push),
+      .push_addr      (write_addr),
+      .push_saturated (saturated_count),
+      .push_data      (engine_weight),
+      .push_ready     (write_ready),
+      .pop            (write_pop),
+      .count          (write_count),
+      .set_bank_busy  (set_bank_busy),
+      .set_wr_bank    (set_wr_bank),
+      .set_wr_valid   (set_wr_valid),
+      .set_wr_addr    (set_wr_addr),
+      .set_wr_data    (set_wr_data),
+      .event_saturated(event_saturated)
   );
-
-  assign write_pop = write_waiting && write_allowed;
 
   // Pulse once per subband that fell back, once the factorizations are done
   reg [`BW_SUBBANDS-1:0] fallback_reg;
@@ -281,12 +281,8 @@ module bw_null #(
     end
   end
 
-  assign set_done        = set_done_pulse;
-  assign set_wr_valid    = write_pop;
-  assign set_wr_addr     = write_head[WRITE_W-1-:10];
-  assign set_wr_data     = write_head[`BW_SUBBANDS*`BW_CPLX_W-1:0];
-  assign set_wr_enable   = {`BW_SUBBANDS{write_pop}};
-  assign event_saturated = write_pop ? write_head[WRITE_W-11-:4] : 4'd0;
-  assign event_fallback  = |fallback_reg;
+  assign set_done       = set_done_pulse;
+  assign set_wr_enable  = {`BW_SUBBANDS{write_pop}};
+  assign event_fallback = |fallback_reg;
 
 endmodule

@@ -219,6 +219,7 @@ module bw_null_control #(
         if (accept) begin
           phase_next = PHASE_TRACE;
           row_next   = 4'd0;
+          group_next = {(GROUP_W + 1) {1'b0}};
         end
       end
 
@@ -373,6 +374,7 @@ module bw_null_control #(
 
     if (set_discard) begin
       phase_next = PHASE_IDLE;
+      group_next = {(GROUP_W + 1) {1'b0}};
     end
   end
 
