@@ -403,3 +403,44 @@ in clocks that the loader and the host leave free. bw_dma gains channel 4 with
 its FIFO of 70 beats (see Record writer), and bw_csr gains the covariance
 registers, ring 4 and the two status bits. It counts the pulses of bw_cov
 and bw_null itself, and reads the set counters from bw_framer. bw_framer keeps the set logic in ``bw_framer_sets``.
+
+bw_null has one engine per subband, and all eight run on one schedule from
+``bw_null_control``, so a codebook word feeds all eight in the clock it
+arrives and a set write carries all eight subbands of one direction and
+element. An engine holds its loaded matrix and the factor in registers, four
+multiply-accumulate lanes (``bw_null_mac``), one unit for the reciprocal and
+the reciprocal square root (``bw_null_pivot``) and one for the two forms and
+the output scale (``bw_null_scale``). A lane takes one complex product per
+clock. The four real products, their combination and the accumulation are
+one stage each, so a 24 x 24 multiply or a 54-bit add is all that a stage
+holds, and the scaling by a pivot takes four more stages.
+
+.. list-table:: Solver steps
+   :header-rows: 1
+
+   * - Step
+     - Lanes
+     - Clocks
+   * - trace, then every pair of the estimate
+     - none
+     - 152 reads
+   * - factorization, column by column, with the rows below the pivot on
+       the four lanes
+     - 1 for the pivot, 4 for the rows
+     - about 1,000
+   * - forward and backward substitution of four directions, one per lane
+     - 4
+     - about 330 per group of four directions, 16 groups
+   * - forms, reciprocals and output of the previous group
+     - none (``bw_null_scale``)
+     - beside the next group's substitutions
+
+The last product of a substitution row uses the element that the row before
+has just solved. It waits until that element is written, 9 clocks after the
+row before ended, and the other products of the row go ahead of it. The
+codebook words of a group are read into one of two buffers while the group
+before is solved, and the solutions of a group go to one of two banks while
+the forms of the group before read the other. A group starts only when its
+weights have arrived and the forms of the group two before it are done.
+Writes pass through a queue of eight, which holds them while the set bank is
+busy. The schedule issues a weight only while the queue has room for it.
