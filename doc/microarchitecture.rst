@@ -421,16 +421,14 @@ holds, and the scaling by a pivot takes four more stages.
    * - Step
      - Lanes
      - Clocks
-   * - trace, then every pair of the estimate
-     - none
-     - 152 reads
-   * - factorization, column by column, with the rows below the pivot on
-       the four lanes
+   * - trace, then every pair of the estimate, and the factorization,
+       column by column, with the rows below the pivot on the four lanes
      - 1 for the pivot, 4 for the rows
-     - about 1,000
+     - 925 from the handover
    * - forward and backward substitution of four directions, one per lane
      - 4
-     - about 330 per group of four directions, 16 groups
+     - 330 per group of four directions, 16 groups, when the group's
+       weights have arrived
    * - forms, reciprocals and output of the previous group
      - none (``bw_null_scale``)
      - beside the next group's substitutions
