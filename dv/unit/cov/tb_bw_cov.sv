@@ -148,6 +148,7 @@ module tb_bw_cov;
 
   // Test settings
   int          frames;
+  int          m_min;
   int          m_max;
   int          fault_percent;
   int          abort_percent;
@@ -594,6 +595,7 @@ module tb_bw_cov;
   // Settings of each case
   task automatic configure();
     frames = 40;
+    m_min = 0;
     m_max = 1;
     fault_percent = 0;
     abort_percent = 0;
@@ -630,6 +632,12 @@ module tb_bw_cov;
         full_scale = 1;
         m_max = 0;
         frames = 48;
+      end
+      "long": begin
+        m_min = 7;
+        m_max = 7;
+        full_scale = 1;
+        frames = 1030;
       end
       "reset": begin
         reset_frames.push_back(13);
@@ -668,7 +676,7 @@ module tb_bw_cov;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     configure();
-    log2n = 10;
+    if (!$value$plusargs("log2n=%d", log2n)) log2n = 10;
     bin_count = 1 << log2n;
     cfg_log2n = 4'(log2n);
     table_cfg = '0;
@@ -688,7 +696,7 @@ module tb_bw_cov;
     previous_mask = '0;
     previous_estimate = 0;
     previous_mode = 0;
-    m = $urandom_range(0, m_max);
+    m = $urandom_range(m_min, m_max);
     for (int frame = 0; frame < frames; frame++) begin
       bit quiet;
       bit mode;
@@ -711,7 +719,7 @@ module tb_bw_cov;
         if (&mask) mask[0] = 1'b0;
         mask_changes--;
       end
-      if ($urandom_range(0, 15) == 0) m = $urandom_range(0, m_max);
+      if ($urandom_range(0, 15) == 0) m = $urandom_range(m_min, m_max);
       estimate = (test == "random") ? ($urandom_range(0, 63) != 0) : 1'b1;
       mode = quiet_mode && (frame >= frames / 3);
       quiet = $urandom_range(0, 1);

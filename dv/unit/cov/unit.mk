@@ -5,8 +5,9 @@ COV_UNIT_CHECKERS := -f rtl/common_sva.f -f rtl/cov_sva.f
 COV_UNIT_TB := dv/unit/cov/tb_bw_cov.sv --top tb_bw_cov
 COV_UNIT_SIM = $(SIM_RUN) $(COV_UNIT_SOURCES) $(COV_UNIT_CHECKERS) $(COV_UNIT_TB)
 
-COV_CASES := basic masked faults quiet aborts records reset random
-COV_UNIT_TESTS := $(foreach case,$(COV_CASES),test-cov-$(case)) test-cov-full-basic test-cov-full-random
+COV_CASES := basic masked faults quiet aborts records reset random long
+COV_UNIT_TESTS := $(foreach case,$(COV_CASES),test-cov-$(case)) test-cov-full-basic test-cov-full-random \
+	test-cov-full-4096
 
 UNIT_TESTS += test-cov
 .PHONY: test-cov $(COV_UNIT_TESTS)
@@ -28,6 +29,11 @@ test-cov-full-basic:
 test-cov-full-random:
 	$(call run_test,cov_full_random,$(COV_UNIT_SIM) -G LANES=16 -G LOG2N_MAX=12 --seed 6 +test=random +seed=6 \
 		$(call SIM_RANDOM_INIT,bw_cov,6))
+
+# Full build at N = 4,096, every setting changing
+test-cov-full-4096:
+	$(call run_test,cov_full_4096,$(COV_UNIT_SIM) -G LANES=16 -G LOG2N_MAX=12 --seed 8 +test=random +seed=8 \
+		+log2n=12 $(call SIM_RANDOM_INIT,bw_cov,8))
 
 # Coverage of every case on the reduced build
 COV_TESTS += $(foreach case,$(COV_CASES),cov_$(case))
