@@ -445,6 +445,7 @@ module tb_bw_cov;
   longint         expect_clock       [     $];
   int             rounds_seen;
   int             rounds_taken;
+  longint         solve_from;
 
   task automatic monitor();
     // Counter events
@@ -523,6 +524,9 @@ module tb_bw_cov;
           solve_round = expected;
           read_pair = 0;
           rounds_taken++;
+
+          // A late solver still reads while the next block is written
+          solve_from = cycle + (($urandom_range(0, 1) == 0) ? 0 : $urandom_range(800, 1500));
         end
       end
     end
@@ -540,7 +544,7 @@ module tb_bw_cov;
       reads_done++;
     end
     est_rd_valid = 1'b0;
-    if (solving) begin
+    if (solving && cycle >= solve_from) begin
       if (read_pair == PAIRS) begin
         solving = 0;
       end else if ($urandom_range(0, 3) != 0) begin
@@ -741,6 +745,18 @@ module tb_bw_cov;
 
       run_frame(frame, frame % DEPTH, estimate, mode, quiet, m, mask, fault, abort, cut_at,
                 amplitude);
+
+      // Three periods of one bin each, as slips in a row would leave them,
+      // overflow the bin queue, and a gap lets it drain
+      if (test == "faults" && frame == 20) begin
+        $display("cycle %0d: three periods of one bin", cycle);
+        for (int burst = 1; burst <= 3; burst++) begin
+          frame++;
+          run_frame(frame, frame % DEPTH, 1'b1, 1'b0, 1'b0, m, mask, 1'b1, 1'b1, 1, amplitude);
+        end
+        idle_inputs();
+        repeat (24) tick();
+      end
       if (gap_max > 0 && $urandom_range(0, 3) == 0) begin
         idle_inputs();
         repeat ($urandom_range(1, gap_max)) tick();
