@@ -4,7 +4,7 @@ TOP_DV_TB := dv/tb/bw_tb_regs_pkg.sv dv/tb/bw_tb_axil_if.sv dv/tb/bw_tb_pkg.sv \
 	dv/tb/bw_tb_port_checker.sv dv/tb/bw_tb.sv
 TOP_DV_MODELS := dv/models/bw_dpi.cpp dv/models/bw_dram.cpp dv/models/bw_channel.cpp \
 	dv/models/bw_scenario.cpp dv/models/bw_random.cpp dv/models/bw_model.cpp dv/models/bw_dsp.cpp \
-	dv/models/bw_check.cpp dv/models/bw_coherent_dump.cpp
+	dv/models/bw_check.cpp dv/models/bw_coherent_dump.cpp dv/models/bw_interferer.cpp
 TOP_DV_CASES := dv/tests/cases
 TOP_SOURCES := -f $(TOP_LIST) -f $(MACRO_LIST) -f $(SVA_LIST) $(TOP_DV_TB) $(TOP_DV_MODELS) \
 	-Idv/models --top bw_tb
@@ -32,17 +32,29 @@ COV_SEED_top_$(1) := $(4)
 endef
 
 # Harness self-tests, which need no RTL
-TOP_SELFTESTS := test-top-model-selftest test-top-dram-selftest
+TOP_SELFTESTS := test-top-model-selftest test-top-dram-selftest test-top-interferer-selftest test-top-mvdr-selftest
 
 test-top-model-selftest:
 	@mkdir -p $(call top_out,model_selftest)
 	$(call run_test,top_model_selftest,sh -c "g++ -O2 -std=c++17 -Idv/models \
 		-o $(call top_out,model_selftest)/model_selftest dv/models/bw_model_selftest.cpp dv/models/bw_dsp.cpp \
-		dv/models/bw_channel.cpp dv/models/bw_scenario.cpp && $(call top_out,model_selftest)/model_selftest")
+		dv/models/bw_channel.cpp dv/models/bw_interferer.cpp dv/models/bw_scenario.cpp && \
+		$(call top_out,model_selftest)/model_selftest")
+
+test-top-interferer-selftest:
+	@mkdir -p $(call top_out,interferer_selftest)
+	$(call run_test,top_interferer_selftest,sh -c "g++ -O2 -std=c++17 -Idv/models \
+		-o $(call top_out,interferer_selftest)/interferer_selftest dv/models/bw_interferer_selftest.cpp \
+		dv/models/bw_channel.cpp dv/models/bw_interferer.cpp dv/models/bw_scenario.cpp && \
+		$(call top_out,interferer_selftest)/interferer_selftest")
+
+test-top-mvdr-selftest:
+	$(call run_test,top_mvdr_selftest,python3 dv/models/bw_mvdr.py --selftest)
 
 test-top-dram-selftest:
 	$(call run_test,top_dram_selftest,$(SIM_RUN) dv/tb/bw_dram_selftest.sv dv/models/bw_dpi.cpp \
-		dv/models/bw_dram.cpp dv/models/bw_channel.cpp dv/models/bw_scenario.cpp dv/models/bw_random.cpp \
+		dv/models/bw_dram.cpp dv/models/bw_channel.cpp dv/models/bw_interferer.cpp dv/models/bw_scenario.cpp \
+		dv/models/bw_random.cpp \
 		-Idv/models --top bw_dram_selftest +SCN=$(TOP_DV_CASES)/dram_selftest.scn)
 
 # Smoke and the bit-exact main path

@@ -81,6 +81,9 @@ void Channel::configure(const Scenario &scenario, int lanes) {
     tones_.push_back(tone);
   }
 
+  interferers_.configure(scenario, lanes_, size_, seed_);
+  silent_.configure(scenario);
+
   faults_.clear();
   for (const auto &words : scenario.all("fault")) {
     if (words.size() < 6) fatal("fault = kind lane first_period last_period first_sample count [value]");
@@ -168,11 +171,17 @@ void Channel::build_block(long block) {
   Rng noise(seed_ * 0x2545f4914f6cdd1dull + uint64_t(block + 1000000) * 0x9e3779b97f4a7c15ull);
   const double sigma = std::isinf(snr_db_) ? 0.0 : signal_rms_ / std::sqrt(2.0) * std::pow(10.0, -snr_db_ / 20.0);
   const long base = lead_in_ + block * size_;
+  const bool sounding = !silent_.silent(block);
+  std::vector<std::vector<cplx>> interference;
+  if (!interferers_.empty())
+    interferers_.block(block, signal_rms_, [this](int lane, double angle, double bin) {
+      return steering_phase(lane, angle, bin);
+    }, interference);
   for (int lane = 0; lane < lanes_; ++lane) {
     for (int n = 0; n < size_; ++n) {
       const double t = double(base + n);
       cplx value(0.0, 0.0);
-      for (size_t p = 0; p < paths_.size(); ++p) {
+      for (size_t p = 0; sounding && p < paths_.size(); ++p) {
         cplx term = path_wave_[p][lane][n] * scale_;
         if (paths_[p].doppler != 0.0) term *= std::polar(1.0, 2.0 * M_PI * paths_[p].doppler * t / double(size_));
         value += term;
@@ -185,6 +194,9 @@ void Channel::build_block(long block) {
       }
       if (sigma > 0.0) value += cplx(noise.gauss() * sigma, noise.gauss() * sigma);
       if (cfo_ != 0.0) value *= std::polar(1.0, 2.0 * M_PI * cfo_ * t / double(size_));
+
+      // Add interference after the carrier offset, which belongs to the sounder alone
+      if (!interference.empty()) value += interference[lane][n];
       value = value * lane_gain_[lane] + cplx(dc_i_, dc_q_);
 
       // Quantize to 12-bit codes and clip

@@ -7,6 +7,7 @@
 #include <vector>
 
 #include "bw_common.h"
+#include "bw_interferer.h"
 #include "bw_scenario.h"
 
 namespace bw {
@@ -66,6 +67,7 @@ class Channel {
   int lanes() const { return lanes_; }
   double signal_rms() const { return signal_rms_; }
   double steering_phase(int lane, double angle_deg, double bin) const;
+  const Interferers &interferers() const { return interferers_; }
 
  private:
   void build_block(long block);
@@ -89,6 +91,8 @@ class Channel {
   std::vector<ChannelPath> paths_;
   std::vector<ChannelTone> tones_;
   std::vector<LaneFault> faults_;
+  Interferers interferers_;
+  SilentPeriods silent_;
   std::vector<TriggerEvent> triggers_;
   std::vector<cplx> spectrum_;
   std::vector<std::vector<std::vector<cplx>>> path_wave_;
