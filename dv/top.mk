@@ -4,7 +4,8 @@ TOP_DV_TB := dv/tb/bw_tb_regs_pkg.sv dv/tb/bw_tb_axil_if.sv dv/tb/bw_tb_pkg.sv \
 	dv/tb/bw_tb_port_checker.sv dv/tb/bw_tb.sv
 TOP_DV_MODELS := dv/models/bw_dpi.cpp dv/models/bw_dram.cpp dv/models/bw_channel.cpp \
 	dv/models/bw_scenario.cpp dv/models/bw_random.cpp dv/models/bw_model.cpp dv/models/bw_dsp.cpp \
-	dv/models/bw_check.cpp dv/models/bw_coherent_dump.cpp dv/models/bw_interferer.cpp
+	dv/models/bw_check.cpp dv/models/bw_coherent_dump.cpp dv/models/bw_interferer.cpp dv/models/bw_cov_model.cpp \
+	dv/models/bw_solver.cpp
 TOP_DV_CASES := dv/tests/cases
 TOP_SOURCES := -f $(TOP_LIST) -f $(MACRO_LIST) -f $(SVA_LIST) $(TOP_DV_TB) $(TOP_DV_MODELS) \
 	-Idv/models --top bw_tb

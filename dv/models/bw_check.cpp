@@ -21,11 +21,13 @@ namespace {
 std::map<uint32_t, uint32_t> final_registers;
 
 constexpr uint32_t kRing = 0x200;
-constexpr int kChannels = 4;
-constexpr uint32_t kRecordBytes[kChannels] = {32, 4128, 4128, 4128};
+constexpr int kChannels = 5;
+constexpr uint32_t kRecordBytes[kChannels] = {32, 4128, 4128, 4128, 32 * cov::kRecordBeats};
 
-// Register block of a ring, with channel 3 past the record error registers
-uint32_t ring_block(int channel) { return channel == 3 ? 0x280 : kRing + 0x20 * uint32_t(channel); }
+// Register block of a ring, with channels 3 and 4 past the record error registers
+uint32_t ring_block(int channel) {
+  return channel >= 3 ? 0x280 + 0x20 * uint32_t(channel - 3) : kRing + 0x20 * uint32_t(channel);
+}
 
 struct Ring {
   uint64_t base = 0;
@@ -210,7 +212,7 @@ struct Walk {
 Walk walk_channel(int channel) {
   Walk walk;
   const World &w = world();
-  const uint32_t record_beats = channel == 0 ? 1 : 129;
+  const uint32_t record_beats = kRecordBytes[channel] / 32;
   // Note the clock of each restart pulse, the one after the write
   std::vector<long> restarts;
   for (const auto &access : w.accesses)
@@ -413,7 +415,8 @@ void dump_float_chain(const Model &model) {
          << ", \"mask\": " << period.mask << ", \"zc\": [" << period.cfg.zc.root << ", " << period.cfg.zc.prime
          << ", " << period.cfg.zc.first_bin << ", " << period.cfg.zc.length << ", " << period.cfg.zc.shift << ", "
          << period.cfg.zc.amplitude << "], \"win_start\": " << period.cfg.win_start << ", \"sweep\": ["
-         << slots_text.str() << "], \"weights\": [" << weights_text.str() << "], \"snap_offset\": " << snap_offset
+         << slots_text.str() << "], \"weights\": [" << weights_text.str() << "], \"set\": " << int(period.set)
+         << ", \"snap_offset\": " << snap_offset
          << ", \"snap_slots\": [" << snaps_text.str() << "]}";
     first = false;
     sample_offset += long(size) * w.lanes;
@@ -438,7 +441,41 @@ void dump_float_chain(const Model &model) {
          << beat_get(record, 13, 8) << ", " << beat_get(record, 16, 14) << ", " << beat_get(record, 137, 128) << ", "
          << beat_get(record, 191, 160) << ", " << beat_get(record, 223, 192) << "]";
   }
-  meta << "]\n}\n";
+
+  // Covariance records of every set, from ring 4 where the block wrote them
+  meta << "],\n  \"sets\": {";
+  const Ring cov_ring = ring_of(4);
+  const int cov_written = records_written(cov_ring, 4);
+  const int cov_lap = cov_ring.size < kRecordBytes[4] ? 0 : int(cov_ring.size / kRecordBytes[4]);
+  bool first_set = true;
+  for (const auto &set : model.covariance.sets()) {
+    if (set.number == 0 || set.first_used == 0) continue;
+    meta << (first_set ? "" : ",") << "\n    \"" << set.number << "\": {\"loading\": " << set.load
+         << ", \"covariance\": [";
+    first_set = false;
+    for (int subband = 0; subband < cov::kSubbands; ++subband) {
+      const std::vector<Beat> &expected = model.covariance.records()[set.records[subband]];
+      std::vector<Beat> record = expected;
+      bool found = false;
+      for (int i = std::max(0, cov_written - cov_lap); i < cov_written && !found; ++i) {
+        const uint64_t address = cov_ring.base + uint64_t(i % cov_lap) * kRecordBytes[4];
+        if (read_beat(address) != expected[0]) continue;
+        for (int beat = 0; beat < cov::kRecordBeats; ++beat) record[beat] = read_beat(address + 32ull * beat);
+        found = true;
+      }
+      if (!found)
+        std::printf("[check] set %u: the record of subband %d is not in ring 4, the float chain takes the model's\n",
+                    set.number, subband);
+      meta << (subband ? ", " : "") << "[";
+      for (int n = 0; n < 2 * cov::kPairs; ++n)
+        meta << (n ? ", " : "") << int32_t(record[1 + n / 8][n % 8]);
+      meta << "]";
+    }
+    meta << "], \"model_words\": [";
+    for (size_t i = 0; i < set.words.size(); ++i) meta << (i ? ", " : "") << set.words[i];
+    meta << "]}";
+  }
+  meta << "\n  }\n}\n";
 }
 
 // Show where the block's snapshots leave the model's, bin by bin
@@ -531,6 +568,47 @@ int compare_coherent(const Model &model, const Walk &walk) {
   return mismatches;
 }
 
+// Covariance records of ring 4 against the model's, the written count, and the period from which each
+// set was used, as the path records show it, against its round's last training period
+int check_covariance(const Model &model, const Walk &walk) {
+  int mismatches = compare_records("covariance", 4, model.covariance.records(), int(walk.arrivals.size()));
+  const auto seen = final_registers.find(cov::kWritten);
+  if (seen != final_registers.end() && seen->second != uint32_t(walk.arrivals.size())) {
+    std::printf("[check] MISMATCH COV_WRITTEN %u, the OKAY responses give %zu\n", seen->second, walk.arrivals.size());
+    ++mismatches;
+  }
+
+  // First period of each set in the path records that the block wrote
+  std::map<uint32_t, uint32_t> first_use;
+  const Ring ring = ring_of(0);
+  const int written = records_written(ring, 0);
+  const int per_lap = ring.size < 32 ? 0 : int(ring.size / 32);
+  for (int i = std::max(0, written - per_lap); i < written; ++i) {
+    const Beat record = read_beat(ring.base + 32ull * uint64_t(i % per_lap));
+    const uint32_t set = uint32_t(beat_get(record, 31, 24)), period = uint32_t(beat_get(record, 63, 32));
+    if (set && (!first_use.count(set) || period < first_use[set])) first_use[set] = period;
+  }
+  const long limit = world().scenario.integer("cov_set_latency", -1);
+  for (const auto &set : model.covariance.sets()) {
+    if (set.number == 0) continue;
+    const auto used = first_use.find(set.number);
+    if (used == first_use.end()) {
+      std::printf("[check] set %u (round ending with period %u) appears in no path record, the model uses it from "
+                  "period %u\n", set.number, set.last_training, set.first_used);
+      continue;
+    }
+    const long delay = long(used->second) - long(set.last_training);
+    std::printf("[check] set %u: round's last training period %u, first used in period %u (p + %ld), solve ends %ld "
+                "clocks after the handover\n", set.number, set.last_training, used->second, delay,
+                set.complete - set.handover);
+    if (limit >= 0 && delay > limit) {
+      std::printf("[check] MISMATCH set %u used from p + %ld, the limit is p + %ld\n", set.number, delay, limit);
+      ++mismatches;
+    }
+  }
+  return mismatches;
+}
+
 // The block counts of the coherent unit against the model's and against each other
 int check_coherent_counts(const Model &model, const Walk &walk) {
   const auto &counts = model.coherent_counts;
@@ -606,10 +684,10 @@ int possible_values(const std::vector<Happening> &changes, long x) {
   return values;
 }
 
-constexpr int kIrqBits = 11;
+constexpr int kIrqBits = 13;
 const char *const kIrqNames[kIrqBits] = {"SLIP", "CANCEL", "TABLE_FULL", "LANE_MASKED", "IFFT_SATURATION",
                                          "EPOCH_DRAINED", "DMA_ERROR", "COMMIT_APPLIED", "WINDOW_REFUSED",
-                                         "EXCISE_OVER", "COH_UNLOCK"};
+                                         "EXCISE_OVER", "COH_UNLOCK", "SET_APPLIED", "FALLBACK"};
 
 // IRQ_STATUS at every read and irq in every clock since reset, against the events of the model and of
 // the host memory and the host's own clears and enables
@@ -951,6 +1029,7 @@ int bw_check_run(const char *test) {
   mismatches += compare_records("drain", 1, expected.drain, int(walks[1].arrivals.size()));
   mismatches += compare_records("snapshot", 2, expected.snap, int(walks[2].arrivals.size()));
   mismatches += compare_coherent(model, walks[3]);
+  if (model.covariance.active()) mismatches += check_covariance(model, walks[4]);
   mismatches += check_coherent_counts(model, walks[3]);
 
   // Bounds that the scenario states on a register

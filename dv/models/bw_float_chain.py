@@ -9,6 +9,8 @@ from pathlib import Path
 
 import numpy as np
 
+from bw_mvdr import covariance_matrix, mvdr
+
 
 def zc_reference(zc, size):
     root, prime, first_bin, length, shift, amplitude = zc
@@ -30,6 +32,18 @@ def unpack_weights(words):
     real = (words & 0xFFFF).astype(np.int16).astype(float)
     imag = (words >> 16).astype(np.int16).astype(float)
     return (real + 1j * imag) / 32768.0
+
+
+def adapted_weights(weight_set, weights, lane_on):
+    """Float64 MVDR weights of every slot from the covariance records of the period's set."""
+    lanes = len(lane_on)
+    adapted = np.zeros_like(weights)
+    for subband, record in enumerate(weight_set["covariance"]):
+        pairs = np.asarray(record, dtype=float).reshape(-1, 2)
+        matrix = covariance_matrix(pairs[:, 0] + 1j * pairs[:, 1])[:lanes, :lanes] * np.outer(lane_on, lane_on)
+        for slot in range(weights.shape[0]):
+            adapted[slot, :, subband] = mvdr(matrix, weights[slot, :, subband] * lane_on, weight_set["loading"])
+    return adapted
 
 
 def run_chain(meta, samples, period, dc_state):
@@ -60,6 +74,8 @@ def run_chain(meta, samples, period, dc_state):
     weights = unpack_weights(period["weights"]).reshape(slots, lanes, 8)
     mask = period["mask"]
     lane_on = np.array([0.0 if (mask >> lane) & 1 else 1.0 for lane in range(lanes)])
+    if period.get("set", 0):
+        weights = adapted_weights(meta["sets"][str(period["set"])], weights, lane_on)
     subband = np.arange(size) >> (period["log2n"] - 3)
     beams = np.zeros((slots, size), dtype=complex)
     for slot in range(slots):

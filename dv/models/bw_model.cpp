@@ -43,7 +43,7 @@ uint64_t beat_get(const Beat &beat, int high, int low) {
 
 bool Period::invalid() const {
   return slip_mark || cut || cancelled || !fft_exact || ((dropout | saturation | overflow) & ~mask) != 0 ||
-         beam_saturation || zc_saturation || mask == 0xffffu >> (16 - int(lanes.size()));
+         beam_saturation || zc_saturation || mask == 0xffffu >> (16 - int(lanes.size())) || (cfg.cov_quiet & 1);
 }
 
 // Clocks in which the last release of a period's entry can arrive. bw_ifft ends a complete window
@@ -96,6 +96,7 @@ bool Model::tone_enabled_at(long clock) const {
 void Model::frame_periods() {
   const int lanes = world_.lanes;
   start_cycle_ = world_.reset_cycle + 1;
+  covariance.begin(world_, start_cycle_);
   codebook_[0].assign(64 * 16 * 8, 0);
   codebook_[1].assign(64 * 16 * 8, 0);
 
@@ -144,6 +145,7 @@ void Model::frame_periods() {
     period.timestamp = triggered ? stamp : 0;
     period.slip_mark = slip;
     period.break_flag = slip || !locked;
+    period.relock = slip || !locked;
     if (commit_cycle >= 0 && commit_cycle < clock && clock >= reciprocal_ready) {
       const uint32_t old_window = applied.win_start;
       applied = shadow;
@@ -154,6 +156,7 @@ void Model::frame_periods() {
       commit_cycle = -1;
       step = 0;
       commit_clocks.push_back(clock);
+      covariance.note_applied(clock, applied.cov_ctrl, applied.beam_bank);
       period.break_flag = true;
       coherent_locks_.push_back({clock, applied.coh_lock});
 
@@ -302,6 +305,8 @@ void Model::frame_periods() {
         case reg::kCohSeed: shadow.coh_seed = d; break;
         case reg::kCohLoop: shadow.coh_loop = d & 0x1f1f; break;
         case reg::kCohLock: shadow.coh_lock = d & 0xffffff; break;
+        case cov::kCtrl: shadow.cov_ctrl = d & 0xf7f; break;
+        case cov::kQuiet: shadow.cov_quiet = d & 1; break;
         default:
           if (a >= reg::kSched && a < reg::kSched + 32) {
             // Entries of slots beyond the build read as zero
@@ -324,6 +329,7 @@ void Model::frame_periods() {
       }
       commit_cycle = -1;
       commit_clocks.push_back(t);
+      covariance.note_applied(t, applied.cov_ctrl, applied.beam_bank);
       coherent_locks_.push_back({t, applied.coh_lock});
       irq_events.push_back({7, t, t, t, t, true});
       epoch_lengths_.push_back({t, applied.epoch_len});
@@ -811,7 +817,7 @@ void Model::beams(Period &period) {
   const int size = 1 << period.log2n;
   const int lanes = int(period.lanes.size());
   const int slots = world_.slots;
-  const auto &bank = codebook_[period.cfg.beam_bank & 1];
+  const auto &bank = covariance.weights(period);
   std::vector<std::vector<Sample>> beam(slots, std::vector<Sample>(size));
   std::vector<Sample> lane_bins(lanes);
   std::vector<uint32_t> weights(lanes);
@@ -992,6 +998,7 @@ void Model::detect_and_accumulate() {
         beat_set(record, 13, 8, 16 * (period.sweep[s] & 3) + uint64_t(s));
         beat_set(record, 16, 14, uint64_t(rank));
         beat_set(record, 17, 17, paused);
+        beat_set(record, 31, 24, period.set);
         beat_set(record, 63, 32, period.number);
         beat_set(record, 127, 64, period.timestamp);
         beat_set(record, 137, 128, uint64_t(list[rank].bin));
@@ -1017,6 +1024,7 @@ void Model::detect_and_accumulate() {
         beat_set(header, 7, 4, uint64_t(slot));
         beat_set(header, 13, 8, 16 * (period.sweep[slot] & 3) + uint64_t(slot));
         beat_set(header, 17, 17, paused);
+        beat_set(header, 31, 24, period.set);
         beat_set(header, 63, 32, period.number);
         beat_set(header, 127, 64, period.timestamp);
         beat_set(header, 139, 128, period.cfg.win_start);
@@ -1443,7 +1451,10 @@ void Model::run() {
     for (const auto &event : mask_events_) sets.push_back({event.cycle, event.set});
     period.mask = mask_at(unmask_cycles_, unmask_lanes_, sets, period.open + latency::kFramer + latency::kMaskPost);
     condition(period);
+    covariance.decide(period);
+    const long cov_end = latency::excise_input(period.open, period.log2n) + period.samples - 1 + latency::kExcise;
     if (!period.complete()) {
+      covariance.train(period, false, cov_end);
       for (auto &lane : period.lanes) std::vector<Sample>().swap(lane);
 
       // The bins of a cut window are undefined, so they may raise the saturation event
@@ -1458,6 +1469,10 @@ void Model::run() {
     }
     transform(period);
     excise(period, true);
+    const bool element_fault = period.slip_mark || period.cut || period.cancelled || !period.fft_exact ||
+                               ((period.dropout | period.saturation | period.overflow) & ~period.mask) != 0 ||
+                               period.mask == 0xffffu >> (16 - world_.lanes);
+    covariance.train(period, !element_fault, cov_end);
     beams(period);
   }
   sets.clear();
@@ -1470,6 +1485,8 @@ void Model::run() {
   detect_and_accumulate();
   coherent();
   finish_registers();
+  covariance.finish(expected_.registers, irq_events, periods_);
+  notes += covariance.notes;
 }
 
 }  // namespace bw

@@ -10,6 +10,7 @@
 #include <utility>
 #include <vector>
 
+#include "bw_cov_model.h"
 #include "bw_dsp.h"
 #include "bw_world.h"
 
@@ -46,6 +47,8 @@ struct PeriodConfig {
   uint32_t coh_seed = 0;
   uint32_t coh_loop = 2 | (3 << 8);
   uint32_t coh_lock = 546 | (8 << 16);
+  uint32_t cov_ctrl = 0;
+  uint32_t cov_quiet = 0;
 };
 
 enum PeriodClass { kValid, kInvalid, kPaused, kUncounted };
@@ -65,6 +68,7 @@ struct Period {
   uint64_t timestamp = 0;
   bool slip_mark = false;
   bool break_flag = false;    // opened with a lock, a slip or a commit
+  bool relock = false;        // opened with a lock or a slip
   bool cut = false;
   bool cancelled = false;
   bool fft_exact = true;
@@ -72,6 +76,8 @@ struct Period {
   uint32_t step = 0;
   uint8_t sweep[16] = {0};    // resolved entry of every slot
   uint32_t mask = 0;
+  uint8_t set = 0;            // number of the set of adapted weights in use, 0 for the codebook
+  int set_index = -1;
   uint32_t dropout = 0, saturation = 0, overflow = 0;
   bool beam_saturation = false, zc_saturation = false;
   bool ifft_saturation = false;
@@ -175,6 +181,7 @@ class Model {
   std::vector<long> commit_clocks;  // clocks in which a commit applied
   std::vector<IrqEvent> irq_events;
   std::vector<DrainSpan> drain_spans;
+  CovarianceModel covariance;
 
   // Coherent averaging results beyond the registers
   struct CoherentCounts {

@@ -239,7 +239,7 @@ module bw_tb #(
     repeat (2) @(posedge clk);
     if (irq !== 1'b0) host.fail("irq stays high with every interrupt disabled");
     host.write(IRQ_ENABLE, enable);
-    host.write(IRQ_STATUS, 32'h7ff);
+    host.write(IRQ_STATUS, 32'h1fff);
     host.read(IRQ_STATUS, status);
     if (status != 0) host.fail($sformatf("IRQ_STATUS reads 0x%03h after every bit was cleared", status));
     repeat (2) @(posedge clk);
@@ -423,7 +423,8 @@ module bw_tb #(
     $display("[tb] record writer idle at cycle %0d", cycle);
     host.collect_final();
     host.check_period_sum(triggers);
-    if (host.channels == 4) begin
+    if (host.channels == 5) host.check_covariance();
+    if (host.channels >= 4) begin
       int unsigned coherent_pointer;
       host.check_coherent(coherent_pointer);
       void'(bw_coherent_dump(int'(coherent_pointer)));

@@ -237,8 +237,8 @@ package bw_tb_pkg;
     int slots;
     int log2n_max;
     int failures;
-    longint unsigned ring_base[4];
-    int unsigned ring_size[4];
+    longint unsigned ring_base[5];
+    int unsigned ring_size[5];
     int channels;
     semaphore bus_lock;
 
@@ -248,13 +248,18 @@ package bw_tb_pkg;
       this.lanes = lanes;
       this.slots = slots;
       this.log2n_max = log2n_max;
-      this.channels = coherent() ? 4 : 3;
+      this.channels = covariance() ? 5 : (coherent() ? 4 : 3);
       this.bus_lock = new(1);
     endfunction
 
     // A scenario with coherent settings or a fourth ring also runs channel 3
     static function bit coherent();
       return bw_scn_count("coh_ctrl") != 0 || bw_scn_count("ring") > 3;
+    endfunction
+
+    // A scenario with covariance settings or a fifth ring also runs channel 4
+    static function bit covariance();
+      return bw_scn_count("cov_ctrl") != 0 || bw_scn_count("ring") > 4;
     endfunction
 
     // Count a failure and go on, so that one run reports all of them
@@ -411,6 +416,7 @@ package bw_tb_pkg;
 
     static function bit [15:0] ring_register(int channel, bit [15:0] offset);
       if (channel == CHANNEL_COHERENT) return COH_RING + offset;
+      if (channel == CHANNEL_COVARIANCE) return COV_RING + offset;
       return RING + 16'(channel) * RING_STRIDE + offset;
     endfunction
 
@@ -515,8 +521,9 @@ package bw_tb_pkg;
 
     // Set up the rings from the scenario, line c of the ring key for channel c
     task program_rings();
-      longint unsigned bases[4] = '{64'h1_0000_0000, 64'h2_0000_0000, 64'h3_0000_0000, 64'h4_0000_0000};
-      int unsigned sizes[4] = '{32'h10000, 32'd4128 * 64, 32'd4128 * 256, 32'd4128 * 256};
+      longint unsigned bases[5] = '{64'h1_0000_0000, 64'h2_0000_0000, 64'h3_0000_0000, 64'h4_0000_0000,
+                                    64'h5_0000_0000};
+      int unsigned sizes[5] = '{32'h10000, 32'd4128 * 64, 32'd4128 * 256, 32'd4128 * 256, 32'd1120 * 64};
       for (int channel = 0; channel < channels; channel++) begin
         ring_base[channel] = 64'(bw_scn_line_int("ring", channel, 1, int'(bases[channel][35:4]))) << 4;
         ring_size[channel] = bw_scn_line_int("ring", channel, 2, int'(sizes[channel]));
@@ -603,6 +610,13 @@ package bw_tb_pkg;
         write(COH_CTRL, bw_scn_int("coh_ctrl", 0, 0));
       end
 
+      // Covariance settings, with every direction programmed because the solver reads all 64
+      if (channels == 5) begin
+        write(COV_CTRL, bw_scn_int("cov_ctrl", 0, 0));
+        write(COV_QUIET, bw_scn_int("cov_quiet", 0, 0));
+        for (int direction = 0; direction < 64; direction++) used[direction] = 1'b1;
+      end
+
       // Load the weights into bank 1 and switch the beams to it
       program_codebook(1, used);
       write(BEAM_BANK, 1);
@@ -629,10 +643,12 @@ package bw_tb_pkg;
         for (int channel = 0; channel < channels; channel++) begin
           read(ring_register(channel, RING_WRITE), written);
           read(ring_register(channel, RING_ADMIT), admitted);
-          if (written != admitted && !status[STATUS_RING_STOPPED+channel]) busy = 1'b1;
+          if (written != admitted && !status[channel == CHANNEL_COVARIANCE ? STATUS_COV_RING_STOPPED :
+                                                                               STATUS_RING_STOPPED + channel])
+            busy = 1'b1;
         end
         if (channels == 3 && !busy) return;
-        if (channels == 4) begin
+        if (channels >= 4) begin
           read(COH_WRITTEN, coherent_counts[0]);
           read(ring_register(CHANNEL_COHERENT, RING_DROPS), coherent_counts[1]);
           if (!busy && was_idle && coherent_counts[0] == last_counts[0] && coherent_counts[1] == last_counts[1]) return;
@@ -673,8 +689,10 @@ package bw_tb_pkg;
         addresses.push_back(LANE_COUNTS + 16'(lane) * LANE_STRIDE);
       end
       for (int slot = 0; slot < slots; slot++) addresses.push_back(SLOT_FLOOR + 16'(4 * slot));
-      if (channels == 4)
+      if (channels >= 4)
         for (bit [15:0] address = COH_FREQ; address <= COH_WRITTEN; address += 4) addresses.push_back(address);
+      if (channels == 5)
+        for (bit [15:0] address = COV_SET; address <= COV_SETS; address += 4) addresses.push_back(address);
       foreach (addresses[i]) begin
         read(addresses[i], data);
         bw_note_final(int'(addresses[i]), int'(data));
@@ -734,6 +752,39 @@ package bw_tb_pkg;
         fail($sformatf("%0d open blocks left by the block counts, at most %0d directions", open, 4 * slots));
       if (bw_scn_count("coh_open") != 0 && open != bw_scn_int("coh_open", 0, 0))
         fail($sformatf("%0d open blocks, the scenario expects %0d", open, bw_scn_int("coh_open", 0, 0)));
+    endtask
+
+    // Check the counting rules of covariance estimation and nulling once the block is idle
+    task check_covariance();
+      bit [31:0] started, blocks, aborted, written, dropped, status, sets, applied, discarded, quiet, invalid;
+      int open;
+      read(COV_STARTED, started);
+      read(COV_BLOCKS, blocks);
+      read(COV_ABORTED, aborted);
+      read(COV_WRITTEN, written);
+      read(ring_register(CHANNEL_COVARIANCE, RING_DROPS), dropped);
+      read(COV_STATUS, status);
+      read(COV_SETS, sets);
+      read(COV_SETS_APPLIED, applied);
+      read(COV_SETS_DISCARDED, discarded);
+      read(COV_QUIET_PERIODS, quiet);
+      read(INVALID, invalid);
+      open = int'(status[COV_STATUS_OPEN+:4]);
+      $display("[cov] blocks started %0d = completed %0d + aborted %0d + open %0d", started, blocks, aborted, open);
+      if (longint'(started) != longint'(blocks) + aborted + open)
+        fail($sformatf("COV_STARTED %0d, completed + aborted + open = %0d", started, blocks + aborted + open));
+      $display("[cov] blocks completed %0d = written %0d + dropped %0d", blocks, written, dropped);
+      if (blocks != written + dropped)
+        fail($sformatf("COV_BLOCKS %0d, written + dropped = %0d", blocks, written + dropped));
+      $display("[cov] sets %0d = applied %0d + discarded %0d + waiting %0d", sets, applied, discarded,
+               status[COV_STATUS_WAITING]);
+      if (sets != applied + discarded + status[COV_STATUS_WAITING])
+        fail($sformatf("COV_SETS %0d, applied + discarded + waiting = %0d", sets,
+                       applied + discarded + status[COV_STATUS_WAITING]));
+      $display("[cov] quiet periods %0d of %0d invalid", quiet, invalid);
+      if (quiet > invalid) fail($sformatf("%0d quiet periods but only %0d invalid periods", quiet, invalid));
+      if (bw_scn_count("cov_quiet_periods") != 0 && quiet != bw_scn_int("cov_quiet_periods", 0, 0))
+        fail($sformatf("%0d quiet periods, the scenario sends %0d", quiet, bw_scn_int("cov_quiet_periods", 0, 0)));
     endtask
 
     // Check that every trigger ended up in exactly one class

@@ -70,10 +70,29 @@ package bw_tb_regs_pkg;
   localparam bit [15:0] COH_ABORTED = 16'h1AC;
   localparam bit [15:0] COH_WRITTEN = 16'h1B0;
 
+  // Covariance estimation and nulling
+  localparam bit [15:0] COV_CTRL = 16'h1C0;
+  localparam bit [15:0] COV_QUIET = 16'h1C4;
+  localparam bit [15:0] COV_SET = 16'h1C8;
+  localparam bit [15:0] COV_STATUS = 16'h1CC;
+  localparam bit [15:0] COV_STARTED = 16'h1D0;
+  localparam bit [15:0] COV_BLOCKS = 16'h1D4;
+  localparam bit [15:0] COV_ABORTED = 16'h1D8;
+  localparam bit [15:0] COV_WRITTEN = 16'h1DC;
+  localparam bit [15:0] COV_TRAINED = 16'h1E0;
+  localparam bit [15:0] COV_QUIET_PERIODS = 16'h1E4;
+  localparam bit [15:0] COV_SETS_APPLIED = 16'h1E8;
+  localparam bit [15:0] COV_SETS_DISCARDED = 16'h1EC;
+  localparam bit [15:0] COV_FALLBACK = 16'h1F0;
+  localparam bit [15:0] COV_SATURATED = 16'h1F4;
+  localparam bit [15:0] COV_ADAPTED = 16'h1F8;
+  localparam bit [15:0] COV_SETS = 16'h1FC;
+
   // Record rings, one block per channel, with channel 3 past DMA_ERROR
   localparam bit [15:0] RING = 16'h200;
   localparam bit [15:0] RING_STRIDE = 16'h020;
   localparam bit [15:0] COH_RING = 16'h280;
+  localparam bit [15:0] COV_RING = 16'h2A0;
   localparam bit [15:0] RING_BASE_LO = 16'h00;
   localparam bit [15:0] RING_BASE_HI = 16'h04;
   localparam bit [15:0] RING_SIZE = 16'h08;
@@ -85,6 +104,7 @@ package bw_tb_regs_pkg;
   localparam int CHANNEL_DRAIN = 1;
   localparam int CHANNEL_SNAP = 2;
   localparam int CHANNEL_COHERENT = 3;
+  localparam int CHANNEL_COVARIANCE = 4;
 
   // Record error, counters and statistics
   localparam bit [15:0] DMA_ERROR = 16'h260;
@@ -117,6 +137,7 @@ package bw_tb_regs_pkg;
   localparam int STATUS_DRAINING = 4;
   localparam int STATUS_BANK_BUSY = 5;
   localparam int STATUS_RING_STOPPED = 8;
+  localparam int STATUS_COV_RING_STOPPED = 14;
   localparam int IRQ_SLIP = 0;
   localparam int IRQ_CANCEL = 1;
   localparam int IRQ_TABLE_FULL = 2;
@@ -128,6 +149,8 @@ package bw_tb_regs_pkg;
   localparam int IRQ_WINDOW_REFUSED = 8;
   localparam int IRQ_EXCISE_OVER = 9;
   localparam int IRQ_COH_UNLOCK = 10;
+  localparam int IRQ_SET_APPLIED = 11;
+  localparam int IRQ_FALLBACK = 12;
   localparam int COH_CTRL_ENABLE = 0;
   localparam int COH_CTRL_K_LOG2 = 4;
   localparam int COH_CTRL_MODE = 8;
@@ -136,6 +159,9 @@ package bw_tb_regs_pkg;
   localparam int COH_LOCK_THRESHOLD = 0;
   localparam int COH_LOCK_COUNT = 16;
   localparam int COH_STATUS_LOCKED = 0;
+  localparam int HOST_BANK_ADAPTED = 1;
+  localparam int COV_STATUS_WAITING = 1;
+  localparam int COV_STATUS_OPEN = 4;
 
   localparam bit [31:0] ID_VALUE = 32'h4257_0001;
   localparam bit [1:0] RESP_OKAY = 2'b00;
