@@ -219,7 +219,61 @@ TOP_RANDOM_COH := $(addprefix test-top-random-coh-,$(TOP_RANDOM_COH_SEEDS))
 $(TOP_RANDOM_COH): test-top-random-coh-%:
 	$(call run_test,top_random_coh_$*,sh -c "$(call top_sim,random_coh_$*,reduced,random_coh,$*,+RANDOM=$*)")
 
+# Covariance estimation and nulling. Every run is also compared bit for bit with the model.
+NULL_COMPARE := python3 dv/models/bw_null_compare.py
+
+# Records, sets, counters and the corner cases, reduced build
+TOP_COVAR_NAMES := exact commit-m m7 n1-swap mask invalid zero saturate hold-coh ring reset
+TOP_COVAR := $(addprefix test-top-covar-,$(TOP_COVAR_NAMES))
+
+$(TOP_COVAR): test-top-covar-%:
+	$(call run_test,top_covar_$(subst -,_,$*),sh -c "$(call top_sim,covar_$(subst -,_,$*),reduced,covar_$(subst -,_,$*),41)")
+
+# Bit-exact runs that need 16 elements or N = 4,096, full build
+TOP_COVAR_FULL_NAMES := solve-1k n4-drain-1k latency-4k throughput-4k
+TOP_COVAR_FULL := $(addprefix test-top-covar-,$(TOP_COVAR_FULL_NAMES))
+
+$(TOP_COVAR_FULL): test-top-covar-%:
+	$(call run_test,top_covar_$(subst -,_,$*),sh -c "$(call top_sim,covar_$(subst -,_,$*),full,covar_$(subst -,_,$*),42)")
+
+# Floor and path targets against the run without interferers, with the runs of nulling off measured
+# $(call covar_runs,case,runs) simulates covar_<case>_<run> for every run, full build
+covar_runs = $(foreach run,$(2),"$(call top_sim,covar_$(1)_$(run),full,covar_$(1)_$(run),43)")
+covar_compare = $(NULL_COMPARE) $(call top_out,covar_$(1)_ref) $(call top_out,covar_$(1)_on) \
+	$(foreach run,$(2),--measured $(run)=$(call top_out,covar_$(1)_$(run))) \
+	--scenario $(TOP_DV_CASES)/covar_$(1)_on.scn --adapted-only --report $(call top_out,covar_$(1)_on)/figures.txt
+
+TOP_COVAR_TARGETS := test-top-covar-null1-4k test-top-covar-null2-4k test-top-covar-n3-mainlobe \
+	test-top-covar-quiet-4k test-top-covar-accuracy-4k
+
+# Each target runs two to four full-build simulations at N = 4,096 in turn
+$(TOP_COVAR_TARGETS): TEST_TIMEOUT = 3600
+
+test-top-covar-null1-4k test-top-covar-null2-4k: test-top-covar-%-4k:
+	$(call run_test,top_covar_$*_4k,$(TOP_STEPS) $(call covar_runs,$*,ref on off) "$(call covar_compare,$*,off)")
+
+test-top-covar-n3-mainlobe:
+	$(call run_test,top_covar_n3_mainlobe,$(TOP_STEPS) $(call covar_runs,n3,ref on) "$(call covar_compare,n3,)")
+
+test-top-covar-quiet-4k:
+	$(call run_test,top_covar_quiet_4k,$(TOP_STEPS) $(call covar_runs,quiet,ref on every off) \
+		"$(call covar_compare,quiet,every off)")
+
+test-top-covar-accuracy-4k:
+	$(call run_test,top_covar_accuracy_4k,$(TOP_STEPS) "$(call top_sim,covar_accuracy_4k,full,covar_accuracy_4k,44)" \
+		"$(FLOAT_CHAIN) $(call top_out,covar_accuracy_4k) --require-set --report $(call top_out,covar_accuracy_4k)/figures.txt")
+
+SVDPI_INCLUDE ?= $(shell verilator --getenv VERILATOR_ROOT)/include/vltstd
+
+# The transaction model alone on a scenario, without the RTL, for writing scenarios. It prints the
+# model's sets and notes and writes the float chain's data from the model's own snapshots.
+top-model-run-%:
+	@mkdir -p $(call top_out,model_$*)
+	g++ -O2 -std=c++17 -Idv/models -I$(SVDPI_INCLUDE) -o $(call top_out,model_$*)/model_run dv/models/bw_dryrun.cpp \
+		$(filter-out dv/models/bw_dryrun.cpp,$(TOP_DV_MODELS))
+	$(call top_out,model_$*)/model_run $(TOP_DV_CASES)/$*.scn $(or $(BUILD_SIZE),reduced) $(call top_out,model_$*)
+
 TOP_TESTS := $(TOP_SELFTESTS) $(TOP_MAIN) $(TOP_TARGETS) $(TOP_CORNERS) $(TOP_CORNERS_FULL) $(TOP_RANDOM) \
-	$(TOP_COH) $(TOP_COH_FULL) $(TOP_COH_TARGETS) $(TOP_RANDOM_COH)
+	$(TOP_COH) $(TOP_COH_FULL) $(TOP_COH_TARGETS) $(TOP_RANDOM_COH) $(TOP_COVAR) $(TOP_COVAR_FULL) $(TOP_COVAR_TARGETS)
 .PHONY: test-top $(TOP_TESTS)
 test-top: $(TOP_TESTS)

@@ -588,6 +588,42 @@ int check_covariance(const Model &model, const Walk &walk) {
     const uint32_t set = uint32_t(beat_get(record, 31, 24)), period = uint32_t(beat_get(record, 63, 32));
     if (set && (!first_use.count(set) || period < first_use[set])) first_use[set] = period;
   }
+  // COV_SET and the SOLVING and WAITING bits at every read, where no edge of the model's timeline is near
+  const long kEdge = 3;
+  int reads = 0, undecided = 0;
+  for (const auto &access : world().accesses) {
+    if (access.write || access.response != 0 || access.cycle <= world().reset_cycle) continue;
+    if (access.address != cov::kSet && access.address != cov::kStatus) continue;
+    const long clock = access.cycle - 2;
+    bool near = false;
+    uint32_t number = 0, solving = 0, waiting = 0;
+    for (const auto &set : model.covariance.sets()) {
+      const long solve_end = set.number ? set.complete : (set.ended_at >= 0 ? set.ended_at : (1l << 60));
+      const long wait_end = set.applied_at >= 0 ? set.applied_at : (set.ended_at >= 0 ? set.ended_at : (1l << 60));
+      const long apply_end = set.ended_at >= 0 ? set.ended_at : (1l << 60);
+      for (long edge : {set.handover, solve_end, wait_end, set.applied_at, apply_end})
+        near = near || (edge >= 0 && clock >= edge - kEdge && clock <= edge + kEdge);
+      if (clock >= set.handover && clock < solve_end && set.state != WeightSet::kDropped) solving = 1;
+      if (set.number && clock >= set.complete && clock < wait_end) waiting = 1;
+      if (set.applied_at >= 0 && clock >= set.applied_at && clock < apply_end) number = set.number;
+    }
+    if (near) {
+      ++undecided;
+      continue;
+    }
+    ++reads;
+    const uint32_t expected = access.address == cov::kSet ? number : (solving | waiting << 1);
+    const uint32_t seen_value = access.address == cov::kSet ? access.data : (access.data & 3);
+    if (seen_value != expected) {
+      std::printf("[check] MISMATCH %s read in clock %ld: 0x%x, the model gives 0x%x\n",
+                  access.address == cov::kSet ? "COV_SET" : "COV_STATUS SOLVING and WAITING", access.cycle, seen_value,
+                  expected);
+      ++mismatches;
+    }
+  }
+  std::printf("[check] covariance: %d reads of COV_SET and COV_STATUS checked, %d within %ld clocks of an edge\n",
+              reads, undecided, kEdge);
+
   const long limit = world().scenario.integer("cov_set_latency", -1);
   for (const auto &set : model.covariance.sets()) {
     if (set.number == 0) continue;

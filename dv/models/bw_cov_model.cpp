@@ -98,17 +98,20 @@ uint32_t CovarianceModel::bank_at(long clock) const {
 void CovarianceModel::discard(long clock, const char *why) {
   if (applied_set_ >= 0) {
     sets_[applied_set_].state = WeightSet::kReleased;
+    sets_[applied_set_].ended_at = clock;
     notes += "cov: set " + std::to_string(sets_[applied_set_].number) + " released in clock " + std::to_string(clock) +
              " by " + why + "\n";
     applied_set_ = -1;
   }
   if (waiting_ >= 0) {
     sets_[waiting_].state = WeightSet::kDiscarded;
+    sets_[waiting_].ended_at = clock;
     ++sets_discarded_;
     waiting_ = -1;
   }
   if (solving_ >= 0) {
     sets_[solving_].state = WeightSet::kAbandoned;
+    sets_[solving_].ended_at = clock;
     notes += "cov: solve of the round handed over in clock " + std::to_string(sets_[solving_].handover) +
              " abandoned by " + why + "\n";
     solving_ = -1;
@@ -156,11 +159,13 @@ void CovarianceModel::complete_set(size_t index, long clock) {
            std::to_string(set.fallbacks) + " fallbacks, " + std::to_string(set.saturated) + " saturated\n";
   if (reason) {
     set.state = WeightSet::kDiscarded;
+    set.ended_at = clock;
     ++sets_discarded_;
     return;
   }
   if (waiting_ >= 0) {
     sets_[waiting_].state = WeightSet::kDiscarded;
+    sets_[waiting_].ended_at = clock;
     ++sets_discarded_;
   }
   set.state = WeightSet::kWaiting;
@@ -202,7 +207,7 @@ void CovarianceModel::advance(long clock) {
         set.bank = int(bank_at(at));
         set.load = cov::loading(control);
         solve(set);
-        set.complete = at + cov::kSolveClocks;
+        set.complete = at + latency::kSolve;
         solving_ = int(event.set);
         events_.insert({{set.complete, kCompletion}, {0, 0, event.set}});
         break;
@@ -219,8 +224,12 @@ void CovarianceModel::decide(Period &period) {
 
   // A set that completed before this opening becomes the applied set
   if (waiting_ >= 0 && sets_[waiting_].complete < open) {
-    if (applied_set_ >= 0) sets_[applied_set_].state = WeightSet::kReleased;
+    if (applied_set_ >= 0) {
+      sets_[applied_set_].state = WeightSet::kReleased;
+      sets_[applied_set_].ended_at = open;
+    }
     applied_set_ = waiting_;
+    sets_[applied_set_].applied_at = open;
     waiting_ = -1;
     sets_[applied_set_].state = WeightSet::kApplied;
     ++sets_applied_;
@@ -362,7 +371,7 @@ void CovarianceModel::train(const Period &period, bool clean, long end_clock) {
   block.mask = period.mask;
   block.mode = cov::mode(control);
   block.log2n = period.log2n;
-  if (block.periods == (1 << block.log2_periods)) complete_block(subband, end_clock + cov::kDoneDelay);
+  if (block.periods == (1 << block.log2_periods)) complete_block(subband, end_clock + latency::kCovDone);
 }
 
 const std::vector<uint32_t> &CovarianceModel::weights(const Period &period) {

@@ -28,8 +28,6 @@ constexpr uint32_t kAdapted = 0x1f8, kSets = 0x1fc;
 constexpr int kPairs = 136;
 constexpr int kSubbands = 8;
 constexpr int kRecordBeats = 35;
-constexpr long kDoneDelay = 64;      // block completion and handover, after the period's end at bw_cov
-constexpr long kSolveClocks = 7000;  // set completion, after the handover
 constexpr int kIrqSetApplied = 11;
 constexpr int kIrqFallback = 12;
 
@@ -75,6 +73,8 @@ struct WeightSet {
   int load = 0;
   long handover = 0;
   long complete = 0;
+  long applied_at = -1;         // opening that applied it
+  long ended_at = -1;           // clock of its release, discard or abandonment
   uint32_t last_training = 0;   // number of the round's last training period
   uint32_t first_used = 0;      // first period that used it
   std::vector<uint32_t> words;

@@ -58,6 +58,9 @@ void configure() {
   write(0x01c, uint32_t(key("tolerance", 4)));
   if (w.scenario.has("fft_scale")) write(0x020, uint32_t(key("fft_scale", 0)));
   write(0x040, uint32_t(key("dc_shift", 8)));
+  write(0x044, uint32_t(key("sat_limit", 0xffff)));
+  write(0x048, uint32_t(key("drop_limit", 0xffff)));
+  write(0x04c, uint32_t(key("var_floor", 0)));
   write(0x080, key("excise_ratio", 0) != 0);
   write(0x084, uint32_t(key("excise_ratio", 0)));
   write(0x0c4, uint32_t(key("beam_shift", 0)));
@@ -89,7 +92,10 @@ void configure() {
   write(0x148, uint32_t(key("det_thresh", 0x400)));
   write(0x14c, uint32_t(key("snap_sel", 0)));
   write(0x150, uint32_t(key("epoch_len", 0)));
-  if (w.scenario.has("coh_ctrl")) write(0x180, uint32_t(key("coh_ctrl", 0)));
+  if (w.scenario.has("coh_ctrl")) {
+    write(0x184, uint32_t(key("coh_seed", 0)));
+    write(0x180, uint32_t(key("coh_ctrl", 0)));
+  }
   write(0x1c0, uint32_t(key("cov_ctrl", 0)));
   write(0x1c4, uint32_t(key("cov_quiet", 0)));
   program_codebook(1, true);
@@ -130,7 +136,7 @@ int main(int argc, char **argv) {
     else if (action == "codebook") {
       next_cycle = std::max(next_cycle, at);
       w.scenario.set("codebook_variant", std::to_string(value));
-      program_codebook(argument, false);
+      program_codebook(argument, w.scenario.has("cov_ctrl"));
     } else {
       std::printf("[dryrun] action %s at period %s is not modelled here\n", action.c_str(), words.at(0).c_str());
     }

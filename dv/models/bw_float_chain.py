@@ -97,6 +97,8 @@ def main():
     parser.add_argument("--floor", action="store_true",
                         help="also check that every bin but the path's stays at the quantization floor")
     parser.add_argument("--report", help="file that receives the measured figures")
+    parser.add_argument("--require-set", action="store_true",
+                        help="fail on a snapshot of a period that used its quiescent weights")
     args = parser.parse_args()
 
     run = Path(args.run)
@@ -120,6 +122,10 @@ def main():
         window = run_chain(meta, samples, period, dc_state)
         if not period["valid"]:
             continue
+
+        if args.require_set and period["snap_slots"] and not period.get("set", 0):
+            print(f"[chain] FAIL period {period['number']} has snapshots but used no set")
+            failures += 1
 
         # CIR error energy of every snapshot against the float window
         for index, slot in enumerate(period["snap_slots"]):

@@ -62,6 +62,11 @@ constexpr long kPdap = kPowerStream;
 constexpr long kReleaseFirst = kPowerStream + 1;
 constexpr long kReleaseLast = kPowerStream + 200 + 1;
 
+// bw_cov completes a block and hands a round over this many clocks after the period's last bin leaves
+// bw_excise, and bw_null reports a set this many clocks after the handover
+constexpr long kCovDone = 384;
+constexpr long kSolve = 7000;
+
 // A unit event reaches IRQ_STATUS at the end of its own clock or of one of the next kIrqSlack clocks,
 // because the interrupt subsection gives no clock for it
 constexpr long kIrqSlack = 3;

@@ -312,7 +312,8 @@ module bw_tb #(
         4: host.write(CTRL, 32'(host.enabled) | (32'b1 << (CTRL_RING_RESTART + argument)));
         5: begin
           bit used[64];
-          for (int direction = 0; direction < 64; direction++) used[direction] = (direction % 16) < SLOTS;
+          for (int direction = 0; direction < 64; direction++)
+            used[direction] = (direction % 16) < SLOTS || host.channels == 5;
           bw_world_set("codebook_variant", $sformatf("%0d", value));
           host.program_codebook(argument, used);
         end
