@@ -277,7 +277,11 @@ and decides, period by period, which weights each period uses.
 The estimate memory holds two halves, one per round, and each half is eight
 RAMs of 136 words of 64 bits, one per subband. bw_cov writes the half that is
 being built, at most one subband at a time, and bw_null reads the other half
-with the same address in all eight RAMs. The two never meet on one RAM. The
+with the same address in all eight RAMs. The two never meet on one RAM.
+The last block of a round completes in the clock of its handover, so its
+record can't be read from the half that the solver then owns. bw_cov
+therefore also writes every block's scaled pairs into a record buffer of its
+own (34 words of 256 bits, 8.7 kbit), from which the record streams. The
 block accumulators (8 x 136 pairs of 49-bit I and Q) are RAM as well, and the
 period sums are staged so that the next period's products can start at its
 first bin while the previous period's sums are added.
@@ -375,15 +379,15 @@ first bin while the previous period's sums are added.
      - out
      - 8, 8
      - flags for bw_cov
-   * - ``quiet_count``
+   * - ``cov_counters``
      - out
-     - 32
-     - ``COV_QUIET_PERIODS``, kept beside ``INVALID``
-   * - ``event_set_completed``, ``event_set_applied``,
-       ``event_set_discarded``, ``event_adapted``
+     - 5 x 32
+     - ``COV_QUIET_PERIODS``, ``COV_SETS_APPLIED``, ``COV_SETS_DISCARDED``,
+       ``COV_SETS`` and ``COV_ADAPTED``, in this order from bit 0
+   * - ``event_set_applied``
      - out
-     - 1 each
-     - one-clock pulses for the counters and the ``SET_APPLIED`` status bit
+     - 1
+     - one-clock pulse for ``IRQ_STATUS.SET_APPLIED``
 
 ``table_break`` keeps its meaning and also rises at a change of set number
 between consecutive periods. bw_framer keeps the last posted lane mask and the
@@ -396,5 +400,5 @@ weights). The loader reads the set bank of a period whose ``table_set`` is not
 zero in place of the codebook. The solver's codebook reads take the RAM only
 in clocks that the loader and the host leave free. bw_dma gains channel 4 with
 its FIFO of 70 beats (see Record writer), and bw_csr gains the covariance
-registers, the counters fed by the pulses above, ring 4 and the two status
-bits.
+registers, ring 4 and the two status bits. It counts the pulses of bw_cov
+and bw_null itself, and reads the set counters from bw_framer. bw_framer keeps the set logic in ``bw_framer_sets``.
