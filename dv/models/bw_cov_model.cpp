@@ -94,8 +94,8 @@ uint32_t CovarianceModel::bank_at(long clock) const {
   return value;
 }
 
-// Discard the applied set, a waiting set and the set being solved
-void CovarianceModel::discard(long clock, const char *why) {
+// Discard the applied set, a waiting set and the set being solved, or the applied set alone
+void CovarianceModel::discard(long clock, const char *why, bool applied_only) {
   if (applied_set_ >= 0) {
     sets_[applied_set_].state = WeightSet::kReleased;
     sets_[applied_set_].ended_at = clock;
@@ -103,6 +103,7 @@ void CovarianceModel::discard(long clock, const char *why) {
              " by " + why + "\n";
     applied_set_ = -1;
   }
+  if (applied_only) return;
   if (waiting_ >= 0) {
     sets_[waiting_].state = WeightSet::kDiscarded;
     sets_[waiting_].ended_at = clock;
@@ -191,9 +192,9 @@ void CovarianceModel::advance(long clock) {
         posted_mask_ = event.value;
         break;
       case kPostCheck:
-        if (event.value != event.before ||
-            (applied_set_ >= 0 && event.value != sets_[applied_set_].mask))
-          discard(at, "a lane mask post");
+        if (event.value != event.before) discard(at, "a lane mask post");
+        else if (applied_set_ >= 0 && event.value != sets_[applied_set_].mask)
+          discard(at, "a lane mask post that differs from the set's", true);
         break;
       case kHandover: {
         WeightSet &set = sets_[event.set];
@@ -236,16 +237,22 @@ void CovarianceModel::decide(Period &period) {
     applied_clocks_.push_back(open);
   }
 
-  // The period uses the applied set if its own settings match it
+  // The period uses the applied set if its own settings match it and the set is still applied when the
+  // decision is written, in the clock of the period's lane mask post
+  const long post = open + latency::kFramer + latency::kMaskPost;
   period.set = 0;
   period.set_index = -1;
   if (applied_set_ >= 0) {
-    const WeightSet &set = sets_[applied_set_];
-    if (cov::nulling(period.cfg.cov_ctrl) && period.cfg.beam_bank == uint32_t(set.bank) && period.mask == set.mask) {
+    const int candidate = applied_set_;
+    const WeightSet &set = sets_[candidate];
+    const bool match =
+        cov::nulling(period.cfg.cov_ctrl) && period.cfg.beam_bank == uint32_t(set.bank) && period.mask == set.mask;
+    if (match) advance(post - 1);
+    if (match && applied_set_ == candidate) {
       period.set = uint8_t(set.number);
       period.set_index = applied_set_;
       ++adapted_;
-      if (sets_[applied_set_].first_used == 0) sets_[applied_set_].first_used = period.number;
+      if (sets_[candidate].first_used == 0) sets_[candidate].first_used = period.number;
     }
   }
 
@@ -253,10 +260,9 @@ void CovarianceModel::decide(Period &period) {
   if (period.set != previous_set_) period.break_flag = true;
   previous_set_ = period.set;
 
-  // The period's lane mask is posted 40 clocks after its sop reaches bw_ingress
-  const long post = open + latency::kFramer + latency::kMaskPost;
+  // The period's lane mask is posted 40 clocks after its sop reaches bw_ingress, and a change acts at once
   events_.insert({{post, kPost}, {period.mask, 0, 0}});
-  events_.insert({{post + 1, kPostCheck}, {period.mask, posted_mask_before_, 0}});
+  events_.insert({{post, kPostCheck}, {period.mask, posted_mask_before_, 0}});
   posted_mask_before_ = period.mask;
 }
 

@@ -134,7 +134,7 @@ class CovarianceModel {
   void abort_blocks();
   void complete_block(int subband, long clock);
   void advance(long clock);
-  void discard(long clock, const char *why);
+  void discard(long clock, const char *why, bool applied_only = false);
   void complete_set(size_t index, long clock);
   uint32_t control_at(long clock) const;
   uint32_t bank_at(long clock) const;
