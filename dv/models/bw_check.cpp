@@ -624,6 +624,33 @@ int check_covariance(const Model &model, const Walk &walk) {
   std::printf("[check] covariance: %d reads of COV_SET and COV_STATUS checked, %d within %ld clocks of an edge\n",
               reads, undecided, kEdge);
 
+  // Reads of the applied set through the codebook window, with HOST_BANK.ADAPTED set
+  bool adapted = false;
+  int window_reads = 0;
+  for (const auto &access : world().accesses) {
+    if (access.cycle <= world().reset_cycle) continue;
+    if (access.write && access.response == 0 && access.address == 0x0c8) adapted = (access.data >> 1) & 1;
+    if (access.write || !adapted || access.address < 0x8000) continue;
+    const long clock = access.cycle - 2;
+    const WeightSet *applied = nullptr;
+    bool near = false;
+    for (const auto &set : model.covariance.sets()) {
+      const long end = set.ended_at >= 0 ? set.ended_at : (1l << 60);
+      if (set.applied_at >= 0 && clock >= set.applied_at && clock < end) applied = &set;
+      for (long edge : {set.applied_at, set.ended_at}) near = near || (edge >= 0 && std::labs(clock - edge) <= kEdge);
+    }
+    if (near) continue;
+    ++window_reads;
+    const uint32_t index = (access.address - 0x8000) >> 2;
+    if (!applied ? access.response != 2 : (access.response != 0 || access.data != applied->words[index])) {
+      std::printf("[check] MISMATCH applied set read of word 0x%04x in clock %ld: response %u, 0x%08x; the model "
+                  "gives %s 0x%08x\n", index, access.cycle, access.response, access.data,
+                  applied ? "OKAY with" : "SLVERR, no set applied,", applied ? applied->words[index] : 0u);
+      ++mismatches;
+    }
+  }
+  if (window_reads) std::printf("[check] covariance: %d reads of the applied set checked\n", window_reads);
+
   const long limit = world().scenario.integer("cov_set_latency", -1);
   for (const auto &set : model.covariance.sets()) {
     if (set.number == 0) continue;
