@@ -133,6 +133,66 @@ reference alone.
      - 0 of 24,576 (none differ at all)
      - ``test-null-identity``
 
+Covariance estimation and nulling
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The channel emulator adds wideband interferers. Each is a complex Gaussian
+source with a power relative to the signal per element, an arrival angle on
+the same half-wavelength array as the paths, an optional band of bins and an
+optional span of periods. Every bin of its band gets an independent Gaussian
+value per period of the channel, turned by the array phase of that bin, so its
+spatial signature squints across the band as a path's does. It is added after
+the carrier offset, which belongs to the sounder. The channel can also keep
+the transmitter silent in given periods, for quiet-period training.
+``test-top-interferer-selftest`` checks the power of a source, that the lane
+covariance of one source is the outer product of its steering vector, that
+each bin carries the phase of its own frequency, that a subband stays nearly
+rank one while the whole band does not, that the codebook beam of the
+source's direction receives the most power, that two sources span exactly
+their two steering vectors, and the band, span and silent periods.
+
+The transaction model gives every covariance record, the sets, the set number
+of every period, path record and snapshot, and the covariance counters and
+status. It forms each training period's exact sums from the element bins after
+excision, follows the block states, aborts, normalization and rounds of
+Covariance estimation and adaptive nulling, and solves each round with the
+solver reference of the unit testbench (``dv/models/bw_solver.cpp``) against
+the codebook bank as it stood at the handover. It keeps every codebook write
+with its clock, so a bank that is rewritten after use gives each period the
+weights that it loaded. A set completes 7,000 clocks after its handover and is
+applied, held back or discarded by the rules of Sets and Hold, and a change of
+set breaks coherent blocks. The period's lane mask is posted 40 clocks after
+its sop reaches bw_ingress, where the set decision is made.
+
+Every covariance test checks records and registers bit for bit like the other
+tests, and the three counting rules (``COV_STARTED`` against completed,
+aborted and open blocks, ``COV_BLOCKS`` against records written and dropped,
+``COV_SETS`` against applied, discarded and waiting sets) from the registers
+alone. Each read of ``COV_SET`` and of the ``SOLVING`` and ``WAITING`` bits is
+compared with the model's timeline unless an edge lies within 3 clocks, and
+each read of the applied set through the codebook window is compared with the
+model's weights. The path records give the first period that used each set,
+which is held to p + 5 where the scenario asks for it.
+
+Two scripts measure the targets. ``dv/models/bw_null_compare.py`` takes a run
+without interferers, a run with nulling and any number of measured runs, and
+compares the mean floor of every direction and the mean strongest path over
+the periods that used a set. A direction whose main lobe, out to its first
+nulls, holds an interferer is reported but not held to the floor limit. The
+float chain applies float64 MVDR weights, computed by ``dv/models/bw_mvdr.py``
+from the covariance records that the block wrote into ring 4, in place of the
+codebook for every period that used a set. ``test-top-mvdr-selftest`` checks
+that step alone: white noise keeps the quiescent weights, ``w'^H w = w^H w``,
+a null forms toward an interferer with the beam sum of bw_beam and not toward
+its mirror, and the weights do not depend on the scale of the estimate.
+
+Every scenario can also run on the model alone, without the RTL, with
+``make top-model-run-<scenario>`` (``BUILD_SIZE=full`` for the full build).
+The target replays the testbench's settings, codebook and writes at their
+stream times, prints the model's sets and notes and writes the float chain's
+data from the model's own snapshots. Its ring comparisons have no block to
+compare with and mean nothing.
+
 Running the tests
 -----------------
 

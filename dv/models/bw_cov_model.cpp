@@ -147,7 +147,7 @@ void CovarianceModel::complete_set(size_t index, long clock) {
   ++sets_completed_;
   fallback_ += uint32_t(set.fallbacks);
   saturated_ += uint32_t(set.saturated);
-  if (set.fallbacks) fallback_windows_.push_back({set.handover, clock});
+  if (set.fallbacks) fallback_windows_.push_back({clock, clock});
   const uint32_t control = control_at(clock);
   const char *reason = nullptr;
   if (cov::hold(control)) reason = "hold";
