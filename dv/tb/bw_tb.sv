@@ -425,7 +425,7 @@ module bw_tb #(
     host.collect_final();
     host.check_period_sum(triggers);
     if (host.channels == 5) host.check_covariance();
-    if (host.channels >= 4) begin
+    if (host.channels == 4 || bw_scn_count("coh_ctrl") != 0) begin
       int unsigned coherent_pointer;
       host.check_coherent(coherent_pointer);
       void'(bw_coherent_dump(int'(coherent_pointer)));
