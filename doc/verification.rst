@@ -402,10 +402,20 @@ turns a value of about (21,900, 21,900) onto the axis, and its sums reach
 7.9 million, inside 24 bits. The 25-bit range is left to the unit testbench
 of bw_coherent, which drives windows of (30,000, 30,000).
 
-The model keeps one codebook state for the whole run, so a write to a bank
-that an earlier period read would change that period's expected records.
-``test-top-corner-bank_swap_disabled`` writes the old weight back after its
-accepted write for that reason.
+The model keeps every accepted codebook write with the clock at which it
+takes effect, and each period takes the bank as it stood at its opening, so a
+bank that is rewritten after use gives earlier periods their old weights.
+``test-top-corner-bank_swap_disabled`` still writes the old weight back
+after its accepted write, from the time when the model kept one codebook
+state for the whole run.
+
+The interferers of the channel emulator are drawn afresh for every period of
+the channel and are circular within it, so each bin is an exact plane wave
+and a period that starts off the channel's period grid sees a jump in the
+interference at the grid edge. The covariance scenarios keep their triggers
+on the grid. The model compares the ``OPEN`` and ``COMPLETE`` fields of
+``COV_STATUS`` only at the end of a run, and ``SOLVING``, ``WAITING`` and
+``COV_SET`` at every read.
 
 Whether a coherent direction is still ready at a window start depends on the
 clock at which bw_dma accepted its record's last beat, which host memory does
