@@ -237,8 +237,8 @@ void CovarianceModel::decide(Period &period) {
     applied_clocks_.push_back(open);
   }
 
-  // The period uses the applied set if its own settings match it and the set is still applied when the
-  // decision is written, in the clock of the period's lane mask post
+  // The period uses the applied set if its own settings match it and the set is neither gone nor
+  // discarded in the clock of its lane mask post, where the decision is written
   const long post = open + latency::kFramer + latency::kMaskPost;
   period.set = 0;
   period.set_index = -1;
@@ -247,7 +247,7 @@ void CovarianceModel::decide(Period &period) {
     const WeightSet &set = sets_[candidate];
     const bool match =
         cov::nulling(period.cfg.cov_ctrl) && period.cfg.beam_bank == uint32_t(set.bank) && period.mask == set.mask;
-    if (match) advance(post - 1);
+    if (match) advance(post);
     if (match && applied_set_ == candidate) {
       period.set = uint8_t(set.number);
       period.set_index = applied_set_;
