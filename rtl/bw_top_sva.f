@@ -17,3 +17,4 @@ rtl/pdap/bw_pdap_checker.sv
 rtl/fft/bw_fft_checker.sv
 rtl/ifft/bw_ifft_checker.sv
 rtl/dma/bw_dma_checker.sv
+-f rtl/null_sva.f
