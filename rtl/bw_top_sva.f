@@ -18,3 +18,4 @@ rtl/fft/bw_fft_checker.sv
 rtl/ifft/bw_ifft_checker.sv
 rtl/dma/bw_dma_checker.sv
 -f rtl/null_sva.f
+rtl/bw_top_checker.sv

@@ -189,7 +189,10 @@ Solving a round
 ~~~~~~~~~~~~~~~
 
 bw_null takes a round when nulling is enabled in the applied ``COV_CTRL`` at
-the handover. With nulling disabled, the round is dropped. The round is solved
+the handover and no set waits (see Sets). Otherwise the round is dropped,
+and no set comes of it. A set waits only until the next period opens, so a
+round meets a waiting set only after the periods have stopped, for example
+when the block is disabled or the triggers cease. The round is solved
 against the codebook bank that the applied ``BEAM_BANK`` selects at the
 handover (the set's host bank) and against the lane mask of the round's
 training periods (the set's mask). L is taken from the applied
