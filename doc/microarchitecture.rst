@@ -340,7 +340,10 @@ first bin while the previous period's sums are added.
      - out
      - 1, 4
      - a subband fell back (one pulse per subband), and the weights limited
-       to 16 bits in the clock, 0 to 8
+       to 16 bits in the clock, 0 to 8, both as the set is written. bw_csr
+       holds them and adds them to its counters only at ``set_done``, and
+       clears them at ``set_discard`` and reset, so an abandoned solve counts
+       nothing.
    * - ``status_solving``
      - out
      - 1
