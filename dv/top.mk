@@ -4,7 +4,8 @@ TOP_DV_TB := dv/tb/bw_tb_regs_pkg.sv dv/tb/bw_tb_axil_if.sv dv/tb/bw_tb_pkg.sv \
 	dv/tb/bw_tb_port_checker.sv dv/tb/bw_tb.sv
 TOP_DV_MODELS := dv/models/bw_dpi.cpp dv/models/bw_dram.cpp dv/models/bw_channel.cpp \
 	dv/models/bw_scenario.cpp dv/models/bw_random.cpp dv/models/bw_model.cpp dv/models/bw_dsp.cpp \
-	dv/models/bw_check.cpp dv/models/bw_coherent_dump.cpp
+	dv/models/bw_check.cpp dv/models/bw_coherent_dump.cpp dv/models/bw_interferer.cpp dv/models/bw_cov_model.cpp \
+	dv/models/bw_solver.cpp
 TOP_DV_CASES := dv/tests/cases
 TOP_SOURCES := -f $(TOP_LIST) -f $(MACRO_LIST) -f $(SVA_LIST) $(TOP_DV_TB) $(TOP_DV_MODELS) \
 	-Idv/models --top bw_tb
@@ -32,17 +33,29 @@ COV_SEED_top_$(1) := $(4)
 endef
 
 # Harness self-tests, which need no RTL
-TOP_SELFTESTS := test-top-model-selftest test-top-dram-selftest
+TOP_SELFTESTS := test-top-model-selftest test-top-dram-selftest test-top-interferer-selftest test-top-mvdr-selftest
 
 test-top-model-selftest:
 	@mkdir -p $(call top_out,model_selftest)
 	$(call run_test,top_model_selftest,sh -c "g++ -O2 -std=c++17 -Idv/models \
 		-o $(call top_out,model_selftest)/model_selftest dv/models/bw_model_selftest.cpp dv/models/bw_dsp.cpp \
-		dv/models/bw_channel.cpp dv/models/bw_scenario.cpp && $(call top_out,model_selftest)/model_selftest")
+		dv/models/bw_channel.cpp dv/models/bw_interferer.cpp dv/models/bw_scenario.cpp && \
+		$(call top_out,model_selftest)/model_selftest")
+
+test-top-interferer-selftest:
+	@mkdir -p $(call top_out,interferer_selftest)
+	$(call run_test,top_interferer_selftest,sh -c "g++ -O2 -std=c++17 -Idv/models \
+		-o $(call top_out,interferer_selftest)/interferer_selftest dv/models/bw_interferer_selftest.cpp \
+		dv/models/bw_channel.cpp dv/models/bw_interferer.cpp dv/models/bw_scenario.cpp && \
+		$(call top_out,interferer_selftest)/interferer_selftest")
+
+test-top-mvdr-selftest:
+	$(call run_test,top_mvdr_selftest,python3 dv/models/bw_mvdr.py --selftest)
 
 test-top-dram-selftest:
 	$(call run_test,top_dram_selftest,$(SIM_RUN) dv/tb/bw_dram_selftest.sv dv/models/bw_dpi.cpp \
-		dv/models/bw_dram.cpp dv/models/bw_channel.cpp dv/models/bw_scenario.cpp dv/models/bw_random.cpp \
+		dv/models/bw_dram.cpp dv/models/bw_channel.cpp dv/models/bw_interferer.cpp dv/models/bw_scenario.cpp \
+		dv/models/bw_random.cpp \
 		-Idv/models --top bw_dram_selftest +SCN=$(TOP_DV_CASES)/dram_selftest.scn)
 
 # Smoke and the bit-exact main path
@@ -206,7 +219,61 @@ TOP_RANDOM_COH := $(addprefix test-top-random-coh-,$(TOP_RANDOM_COH_SEEDS))
 $(TOP_RANDOM_COH): test-top-random-coh-%:
 	$(call run_test,top_random_coh_$*,sh -c "$(call top_sim,random_coh_$*,reduced,random_coh,$*,+RANDOM=$*)")
 
+# Covariance estimation and nulling. Every run is also compared bit for bit with the model.
+NULL_COMPARE := python3 dv/models/bw_null_compare.py
+
+# Records, sets, counters and the corner cases, reduced build
+TOP_COVAR_NAMES := exact commit-m m7 n1-swap mask invalid zero saturate hold-coh ring reset
+TOP_COVAR := $(addprefix test-top-covar-,$(TOP_COVAR_NAMES))
+
+$(TOP_COVAR): test-top-covar-%:
+	$(call run_test,top_covar_$(subst -,_,$*),sh -c "$(call top_sim,covar_$(subst -,_,$*),reduced,covar_$(subst -,_,$*),41)")
+
+# Bit-exact runs that need 16 elements or N = 4,096, full build
+TOP_COVAR_FULL_NAMES := solve-1k n4-drain-1k latency-4k throughput-4k
+TOP_COVAR_FULL := $(addprefix test-top-covar-,$(TOP_COVAR_FULL_NAMES))
+
+$(TOP_COVAR_FULL): test-top-covar-%:
+	$(call run_test,top_covar_$(subst -,_,$*),sh -c "$(call top_sim,covar_$(subst -,_,$*),full,covar_$(subst -,_,$*),42)")
+
+# Floor and path targets against the run without interferers, with the runs of nulling off measured
+# $(call covar_runs,case,runs) simulates covar_<case>_<run> for every run, full build
+covar_runs = $(foreach run,$(2),"$(call top_sim,covar_$(1)_$(run),full,covar_$(1)_$(run),43)")
+covar_compare = $(NULL_COMPARE) $(call top_out,covar_$(1)_ref) $(call top_out,covar_$(1)_on) \
+	$(foreach run,$(2),--measured $(run)=$(call top_out,covar_$(1)_$(run))) \
+	--scenario $(TOP_DV_CASES)/covar_$(1)_on.scn --adapted-only --report $(call top_out,covar_$(1)_on)/figures.txt
+
+TOP_COVAR_TARGETS := test-top-covar-null1-4k test-top-covar-null2-4k test-top-covar-n3-mainlobe \
+	test-top-covar-quiet-4k test-top-covar-accuracy-4k
+
+# Each target runs two to four full-build simulations at N = 4,096 in turn
+$(TOP_COVAR_TARGETS): TEST_TIMEOUT = 3600
+
+test-top-covar-null1-4k test-top-covar-null2-4k: test-top-covar-%-4k:
+	$(call run_test,top_covar_$*_4k,$(TOP_STEPS) $(call covar_runs,$*,ref on off) "$(call covar_compare,$*,off)")
+
+test-top-covar-n3-mainlobe:
+	$(call run_test,top_covar_n3_mainlobe,$(TOP_STEPS) $(call covar_runs,n3,ref on) "$(call covar_compare,n3,)")
+
+test-top-covar-quiet-4k:
+	$(call run_test,top_covar_quiet_4k,$(TOP_STEPS) $(call covar_runs,quiet,ref on every off) \
+		"$(call covar_compare,quiet,every off)")
+
+test-top-covar-accuracy-4k:
+	$(call run_test,top_covar_accuracy_4k,$(TOP_STEPS) "$(call top_sim,covar_accuracy_4k,full,covar_accuracy_4k,44)" \
+		"$(FLOAT_CHAIN) $(call top_out,covar_accuracy_4k) --require-set --report $(call top_out,covar_accuracy_4k)/figures.txt")
+
+SVDPI_INCLUDE ?= $(shell verilator --getenv VERILATOR_ROOT)/include/vltstd
+
+# The transaction model alone on a scenario, without the RTL, for writing scenarios. It prints the
+# model's sets and notes and writes the float chain's data from the model's own snapshots.
+top-model-run-%:
+	@mkdir -p $(call top_out,model_$*)
+	g++ -O2 -std=c++17 -Idv/models -I$(SVDPI_INCLUDE) -o $(call top_out,model_$*)/model_run dv/models/bw_dryrun.cpp \
+		$(filter-out dv/models/bw_dryrun.cpp,$(TOP_DV_MODELS))
+	$(call top_out,model_$*)/model_run $(TOP_DV_CASES)/$*.scn $(or $(BUILD_SIZE),reduced) $(call top_out,model_$*)
+
 TOP_TESTS := $(TOP_SELFTESTS) $(TOP_MAIN) $(TOP_TARGETS) $(TOP_CORNERS) $(TOP_CORNERS_FULL) $(TOP_RANDOM) \
-	$(TOP_COH) $(TOP_COH_FULL) $(TOP_COH_TARGETS) $(TOP_RANDOM_COH)
+	$(TOP_COH) $(TOP_COH_FULL) $(TOP_COH_TARGETS) $(TOP_RANDOM_COH) $(TOP_COVAR) $(TOP_COVAR_FULL) $(TOP_COVAR_TARGETS)
 .PHONY: test-top $(TOP_TESTS)
 test-top: $(TOP_TESTS)
