@@ -354,9 +354,11 @@ An epoch drain of all 64 directions pauses 9 periods at N = 1,024 and 4 at
 N = 2,048, because 8,256 beats can't cross a 256-bit port in two periods at
 those sizes. The two-period target is met at N = 4,096.
 
-``test-null-discard_done`` fails: bw_null raises ``set_done`` in the clock of
-a discard that arrives exactly when the set is due, where Covariance
-estimation and adaptive nulling, Sets, keeps it low.
+``test-null-zero`` and ``test-null-extremes`` fail: bw_null pulses
+``event_fallback`` on the clocks after ``set_done``, while the
+microarchitecture has the pulses come as the set is written, because bw_csr
+adds them to its counters at ``set_done``. Every weight matches the
+reference.
 
 The nulling solver's accuracy falls with L, about 10 dB per two steps with
 strong interferers, because the normalized entries keep about 21 bits. The

@@ -364,9 +364,10 @@ module tb_bw_null;
         if (set_done_mask !== expect_mask) fail($sformatf("set_done_mask %h, expected %h", set_done_mask, expect_mask));
       end
     end
+    // Fallbacks come with the writes, because bw_csr adds them at set_done
     if (event_fallback) begin
-      fallbacks_seen++;
-      if (!done_seen) fail("event_fallback before set_done");
+      if (!round_open || round_abandoned || done_seen || set_done) fail("event_fallback outside the writes of a set");
+      else fallbacks_seen++;
     end
   endtask
 
