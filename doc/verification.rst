@@ -99,8 +99,9 @@ estimates to the unit, answers its estimate and codebook reads from
 behavioural memories, drops the codebook port's ready at random, and checks
 every set write bit for bit against a C++ reference of Nulling solver,
 ``dv/models/bw_solver.cpp``. The reference is a stateless function of one
-round, so the top-level transaction model uses the same code. The rounds are
-exact covariance sums of a 16-element array with noise and interferers, and
+round, so that the top-level transaction model can call the same code. The
+rounds are exact covariance sums of a 16-element array with noise and
+interferers, and
 rank-deficient, all-zero, identity, indefinite and full-range estimates,
 with masked lanes, saturating weights, discards, busy set banks and a reset
 during a solve. Each round is also compared with float64 MVDR on ``conj(R)``,
@@ -115,9 +116,9 @@ reference alone.
      - Measured
      - Make target
    * - Clocks from the handover to the last set write, codebook port taken
-       one clock in four
+       one clock in four, or 256 clocks in every 1,024
      - under 7,000
-     - 10,140 and 10,224
+     - 6,408, and 6,611
      - ``test-null-clocks``
    * - Worst weight vector error against float64, 1 to 3 interferers 20 to
        35 dB over the noise, L = 4 / 6 / 8 / 10
@@ -353,14 +354,14 @@ An epoch drain of all 64 directions pauses 9 periods at N = 1,024 and 4 at
 N = 2,048, because 8,256 beats can't cross a 256-bit port in two periods at
 those sizes. The two-period target is met at N = 4,096.
 
-bw_null writes the last weight of a round about 10,200 clocks after the
-handover, so ``test-null-clocks`` fails against the 7,000-clock target. It
-also writes a set bank in clocks in which that bank's ``set_bank_busy`` bit
-is high, which ``test-null-ownership`` reports. In both tests every weight and
-count matches the reference. The solver's accuracy falls with L, about 10 dB
-per two steps with strong interferers, because the normalized entries keep
-about 21 bits. The unit sets no accuracy limit, so the figures above are
-reported only.
+``test-null-discard_done`` fails: bw_null raises ``set_done`` in the clock of
+a discard that arrives exactly when the set is due, where Covariance
+estimation and adaptive nulling, Sets, keeps it low.
+
+The nulling solver's accuracy falls with L, about 10 dB per two steps with
+strong interferers, because the normalized entries keep about 21 bits. The
+specification sets no accuracy limit for the unit, so the solver figures
+above are reported only.
 
 The model takes the class of a period whose first window bin falls near a
 drain's end from the paused bit of that period's own records, because the
