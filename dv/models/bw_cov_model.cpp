@@ -199,10 +199,10 @@ void CovarianceModel::advance(long clock) {
       case kHandover: {
         WeightSet &set = sets_[event.set];
         const uint32_t control = control_at(at);
-        if (!cov::nulling(control)) {
+        if (!cov::nulling(control) || waiting_ >= 0) {
           set.state = WeightSet::kDropped;
-          notes += "cov: round ending with period " + std::to_string(set.last_training) +
-                   " dropped, nulling is disabled at its handover\n";
+          notes += "cov: round ending with period " + std::to_string(set.last_training) + " dropped, " +
+                   (waiting_ >= 0 ? "a set waits" : "nulling is disabled") + " at its handover\n";
           break;
         }
         set.bank = int(bank_at(at));

@@ -603,7 +603,7 @@ package bw_tb_pkg;
       write(IRQ_ENABLE, bw_scn_int("irq_enable", 0, 'h3ff));
 
       // Coherent settings travel with the same commit
-      if (channels == 4) begin
+      if (channels >= 4) begin
         write(COH_SEED, bw_scn_int("coh_seed", 0, 0));
         write(COH_LOOP, bw_scn_int("coh_loop", 0, int'(COH_LOOP_RESET)));
         write(COH_LOCK, bw_scn_int("coh_lock", 0, int'(COH_LOCK_RESET)));
@@ -630,7 +630,7 @@ package bw_tb_pkg;
     // records are handed over one at a time, so channel 3 must also show the
     // same counts in two polls in a row.
     task wait_idle(int limit = 4000);
-      bit [31:0] written, admitted, status;
+      bit [31:0] written, admitted, status, cov_status;
       bit [31:0] coherent_counts[2];
       bit [31:0] last_counts[2];
       bit was_idle;
@@ -648,6 +648,12 @@ package bw_tb_pkg;
             busy = 1'b1;
         end
         if (channels == 3 && !busy) return;
+
+        // A round still being solved changes the covariance counters
+        if (channels == 5) begin
+          read(COV_STATUS, cov_status);
+          if (cov_status[0]) busy = 1'b1;
+        end
         if (channels >= 4) begin
           read(COH_WRITTEN, coherent_counts[0]);
           read(ring_register(CHANNEL_COHERENT, RING_DROPS), coherent_counts[1]);
