@@ -189,7 +189,10 @@ Solving a round
 ~~~~~~~~~~~~~~~
 
 bw_null takes a round when nulling is enabled in the applied ``COV_CTRL`` at
-the handover. With nulling disabled, the round is dropped. The round is solved
+the handover and no set waits (see Sets). Otherwise the round is dropped,
+and no set comes of it. A set waits only until the next period opens, so a
+round meets a waiting set only after the periods have stopped, for example
+when the block is disabled or the triggers cease. The round is solved
 against the codebook bank that the applied ``BEAM_BANK`` selects at the
 handover (the set's host bank) and against the lane mask of the round's
 training periods (the set's mask). L is taken from the applied
@@ -292,7 +295,9 @@ gets its decision, including a period that is cut short.
 A discarded waiting set is counted in ``COV_SETS_DISCARDED``. A discarded
 applied set is released, and ``COV_SET`` reads 0. bw_null abandons the set
 that it is solving, reads no codebook word after the clock of the
-``set_discard`` pulse, and takes the next round. A lane mask post that
+``set_discard`` pulse, and takes the next round. A pulse in the clock in
+which the set would complete abandons it as well, so ``set_done`` stays low
+and the set is neither completed nor counted. A lane mask post that
 differs from the applied set's mask but not from the previous post discards
 only the applied set. The periods then use their quiescent weights until
 the next round has been solved. Note that the set of a period that opened

@@ -148,6 +148,7 @@ module tb_bw_cov;
 
   // Test settings
   int          frames;
+  int          m_min;
   int          m_max;
   int          fault_percent;
   int          abort_percent;
@@ -444,6 +445,7 @@ module tb_bw_cov;
   longint         expect_clock       [     $];
   int             rounds_seen;
   int             rounds_taken;
+  longint         solve_from;
 
   task automatic monitor();
     // Counter events
@@ -522,6 +524,9 @@ module tb_bw_cov;
           solve_round = expected;
           read_pair = 0;
           rounds_taken++;
+
+          // A late solver still reads while the next block is written
+          solve_from = cycle + (($urandom_range(0, 1) == 0) ? 0 : $urandom_range(800, 1500));
         end
       end
     end
@@ -539,7 +544,7 @@ module tb_bw_cov;
       reads_done++;
     end
     est_rd_valid = 1'b0;
-    if (solving) begin
+    if (solving && cycle >= solve_from) begin
       if (read_pair == PAIRS) begin
         solving = 0;
       end else if ($urandom_range(0, 3) != 0) begin
@@ -594,6 +599,7 @@ module tb_bw_cov;
   // Settings of each case
   task automatic configure();
     frames = 40;
+    m_min = 0;
     m_max = 1;
     fault_percent = 0;
     abort_percent = 0;
@@ -630,6 +636,12 @@ module tb_bw_cov;
         full_scale = 1;
         m_max = 0;
         frames = 48;
+      end
+      "long": begin
+        m_min = 7;
+        m_max = 7;
+        full_scale = 1;
+        frames = 1030;
       end
       "reset": begin
         reset_frames.push_back(13);
@@ -668,7 +680,7 @@ module tb_bw_cov;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     configure();
-    log2n = 10;
+    if (!$value$plusargs("log2n=%d", log2n)) log2n = 10;
     bin_count = 1 << log2n;
     cfg_log2n = 4'(log2n);
     table_cfg = '0;
@@ -688,7 +700,7 @@ module tb_bw_cov;
     previous_mask = '0;
     previous_estimate = 0;
     previous_mode = 0;
-    m = $urandom_range(0, m_max);
+    m = $urandom_range(m_min, m_max);
     for (int frame = 0; frame < frames; frame++) begin
       bit quiet;
       bit mode;
@@ -711,7 +723,7 @@ module tb_bw_cov;
         if (&mask) mask[0] = 1'b0;
         mask_changes--;
       end
-      if ($urandom_range(0, 15) == 0) m = $urandom_range(0, m_max);
+      if ($urandom_range(0, 15) == 0) m = $urandom_range(m_min, m_max);
       estimate = (test == "random") ? ($urandom_range(0, 63) != 0) : 1'b1;
       mode = quiet_mode && (frame >= frames / 3);
       quiet = $urandom_range(0, 1);
@@ -733,6 +745,18 @@ module tb_bw_cov;
 
       run_frame(frame, frame % DEPTH, estimate, mode, quiet, m, mask, fault, abort, cut_at,
                 amplitude);
+
+      // Three periods of one bin each, as slips in a row would leave them,
+      // overflow the bin queue, and a gap lets it drain
+      if (test == "faults" && frame == 20) begin
+        $display("cycle %0d: three periods of one bin", cycle);
+        for (int burst = 1; burst <= 3; burst++) begin
+          frame++;
+          run_frame(frame, frame % DEPTH, 1'b1, 1'b0, 1'b0, m, mask, 1'b1, 1'b1, 1, amplitude);
+        end
+        idle_inputs();
+        repeat (24) tick();
+      end
       if (gap_max > 0 && $urandom_range(0, 3) == 0) begin
         idle_inputs();
         repeat ($urandom_range(1, gap_max)) tick();
