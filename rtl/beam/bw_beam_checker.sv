@@ -53,7 +53,8 @@ module bw_beam_checker #(
     input logic                       null_cb_rvalid,
     input logic                       host_ram_read,
     input logic                       host_ram_write,
-    input logic                       host_ram_bank
+    input logic                       host_ram_bank,
+    input logic                       host_writing
 );
 
   localparam LATENCY = 7;
@@ -171,8 +172,7 @@ module bw_beam_checker #(
   assert property (@(posedge clk) disable iff (rst) set_wr_valid |-> !set_host_active[set_wr_bank]);
 
   quiet_sets_in_reset :
-  assert property (@(posedge clk)
-      rst |=> set_bank_busy == 2'b00 && !null_cb_rvalid);
+  assert property (@(posedge clk) rst |=> set_bank_busy == 2'b00 && !null_cb_rvalid);
 
   solver_closed_in_reset :
   assert property (@(posedge clk) rst |-> !null_cb_ready);
@@ -189,6 +189,11 @@ module bw_beam_checker #(
       null_cb_valid && null_cb_ready |->
       !(load_read && !load_from_set && load_bank == null_cb_bank) &&
       !((host_ram_read || host_ram_write) && host_ram_bank == null_cb_bank));
+
+  // The bank rules keep the solver and host writes on different banks
+  null_read_apart_from_host_write :
+  assert property (@(posedge clk) disable iff (rst)
+      null_cb_valid && null_cb_ready |-> !(host_active[null_cb_bank] && host_writing));
 
   null_answer_in_time :
   assert property (@(posedge clk) disable iff (rst)
@@ -284,5 +289,6 @@ bind bw_beam bw_beam_checker #(
     .null_cb_rvalid   (null_cb_rvalid),
     .host_ram_read    (u_codebook.host_read),
     .host_ram_write   (u_codebook.host_write),
-    .host_ram_bank    (u_codebook.bank_reg)
+    .host_ram_bank    (u_codebook.bank_reg),
+    .host_writing     (u_codebook.write_reg)
 );

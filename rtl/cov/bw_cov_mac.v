@@ -68,7 +68,9 @@ module bw_cov_mac #(
     end
   endfunction
 
-  // Hold the bin in service and one waiting bin
+  // Hold the bin in service and one waiting bin. The last trained bin of a
+  // period can come one clock before the first of the next, so a bin waits
+  // up to seven clocks. A third bin is lost and reported.
   reg run_valid_reg;
   reg [2:0] phase_reg;
   reg run_first_reg;
@@ -190,7 +192,7 @@ module bw_cov_mac #(
         end
       end
 
-      // Entry q = 8-phase steps of MACS entries, so phase 0 forms 0 to MACS-1
+      // Phase p forms entries p x MACS to p x MACS + MACS - 1
       for (step = 0; step < PHASES; step = step + 1) begin : g_step
         localparam integer Q = step * MACS + mac;
         localparam integer ROW = (Q < PRODUCTS) ? row_of(Q) : 0;
