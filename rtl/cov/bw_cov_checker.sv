@@ -29,6 +29,9 @@ module bw_cov_checker (
     input logic [  2:0] engine_state,
     input logic         capture_done,
     input logic         bin_lost,
+    input logic         judge,
+    input logic         judge_lost,
+    input logic         judge_fault,
     input logic         normalized_valid,
     input logic [127:0] normalized
 );
@@ -128,6 +131,11 @@ module bw_cov_checker (
   cov_handover_with_round_end :
   assert property (@(posedge clk) disable iff (rst) round_end |-> add_complete);
 
+  // The bin queue only overflows after a cut period, and the period after
+  // a cut is opened by a slip, so a bin is never lost in a clean period
+  cov_no_loss_in_clean_period :
+  assert property (@(posedge clk) disable iff (rst) judge && judge_lost |-> judge_fault);
+
   // Every scaled value lies within -2^30 to 2^30
   for (genvar part = 0; part < 4; part++) begin : g_part
     cov_value_in_range :
@@ -192,6 +200,9 @@ bind bw_cov bw_cov_checker u_cov_checker (
     .engine_state(u_block.state_reg),
     .capture_done(capture_done),
     .bin_lost(bin_lost),
+    .judge(end_reg),
+    .judge_lost(end_lost),
+    .judge_fault(table_element_fault[end_tag_reg]),
     .normalized_valid(u_block.gather),
     .normalized(u_block.shifted_reg)
 );
