@@ -367,6 +367,12 @@ module tb_bw_beam_sets;
         fail($sformatf("adapted read of %0d/%0d/%0d", direction, element, subband));
     end
 
+    // A write to the window of the applied set is refused and changes nothing
+    host(1'b1, 1'b1, 1'b0, 9, 1, 2, 32'h1234_5678, error, rdata);
+    if (!error) fail("write to the applied set not refused");
+    host(1'b0, 1'b1, 1'b0, 9, 1, 2, 32'd0, error, rdata);
+    if (error || rdata !== sets[1][9][1][2]) fail("refused write changed the applied set");
+
     // Periods alternate between quiescent weights and both set banks while
     // the solver reads the codebook beside them
     null_on = 1;
