@@ -91,6 +91,108 @@ eight rotated bins is proved only to 32 steps, which does not reach a
 block's second observation, so the addition to an old sum is checked in
 simulation by the same checker.
 
+Nulling solver
+~~~~~~~~~~~~~~
+
+bw_null has a testbench of its own, ``dv/unit/null``. It hands rounds of
+estimates to the unit, answers its estimate and codebook reads from
+behavioural memories, drops the codebook port's ready at random, and checks
+every set write bit for bit against a C++ reference of Nulling solver,
+``dv/models/bw_solver.cpp``. The reference is a stateless function of one
+round, so the top-level transaction model uses the same code. The rounds are
+exact covariance sums of a 16-element array with noise and interferers, and
+rank-deficient, all-zero, identity, indefinite and full-range estimates,
+with masked lanes, saturating weights, discards, busy set banks and a reset
+during a solve. Each round is also compared with float64 MVDR on ``conj(R)``,
+and ``test-null-reference-accuracy`` makes the same comparison for the
+reference alone.
+
+.. list-table:: Solver figures
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Measured
+     - Make target
+   * - Clocks from the handover to the last set write, codebook port taken
+       one clock in four
+     - under 7,000
+     - 10,140 and 10,224
+     - ``test-null-clocks``
+   * - Worst weight vector error against float64, 1 to 3 interferers 20 to
+       35 dB over the noise, L = 4 / 6 / 8 / 10
+     - none
+     - -72 / -64 / -55 / -44 dB
+     - ``test-null-reference-accuracy``
+   * - The same, rank-2 estimate without noise, L = 0 / 10 / 14 / 15
+     - none
+     - -88 / -37 / -13 / -3.5 dB
+     - ``test-null-reference-accuracy``
+   * - Weights more than 1 LSB from w, with R a multiple of the identity
+     - none
+     - 0 of 24,576 (none differ at all)
+     - ``test-null-identity``
+
+Covariance estimation and nulling
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The channel emulator adds wideband interferers. Each is a complex Gaussian
+source with a power relative to the signal per element, an arrival angle on
+the same half-wavelength array as the paths, an optional band of bins and an
+optional span of periods. Every bin of its band gets an independent Gaussian
+value per period of the channel, turned by the array phase of that bin, so its
+spatial signature squints across the band as a path's does. It is added after
+the carrier offset, which belongs to the sounder. The channel can also keep
+the transmitter silent in given periods, for quiet-period training.
+``test-top-interferer-selftest`` checks the power of a source, that the lane
+covariance of one source is the outer product of its steering vector, that
+each bin carries the phase of its own frequency, that a subband stays nearly
+rank one while the whole band does not, that the codebook beam of the
+source's direction receives the most power, that two sources span exactly
+their two steering vectors, and the band, span and silent periods.
+
+The transaction model gives every covariance record, the sets, the set number
+of every period, path record and snapshot, and the covariance counters and
+status. It forms each training period's exact sums from the element bins after
+excision, follows the block states, aborts, normalization and rounds of
+Covariance estimation and adaptive nulling, and solves each round with the
+solver reference of the unit testbench (``dv/models/bw_solver.cpp``) against
+the codebook bank as it stood at the handover. It keeps every codebook write
+with its clock, so a bank that is rewritten after use gives each period the
+weights that it loaded. A set completes 7,000 clocks after its handover and is
+applied, held back or discarded by the rules of Sets and Hold, and a change of
+set breaks coherent blocks. The period's lane mask is posted 40 clocks after
+its sop reaches bw_ingress, where the set decision is made.
+
+Every covariance test checks records and registers bit for bit like the other
+tests, and the three counting rules (``COV_STARTED`` against completed,
+aborted and open blocks, ``COV_BLOCKS`` against records written and dropped,
+``COV_SETS`` against applied, discarded and waiting sets) from the registers
+alone. Each read of ``COV_SET`` and of the ``SOLVING`` and ``WAITING`` bits is
+compared with the model's timeline unless an edge lies within 3 clocks, and
+each read of the applied set through the codebook window is compared with the
+model's weights. The path records give the first period that used each set,
+which is held to p + 5 where the scenario asks for it.
+
+Two scripts measure the targets. ``dv/models/bw_null_compare.py`` takes a run
+without interferers, a run with nulling and any number of measured runs, and
+compares the mean floor of every direction and the mean strongest path over
+the periods that used a set. A direction whose main lobe, out to its first
+nulls, holds an interferer is reported but not held to the floor limit. The
+float chain applies float64 MVDR weights, computed by ``dv/models/bw_mvdr.py``
+from the covariance records that the block wrote into ring 4, in place of the
+codebook for every period that used a set. ``test-top-mvdr-selftest`` checks
+that step alone: white noise keeps the quiescent weights, ``w'^H w = w^H w``,
+a null forms toward an interferer with the beam sum of bw_beam and not toward
+its mirror, and the weights do not depend on the scale of the estimate.
+
+Every scenario can also run on the model alone, without the RTL, with
+``make top-model-run-<scenario>`` (``BUILD_SIZE=full`` for the full build).
+The target replays the testbench's settings, codebook and writes at their
+stream times, prints the model's sets and notes and writes the float chain's
+data from the model's own snapshots. Its ring comparisons have no block to
+compare with and mean nothing.
+
 Running the tests
 -----------------
 
@@ -251,6 +353,15 @@ An epoch drain of all 64 directions pauses 9 periods at N = 1,024 and 4 at
 N = 2,048, because 8,256 beats can't cross a 256-bit port in two periods at
 those sizes. The two-period target is met at N = 4,096.
 
+bw_null writes the last weight of a round about 10,200 clocks after the
+handover, so ``test-null-clocks`` fails against the 7,000-clock target. It
+also writes a set bank in clocks in which that bank's ``set_bank_busy`` bit
+is high, which ``test-null-ownership`` reports. In both tests every weight and
+count matches the reference. The solver's accuracy falls with L, about 10 dB
+per two steps with strong interferers, because the normalized entries keep
+about 21 bits. The unit sets no accuracy limit, so the figures above are
+reported only.
+
 The model takes the class of a period whose first window bin falls near a
 drain's end from the paused bit of that period's own records, because the
 drain's end depends on the host memory's timing. The host programs only the
@@ -291,10 +402,20 @@ turns a value of about (21,900, 21,900) onto the axis, and its sums reach
 7.9 million, inside 24 bits. The 25-bit range is left to the unit testbench
 of bw_coherent, which drives windows of (30,000, 30,000).
 
-The model keeps one codebook state for the whole run, so a write to a bank
-that an earlier period read would change that period's expected records.
-``test-top-corner-bank_swap_disabled`` writes the old weight back after its
-accepted write for that reason.
+The model keeps every accepted codebook write with the clock at which it
+takes effect, and each period takes the bank as it stood at its opening, so a
+bank that is rewritten after use gives earlier periods their old weights.
+``test-top-corner-bank_swap_disabled`` still writes the old weight back
+after its accepted write, from the time when the model kept one codebook
+state for the whole run.
+
+The interferers of the channel emulator are drawn afresh for every period of
+the channel and are circular within it, so each bin is an exact plane wave
+and a period that starts off the channel's period grid sees a jump in the
+interference at the grid edge. The covariance scenarios keep their triggers
+on the grid. The model compares the ``OPEN`` and ``COMPLETE`` fields of
+``COV_STATUS`` only at the end of a run, and ``SOLVING``, ``WAITING`` and
+``COV_SET`` at every read.
 
 Whether a coherent direction is still ready at a window start depends on the
 clock at which bw_dma accepted its record's last beat, which host memory does

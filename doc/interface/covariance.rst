@@ -256,8 +256,8 @@ rises and ``IRQ_STATUS.SET_APPLIED`` is set.
 
 Each period takes the set that is applied when it opens. It uses that set if
 its ``BW_CFG_COV_NULL`` is set, its ``BW_CFG_BEAM_BANK`` is the set's host
-bank, its lane mask is the set's mask, and the set is still applied in the
-clock in which the decision is written. Otherwise, or when no set is
+bank, its lane mask is the set's mask, and the set is applied in the clock in
+which the decision is written and not discarded in that clock. Otherwise, or when no set is
 applied, it uses its quiescent weights. bw_framer writes the decision into the
 entry (``table_set``, the set number or 0) at the end of clock t+1 for a
 period opened in clock t when the period has no set to use, its nulling bit
@@ -292,7 +292,9 @@ gets its decision, including a period that is cut short.
 A discarded waiting set is counted in ``COV_SETS_DISCARDED``. A discarded
 applied set is released, and ``COV_SET`` reads 0. bw_null abandons the set
 that it is solving, reads no codebook word after the clock of the
-``set_discard`` pulse, and takes the next round. A lane mask post that
+``set_discard`` pulse, and takes the next round. A pulse in the clock in
+which the set would complete abandons it as well, so ``set_done`` stays low
+and the set is neither completed nor counted. A lane mask post that
 differs from the applied set's mask but not from the previous post discards
 only the applied set. The periods then use their quiescent weights until
 the next round has been solved. Note that the set of a period that opened
