@@ -157,6 +157,7 @@ module tb_bw_cov;
   int          quiet_mode;
   int          mask_changes;
   int          take_percent;
+  int          late_percent;
   int          reset_frames   [       $];
   bit          full_scale;
 
@@ -526,7 +527,8 @@ module tb_bw_cov;
           rounds_taken++;
 
           // A late solver still reads while the next block is written
-          solve_from = cycle + (($urandom_range(0, 1) == 0) ? 0 : $urandom_range(700, 900));
+          solve_from = cycle +
+              (($urandom_range(1, 100) > late_percent) ? 0 : $urandom_range(600, 700));
         end
       end
     end
@@ -608,6 +610,7 @@ module tb_bw_cov;
     quiet_mode = 0;
     mask_changes = 0;
     take_percent = 100;
+    late_percent = 50;
     full_scale = 0;
     case (test)
       "basic": begin
@@ -634,6 +637,7 @@ module tb_bw_cov;
       end
       "records": begin
         take_percent = 50;
+        late_percent = 100;
         full_scale = 1;
         m_max = 0;
         frames = 48;
