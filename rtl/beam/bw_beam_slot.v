@@ -55,12 +55,12 @@ module bw_beam_slot #(
       wire [SAMPLE_W-1:0] weight_q = weights[lane*32+SAMPLE_W+:SAMPLE_W];
       wire [SAMPLE_W-1:0] lane_i = lanes[lane*32+:SAMPLE_W];
       wire [SAMPLE_W-1:0] lane_q = lanes[lane*32+SAMPLE_W+:SAMPLE_W];
-      wire [SAMPLE_W:0] single_i = {lane_i[SAMPLE_W-1], lane_i};
-      wire [SAMPLE_W:0] single_q = {lane_q[SAMPLE_W-1], lane_q};
-      wire [SAMPLE_W:0] double_i = {lane_i, 1'b0};
-      wire [SAMPLE_W:0] double_q = {lane_q, 1'b0};
-      wire [SAMPLE_W:0] weight_i_low = {weight_i, 1'b0};
-      wire [SAMPLE_W:0] weight_q_low = {weight_q, 1'b0};
+      wire [  SAMPLE_W:0] single_i = {lane_i[SAMPLE_W-1], lane_i};
+      wire [  SAMPLE_W:0] single_q = {lane_q[SAMPLE_W-1], lane_q};
+      wire [  SAMPLE_W:0] double_i = {lane_i, 1'b0};
+      wire [  SAMPLE_W:0] double_q = {lane_q, 1'b0};
+      wire [  SAMPLE_W:0] weight_i_low = {weight_i, 1'b0};
+      wire [  SAMPLE_W:0] weight_q_low = {weight_q, 1'b0};
       wire [ACC_W-1:0] ii_negate;
       wire [ACC_W-1:0] qq_negate;
       wire [ACC_W-1:0] qi_negate;
@@ -169,7 +169,7 @@ module bw_beam_slot #(
   end
 
   // Reduce all lanes and half an output step to a sum and a carry word
-  wire [  ACC_W-1:0] round_half = {{(ACC_W - 1) {1'b0}}, 1'b1} << (14 + shift_product_reg);
+  wire [ACC_W-1:0] round_half = {{(ACC_W - 1) {1'b0}}, 1'b1} << (14 + shift_product_reg);
   wire [2*ACC_W-1:0] real_total;
   wire [2*ACC_W-1:0] imag_total;
 
@@ -203,12 +203,12 @@ module bw_beam_slot #(
   wire [LOW_W:0] imag_lower = {1'b0, imag_total_reg[LOW_W-1:0]} +
       {1'b0, imag_total_reg[ACC_W+LOW_W-1:ACC_W]};
 
-  reg [LOW_W:0] real_lower_reg;
-  reg [LOW_W:0] imag_lower_reg;
-  reg [HIGH_W-1:0] real_upper_a_reg;
-  reg [HIGH_W-1:0] real_upper_b_reg;
-  reg [HIGH_W-1:0] imag_upper_a_reg;
-  reg [HIGH_W-1:0] imag_upper_b_reg;
+  reg  [   LOW_W:0] real_lower_reg;
+  reg  [   LOW_W:0] imag_lower_reg;
+  reg  [HIGH_W-1:0] real_upper_a_reg;
+  reg  [HIGH_W-1:0] real_upper_b_reg;
+  reg  [HIGH_W-1:0] imag_upper_a_reg;
+  reg  [HIGH_W-1:0] imag_upper_b_reg;
 
   always @(posedge clk) begin
     real_lower_reg   <= real_lower;

@@ -14,7 +14,7 @@ module bw_beam_weights #(
     input  wire [`BW_SUBBANDS*`BW_CPLX_W-1:0] stage_word,
     input  wire                               switch,
     input  wire                               switch_ready,
-    input  wire [                SLOTS*3-1:0] subband,
+    input  wire [                  SLOTS*3-1:0] subband,
     output wire [ SLOTS*LANES*`BW_CPLX_W-1:0] weights
 );
 
