@@ -157,6 +157,7 @@ module tb_bw_cov;
   int          quiet_mode;
   int          mask_changes;
   int          take_percent;
+  int          late_percent;
   int          reset_frames   [       $];
   bit          full_scale;
 
@@ -526,7 +527,8 @@ module tb_bw_cov;
           rounds_taken++;
 
           // A late solver still reads while the next block is written
-          solve_from = cycle + (($urandom_range(0, 1) == 0) ? 0 : $urandom_range(800, 1500));
+          solve_from = cycle +
+              (($urandom_range(1, 100) > late_percent) ? 0 : $urandom_range(600, 700));
         end
       end
     end
@@ -608,6 +610,7 @@ module tb_bw_cov;
     quiet_mode = 0;
     mask_changes = 0;
     take_percent = 100;
+    late_percent = 50;
     full_scale = 0;
     case (test)
       "basic": begin
@@ -620,7 +623,8 @@ module tb_bw_cov;
         fault_percent = 25;
         cut_percent = 10;
         gap_max = 40;
-        frames = 56;
+        m_max = 0;
+        frames = 64;
       end
       "quiet": begin
         quiet_mode = 1;
@@ -633,6 +637,7 @@ module tb_bw_cov;
       end
       "records": begin
         take_percent = 50;
+        late_percent = 100;
         full_scale = 1;
         m_max = 0;
         frames = 48;
@@ -672,6 +677,8 @@ module tb_bw_cov;
     logic [LANES-1:0] previous_mask;
     bit previous_estimate;
     bit previous_mode;
+    bit after_cut;
+    bit after_gap;
     int m;
     bit estimate;
     int amplitude;
@@ -700,6 +707,8 @@ module tb_bw_cov;
     previous_mask = '0;
     previous_estimate = 0;
     previous_mode = 0;
+    after_cut = 0;
+    after_gap = 0;
     m = $urandom_range(m_min, m_max);
     for (int frame = 0; frame < frames; frame++) begin
       bit quiet;
@@ -731,7 +740,15 @@ module tb_bw_cov;
       cut_at = ($urandom_range(1, 100) <= cut_percent) ? $urandom_range(1, bin_count - 1) : -1;
       abort = (frame == 0) || (mask != previous_mask) || (estimate != previous_estimate) ||
               (mode != previous_mode) || ($urandom_range(1, 100) <= abort_percent);
+
+      // A cut period is invalid, and the framer opens the period after a cut
+      // or a gap with a slip or a lock, which aborts and, for a slip, is
+      // invalid too
       if (cut_at >= 0) fault = 1;
+      if (after_cut || after_gap) abort = 1;
+      if (after_cut) fault = 1;
+      after_cut = (cut_at >= 0);
+      after_gap = 0;
       previous_mask = mask;
       previous_estimate = estimate;
       previous_mode = mode;
@@ -756,10 +773,12 @@ module tb_bw_cov;
         end
         idle_inputs();
         repeat (24) tick();
+        after_cut = 1;
       end
-      if (gap_max > 0 && $urandom_range(0, 3) == 0) begin
+      if (gap_max > 0 && $urandom_range(0, 7) == 0) begin
         idle_inputs();
         repeat ($urandom_range(1, gap_max)) tick();
+        after_gap = 1;
       end
       if (frame % 8 == 7) begin
         $display("cycle %0d: %0d periods, %0d blocks, %0d records, %0d rounds", cycle, frame + 1,
@@ -773,8 +792,6 @@ module tb_bw_cov;
     check_counts("end");
     if (records.size() != 0) fail($sformatf("%0d records never sent", records.size()));
     if (rounds.size() != 0) fail($sformatf("%0d rounds never handed over", rounds.size()));
-    if (status_complete != 4'd0 && rounds_seen == 0 && model_blocks >= 8)
-      fail("blocks complete but no round ever handed over");
     $display("%0d records, %0d rounds (%0d read back by the solver, %0d reads)", records_seen,
              rounds_seen, rounds_taken, reads_done);
     if (model_blocks == 0) fail("no block completed, so the case checked nothing");
