@@ -118,7 +118,7 @@ reference alone.
    * - Clocks from the handover to the last set write, codebook port taken
        one clock in four, or 256 clocks in every 1,024
      - under 7,000
-     - 6,408, and 6,611
+     - 6,409, and 6,611
      - ``test-null-clocks``
    * - Worst weight vector error against float64, 1 to 3 interferers 20 to
        35 dB over the noise, L = 4 / 6 / 8 / 10
@@ -353,12 +353,6 @@ Known issues
 An epoch drain of all 64 directions pauses 9 periods at N = 1,024 and 4 at
 N = 2,048, because 8,256 beats can't cross a 256-bit port in two periods at
 those sizes. The two-period target is met at N = 4,096.
-
-``test-null-zero`` and ``test-null-extremes`` fail: bw_null pulses
-``event_fallback`` on the clocks after ``set_done``, while the
-microarchitecture has the pulses come as the set is written, because bw_csr
-adds them to its counters at ``set_done``. Every weight matches the
-reference.
 
 The nulling solver's accuracy falls with L, about 10 dB per two steps with
 strong interferers, because the normalized entries keep about 21 bits. The
