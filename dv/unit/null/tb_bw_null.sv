@@ -173,7 +173,7 @@ module tb_bw_null;
   int errors;
   bit in_reset;
 
-  // Codebook port stalls: a stall pattern per scenario
+  // Scenario settings
   int late_handover;
   int stall_percent;
   int stall_period;
@@ -193,7 +193,6 @@ module tb_bw_null;
   int writes_seen;
   int saturated_seen;
   int fallbacks_seen;
-  int fallback_pulses_left;
   bit done_seen;
   longint done_cycle;
   int reads_seen[WORDS];
