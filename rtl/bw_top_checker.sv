@@ -50,8 +50,7 @@ module bw_top_checker (
   assert property (@(posedge clk) disable iff (rst) cov_valid && !cov_last |=> cov_valid);
 
   record_ends_last :
-  assert property (@(posedge clk) disable iff (rst) cov_valid |->
-      cov_last == (beat == BEATS - 1));
+  assert property (@(posedge clk) disable iff (rst) cov_valid |-> cov_last == (beat == BEATS - 1));
 
   // Coverage
   round_handed_over :

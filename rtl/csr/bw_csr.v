@@ -109,7 +109,7 @@ module bw_csr #(
     input  wire [                                       31:0] coh_written,
     output wire                                               cfg_cov_null,
     output wire                                               cfg_cov_hold,
-    output wire [                        `BW_COV_LOAD_W-1:0] cfg_cov_load,
+    output wire [                         `BW_COV_LOAD_W-1:0] cfg_cov_load,
     input  wire [                              `BW_SET_W-1:0] set_applied_number,
     input  wire                                               set_waiting,
     input  wire                                               event_set_applied,
@@ -171,7 +171,7 @@ module bw_csr #(
   wire [`BW_INDEX_W-1:0] excise_over;
   wire [           31:0] fallback_count;
   wire [           31:0] saturated_count;
-  wire [         32*4-1:0] cov_counts;
+  wire [       32*4-1:0] cov_counts;
 
   // Front end
   wire                   window_open = host_bank != active[F_BEAM_BANK];

@@ -220,9 +220,9 @@ module bw_csr_axil (
   always @(posedge clk) begin
     if (grant_read || grant_write) begin
       cb_write_reg <= grant_write;
-      cb_bank_reg  <= host_bank;
+      cb_bank_reg <= host_bank;
       cb_adapted_reg <= ~grant_write & read_adapted_reg;
-      cb_addr_reg  <= grant_write ? aw_addr_reg[14:2] : read_cb_addr_reg;
+      cb_addr_reg <= grant_write ? aw_addr_reg[14:2] : read_cb_addr_reg;
       cb_wdata_reg <= w_data_reg;
     end
   end

@@ -37,7 +37,7 @@ module bw_csr_events #(
     output wire [                12:0] irq_status,
     output wire [                31:0] fallback_count,
     output wire [                31:0] saturated_count,
-    output wire [              32*4-1:0] cov_counts,
+    output wire [            32*4-1:0] cov_counts,
     output wire [                 4:0] excise_zeroed,
     output wire [     `BW_INDEX_W-1:0] excise_over,
     output wire                        irq,
@@ -109,9 +109,9 @@ module bw_csr_events #(
 
   // Hold the solver's counts until its set completes, so that an abandoned
   // solve counts nothing
-  wire [3:0] fallback_total = pending_fallback_reg + {3'd0, event_fallback};
+  wire [ 3:0] fallback_total = pending_fallback_reg + {3'd0, event_fallback};
   wire [13:0] saturated_total = pending_saturated_reg + {10'd0, event_saturated};
-  wire [3:0] fallback_flush = set_done ? fallback_total : 4'd0;
+  wire [ 3:0] fallback_flush = set_done ? fallback_total : 4'd0;
   wire [13:0] saturated_flush = set_done ? saturated_total : 14'd0;
 
   always @(posedge clk) begin
@@ -179,7 +179,9 @@ module bw_csr_events #(
   assign irq_status = irq_status_reg;
   assign fallback_count = fallback_count_reg;
   assign saturated_count = saturated_count_reg;
-  assign cov_counts = {trained_count_reg, aborted_count_reg, completed_count_reg, started_count_reg};
+  assign cov_counts = {
+    trained_count_reg, aborted_count_reg, completed_count_reg, started_count_reg
+  };
   assign excise_zeroed = excise_zeroed_reg;
   assign excise_over = excise_over_reg;
   assign irq = |(irq_status_reg & irq_enable);

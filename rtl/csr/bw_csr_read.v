@@ -58,7 +58,7 @@ module bw_csr_read #(
     input  wire [                   31:0] coh_skipped,
     input  wire [                   31:0] coh_aborted,
     input  wire [                   31:0] coh_written,
-    input  wire [           `BW_SET_W-1:0] set_applied_number,
+    input  wire [          `BW_SET_W-1:0] set_applied_number,
     input  wire                           set_waiting,
     input  wire                           null_solving,
     input  wire [                    3:0] cov_open,

@@ -278,10 +278,10 @@ module bw_framer #(
   integer k;
   always @(*) begin
     free_invalid_count = 3'd0;
-    free_quiet_count = 3'd0;
+    free_quiet_count   = 3'd0;
     for (k = 0; k < DEPTH; k = k + 1) begin
       free_invalid_count = free_invalid_count + {2'd0, free_invalid[k]};
-      free_quiet_count = free_quiet_count + {2'd0, free_invalid[k] & quiet_reg[k]};
+      free_quiet_count   = free_quiet_count + {2'd0, free_invalid[k] & quiet_reg[k]};
     end
   end
   wire class_quiet = class_invalid & quiet_reg[pdap_class_tag];

@@ -5,40 +5,40 @@
 module bw_framer_sets #(
     parameter LANES = 16
 ) (
-    input  wire                                   clk,
-    input  wire                                   rst,
-    input  wire                                   open_valid,
-    input  wire [                  `BW_TAG_W-1:0] open_tag,
-    input  wire                                   open_restart,
-    input  wire                                   cfg_valid,
-    input  wire [                  `BW_TAG_W-1:0] cfg_tag,
-    input  wire                                   cfg_estimate,
-    input  wire                                   cfg_mode,
-    input  wire                                   cfg_null,
-    input  wire                                   cfg_bank,
-    input  wire                                   applied_null,
-    input  wire                                   applied_bank,
-    input  wire                                   applied_hold,
-    input  wire                                   mask_valid,
-    input  wire [                  `BW_TAG_W-1:0] mask_tag,
-    input  wire [                      LANES-1:0] mask_lanes,
-    input  wire [      `BW_TABLE_DEPTH*LANES-1:0] entry_mask,
-    input  wire                                   set_done,
-    input  wire                                   set_done_bank,
-    input  wire                                   set_done_host_bank,
-    input  wire [                      LANES-1:0] set_done_mask,
-    output wire                                   set_discard,
-    output wire                                   set_applied_valid,
-    output wire                                   set_applied_bank,
-    output wire [                  `BW_SET_W-1:0] set_applied_number,
-    output wire                                   set_waiting,
+    input  wire                                 clk,
+    input  wire                                 rst,
+    input  wire                                 open_valid,
+    input  wire [                `BW_TAG_W-1:0] open_tag,
+    input  wire                                 open_restart,
+    input  wire                                 cfg_valid,
+    input  wire [                `BW_TAG_W-1:0] cfg_tag,
+    input  wire                                 cfg_estimate,
+    input  wire                                 cfg_mode,
+    input  wire                                 cfg_null,
+    input  wire                                 cfg_bank,
+    input  wire                                 applied_null,
+    input  wire                                 applied_bank,
+    input  wire                                 applied_hold,
+    input  wire                                 mask_valid,
+    input  wire [                `BW_TAG_W-1:0] mask_tag,
+    input  wire [                    LANES-1:0] mask_lanes,
+    input  wire [    `BW_TABLE_DEPTH*LANES-1:0] entry_mask,
+    input  wire                                 set_done,
+    input  wire                                 set_done_bank,
+    input  wire                                 set_done_host_bank,
+    input  wire [                    LANES-1:0] set_done_mask,
+    output wire                                 set_discard,
+    output wire                                 set_applied_valid,
+    output wire                                 set_applied_bank,
+    output wire [                `BW_SET_W-1:0] set_applied_number,
+    output wire                                 set_waiting,
     output wire [`BW_TABLE_DEPTH*`BW_SET_W-1:0] table_set,
-    output wire [            `BW_TABLE_DEPTH-1:0] table_set_bank,
-    output wire [            `BW_TABLE_DEPTH-1:0] table_set_ready,
-    output wire [            `BW_TABLE_DEPTH-1:0] table_set_break,
-    output wire [            `BW_TABLE_DEPTH-1:0] table_cov_abort,
-    output wire                                   event_set_applied,
-    output wire [                         32*4-1:0] counters
+    output wire [          `BW_TABLE_DEPTH-1:0] table_set_bank,
+    output wire [          `BW_TABLE_DEPTH-1:0] table_set_ready,
+    output wire [          `BW_TABLE_DEPTH-1:0] table_set_break,
+    output wire [          `BW_TABLE_DEPTH-1:0] table_cov_abort,
+    output wire                                 event_set_applied,
+    output wire [                     32*4-1:0] counters
 );
 
   localparam TAG_W = `BW_TAG_W;
@@ -47,50 +47,50 @@ module bw_framer_sets #(
   localparam [SET_W-1:0] SET_LAST = {SET_W{1'b1}};
 
   // Applied and waiting sets
-  reg             applied_valid_reg;
-  reg             applied_bank_reg;
-  reg             applied_host_reg;
-  reg [LANES-1:0] applied_mask_reg;
-  reg [SET_W-1:0] applied_number_reg;
-  reg             waiting_reg;
-  reg             waiting_bank_reg;
-  reg             waiting_host_reg;
-  reg [LANES-1:0] waiting_mask_reg;
-  reg [SET_W-1:0] waiting_number_reg;
-  reg [SET_W-1:0] next_number_reg;
+  reg                    applied_valid_reg;
+  reg                    applied_bank_reg;
+  reg                    applied_host_reg;
+  reg  [      LANES-1:0] applied_mask_reg;
+  reg  [      SET_W-1:0] applied_number_reg;
+  reg                    waiting_reg;
+  reg                    waiting_bank_reg;
+  reg                    waiting_host_reg;
+  reg  [      LANES-1:0] waiting_mask_reg;
+  reg  [      SET_W-1:0] waiting_number_reg;
+  reg  [      SET_W-1:0] next_number_reg;
 
   // History for the comparisons
-  reg [LANES-1:0] last_mask_reg;
-  reg             last_estimate_reg;
-  reg             last_mode_reg;
-  reg             seen_null_reg;
-  reg             seen_bank_reg;
-  reg             discard_pulse_reg;
+  reg  [      LANES-1:0] last_mask_reg;
+  reg                    last_estimate_reg;
+  reg                    last_mode_reg;
+  reg                    seen_null_reg;
+  reg                    seen_bank_reg;
+  reg                    discard_pulse_reg;
 
   // Entry state
-  reg [DEPTH*SET_W-1:0] candidate_reg;
-  reg [DEPTH-1:0] posted_reg;
-  reg [DEPTH-1:0] awaiting_reg;
-  reg [DEPTH*SET_W-1:0] set_reg;
-  reg [DEPTH-1:0] set_bank_reg;
-  reg [DEPTH-1:0] ready_reg;
-  reg [DEPTH-1:0] break_reg;
-  reg [DEPTH-1:0] abort_reg;
+  reg  [DEPTH*SET_W-1:0] candidate_reg;
+  reg  [      DEPTH-1:0] posted_reg;
+  reg  [      DEPTH-1:0] awaiting_reg;
+  reg  [DEPTH*SET_W-1:0] set_reg;
+  reg  [      DEPTH-1:0] set_bank_reg;
+  reg  [      DEPTH-1:0] ready_reg;
+  reg  [      DEPTH-1:0] break_reg;
+  reg  [      DEPTH-1:0] abort_reg;
 
   // Event pulses and counters
-  reg completed_reg;
-  reg applied_event_reg;
-  reg [1:0] discarded_reg;
-  reg [1:0] adapted_reg;
-  reg [31:0] applied_count_reg;
-  reg [31:0] discarded_count_reg;
-  reg [31:0] completed_count_reg;
-  reg [31:0] adapted_count_reg;
+  reg                    completed_reg;
+  reg                    applied_event_reg;
+  reg  [            1:0] discarded_reg;
+  reg  [            1:0] adapted_reg;
+  reg  [           31:0] applied_count_reg;
+  reg  [           31:0] discarded_count_reg;
+  reg  [           31:0] completed_count_reg;
+  reg  [           31:0] adapted_count_reg;
 
   // Split the entries
-  wire [SET_W-1:0] candidate_of[0:DEPTH-1];
-  wire [SET_W-1:0] previous_of[0:DEPTH-1];
-  wire [LANES-1:0] mask_of[0:DEPTH-1];
+  wire [      SET_W-1:0] candidate_of        [0:DEPTH-1];
+  wire [      SET_W-1:0] previous_of         [0:DEPTH-1];
+  wire [      LANES-1:0] mask_of             [0:DEPTH-1];
 
   genvar entry;
   generate
@@ -129,8 +129,7 @@ module bw_framer_sets #(
                       (cfg_candidate != {SET_W{1'b0}}) & cfg_null &
                       (cfg_bank == applied_host_reg);
   wire cfg_posted = posted_reg[cfg_tag];
-  wire cfg_uses = cfg_matching & cfg_posted & ~discard_all &
-                  (mask_of[cfg_tag] == applied_mask_reg);
+  wire cfg_uses = cfg_matching & cfg_posted & ~discard_all & (mask_of[cfg_tag] == applied_mask_reg);
   wire cfg_decides = cfg_valid & (~cfg_matching | cfg_posted);
   wire [SET_W-1:0] cfg_set = cfg_uses ? applied_number_reg : {SET_W{1'b0}};
 
@@ -183,13 +182,13 @@ module bw_framer_sets #(
       end
 
       if (promote) begin
-        applied_valid_reg <= 1'b1;
-        applied_bank_reg <= waiting_bank_reg;
-        applied_host_reg <= waiting_host_reg;
-        applied_mask_reg <= waiting_mask_reg;
+        applied_valid_reg  <= 1'b1;
+        applied_bank_reg   <= waiting_bank_reg;
+        applied_host_reg   <= waiting_host_reg;
+        applied_mask_reg   <= waiting_mask_reg;
         applied_number_reg <= waiting_number_reg;
       end else if (discard_applied) begin
-        applied_valid_reg <= 1'b0;
+        applied_valid_reg  <= 1'b0;
         applied_number_reg <= {SET_W{1'b0}};
       end
     end
@@ -301,6 +300,8 @@ module bw_framer_sets #(
   assign table_set_break = break_reg;
   assign table_cov_abort = abort_reg;
   assign event_set_applied = applied_event_reg;
-  assign counters = {adapted_count_reg, completed_count_reg, discarded_count_reg, applied_count_reg};
+  assign counters = {
+    adapted_count_reg, completed_count_reg, discarded_count_reg, applied_count_reg
+  };
 
 endmodule

@@ -69,7 +69,7 @@ module tb_bw_framer #(
   logic [      DEPTH-1:0] table_element_fault;
   logic [      DEPTH-1:0] table_cov_abort;
   logic                   event_set_applied;
-  logic [        5*32-1:0] cov_counters;
+  logic [       5*32-1:0] cov_counters;
   logic [    SCHED_W-1:0] cfg_sched;
   logic [            2:0] cfg_sched_len;
   logic                   cfg_commit_apply;
@@ -1142,12 +1142,12 @@ module tb_bw_framer #(
     return (model_next_tag + DEPTH - 1) % DEPTH;
   endfunction
 
-  task automatic expect_decision(input string name, input int set, input bit bank,
-                                 input bit brk);
+  task automatic expect_decision(input string name, input int set, input bit bank, input bit brk);
     int tag = last_tag();
     if (!table_set_ready[tag]) fail($sformatf("%s: entry %0d undecided", name, tag));
     if (table_set[tag*8+:8] !== 8'(set))
-      fail($sformatf("%s: entry %0d uses set %0d, expected %0d", name, tag, table_set[tag*8+:8], set));
+      fail($sformatf("%s: entry %0d uses set %0d, expected %0d", name, tag, table_set[tag*8+:8], set
+           ));
     if (set != 0 && table_set_bank[tag] !== bank) fail($sformatf("%s: set bank", name));
     if (table_break[tag] !== brk)
       fail($sformatf("%s: break %b, expected %b", name, table_break[tag], brk));
