@@ -22,7 +22,7 @@ test-framer-full:
 	$(call run_test,framer_full,$(FRAMER_SIM) -G LANES=16 -G SLOTS=16 -G LOG2N_MAX=12 -G RANDOM_PERIODS=600 --seed 3 $(call SIM_RANDOM_INIT,bw_framer,3))
 
 COV_TESTS += framer_reduced framer_random_start
-COV_SOURCES_framer_reduced := -f rtl/framer.f rtl/framer/bw_framer_checker.sv \
+COV_SOURCES_framer_reduced := -f rtl/framer.f rtl/framer/bw_framer_checker.sv rtl/framer/bw_framer_sets_checker.sv \
 	dv/unit/framer/tb_bw_framer.sv --top tb_bw_framer -G LANES=4 -G SLOTS=4 -G LOG2N_MAX=10
 COV_SEED_framer_reduced := 1
 COV_SOURCES_framer_random_start := $(COV_SOURCES_framer_reduced)
