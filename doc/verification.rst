@@ -91,6 +91,30 @@ eight rotated bins is proved only to 32 steps, which does not reach a
 block's second observation, so the addition to an old sum is checked in
 simulation by the same checker.
 
+Record writer
+~~~~~~~~~~~~~
+
+bw_dma has a testbench of its own, ``dv/unit/dma``. It drives the four record
+sources, the window stream and the ring registers, answers the AXI4 master
+with random backpressure and injected error responses, and compares every
+record in host memory with the one it sent, beat for beat. Each case stresses
+one rule (``full_ring``, ``priority``, ``wrap``, the error and restart cases,
+``cut`` and ``short`` for cut windows, ``done_with_bin`` for done events that
+come with a bin of their own window, ``reset``, ``late_rings``, the FIFO
+cases and the coherent cases), and ``random`` also runs on the 16-slot
+build. The expected snapshot of a cut window keeps the body beats that
+entered the FIFO by the clock after the cut and holds zeros in the rest.
+
+The proofs in ``dv/formal/dma`` run the unit with its bound checker at small
+sizes, and ``dv/formal/dma/README.rst`` lists every property, task, depth
+and run time. Record atomicity, pointers that move by whole records, exact
+drop counts and error isolation are proved unbounded by k-induction. The
+progress bound and the open-record count of channel 3 are proved by
+k-induction on the condition of the accounting invariants (the snapshot
+builder's pending writes, the unissued beats, the FIFO room and the counts
+of the sources), which are checked to 13 steps and in every simulation but
+not proved unbounded.
+
 Running the tests
 -----------------
 

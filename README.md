@@ -119,7 +119,7 @@ N up to 4,096) and on the reduced build (4 lanes, 4 slots, N up to 1,024).
 the top-level tests and ends with a line `N passed, N failed`. Tests listed in
 `dv/known_failures.txt` run and are reported, but don't fail the run.
 `formal` runs the SymbiYosys proofs in `dv/formal/`, and `mutants` applies
-each of the 40 deliberate test bugs in `dv/mutants/mutants.tsv` to a copy of
+each of the 42 deliberate test bugs in `dv/mutants/mutants.tsv` to a copy of
 the tree and runs against it the smallest test of its unit that catches it. `coverage` builds the tests
 again under Verilator and fails below 90% of the lines or branches of `rtl/`,
 or on a cover point of the test plan that no run reaches, unless
@@ -183,10 +183,10 @@ version of the RTL, except where a row says otherwise.
 | Worst setup slack at 425 MHz, slow corner, full build, ideal clocks | 0 ps or more | +60.4 ps, total negative slack 0 | `synth` |
 | Cells, registers and area, full build | none stated | 2.87 M cells, 501,414 registers, 1,042,602 um² | `synth` |
 | bw_pdap forwarding and saturating write | proved | proved, unbounded | `formal` |
-| bw_dma record atomicity, write pointer by whole records, drop count, error isolation, four channels | proved | proved unbounded by k-induction, with a ring opened at any clock after reset; the channel 3 open-record count to 15 clocks and the snapshot builder's pending writes to 13 clocks | `formal` |
-| bw_dma progress bound (every waiting channel granted a burst within 32 counted clocks, a record within 330) | proved | proved unbounded, on the condition of the pending-write invariants that are proved to 13 clocks | `formal` |
+| bw_dma record atomicity, write pointer by whole records, drop count, error isolation, four channels | proved | proved unbounded by k-induction, with a ring opened at any clock after reset; the channel 3 open-record count proved unbounded on the condition of the accounting invariants (the snapshot builder's pending writes, the unissued beats, the FIFO room and the counts of the sources), which are proved to 13 clocks, and to 15 clocks with no condition | `formal-dma` |
+| bw_dma progress bound (every waiting channel granted a burst within 32 counted clocks, a record within 330) | proved | proved unbounded, on the condition of the accounting invariants that are proved to 13 clocks | `formal-dma` |
 | Coherent bank: no ready direction written by an observation, every word of an added observation read once and written once, no read meeting a pending write | proved | proved unbounded on a bank with 16-bin windows; the written value (old sum plus the eight rotated bins) proved to 32 steps | `formal` |
-| Mutants killed by the smallest test of their unit that catches them | every row, at most 2 waived | 38 killed, 2 proved equivalent with eqy and waived (M05 and M25, unchanged since their proofs) | `mutants` |
+| Mutants killed by the smallest test of their unit that catches them | every row, at most 2 waived | 38 killed, 2 proved equivalent with eqy and waived (M05 and M25, unchanged since their proofs), in the run of the 40 rows before M48 and M49. M48 and M49 were killed when each was run alone against its test | `mutants` |
 | Line and branch coverage of `rtl/`, cover points of the test plan | 90%, every point | 100.0% of 3,724 lines and 4,393 of 4,395 branches; the cover points that no run reaches are excluded in `dv/coverage/exclusions` with their reasons | `coverage` |
 | Time of the test command, 8 cores | within 30 minutes | 29 min 49 s in all: every job done after 29 min 37 s, with 75 min of test jobs, 43 min of proofs, 13 min of mutant jobs and 89 min of coverage jobs sharing the 8 cores | `.ci/run` |
 | Layout of the reduced build at 425 MHz | every net routed, no DRC, no negative slack at WC and BC, proved equal to the RTL | 739,503 cells and 90 macros, 237,115 um², all 768,507 signal nets routed, 0 DRC; WC setup +192.8 / hold +5.5 ps, BC setup +901.2 ps, BC hold -10.8 ps on 83 endpoints (missed, see known issues), total negative hold slack -268.6 ps at BC; proved equal; 87 min | `pnr-reduced` |
@@ -233,9 +233,12 @@ corrupts data or hangs the block.
   2,048 x 39 RAM macro, because the RAM wrapper picks it only for words of
   about 39 bits or fewer. The layout estimate of the full build leaves
   +11.2 ps, the smallest margin so far.
-- The bw_dma proof keeps three parts bounded: the snapshot builder's pending
-  writes and unissued beats (13 clocks), on which the unbounded progress
-  proof depends, and the open-record count of channel 3 (15 clocks). The
+- The bw_dma proof keeps its accounting invariants bounded (13 clocks): the
+  snapshot builder's pending writes, the unissued beats, the FIFO room and
+  the counts of the sources. The unbounded proofs of the progress bound and
+  of channel 3's open-record count take them as assumptions, so both are
+  conditional. Their own k-induction did not finish (see the proof's
+  description in `dv/formal/dma`). The
   proofs of bw_dma (9 min) and bw_pdap (11 min) and the bounded value check of
   the coherent bank (10 min) are the longest jobs of the test command.
 - The coherent bank proof checks the value of a write to 32 steps, which does
@@ -255,10 +258,12 @@ corrupts data or hangs the block.
   with the model only loosely, and the block balance to within one open block
   per guess. The order of the records in the coherent ring is checked against
   the round-robin rule only by the unit testbench.
-- The interrupt output and `IRQ_STATUS` are compared in every top-level test,
-  but the specification gives no clock from a unit's event to its bit, so the
-  model allows 0 to 3 clocks, and a bit whose event clock it cannot decide at
-  a read (mostly `IFFT_SATURATION` of a cut window) is left out of that read.
+- The interrupt output and `IRQ_STATUS` are compared in every top-level test.
+  The specification gives the clock of every bit whose cause is seen at the
+  ports, but the model still allows 0 to 3 clocks from every event to its
+  bit, and a bit whose event clock it cannot decide at a read (mostly
+  `IFFT_SATURATION` of a cut window) is left out of that read. The bits with
+  internal causes have no specified clock.
 - Four cover points of the coherent checkers are reached only in the unit
   testbench's instances, not in the top level's, and are excluded there with
   their reasons.
@@ -266,9 +271,9 @@ corrupts data or hangs the block.
   only by a slip or disable, which marks its period invalid before its first
   window bin, and invalid periods take no snapshot. The bit is exercised in
   the bw_dma unit test, and `test-top-corner-snapshot_slip` checks that the
-  snapshots around a slip stay whole. From reading the snapshot builder, a
-  done event in the same clock as bin 8k+7 of its own window would add one
-  beat after the cut. No test reaches that clock.
+  snapshots around a slip stay whole. A done event in the same clock as a bin
+  of its own window, which bw_ifft never sends, is reached only by the
+  `done_with_bin` case of the bw_dma unit test and by the proof's cover task.
 - The excision look-ahead (11,264 bits) and the active and staging beam
   weights (131,072 bits, read in parallel every clock) are flip-flops rather
   than RAM macros, although each holds more than 4,096 bits.
