@@ -800,7 +800,7 @@ module bw_dma_checker #(
           (!snap_in_valid || (snap_in_tag == snap_cur_tag)) && (snap_cur_tag == port_tag);
     end
     snap_ok = snap_ok && (port_next <= WINDOW_BINS);
-    groups = window_bins >> 3;
+    groups  = window_bins >> 3;
 
     // Beats of the window being received, captured, held or written. The
     // entries are decided in the first clocks of a window, before any beat
@@ -967,7 +967,7 @@ module bw_dma_checker #(
     logic [33:0] from;
     logic [33:0] to;
     from = {3'b000, early[30:0]} + (early[31] ? {2'b00, size} : 34'd0);
-    to = {3'b000, late[30:0]} + (late[31] ? {2'b00, size} : 34'd0);
+    to   = {3'b000, late[30:0]} + (late[31] ? {2'b00, size} : 34'd0);
     return (to >= from) ? to - from : to + {1'b0, size, 1'b0} - from;
   endfunction
 

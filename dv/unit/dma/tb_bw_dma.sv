@@ -819,8 +819,8 @@ module tb_bw_dma;
         s_win_data[slot*32+:32] <= window_bin(window.period, slot, bin);
       end
       if (mode == 3 && bin == bin_total - 1) begin
-        window.cut_clock    = cycle;
-        snap_window_end     = cycle;
+        window.cut_clock = cycle;
+        snap_window_end  = cycle;
         s_win_done_valid    <= 1'b1;
         s_win_done_tag      <= 3'(tag);
         s_win_done_complete <= 1'b0;
