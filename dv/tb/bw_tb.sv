@@ -239,7 +239,7 @@ module bw_tb #(
     repeat (2) @(posedge clk);
     if (irq !== 1'b0) host.fail("irq stays high with every interrupt disabled");
     host.write(IRQ_ENABLE, enable);
-    host.write(IRQ_STATUS, 32'h7ff);
+    host.write(IRQ_STATUS, 32'h1fff);
     host.read(IRQ_STATUS, status);
     if (status != 0) host.fail($sformatf("IRQ_STATUS reads 0x%03h after every bit was cleared", status));
     repeat (2) @(posedge clk);
@@ -312,7 +312,8 @@ module bw_tb #(
         4: host.write(CTRL, 32'(host.enabled) | (32'b1 << (CTRL_RING_RESTART + argument)));
         5: begin
           bit used[64];
-          for (int direction = 0; direction < 64; direction++) used[direction] = (direction % 16) < SLOTS;
+          for (int direction = 0; direction < 64; direction++)
+            used[direction] = (direction % 16) < SLOTS || host.channels == 5;
           bw_world_set("codebook_variant", $sformatf("%0d", value));
           host.program_codebook(argument, used);
         end
@@ -423,7 +424,8 @@ module bw_tb #(
     $display("[tb] record writer idle at cycle %0d", cycle);
     host.collect_final();
     host.check_period_sum(triggers);
-    if (host.channels == 4) begin
+    if (host.channels == 5) host.check_covariance();
+    if (host.channels == 4 || bw_scn_count("coh_ctrl") != 0) begin
       int unsigned coherent_pointer;
       host.check_coherent(coherent_pointer);
       void'(bw_coherent_dump(int'(coherent_pointer)));
