@@ -160,7 +160,7 @@ module bw_top #(
   wire [         CH*32-1:0] ring_drops;
   wire [            CH-1:0] ring_stopped;
   wire                      event_dma_error;
-  wire [               1:0] dma_error_channel;
+  wire [               2:0] dma_error_channel;
   wire [               1:0] dma_error_resp;
   wire [              63:0] dma_error_addr;
   wire [              31:0] coh_written;
@@ -433,7 +433,7 @@ module bw_top #(
       .ring_drops              (ring_drops),
       .ring_stopped            (ring_stopped),
       .event_dma_error         (event_dma_error),
-      .dma_error_channel       ({1'b0, dma_error_channel}),
+      .dma_error_channel       (dma_error_channel),
       .dma_error_resp          (dma_error_resp),
       .dma_error_addr          (dma_error_addr),
       .coh_frequency           (coh_frequency),
@@ -705,9 +705,6 @@ module bw_top #(
       .null_cb_rdata    (null_cb_rdata)
   );
 
-  // Record writer port of the feature until channel 4 takes it
-  assign cov_written = 32'd0;
-
   // Covariance of the excised element bins
   bw_cov #(
       .LANES    (LANES),
@@ -966,6 +963,7 @@ module bw_top #(
       .table_cfg        (table_cfg),
       .table_timestamp  (table_timestamp),
       .table_period     (table_period),
+      .table_set        (table_set),
       .table_invalid    (table_invalid),
       .table_paused     (table_paused),
       .s_path_valid     (path_valid),
@@ -980,6 +978,10 @@ module bw_top #(
       .s_coh_first      (coh_first),
       .s_coh_last       (coh_last),
       .s_coh_data       (coh_data),
+      .s_cov_valid      (cov_valid),
+      .s_cov_first      (cov_first),
+      .s_cov_last       (cov_last),
+      .s_cov_data       (cov_data),
       .s_win_valid      (win_valid),
       .s_win_sop        (win_sop),
       .s_win_tag        (win_tag),
@@ -1013,6 +1015,7 @@ module bw_top #(
       .ring_drops       (ring_drops),
       .ring_stopped     (ring_stopped),
       .coh_written      (coh_written),
+      .cov_written      (cov_written),
       .event_error      (event_dma_error),
       .error_channel    (dma_error_channel),
       .error_resp       (dma_error_resp),

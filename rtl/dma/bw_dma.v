@@ -8,7 +8,8 @@ module bw_dma #(
     parameter DRAIN_DEPTH = 256,
     parameter SNAP_DEPTH  = 512,
     parameter COH_DEPTH   = 256,
-    parameter BODY_BEATS  = `BW_BODY_BEATS
+    parameter BODY_BEATS  = `BW_BODY_BEATS,
+    parameter COV_BEATS   = `BW_COV_RECORD_BEATS
 ) (
     input  wire                                    clk,
     input  wire                                    rst,
@@ -19,6 +20,7 @@ module bw_dma #(
     input  wire [   `BW_TABLE_DEPTH*`BW_CFG_W-1:0] table_cfg,
     input  wire [    `BW_TABLE_DEPTH*`BW_TS_W-1:0] table_timestamp,
     input  wire [`BW_TABLE_DEPTH*`BW_PERIOD_W-1:0] table_period,
+    input  wire [   `BW_TABLE_DEPTH*`BW_SET_W-1:0] table_set,
     input  wire [             `BW_TABLE_DEPTH-1:0] table_invalid,
     input  wire [             `BW_TABLE_DEPTH-1:0] table_paused,
     input  wire                                    s_path_valid,
@@ -33,6 +35,10 @@ module bw_dma #(
     input  wire                                    s_coh_first,
     input  wire                                    s_coh_last,
     input  wire [                   `BW_REC_W-1:0] s_coh_data,
+    input  wire                                    s_cov_valid,
+    input  wire                                    s_cov_first,
+    input  wire                                    s_cov_last,
+    input  wire [                   `BW_REC_W-1:0] s_cov_data,
     input  wire                                    s_win_valid,
     input  wire                                    s_win_sop,
     input  wire [                   `BW_TAG_W-1:0] s_win_tag,
@@ -67,15 +73,16 @@ module bw_dma #(
     output wire [         `BW_DMA_CHANNELS*32-1:0] ring_drops,
     output wire [            `BW_DMA_CHANNELS-1:0] ring_stopped,
     output wire [                            31:0] coh_written,
+    output wire [                            31:0] cov_written,
     output wire                                    event_error,
-    output wire [                             1:0] error_channel,
+    output wire [                             2:0] error_channel,
     output wire [                             1:0] error_resp,
     output wire [                            63:0] error_addr
 );
 
   localparam CHANNELS = `BW_DMA_CHANNELS;
   localparam ENTRIES = `BW_SNAP_MAX;
-  localparam SOURCES = 3 + ENTRIES;
+  localparam SOURCES = 4 + ENTRIES;
   localparam REC_W = `BW_REC_W;
   localparam AVAIL_W = 10;
   localparam ORDER_DEPTH = 16;
@@ -84,17 +91,25 @@ module bw_dma #(
   localparam DRAIN_COUNT_W = $clog2(DRAIN_DEPTH + 1);
   localparam SNAP_COUNT_W = $clog2(SNAP_DEPTH + 1);
   localparam COH_COUNT_W = $clog2(COH_DEPTH + 1);
+  // The covariance FIFO is built a power of two deep and the admission rule
+  // keeps it to two records. At another depth the address of the RAM FIFO
+  // can leave the RAM in the first clock of reset.
+  localparam COV_DEPTH = 1 << $clog2(2 * COV_BEATS);
+  localparam COV_COUNT_W = $clog2(COV_DEPTH + 1);
   localparam ORDER_COUNT_W = $clog2(ORDER_DEPTH + 1);
 
   // Wide enough for every record that a ring below 2^31 bytes holds
   localparam OPEN_W = 33 - $clog2(RECORD_BEATS * 32);
+  localparam COV_OPEN_W = 33 - $clog2(COV_BEATS * 32);
 
   localparam CH_PATH = 0;
   localparam CH_DRAIN = 1;
   localparam CH_SNAP = 2;
   localparam CH_COH = 3;
+  localparam CH_COV = 4;
   localparam SNAP_FIRST = 2;
-  localparam COH_SOURCE = SOURCES - 1;
+  localparam COH_SOURCE = SOURCES - 2;
+  localparam COV_SOURCE = SOURCES - 1;
   localparam SNAP_SHORT = 18;
 
   integer                     source;
@@ -132,12 +147,20 @@ module bw_dma #(
   reg     [             31:0] drops_reg       [0:CHANNELS-1];
 
   // Open coherent records
-  reg     [       OPEN_W-1:0] coh_open_reg;
-  reg                         coh_counted_reg;
-  reg     [             31:0] coh_written_reg;
+  wire    [       OPEN_W-1:0] coh_open_reg;
+  wire                        coh_counted_reg;
+  wire    [             31:0] coh_written_reg;
   wire                        coh_commit;
   wire                        coh_stop;
   wire    [       OPEN_W-1:0] coh_lost;
+
+  // Open covariance records
+  wire    [   COV_OPEN_W-1:0] cov_open;
+  wire                        cov_counted;
+  wire                        cov_commit;
+  wire                        cov_stop;
+  wire    [   COV_OPEN_W-1:0] cov_lost;
+  wire                        cov_ready;
 
   // Path input
   reg                         path_valid_reg;
@@ -147,6 +170,7 @@ module bw_dma #(
   wire    [ PATH_COUNT_W-1:0] path_count;
   wire    [DRAIN_COUNT_W-1:0] drain_count;
   wire    [  COH_COUNT_W-1:0] coh_count;
+  wire    [  COV_COUNT_W-1:0] cov_count;
   wire    [ORDER_COUNT_W-1:0] order_count;
   wire    [      ENTRIES-1:0] snap_empty;
   wire                        order_ready;
@@ -172,6 +196,8 @@ module bw_dma #(
         owner = source_index;
       end else if (source_index == COH_SOURCE) begin
         owner = CH_COH;
+      end else if (source_index == COV_SOURCE) begin
+        owner = CH_COV;
       end else begin
         owner = CH_SNAP;
       end
@@ -242,6 +268,31 @@ module bw_dma #(
       .count     (coh_count)
   );
 
+  // Covariance records never wait, so each is admitted only with room for all of it
+  bw_dma_stream #(
+      .WIDTH      (REC_W),
+      .DEPTH      (COV_DEPTH),
+      .ADMIT_LIMIT(COV_BEATS)
+  ) u_cov (
+      .clk       (clk),
+      .rst       (rst),
+      .running   (running[CH_COV]),
+      .room      (room[CH_COV]),
+      .s_valid   (s_cov_valid),
+      .s_ready   (cov_ready),
+      .s_first   (s_cov_first),
+      .s_last    (s_cov_last),
+      .s_data    (s_cov_data),
+      .admit     (admit[CH_COV]),
+      .drop      (drop[CH_COV]),
+      .fifo_push (fifo_push[COV_SOURCE]),
+      .fifo_ready(fifo_ready[COV_SOURCE]),
+      .m_valid   (fifo_valid[COV_SOURCE]),
+      .m_ready   (fifo_pop[COV_SOURCE]),
+      .m_data    (fifo_out[COV_SOURCE*REC_W+:REC_W]),
+      .count     (cov_count)
+  );
+
   // Snapshots
   bw_dma_snap #(
       .SLOTS     (SLOTS),
@@ -253,6 +304,7 @@ module bw_dma #(
       .table_cfg       (table_cfg),
       .table_timestamp (table_timestamp),
       .table_period    (table_period),
+      .table_set       (table_set),
       .table_invalid   (table_invalid),
       .table_paused    (table_paused),
       .s_win_valid     (s_win_valid),
@@ -350,8 +402,13 @@ module bw_dma #(
   assign channel_empty[CH_DRAIN] = (drain_count == {DRAIN_COUNT_W{1'b0}});
   assign channel_empty[CH_SNAP] = (&snap_empty) && (order_count == {ORDER_COUNT_W{1'b0}});
   assign channel_empty[CH_COH] = (coh_count == {COH_COUNT_W{1'b0}});
+  assign channel_empty[CH_COV] = (cov_count == {COV_COUNT_W{1'b0}});
   assign discard_source = {
-    discard[CH_COH], {ENTRIES{discard[CH_SNAP]}}, discard[CH_DRAIN], discard[CH_PATH]
+    discard[CH_COV],
+    discard[CH_COH],
+    {ENTRIES{discard[CH_SNAP]}},
+    discard[CH_DRAIN],
+    discard[CH_PATH]
   };
   assign fifo_pop = bus_pop | discard_source;
 
@@ -381,7 +438,8 @@ module bw_dma #(
   // Rings and burst planners
   generate
     for (index = 0; index < CHANNELS; index = index + 1) begin : g_channel
-      localparam CHANNEL_BEATS = (index == CH_PATH) ? 1 : RECORD_BEATS;
+      localparam CHANNEL_BEATS = (index == CH_PATH) ? 1 : ((index == CH_COV) ? COV_BEATS :
+          RECORD_BEATS);
 
       wire               source_valid;
       wire [AVAIL_W-1:0] source_avail;
@@ -414,6 +472,11 @@ module bw_dma #(
         assign source_avail = avail_reg[COH_SOURCE];
         assign source_taken = taken_reg[COH_SOURCE];
         assign cand_source[index*3+:3] = COH_SOURCE;
+      end else if (index == CH_COV) begin : g_cov_source
+        assign source_valid = 1'b1;
+        assign source_avail = avail_reg[COV_SOURCE];
+        assign source_taken = taken_reg[COV_SOURCE];
+        assign cand_source[index*3+:3] = COV_SOURCE;
       end else begin : g_source
         assign source_valid = 1'b1;
         assign source_avail = avail_reg[index];
@@ -501,46 +564,55 @@ module bw_dma #(
       .error_addr    (error_addr)
   );
 
-  // Count the open coherent records, admitted and not yet passed by the write
-  // pointer. They are lost at a stop, or at the end of a restart unless a stop
-  // has counted them already.
+  // Count the open records of channels 3 and 4, admitted and not yet passed by
+  // the write pointer
   assign coh_commit = commit_valid[CH_COH] && (commit_records[CH_COH*5+:5] != 5'd0);
-  assign coh_stop = event_error && (error_channel == `BW_DMA_CH_COH);
-  assign coh_lost = (coh_stop || (flush[CH_COH] && !coh_counted_reg)) ? coh_open_reg :
-      {OPEN_W{1'b0}};
+  assign coh_stop = event_error && (error_channel == {1'b0, `BW_DMA_CH_COH});
 
-  always @(posedge clk) begin
-    if (rst) begin
-      coh_open_reg    <= {OPEN_W{1'b0}};
-      coh_counted_reg <= 1'b0;
-      coh_written_reg <= 32'd0;
-    end else begin
-      if (flush[CH_COH]) begin
-        coh_open_reg    <= {OPEN_W{1'b0}};
-        coh_counted_reg <= 1'b0;
-      end else begin
-        coh_open_reg <= coh_open_reg + {{(OPEN_W - 1) {1'b0}}, admit[CH_COH]} -
-            {{(OPEN_W - 1) {1'b0}}, coh_commit};
-        if (coh_stop) begin
-          coh_counted_reg <= 1'b1;
-        end
-      end
-      if (coh_commit) begin
-        coh_written_reg <= coh_written_reg + 32'd1;
-      end
-    end
-  end
+  bw_dma_open #(
+      .OPEN_W(OPEN_W)
+  ) u_coh_open (
+      .clk    (clk),
+      .rst    (rst),
+      .admit  (admit[CH_COH]),
+      .commit (coh_commit),
+      .stop   (coh_stop),
+      .flush  (flush[CH_COH]),
+      .open   (coh_open_reg),
+      .counted(coh_counted_reg),
+      .lost   (coh_lost),
+      .written(coh_written_reg)
+  );
+
+  assign cov_commit = commit_valid[CH_COV] && (commit_records[CH_COV*5+:5] != 5'd0);
+  assign cov_stop = event_error && (error_channel == `BW_DMA_CH_COV);
+
+  bw_dma_open #(
+      .OPEN_W(COV_OPEN_W)
+  ) u_cov_open (
+      .clk    (clk),
+      .rst    (rst),
+      .admit  (admit[CH_COV]),
+      .commit (cov_commit),
+      .stop   (cov_stop),
+      .flush  (flush[CH_COV]),
+      .open   (cov_open),
+      .counted(cov_counted),
+      .lost   (cov_lost),
+      .written(cov_written)
+  );
 
   // Count dropped records. The upper count steps at most once every 16
   // drops, so its increment is prepared a clock ahead and the late drop
   // decision only selects it.
   generate
     for (index = 0; index < CHANNELS; index = index + 1) begin : g_status
-      if (index == CH_COH) begin : g_lost
+      if ((index == CH_COH) || (index == CH_COV)) begin : g_lost
         wire [31:0] drops_lost;
 
         // The lost count comes from registers, so only the drop bit is late
-        assign drops_lost = drops_reg[index] + {{(32 - OPEN_W) {1'b0}}, coh_lost};
+        assign drops_lost = drops_reg[index] + ((index == CH_COH) ?
+            {{(32 - OPEN_W) {1'b0}}, coh_lost} : {{(32 - COV_OPEN_W) {1'b0}}, cov_lost});
 
         always @(posedge clk) begin
           if (rst) begin

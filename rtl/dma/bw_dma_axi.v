@@ -1,18 +1,18 @@
 // Record writer AXI4 master
 
 module bw_dma_axi #(
-    parameter SOURCES = 7
+    parameter SOURCES = 8
 ) (
     input  wire                   clk,
     input  wire                   rst,
-    input  wire [            3:0] cmd_restart,
-    input  wire [            3:0] cand_valid,
-    input  wire [            3:0] cand_planning,
-    input  wire [       4*59-1:0] cand_addr,
-    input  wire [        4*5-1:0] cand_len,
-    input  wire [        4*5-1:0] cand_records,
-    input  wire [        4*3-1:0] cand_source,
-    output reg  [            3:0] grant,
+    input  wire [            4:0] cmd_restart,
+    input  wire [            4:0] cand_valid,
+    input  wire [            4:0] cand_planning,
+    input  wire [       5*59-1:0] cand_addr,
+    input  wire [        5*5-1:0] cand_len,
+    input  wire [        5*5-1:0] cand_records,
+    input  wire [        5*3-1:0] cand_source,
+    output reg  [            4:0] grant,
     input  wire [    SOURCES-1:0] src_valid,
     input  wire [SOURCES*256-1:0] src_data,
     output reg  [    SOURCES-1:0] src_ready,
@@ -34,20 +34,20 @@ module bw_dma_axi #(
     output wire                   m_axi_bready,
     input  wire [            3:0] m_axi_bid,
     input  wire [            1:0] m_axi_bresp,
-    output reg  [            3:0] commit_valid,
-    output wire [        4*5-1:0] commit_records,
-    output wire [            3:0] running,
-    output wire [            3:0] stopped,
-    input  wire [            3:0] channel_empty,
-    output wire [            3:0] discard,
-    output wire [            3:0] flush,
+    output reg  [            4:0] commit_valid,
+    output wire [        5*5-1:0] commit_records,
+    output wire [            4:0] running,
+    output wire [            4:0] stopped,
+    input  wire [            4:0] channel_empty,
+    output wire [            4:0] discard,
+    output wire [            4:0] flush,
     output wire                   event_error,
-    output wire [            1:0] error_channel,
+    output wire [            2:0] error_channel,
     output wire [            1:0] error_resp,
     output wire [           63:0] error_addr
 );
 
-  localparam CHANNELS = 4;
+  localparam CHANNELS = 5;
   localparam SOURCE_SLOTS = 8;
   localparam ADDR_W = 59;
   localparam OUTSTANDING = 8;
@@ -60,7 +60,10 @@ module bw_dma_axi #(
   localparam [COUNT_W-1:0] COUNT_FULL = OUTSTANDING;
   localparam [COUNT_W-1:0] WQ_FULL = WQ_DEPTH;
   localparam [2:0] SNAP_FIRST = 3'd2;
-  localparam [2:0] COH_SOURCE = SOURCES - 1;
+  localparam integer COH_INDEX = SOURCES - 2;
+  localparam integer COV_INDEX = SOURCES - 1;
+  localparam [2:0] COH_SOURCE = COH_INDEX[2:0];
+  localparam [2:0] COV_SOURCE = COV_INDEX[2:0];
 
   // Fixed burst attributes
   localparam [2:0] AXI_SIZE_32 = 3'd5;
@@ -87,7 +90,7 @@ module bw_dma_axi #(
   reg                        awvalid_reg;
   reg     [      ADDR_W-1:0] awaddr_reg;
   reg     [             3:0] awlen_reg;
-  reg     [             1:0] awid_reg;
+  reg     [             2:0] awid_reg;
 
   reg     [        WQ_W-1:0] wq_mem              [    0:WQ_DEPTH-1];
   reg     [    WQ_PTR_W-1:0] wq_head_reg;
@@ -99,16 +102,16 @@ module bw_dma_axi #(
   reg                        wlast_reg;
 
   reg                        b_valid_reg;
-  reg     [             1:0] b_id_reg;
+  reg     [             2:0] b_id_reg;
   reg                        b_id_high_reg;
   reg     [             1:0] b_resp_reg;
 
   reg                        event_error_reg;
-  reg     [             1:0] error_channel_reg;
+  reg     [             2:0] error_channel_reg;
   reg     [             1:0] error_resp_reg;
   reg     [      ADDR_W-1:0] error_addr_reg;
 
-  reg     [             1:0] grant_channel;
+  reg     [             2:0] grant_channel;
   reg                        grant_any;
   reg     [    CHANNELS-1:0] eligible;
   reg     [    CHANNELS-1:0] pending;
@@ -120,7 +123,7 @@ module bw_dma_axi #(
   wire    [             2:0] channel_source      [    0:CHANNELS-1];
   wire    [           255:0] source_data         [0:SOURCE_SLOTS-1];
   wire    [SOURCE_SLOTS-1:0] source_valid;
-  wire    [             1:0] w_channel;
+  wire    [             2:0] w_channel;
   wire                       aw_free;
   wire                       wq_free;
   wire    [        WQ_W-1:0] wq_head;
@@ -164,7 +167,7 @@ module bw_dma_axi #(
     end
   endgenerate
 
-  // Pick one burst: path, drain, coherent, then snapshot
+  // Pick one burst: path, covariance, drain, coherent, then snapshot
   assign aw_free = !awvalid_reg || m_axi_awready;
   assign wq_free = (wq_count_reg != WQ_FULL);
 
@@ -175,12 +178,15 @@ module bw_dma_axi #(
       pending[channel] = (cand_valid[channel] || cand_planning[channel]) && running[channel] &&
           (outstanding_reg[channel] != COUNT_FULL);
     end
-    eligible[0]   = cand_valid[0] && pending[0];
-    eligible[1]   = cand_valid[1] && pending[1] && !pending[0];
-    eligible[3]   = cand_valid[3] && pending[3] && !pending[0] && !pending[1];
-    eligible[2]   = cand_valid[2] && pending[2] && !pending[0] && !pending[1] && !pending[3];
-    grant_any     = aw_free && wq_free && (eligible != {CHANNELS{1'b0}});
-    grant_channel = eligible[0] ? 2'd0 : (eligible[1] ? 2'd1 : (eligible[3] ? 2'd3 : 2'd2));
+    eligible[0] = cand_valid[0] && pending[0];
+    eligible[4] = cand_valid[4] && pending[4] && !pending[0];
+    eligible[1] = cand_valid[1] && pending[1] && !pending[0] && !pending[4];
+    eligible[3] = cand_valid[3] && pending[3] && !pending[0] && !pending[4] && !pending[1];
+    eligible[2] = cand_valid[2] && pending[2] && !pending[0] && !pending[4] && !pending[1] &&
+        !pending[3];
+    grant_any = aw_free && wq_free && (eligible != {CHANNELS{1'b0}});
+    grant_channel = eligible[0] ? 3'd0 : (eligible[4] ? 3'd4 : (eligible[1] ? 3'd1 :
+                    (eligible[3] ? 3'd3 : 3'd2)));
     grant         = {CHANNELS{1'b0}};
     if (grant_any) begin
       grant[grant_channel] = 1'b1;
@@ -193,7 +199,7 @@ module bw_dma_axi #(
       awvalid_reg <= 1'b0;
       awaddr_reg  <= {ADDR_W{1'b0}};
       awlen_reg   <= 4'd0;
-      awid_reg    <= 2'd0;
+      awid_reg    <= 3'd0;
     end else if (grant_any) begin
       awvalid_reg <= 1'b1;
       awaddr_reg  <= channel_addr[grant_channel];
@@ -212,8 +218,8 @@ module bw_dma_axi #(
   assign w_load = (wq_count_reg != {COUNT_W{1'b0}}) && w_source_valid &&
       (!wvalid_reg || m_axi_wready);
   assign w_done = w_load && (beat_reg == w_last_beat);
-  assign w_channel = (w_source < SNAP_FIRST) ? w_source[1:0] :
-      ((w_source == COH_SOURCE) ? 2'd3 : 2'd2);
+  assign w_channel = (w_source < SNAP_FIRST) ? w_source :
+      ((w_source == COV_SOURCE) ? 3'd4 : ((w_source == COH_SOURCE) ? 3'd3 : 3'd2));
 
   always @(posedge clk) begin
     if (grant_any) begin
@@ -274,13 +280,13 @@ module bw_dma_axi #(
   always @(posedge clk) begin
     if (rst) begin
       b_valid_reg   <= 1'b0;
-      b_id_reg      <= 2'd0;
+      b_id_reg      <= 3'd0;
       b_id_high_reg <= 1'b0;
       b_resp_reg    <= 2'b00;
     end else begin
       b_valid_reg   <= m_axi_bvalid;
-      b_id_reg      <= m_axi_bid[1:0];
-      b_id_high_reg <= (m_axi_bid[3:2] != 2'b00);
+      b_id_reg      <= m_axi_bid[2:0];
+      b_id_high_reg <= m_axi_bid[3] || (m_axi_bid[2:0] > 3'd4);
       b_resp_reg    <= m_axi_bresp;
     end
   end
@@ -328,14 +334,14 @@ module bw_dma_axi #(
       for (channel = 0; channel < CHANNELS; channel = channel + 1) begin
         outstanding_reg[channel] <= outstanding_reg[channel] +
             {{(COUNT_W - 1) {1'b0}}, grant[channel]} -
-            {{(COUNT_W - 1) {1'b0}}, (b_fire && (b_id_reg == channel[1:0]))};
+            {{(COUNT_W - 1) {1'b0}}, (b_fire && (b_id_reg == channel[2:0]))};
         data_pending_reg[channel] <= data_pending_reg[channel] +
             {{(COUNT_W - 1) {1'b0}}, grant[channel]} -
-            {{(COUNT_W - 1) {1'b0}}, (w_done && (w_channel == channel[1:0]))};
+            {{(COUNT_W - 1) {1'b0}}, (w_done && (w_channel == channel[2:0]))};
         if (grant[channel]) begin
           track_tail_reg[channel] <= track_tail_reg[channel] + 1'b1;
         end
-        if (b_fire && (b_id_reg == channel[1:0])) begin
+        if (b_fire && (b_id_reg == channel[2:0])) begin
           track_head_reg[channel] <= track_head_reg[channel] + 1'b1;
         end
 
@@ -373,7 +379,7 @@ module bw_dma_axi #(
   always @(posedge clk) begin
     if (rst) begin
       event_error_reg   <= 1'b0;
-      error_channel_reg <= 2'd0;
+      error_channel_reg <= 3'd0;
       error_resp_reg    <= 2'b00;
       error_addr_reg    <= {ADDR_W{1'b0}};
     end else begin
@@ -388,7 +394,7 @@ module bw_dma_axi #(
 
   // Reset is asserted asynchronously, so gate the valids in its first clock
   assign m_axi_awvalid = awvalid_reg && !rst;
-  assign m_axi_awid    = {2'b00, awid_reg};
+  assign m_axi_awid    = {1'b0, awid_reg};
   assign m_axi_awaddr  = {awaddr_reg, 5'd0};
   assign m_axi_awlen   = {4'd0, awlen_reg};
   assign m_axi_awsize  = AXI_SIZE_32;

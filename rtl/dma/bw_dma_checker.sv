@@ -6,7 +6,8 @@ module bw_dma_checker #(
     parameter DRAIN_DEPTH    = 256,
     parameter SNAP_DEPTH     = 512,
     parameter COH_DEPTH      = 256,
-    parameter PROGRESS_LIMIT = 32
+    parameter PROGRESS_LIMIT = 32,
+    parameter COV_BEATS      = 35
 ) (
     input logic         clk,
     input logic         rst,
@@ -32,6 +33,17 @@ module bw_dma_checker #(
     input logic         s_drain_last,
     input logic [255:0] s_drain_data,
     input logic         s_coh_valid,
+    input logic         s_cov_valid,
+    input logic         cov_ready,
+    input logic [ 31:0] cov_open,
+    input logic         cov_counted,
+    input logic         cov_stopped,
+    input logic [ 31:0] cov_write,
+    input logic [ 31:0] cov_admit,
+    input logic [ 31:0] cov_size,
+    input logic         cov_grant,
+    input logic [  4:0] cov_len,
+    input logic         cov_busy,
     input logic         s_coh_ready,
     input logic         s_coh_first,
     input logic         s_coh_last,
@@ -355,6 +367,9 @@ module bw_dma_checker #(
           excused[channel] = excused[channel] || (running[higher] && has_beats[higher]);
         end
       end
+      if (channel != 0) begin
+        excused[channel] = excused[channel] || cov_busy;
+      end
       progress_ok[channel] = (stall[channel] <= STALL_LIMIT);
     end
   end
@@ -537,8 +552,10 @@ module bw_dma_checker #(
         source = wq_entries[slot*7+4+:3];
         if (unsigned'(entry) < 32'(wq_count)) begin
           write_queue_ok = write_queue_ok && (w_len[mirror] == {1'b0, wq_entries[slot*7+:4]}) &&
-              (int'(source) <= COH_SOURCE);
-          pending_data[owner(int'(source))] = pending_data[owner(int'(source))] + 4'd1;
+              (int'(source) <= COH_SOURCE + 1);
+          if (int'(source) <= COH_SOURCE) begin
+            pending_data[owner(int'(source))] = pending_data[owner(int'(source))] + 4'd1;
+          end
         end
       end
       for (int channel = 0; channel < CHANNELS; channel++) begin
@@ -1172,12 +1189,16 @@ module bw_dma_checker #(
         end
       end
 
-      // Write data of granted bursts, in grant order
+      // Write data of granted bursts, in grant order, channel 4 included
       for (int channel = 0; channel < CHANNELS; channel++) begin
         if (grant[channel]) begin
           w_len[w_tail] <= cand_len[channel*5+:5] - 5'd1;
           w_tail <= w_tail + 1;
         end
+      end
+      if (cov_grant) begin
+        w_len[w_tail] <= cov_len - 5'd1;
+        w_tail <= w_tail + 1;
       end
       if (m_axi_wvalid && m_axi_wready) begin
         if (m_axi_wlast) begin
@@ -1334,6 +1355,23 @@ module bw_dma_checker #(
   responses_follow_records :
   assert property (@(posedge clk) rst || (&response_ok));
 
+  // Every covariance beat is taken, because its source never waits. The open
+  // records of channel 4 fill the ring from its write to its admit pointer,
+  // and a stop has counted them only while the channel is stopped.
+  localparam logic [31:0] COV_BYTES = COV_BEATS * 32;
+  logic [31:0] cov_span;
+  assign cov_span = (cov_write[31] == cov_admit[31]) ?
+      {1'b0, cov_admit[30:0]} - {1'b0, cov_write[30:0]} :
+      cov_size - {1'b0, cov_write[30:0]} + {1'b0, cov_admit[30:0]};
+
+  cov_never_held :
+  assert property (@(posedge clk) rst || !(s_cov_valid && !cov_ready));
+
+  cov_open_matches_pointers :
+  assert property (@(posedge clk) rst ||
+                   ((64'(cov_open) * 64'(COV_BYTES) == 64'(cov_span)) &&
+                    (!cov_counted || cov_stopped)));
+
   // A done event with a bin of its own window cuts before that bin's beat
   logic cut_with_bin;
   always_ff @(posedge clk) cut_with_bin <= !rst && snap_cut && snap_window_bin;
@@ -1394,44 +1432,59 @@ module bw_dma_checker #(
 
 endmodule
 
+// The checker follows channels 0 to 3. Of channel 4 it keeps the bursts in
+// the master's data queue, the open records and the never held source, and
+// it leaves the rest of channel 4 out of its view of the bus.
 bind bw_dma bw_dma_checker #(
     .BODY_BEATS (BODY_BEATS),
     .PATH_DEPTH (PATH_DEPTH),
     .DRAIN_DEPTH(DRAIN_DEPTH),
     .SNAP_DEPTH (SNAP_DEPTH),
-    .COH_DEPTH  (COH_DEPTH)
+    .COH_DEPTH  (COH_DEPTH),
+    .COV_BEATS  (COV_BEATS)
 ) u_dma_checker (
     .clk(clk),
     .rst(rst),
-    .cfg_ring_base(cfg_ring_base),
-    .cfg_ring_size(cfg_ring_size),
-    .cfg_ring_read(cfg_ring_read),
-    .admit(admit),
-    .drop(drop),
-    .flush(flush),
-    .running(running),
-    .stopped(stopped),
-    .grant(grant),
-    .cand_len(cand_len),
-    .cand_source(cand_source),
+    .cfg_ring_base(cfg_ring_base[255:0]),
+    .cfg_ring_size(cfg_ring_size[127:0]),
+    .cfg_ring_read(cfg_ring_read[127:0]),
+    .admit(admit[3:0]),
+    .drop(drop[3:0]),
+    .flush(flush[3:0]),
+    .running(running[3:0]),
+    .stopped(stopped[3:0]),
+    .grant(grant[3:0]),
+    .cand_len(cand_len[19:0]),
+    .cand_source(cand_source[11:0]),
     .order_valid(order_valid),
     .order_entry(order_entry),
     .s_path_valid(s_path_valid),
-    .fifo_push(fifo_push),
-    .fifo_ready(fifo_ready),
+    .fifo_push(fifo_push[6:0]),
+    .fifo_ready(fifo_ready[6:0]),
     .s_drain_valid(s_drain_valid),
     .s_drain_ready(s_drain_ready),
     .s_drain_first(s_drain_first),
     .s_drain_last(s_drain_last),
     .s_drain_data(s_drain_data),
     .s_coh_valid(s_coh_valid),
+    .s_cov_valid(s_cov_valid),
+    .cov_ready(cov_ready),
+    .cov_open(32'(cov_open)),
+    .cov_counted(cov_counted),
+    .cov_stopped(stopped[4]),
+    .cov_write(ring_write[159:128]),
+    .cov_admit(ring_admit[159:128]),
+    .cov_size(g_channel[4].u_ring.size_reg),
+    .cov_grant(grant[4]),
+    .cov_len(cand_len[24:20]),
+    .cov_busy(running[4] && (avail_reg[7] != 10'(taken_reg[7]))),
     .s_coh_ready(s_coh_ready),
     .s_coh_first(s_coh_first),
     .s_coh_last(s_coh_last),
     .s_coh_data(s_coh_data),
     .s_win_done_valid(s_win_done_valid),
     .release_valid(release_valid),
-    .m_axi_awvalid(m_axi_awvalid),
+    .m_axi_awvalid(m_axi_awvalid && !m_axi_awid[2]),
     .m_axi_awready(m_axi_awready),
     .m_axi_awid(m_axi_awid),
     .m_axi_awaddr(m_axi_awaddr),
@@ -1441,18 +1494,18 @@ bind bw_dma bw_dma_checker #(
     .m_axi_wvalid(m_axi_wvalid),
     .m_axi_wready(m_axi_wready),
     .m_axi_wlast(m_axi_wlast),
-    .m_axi_bvalid(m_axi_bvalid),
+    .m_axi_bvalid(m_axi_bvalid && (m_axi_bid != 4'd4)),
     .m_axi_bready(m_axi_bready),
     .m_axi_bid(m_axi_bid),
     .m_axi_bresp(m_axi_bresp),
-    .ring_write(ring_write),
-    .ring_admit(ring_admit),
-    .ring_drops(ring_drops),
+    .ring_write(ring_write[127:0]),
+    .ring_admit(ring_admit[127:0]),
+    .ring_drops(ring_drops[127:0]),
     .coh_written(coh_written),
     .coh_open(32'(coh_open_reg)),
     .coh_counted_reg(coh_counted_reg),
-    .event_error(event_error),
-    .error_channel(error_channel),
+    .event_error(event_error && (error_channel != 3'd4)),
+    .error_channel(error_channel[1:0]),
     .ring_size_reg({
       g_channel[3].u_ring.size_reg,
       g_channel[2].u_ring.size_reg,
@@ -1581,9 +1634,9 @@ bind bw_dma bw_dma_checker #(
       g_channel[1].u_plan.addr_reg,
       g_channel[0].u_plan.addr_reg
     }),
-    .aw_valid_reg(u_axi.awvalid_reg),
+    .aw_valid_reg(u_axi.awvalid_reg && !u_axi.awid_reg[2]),
     .aw_len_reg(u_axi.awlen_reg),
-    .aw_id_reg(u_axi.awid_reg),
+    .aw_id_reg(u_axi.awid_reg[1:0]),
     .mode({u_axi.mode_reg[3], u_axi.mode_reg[2], u_axi.mode_reg[1], u_axi.mode_reg[0]}),
     .outstanding({
       u_axi.outstanding_reg[3],
@@ -1670,7 +1723,7 @@ bind bw_dma bw_dma_checker #(
     .w_valid_reg(u_axi.wvalid_reg),
     .w_last_reg(u_axi.wlast_reg),
     .b_valid_reg(u_axi.b_valid_reg),
-    .b_id_reg(u_axi.b_id_reg),
-    .b_id_high_reg(u_axi.b_id_high_reg),
+    .b_id_reg(u_axi.b_id_reg[1:0]),
+    .b_id_high_reg(u_axi.b_id_high_reg || u_axi.b_id_reg[2]),
     .b_resp_reg(u_axi.b_resp_reg)
 );

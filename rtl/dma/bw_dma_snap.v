@@ -12,6 +12,7 @@ module bw_dma_snap #(
     input  wire [   `BW_TABLE_DEPTH*`BW_CFG_W-1:0] table_cfg,
     input  wire [    `BW_TABLE_DEPTH*`BW_TS_W-1:0] table_timestamp,
     input  wire [`BW_TABLE_DEPTH*`BW_PERIOD_W-1:0] table_period,
+    input  wire [   `BW_TABLE_DEPTH*`BW_SET_W-1:0] table_set,
     input  wire [             `BW_TABLE_DEPTH-1:0] table_invalid,
     input  wire [             `BW_TABLE_DEPTH-1:0] table_paused,
     input  wire                                    s_win_valid,
@@ -82,6 +83,7 @@ module bw_dma_snap #(
   reg     [ ENTRIES*SLOT_W-1:0] slot_reg;
   reg     [   ENTRIES*HI_W-1:0] hi_reg;
   reg     [   `BW_PERIOD_W-1:0] period_reg;
+  reg     [      `BW_SET_W-1:0] set_reg;
   reg     [       `BW_TS_W-1:0] timestamp_reg;
   reg     [               11:0] w0_reg;
   reg     [                2:0] step_reg;
@@ -104,6 +106,7 @@ module bw_dma_snap #(
   reg     [ ENTRIES*SLOT_W-1:0] pad_slot_reg;
   reg     [   ENTRIES*HI_W-1:0] pad_hi_reg;
   reg     [   `BW_PERIOD_W-1:0] pad_period_reg;
+  reg     [      `BW_SET_W-1:0] pad_set_reg;
   reg     [       `BW_TS_W-1:0] pad_timestamp_reg;
   reg     [               11:0] pad_w0_reg;
   reg                           pad_paused_reg;
@@ -142,6 +145,7 @@ module bw_dma_snap #(
   wire    [           HI_W-1:0] sweep_hi             [               0:15];
   wire    [          CFG_W-1:0] table_cfg_entry      [0:`BW_TABLE_DEPTH-1];
   wire    [   `BW_PERIOD_W-1:0] table_period_entry   [0:`BW_TABLE_DEPTH-1];
+  wire    [      `BW_SET_W-1:0] table_set_entry      [0:`BW_TABLE_DEPTH-1];
   wire    [       `BW_TS_W-1:0] table_timestamp_entry[0:`BW_TABLE_DEPTH-1];
 
   genvar index;
@@ -177,6 +181,7 @@ module bw_dma_snap #(
     for (index = 0; index < `BW_TABLE_DEPTH; index = index + 1) begin : g_table
       assign table_cfg_entry[index]       = table_cfg[index*CFG_W+:CFG_W];
       assign table_period_entry[index]    = table_period[index*`BW_PERIOD_W+:`BW_PERIOD_W];
+      assign table_set_entry[index]       = table_set[index*`BW_SET_W+:`BW_SET_W];
       assign table_timestamp_entry[index] = table_timestamp[index*`BW_TS_W+:`BW_TS_W];
     end
     for (index = 0; index < 16; index = index + 1) begin : g_sweep
@@ -286,6 +291,7 @@ module bw_dma_snap #(
       slot_reg      <= new_slot;
       hi_reg        <= new_hi;
       period_reg    <= table_period_entry[in_tag_reg];
+      set_reg       <= table_set_entry[in_tag_reg];
       timestamp_reg <= table_timestamp_entry[in_tag_reg];
       w0_reg        <= new_cfg[`BW_CFG_WIN_START];
     end
@@ -393,6 +399,7 @@ module bw_dma_snap #(
       pad_slot_reg      <= slot_reg;
       pad_hi_reg        <= hi_reg;
       pad_period_reg    <= period_reg;
+      pad_set_reg       <= set_reg;
       pad_timestamp_reg <= timestamp_reg;
       pad_w0_reg        <= w0_reg;
       pad_paused_reg    <= paused_now;
@@ -473,6 +480,7 @@ module bw_dma_snap #(
         header[`BW_REC_DIR] = {hi_reg[index*HI_W+:HI_W], slot_reg[index*SLOT_W+:SLOT_W]};
         header[`BW_SNAP_PAUSED] = paused_now;
         header[`BW_SNAP_PERIOD] = period_reg;
+        header[`BW_SNAP_SET] = set_reg;
         header[`BW_SNAP_TIMESTAMP] = timestamp_reg;
         header[`BW_SNAP_WIN_START] = w0_reg;
 
@@ -484,6 +492,7 @@ module bw_dma_snap #(
         };
         pad_header[`BW_SNAP_PAUSED] = pad_paused_reg;
         pad_header[`BW_SNAP_PERIOD] = pad_period_reg;
+        pad_header[`BW_SNAP_SET] = pad_set_reg;
         pad_header[`BW_SNAP_TIMESTAMP] = pad_timestamp_reg;
         pad_header[`BW_SNAP_WIN_START] = pad_w0_reg;
 

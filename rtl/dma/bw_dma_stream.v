@@ -1,8 +1,9 @@
 // Record writer block stream input
 
 module bw_dma_stream #(
-    parameter WIDTH = 256,
-    parameter DEPTH = 256
+    parameter WIDTH       = 256,
+    parameter DEPTH       = 256,
+    parameter ADMIT_LIMIT = DEPTH
 ) (
     input  wire                       clk,
     input  wire                       rst,
@@ -33,8 +34,13 @@ module bw_dma_stream #(
   wire       fire;
   wire       open;
 
-  // Decide a record at its first beat
-  assign open = running && room;
+  // Decide a record at its first beat. A source that never waits is admitted
+  // only while the FIFO holds at most ADMIT_LIMIT beats, which leaves room
+  // for its whole record, so that every beat is taken.
+  localparam COUNT_W = $clog2(DEPTH + 1);
+  localparam [COUNT_W-1:0] LIMIT = ADMIT_LIMIT;
+
+  assign open = running && room && ((ADMIT_LIMIT >= DEPTH) || (count <= LIMIT));
 
   always @(*) begin
     case (state_reg)

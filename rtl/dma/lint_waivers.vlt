@@ -8,6 +8,11 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/dma/bw_dma.v" -match "*'s_win_done_compl
 // by the bound checker alone.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/dma/bw_dma.v" -match "*'fifo_ready'*"
 
+// Covariance records are admitted only with room for the whole record, so
+// the stream never holds its source, which has no ready. The bound checker
+// alone reads the stream's ready, to assert exactly that.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/dma/bw_dma.v" -match "*'cov_ready'*"
+
 // Ring bases are 32-byte aligned and sizes below 2^31, so those bits are
 // ignored, and the ring offset sums keep a carry bit that is never set.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/dma/bw_dma_plan.v" -match "*'cfg_base'*"

@@ -162,7 +162,7 @@
 `define BW_BLOCK_BYTES       4128
 
 // DMA channels
-`define BW_DMA_CHANNELS      4
+`define BW_DMA_CHANNELS      5
 `define BW_DMA_CH_PATH       2'd0
 `define BW_DMA_CH_DRAIN      2'd1
 `define BW_DMA_CH_SNAP       2'd2

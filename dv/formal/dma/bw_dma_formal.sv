@@ -77,7 +77,7 @@ module bw_dma_formal #(
   logic [CH*32-1:0] ring_drops;
   logic [   CH-1:0] ring_stopped;
   logic             event_error;
-  logic [      1:0] error_channel;
+  logic [      2:0] error_channel;
   logic [      1:0] error_resp;
   logic [     63:0] error_addr;
   logic [CH*32-1:0] host_read;
@@ -95,7 +95,10 @@ module bw_dma_formal #(
   localparam logic [31:0] BLOCK_SIZE = 2 * RECORD_BEATS * 32;
 
   logic [CH*32-1:0] ring_size;
+  // Channel 4 stays closed and idle, because the checker follows channels 0
+  // to 3 only
   assign ring_size = {
+    32'd0,
     ring_open[3] ? BLOCK_SIZE : 32'd0,
     ring_open[2] ? BLOCK_SIZE : 32'd0,
     ring_open[1] ? BLOCK_SIZE : 32'd0,
@@ -112,13 +115,14 @@ module bw_dma_formal #(
   ) dut (
       .clk                (clk),
       .rst                (rst),
-      .cfg_ring_base      ({BASE_COH, BASE_SNAP, BASE_DRAIN, BASE_PATH}),
+      .cfg_ring_base      ({64'd0, BASE_COH, BASE_SNAP, BASE_DRAIN, BASE_PATH}),
       .cfg_ring_size      (ring_size),
       .cfg_ring_read      (host_read),
       .cmd_ring_restart   (cmd_ring_restart),
       .table_cfg          (table_cfg),
       .table_timestamp    (table_timestamp),
       .table_period       (table_period),
+      .table_set          ('0),
       .table_invalid      (table_invalid),
       .table_paused       (table_paused),
       .s_path_valid       (s_path_valid),
@@ -133,6 +137,10 @@ module bw_dma_formal #(
       .s_coh_first        (s_coh_first),
       .s_coh_last         (s_coh_last),
       .s_coh_data         (s_coh_data),
+      .s_cov_valid        (1'b0),
+      .s_cov_first        (1'b0),
+      .s_cov_last         (1'b0),
+      .s_cov_data         ('0),
       .s_win_valid        (s_win_valid),
       .s_win_sop          (s_win_sop),
       .s_win_tag          (s_win_tag),
@@ -166,6 +174,7 @@ module bw_dma_formal #(
       .ring_drops         (ring_drops),
       .ring_stopped       (ring_stopped),
       .coh_written        (coh_written),
+      .cov_written        (),
       .event_error        (event_error),
       .error_channel      (error_channel),
       .error_resp         (error_resp),

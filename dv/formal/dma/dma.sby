@@ -33,8 +33,8 @@ cover: smtbmc yices
 cover_whole: smtbmc yices
 
 [script]
-~cover_whole: read_slang -DFORMAL --top bw_dma_formal -I. bw_dma_formal.sv bw_dma.v bw_dma_ring.v bw_dma_plan.v bw_dma_axi.v bw_dma_snap.v bw_dma_stream.v bw_dma_checker.sv bw_fifo.v bw_fifo_flop.v bw_fifo_ram.v bw_ram_sp.v bw_ram_macro.v
-cover_whole: read_slang -DFORMAL -DCOVER_WHOLE_SNAPSHOT --top bw_dma_formal -I. bw_dma_formal.sv bw_dma.v bw_dma_ring.v bw_dma_plan.v bw_dma_axi.v bw_dma_snap.v bw_dma_stream.v bw_dma_checker.sv bw_fifo.v bw_fifo_flop.v bw_fifo_ram.v bw_ram_sp.v bw_ram_macro.v
+~cover_whole: read_slang -DFORMAL --top bw_dma_formal -I. bw_dma_formal.sv bw_dma.v bw_dma_ring.v bw_dma_plan.v bw_dma_axi.v bw_dma_snap.v bw_dma_stream.v bw_dma_open.v bw_dma_checker.sv bw_fifo.v bw_fifo_flop.v bw_fifo_ram.v bw_ram_sp.v bw_ram_macro.v
+cover_whole: read_slang -DFORMAL -DCOVER_WHOLE_SNAPSHOT --top bw_dma_formal -I. bw_dma_formal.sv bw_dma.v bw_dma_ring.v bw_dma_plan.v bw_dma_axi.v bw_dma_snap.v bw_dma_stream.v bw_dma_open.v bw_dma_checker.sv bw_fifo.v bw_fifo_flop.v bw_fifo_ram.v bw_ram_sp.v bw_ram_macro.v
 prep -top bw_dma_formal
 flatten
 memory_map
@@ -65,6 +65,7 @@ bw_dma_formal.sv
 ../../../rtl/dma/bw_dma_axi.v
 ../../../rtl/dma/bw_dma_snap.v
 ../../../rtl/dma/bw_dma_stream.v
+../../../rtl/dma/bw_dma_open.v
 ../../../rtl/dma/bw_dma_checker.sv
 ../../../rtl/common/bw_fifo.v
 ../../../rtl/common/bw_fifo_flop.v

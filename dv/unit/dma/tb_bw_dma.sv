@@ -7,7 +7,9 @@ module tb_bw_dma;
 
   parameter SLOTS = 4;
 
-  localparam CH = `BW_DMA_CHANNELS;
+  // Channel 4 is built but left closed and idle here
+  localparam CH_ALL = `BW_DMA_CHANNELS;
+  localparam CH = 4;
   localparam COH = 3;
   localparam FIRST_CHANNELS = 3;
   localparam DEPTH = `BW_TABLE_DEPTH;
@@ -34,10 +36,10 @@ module tb_bw_dma;
   end
 
   // Design under test
-  logic  [      CH*64-1:0] cfg_ring_base;
-  logic  [      CH*32-1:0] cfg_ring_size;
-  logic  [      CH*32-1:0] cfg_ring_read;
-  logic  [         CH-1:0] cmd_ring_restart;
+  logic  [  CH_ALL*64-1:0] cfg_ring_base;
+  logic  [  CH_ALL*32-1:0] cfg_ring_size;
+  logic  [  CH_ALL*32-1:0] cfg_ring_read;
+  logic  [     CH_ALL-1:0] cmd_ring_restart;
   logic  [DEPTH*CFG_W-1:0] table_cfg;
   logic  [   DEPTH*64-1:0] table_timestamp;
   logic  [   DEPTH*32-1:0] table_period;
@@ -84,12 +86,12 @@ module tb_bw_dma;
   logic                    bready;
   logic  [            3:0] bid;
   logic  [            1:0] bresp;
-  logic  [      CH*32-1:0] ring_write;
-  logic  [      CH*32-1:0] ring_admit;
-  logic  [      CH*32-1:0] ring_drops;
-  logic  [         CH-1:0] ring_stopped;
+  logic  [  CH_ALL*32-1:0] ring_write;
+  logic  [  CH_ALL*32-1:0] ring_admit;
+  logic  [  CH_ALL*32-1:0] ring_drops;
+  logic  [     CH_ALL-1:0] ring_stopped;
   logic                    event_error;
-  logic  [            1:0] error_channel;
+  logic  [            2:0] error_channel;
   logic  [            1:0] error_resp;
   logic  [           63:0] error_addr;
 
@@ -105,6 +107,7 @@ module tb_bw_dma;
       .table_cfg          (table_cfg),
       .table_timestamp    (table_timestamp),
       .table_period       (table_period),
+      .table_set          ('0),
       .table_invalid      (table_invalid),
       .table_paused       (table_paused),
       .s_path_valid       (s_path_valid),
@@ -119,6 +122,10 @@ module tb_bw_dma;
       .s_coh_first        (s_coh_first),
       .s_coh_last         (s_coh_last),
       .s_coh_data         (s_coh_data),
+      .s_cov_valid        (1'b0),
+      .s_cov_first        (1'b0),
+      .s_cov_last         (1'b0),
+      .s_cov_data         ('0),
       .s_win_valid        (s_win_valid),
       .s_win_sop          (s_win_sop),
       .s_win_tag          (s_win_tag),
@@ -152,6 +159,7 @@ module tb_bw_dma;
       .ring_drops         (ring_drops),
       .ring_stopped       (ring_stopped),
       .coh_written        (coh_written),
+      .cov_written        (),
       .event_error        (event_error),
       .error_channel      (error_channel),
       .error_resp         (error_resp),
@@ -566,7 +574,7 @@ module tb_bw_dma;
   end
 
   // Pointers must only move by the protocol's rules
-  logic [CH*32-1:0] last_write;
+  logic [CH_ALL*32-1:0] last_write;
   always @(posedge clk) begin
     if (rst) begin
       last_write <= '0;
