@@ -6,7 +6,7 @@ DMA_SIM = $(SIM_RUN) -f rtl/common.f -f rtl/macros.f -f rtl/common_sva.f +incdir
 
 DMA_CASES := random full_ring priority wrap drain_error path_error stopped_path restart cut short done_with_bin reset late_rings \
 	path_fifo snap_fifo coh coh_full_ring coh_error coh_restart coh_priority coh_random
-DMA_TESTS := $(foreach case,$(DMA_CASES),test-dma-$(case)) test-dma-full
+DMA_TESTS := $(foreach case,$(DMA_CASES),test-dma-$(case)) test-dma-full test-dma-cov
 
 UNIT_TESTS += test-dma
 .PHONY: test-dma $(DMA_TESTS)
@@ -22,6 +22,11 @@ $(foreach case,$(DMA_CASES),$(eval $(call dma_case,$(case))))
 # Full build, random traffic
 test-dma-full:
 	$(call run_test,dma_full,$(DMA_SIM) -G SLOTS=16 --seed 11 +test=random +seed=11 $(call SIM_RANDOM_INIT,bw_dma,11))
+
+# Covariance records on channel 4, with the other channels closed
+test-dma-cov:
+	$(call run_test,dma_cov,$(SIM_RUN) -f rtl/common.f -f rtl/macros.f -f rtl/common_sva.f +incdir+rtl/include \
+		$(DMA_SOURCES) dv/unit/dma/tb_bw_dma_cov.sv --top tb_bw_dma_cov --seed 5)
 
 # Coverage of every case on the reduced build, which shares one build
 COV_TESTS += $(foreach case,$(DMA_CASES),dma_$(case))
