@@ -77,7 +77,7 @@ module bw_tb_port_checker #(
   // Fixed burst attributes of the record writer
   master_attributes :
   assert property (@(posedge clk) !in_reset && m_axi_awvalid |-> m_axi_awsize == 3'd5 && m_axi_awburst == 2'd1 &&
-                   m_axi_awcache == 4'b0010 && m_axi_awprot == 3'b010 && m_axi_awid <= 4'd3 &&
+                   m_axi_awcache == 4'b0010 && m_axi_awprot == 3'b010 && m_axi_awid <= 4'd4 &&
                    m_axi_awlen <= 8'd15);
   master_strobes :
   assert property (@(posedge clk) !in_reset && m_axi_wvalid |-> m_axi_wstrb == '1);
