@@ -111,7 +111,8 @@ module bw_dma_formal #(
       .DRAIN_DEPTH(8),
       .SNAP_DEPTH (8),
       .COH_DEPTH  (8),
-      .BODY_BEATS (BODY_BEATS)
+      .BODY_BEATS (BODY_BEATS),
+      .COV_BEATS  (2)
   ) dut (
       .clk                (clk),
       .rst                (rst),
