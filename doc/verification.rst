@@ -104,6 +104,11 @@ come with a bin of their own window, ``reset``, ``late_rings``, the FIFO
 cases and the coherent cases), and ``random`` also runs on the 16-slot
 build. The expected snapshot of a cut window keeps the body beats that
 entered the FIFO by the clock after the cut and holds zeros in the rest.
+These cases keep channel 4 closed. A second testbench of the unit,
+``tb_bw_dma_cov`` (``test-dma-cov``), sends covariance records on channel 4
+alone, with gaps, a slow host, back-to-back records, a write error and a
+restart, and checks every record beat for beat and that written and dropped
+records add up to the records sent.
 
 The proofs in ``dv/formal/dma`` run the unit with its bound checker at small
 sizes, and ``dv/formal/dma/README.rst`` lists every property, task, depth
@@ -113,7 +118,10 @@ progress bound and the open-record count of channel 3 are proved by
 k-induction on the condition of the accounting invariants (the snapshot
 builder's pending writes, the unissued beats, the FIFO room and the counts
 of the sources), which are checked to 13 steps and in every simulation but
-not proved unbounded.
+not proved unbounded. The bound checker follows channels 0 to 3. Of channel
+4 it checks only that its bursts keep the master's data queue consistent,
+that the covariance source is never held and that its open records span the
+ring from the write to the admit pointer, and the proofs keep channel 4 idle.
 
 Nulling solver
 ~~~~~~~~~~~~~~

@@ -233,6 +233,13 @@ corrupts data or hangs the block.
   2,048 x 39 RAM macro, because the RAM wrapper picks it only for words of
   about 39 bits or fewer. The layout estimate of the full build leaves
   +11.2 ps, the smallest margin so far.
+- Record channel 4 (covariance records) is checked by `test-dma-cov` and by
+  the top-level covariance tests, but the bw_dma checker follows only its
+  data queue entries, its never held source and its open records, and the
+  proofs keep it idle. No mutant has been drawn on its lines, because the
+  drawing script does not yet know the covariance units. The elaboration
+  check warns that eight reads of per-channel arrays in `bw_dma_axi` could
+  pass their fifth entry, which the channel numbers 0 to 4 never do.
 - The bw_dma proof keeps its accounting invariants bounded (13 clocks): the
   snapshot builder's pending writes, the unissued beats, the FIFO room and
   the counts of the sources. The unbounded proofs of the progress bound and
