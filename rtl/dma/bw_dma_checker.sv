@@ -44,6 +44,7 @@ module bw_dma_checker #(
     input logic         cov_grant,
     input logic [  4:0] cov_len,
     input logic         cov_busy,
+    input logic         cov_reset_state,
     input logic         s_coh_ready,
     input logic         s_coh_first,
     input logic         s_coh_last,
@@ -1367,6 +1368,25 @@ module bw_dma_checker #(
   cov_never_held :
   assert property (@(posedge clk) rst || !(s_cov_valid && !cov_ready));
 
+`ifdef FORMAL
+  // The proof keeps channel 4 closed and idle. Its state then stays as reset
+  // left it, and no burst of it waits in the master's data queue.
+  logic cov_queued;
+  always_comb begin
+    cov_queued = 1'b0;
+    for (int entry = 0; entry < 8; entry++) begin
+      logic [2:0] slot;
+      slot = wq_head + 3'(unsigned'(entry));
+      if ((unsigned'(entry) < 32'(wq_count)) && (wq_entries[slot*7+4+:3] == 3'd7)) begin
+        cov_queued = 1'b1;
+      end
+    end
+  end
+
+  channel_4_idle :
+  assert property (@(posedge clk) rst || (cov_reset_state && !cov_queued));
+`endif
+
   cov_open_matches_pointers :
   assert property (@(posedge clk) rst ||
                    ((64'(cov_open) * 64'(COV_BYTES) == 64'(cov_span)) &&
@@ -1478,6 +1498,12 @@ bind bw_dma bw_dma_checker #(
     .cov_grant(grant[4]),
     .cov_len(cand_len[24:20]),
     .cov_busy(running[4] && (avail_reg[7] != 10'(taken_reg[7]))),
+    .cov_reset_state((g_channel[4].u_plan.state_reg == 2'd0) && (avail_reg[7] == 10'd0) &&
+                     (taken_reg[7] == 5'd0) && (u_cov.state_reg == 2'd0) && (cov_count == '0) &&
+                     (u_axi.mode_reg[4] == 2'd0) && !u_axi.stopped_reg[4] &&
+                     (u_axi.outstanding_reg[4] == '0) && (u_axi.data_pending_reg[4] == '0) &&
+                     (u_axi.track_head_reg[4] == u_axi.track_tail_reg[4]) && (cov_open == '0) &&
+                     !cov_counted && (ring_write[159:128] == ring_admit[159:128])),
     .s_coh_ready(s_coh_ready),
     .s_coh_first(s_coh_first),
     .s_coh_last(s_coh_last),

@@ -294,6 +294,12 @@ module bw_dma_formal #(
     end
   end
 
+  // Channel 4 is closed, takes no records and gets no restart, so every part
+  // of it stays in its reset state, which the checker asserts in the proof
+  always_comb begin
+    assume (!cmd_ring_restart[4]);
+  end
+
   // Every bin of a window carries the tag of its first bin
   always_comb begin
     if (s_win_valid && !s_win_sop) assume (s_win_tag == dut.u_dma_checker.port_tag);

@@ -202,11 +202,13 @@ module tb_bw_dma_cov;
     end
   end
 
-  // Source: every record on consecutive clocks, never held
+  // Source: every record on consecutive clocks, never held. The valid falls
+  // only where a gap follows, because a second nonblocking write to it in the
+  // same time step is lost under Verilator's timing.
   int sent = 0;
   int next_seq = 0;
 
-  task automatic send_record();
+  task automatic send_record(bit another = 0);
     for (int beat = 0; beat < BEATS; beat++) begin
       s_cov_valid <= 1'b1;
       s_cov_first <= (beat == 0);
@@ -214,9 +216,11 @@ module tb_bw_dma_cov;
       s_cov_data  <= cov_beat(next_seq, beat);
       @(posedge clk);
     end
-    s_cov_valid <= 1'b0;
-    s_cov_first <= 1'b0;
-    s_cov_last  <= 1'b0;
+    if (!another) begin
+      s_cov_valid <= 1'b0;
+      s_cov_first <= 1'b0;
+      s_cov_last  <= 1'b0;
+    end
     next_seq++;
     sent++;
   endtask
@@ -294,7 +298,7 @@ module tb_bw_dma_cov;
     // Back-to-back records into a full ring and FIFO
     $display("tb_bw_dma_cov: back-to-back records");
     ready_percent = 20;
-    for (int index = 0; index < 8; index++) send_record();
+    for (int index = 0; index < 8; index++) send_record(index < 7);
     ready_percent = 70;
     wait_idle();
     consume();

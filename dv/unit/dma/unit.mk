@@ -37,3 +37,8 @@ COV_PLUSARGS_dma_$(1) := +test=$(1) +seed=3
 COV_SEED_dma_$(1) := 3
 endef
 $(foreach case,$(DMA_CASES),$(eval $(call dma_coverage,$(case))))
+
+COV_TESTS += dma_cov
+COV_SOURCES_dma_cov := -f rtl/common.f -f rtl/macros.f -f rtl/common_sva.f +incdir+rtl/include \
+	$(DMA_SOURCES) dv/unit/dma/tb_bw_dma_cov.sv --top tb_bw_dma_cov
+COV_SEED_dma_cov := 5
