@@ -111,7 +111,8 @@ module bw_dma_formal #(
       .DRAIN_DEPTH(8),
       .SNAP_DEPTH (8),
       .COH_DEPTH  (8),
-      .BODY_BEATS (BODY_BEATS)
+      .BODY_BEATS (BODY_BEATS),
+      .COV_BEATS  (2)
   ) dut (
       .clk                (clk),
       .rst                (rst),
@@ -291,6 +292,12 @@ module bw_dma_formal #(
       assume (window_next < 5'd16);
       assume (s_win_index == {5'd0, window_next});
     end
+  end
+
+  // Channel 4 is closed, takes no records and gets no restart, so every part
+  // of it stays in its reset state, which the checker asserts in the proof
+  always_comb begin
+    assume (!cmd_ring_restart[4]);
   end
 
   // Every bin of a window carries the tag of its first bin
