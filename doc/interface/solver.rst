@@ -276,10 +276,12 @@ Order and timing
 The solver reads the 16 diagonal pairs of the round first, for the trace,
 then all 136 pairs in pair order. It reads the codebook words of the host
 bank in direction order, and within a direction in element order, skipping
-the elements that are masked or do not exist. Reads start in the clock after
-the handover and run at most two groups of four directions ahead of the
-substitutions. It writes the set in direction order, and within a direction in
-element order, one write of all eight subbands per element. A write waits in a
+the elements that are masked or do not exist. The first codebook read is
+requested two clocks after the handover. The directions are read in groups of
+four, and the reads of a group start once the forms and output of the group
+two before it are done, because the two groups share a buffer. The solver
+writes the set in direction order, and within a direction in element order,
+one write of all eight subbands per element. A write waits in a
 queue of eight while ``set_bank_busy`` of its bank is high, and the solver
 stops issuing weights while the queue is full.
 
