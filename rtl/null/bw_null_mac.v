@@ -100,7 +100,8 @@ module bw_null_mac (
 
   // Combine into a complex product, conjugating b on request
   reg combine_valid_reg;
-  reg combine_first_reg;
+  reg combine_first_re_reg;
+  reg combine_first_im_reg;
   reg combine_last_reg;
   reg signed [SUM_W-1:0] combine_re_reg;
   reg signed [SUM_W-1:0] combine_im_reg;
@@ -123,25 +124,32 @@ module bw_null_mac (
   end
 
   always @(posedge clk) begin
-    combine_first_reg   <= product_first_reg;
-    combine_last_reg    <= product_last_reg;
-    combine_re_reg      <= product_conj_reg ? ac_wide + bd_wide : ac_wide - bd_wide;
-    combine_im_reg      <= product_conj_reg ? bc_wide - ad_wide : ad_wide + bc_wide;
-    combine_init_re_reg <= product_init_re_reg;
-    combine_init_im_reg <= product_init_im_reg;
-    combine_r_reg       <= product_r_reg;
-    combine_k_reg       <= product_k_reg;
+    combine_first_re_reg <= product_first_reg;
+    combine_first_im_reg <= product_first_reg;
+    combine_last_reg     <= product_last_reg;
+    combine_re_reg       <= product_conj_reg ? ac_wide + bd_wide : ac_wide - bd_wide;
+    combine_im_reg       <= product_conj_reg ? bc_wide - ad_wide : ad_wide + bc_wide;
+    combine_init_re_reg  <= product_init_re_reg;
+    combine_init_im_reg  <= product_init_im_reg;
+    combine_r_reg        <= product_r_reg;
+    combine_k_reg        <= product_k_reg;
   end
 
   // Accumulate, restarting from the initial term on the first product
-  reg                       sum_valid_reg;
-  reg signed  [  SUM_W-1:0] acc_re_reg;
-  reg signed  [  SUM_W-1:0] acc_im_reg;
-  reg         [VALUE_W-1:0] sum_r_reg;
-  reg         [        4:0] sum_k_reg;
+  reg sum_valid_reg;
+  reg signed [SUM_W-1:0] acc_re_reg;
+  reg signed [SUM_W-1:0] acc_im_reg;
+  reg [VALUE_W-1:0] sum_r_reg;
+  reg [4:0] sum_k_reg;
 
-  wire signed [  SUM_W-1:0] base_re = combine_first_reg ? $signed(combine_init_re_reg) : acc_re_reg;
-  wire signed [  SUM_W-1:0] base_im = combine_first_reg ? $signed(combine_init_im_reg) : acc_im_reg;
+  // Keep one restart flag per component, because a single flag selecting all
+  // 108 accumulator bits was the slowest path of the unit.
+  wire signed [SUM_W-1:0] base_re = combine_first_re_reg ? $signed(
+      combine_init_re_reg
+  ) : acc_re_reg;
+  wire signed [SUM_W-1:0] base_im = combine_first_im_reg ? $signed(
+      combine_init_im_reg
+  ) : acc_im_reg;
 
   always @(posedge clk) begin
     if (rst) begin
