@@ -66,7 +66,8 @@ module bw_null_mac (
   reg                        product_valid_reg;
   reg                        product_first_reg;
   reg                        product_last_reg;
-  reg                        product_conj_reg;
+  reg                        product_conj_re_reg;
+  reg                        product_conj_im_reg;
   reg signed [PRODUCT_W-1:0] ac_reg;
   reg signed [PRODUCT_W-1:0] bd_reg;
   reg signed [PRODUCT_W-1:0] ad_reg;
@@ -87,7 +88,8 @@ module bw_null_mac (
   always @(posedge clk) begin
     product_first_reg   <= operand_first_reg;
     product_last_reg    <= operand_last_reg;
-    product_conj_reg    <= operand_conj_reg;
+    product_conj_re_reg <= operand_conj_reg;
+    product_conj_im_reg <= operand_conj_reg;
     ac_reg              <= a_re_reg * b_re_reg;
     bd_reg              <= a_im_reg * b_im_reg;
     ad_reg              <= a_re_reg * b_im_reg;
@@ -127,8 +129,8 @@ module bw_null_mac (
     combine_first_re_reg <= product_first_reg;
     combine_first_im_reg <= product_first_reg;
     combine_last_reg     <= product_last_reg;
-    combine_re_reg       <= product_conj_reg ? ac_wide + bd_wide : ac_wide - bd_wide;
-    combine_im_reg       <= product_conj_reg ? bc_wide - ad_wide : ad_wide + bc_wide;
+    combine_re_reg       <= product_conj_re_reg ? ac_wide + bd_wide : ac_wide - bd_wide;
+    combine_im_reg       <= product_conj_im_reg ? bc_wide - ad_wide : ad_wide + bc_wide;
     combine_init_re_reg  <= product_init_re_reg;
     combine_init_im_reg  <= product_init_im_reg;
     combine_r_reg        <= product_r_reg;
@@ -143,7 +145,8 @@ module bw_null_mac (
   reg [4:0] sum_k_reg;
 
   // Keep one restart flag per component, because a single flag selecting all
-  // 108 accumulator bits was the slowest path of the unit.
+  // 108 accumulator bits was the slowest path of the unit. The conjugate flag
+  // is split the same way for the same reason.
   wire signed [SUM_W-1:0] base_re = combine_first_re_reg ? $signed(
       combine_init_re_reg
   ) : acc_re_reg;
