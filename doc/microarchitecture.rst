@@ -427,7 +427,7 @@ holds, and the scaling by a pivot takes four more stages.
    * - trace, then every pair of the estimate, and the factorization,
        column by column, with the rows below the pivot on the four lanes
      - 1 for the pivot, 4 for the rows
-     - 925 from the handover
+     - 927 from the handover
    * - forward and backward substitution of four directions, one per lane
      - 4
      - 330 per group of four directions, 16 groups, when the group's

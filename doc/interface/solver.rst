@@ -292,7 +292,10 @@ stops issuing weights while the queue is full.
      - Clocks after the handover
      - Make target
    * - last set write, codebook port taken one clock in four
-     - 6,409
+     - 6,410
+     - ``make test-null-clocks``
+   * - last set write, codebook port taken 256 clocks in every 1,024
+     - 6,611
      - ``make test-null-clocks``
    * - ``set_done``
      - 7,000

@@ -100,7 +100,7 @@ module bw_null_control #(
 
   // Waits between steps, in clocks less two
   localparam [4:0] WAIT_EXPONENT = 5'd0;
-  localparam [4:0] WAIT_LOAD = 5'd4;
+  localparam [4:0] WAIT_LOAD = 5'd5;
   localparam [4:0] WAIT_PIVOT = 5'd20;
   localparam [4:0] WAIT_COLUMN = 5'd7;
   localparam [4:0] WAIT_FORM = 5'd1;
@@ -580,6 +580,7 @@ module bw_null_control #(
   reg exponent_reg;
   reg loaded_reg;
   reg loaded_late_reg;
+  reg loaded_last_reg;
   integer stage;
 
   wire [EST_LINE_W-1:0] est_data_line = est_line_reg[READ_DELAY-1];
@@ -597,6 +598,7 @@ module bw_null_control #(
       exponent_reg <= 1'b0;
       loaded_reg <= 1'b0;
       loaded_late_reg <= 1'b0;
+      loaded_last_reg <= 1'b0;
     end else begin
       est_line_reg[0] <= {
         est_issue, est_trace, est_last_trace, est_last_entry, row_reg, est_trace ? row_reg : col_reg
@@ -613,6 +615,7 @@ module bw_null_control #(
       exponent_reg <= est_data_line[11] && est_data_line[9];
       loaded_reg <= est_data_line[11] && est_data_line[8];
       loaded_late_reg <= loaded_reg;
+      loaded_last_reg <= loaded_late_reg;
     end
   end
 
@@ -689,7 +692,7 @@ module bw_null_control #(
   assign trace_valid = est_data_line[11] && est_data_line[10];
   assign exponent_valid = exponent_reg;
   assign entry_valid = est_data_line[11] && !est_data_line[10];
-  assign load_valid = loaded_late_reg;
+  assign load_valid = loaded_last_reg;
   assign entry_row = est_data_line[7:4];
   assign entry_col = est_data_line[3:0];
 

@@ -164,6 +164,23 @@ module bw_null_engine #(
   wire signed [27:0] delta_value = (trace_loaded_reg + (28'sd1 <<< (load_shift - 5'd1))) >>> load_shift;
   reg signed [27:0] delta_reg;
 
+  // Register each scaled diagonal before the trace adds it, to keep the
+  // scaling and the add in separate clocks
+  reg diagonal_valid_reg;
+  reg [VALUE_W-1:0] diagonal_value_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      diagonal_valid_reg <= 1'b0;
+    end else begin
+      diagonal_valid_reg <= entry_valid_reg && entry_row_reg == entry_col_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    diagonal_value_reg <= entry_re;
+  end
+
   // Register the loading to keep its shift off the diagonal update
   always @(posedge clk) begin
     delta_reg <= delta_value;
@@ -184,8 +201,9 @@ module bw_null_engine #(
       if (exponent_valid_reg) begin
         exponent_reg <= $signed({1'b0, trace_msb($unsigned(trace_reg))}) - 7'sd21;
       end
-      if (entry_valid_reg && entry_row_reg == entry_col_reg) begin
-        trace_loaded_reg <= trace_loaded_reg + $signed({{4{entry_re[VALUE_W-1]}}, entry_re});
+      if (diagonal_valid_reg) begin
+        trace_loaded_reg <= trace_loaded_reg +
+            $signed({{4{diagonal_value_reg[VALUE_W-1]}}, diagonal_value_reg});
       end
     end
   end
