@@ -423,18 +423,15 @@ holds, and the scaling by a pivot takes four more stages.
 
    * - Step
      - Lanes
-     - Clocks
    * - trace, then every pair of the estimate, and the factorization,
        column by column, with the rows below the pivot on the four lanes
      - 1 for the pivot, 4 for the rows
-     - 927 from the handover
-   * - forward and backward substitution of four directions, one per lane
+   * - forward and backward substitution of four directions, one per lane,
+       in 16 groups
      - 4
-     - 330 per group of four directions, 16 groups, when the group's
-       weights have arrived
-   * - forms, reciprocals and output of the previous group
+   * - forms, reciprocals and output of the previous group, beside the next
+       group's substitutions
      - none (``bw_null_scale``)
-     - beside the next group's substitutions
 
 The last product of a substitution row uses the element that the row before
 has just solved. It waits until that element is written, 9 clocks after the
