@@ -434,7 +434,7 @@ module tb_bw_null;
     if (!status_solving) fail("status_solving low in the clock after the handover");
   endtask
 
-  // Wait for set_done and the fallback pulses, then check the round
+  // Wait for set_done, then check the round
   task automatic finish_round(input string name, input bit next_at_once = 1'b0);
     int identity_failures;
     int words;
