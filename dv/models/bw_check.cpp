@@ -450,9 +450,8 @@ void dump_float_chain(const Model &model) {
   bool first_set = true;
   for (const auto &set : model.covariance.sets()) {
     if (set.number == 0 || set.first_used == 0) continue;
-    meta << (first_set ? "" : ",") << "\n    \"" << set.number << "\": {\"loading\": " << set.load
-         << ", \"covariance\": [";
-    first_set = false;
+    std::ostringstream estimates;
+    bool from_ring = true;
     for (int subband = 0; subband < cov::kSubbands; ++subband) {
       const std::vector<Beat> &expected = model.covariance.records()[set.records[subband]];
       std::vector<Beat> record = expected;
@@ -466,16 +465,20 @@ void dump_float_chain(const Model &model) {
       if (!found)
         std::printf("[check] set %u: the record of subband %d is not in ring 4, the float chain takes the model's\n",
                     set.number, subband);
-      meta << (subband ? ", " : "") << "[";
+      from_ring = from_ring && found;
+      estimates << (subband ? ", " : "") << "[";
       for (int n = 0; n < 2 * cov::kPairs; ++n)
-        meta << (n ? ", " : "") << int32_t(record[1 + n / 8][n % 8]);
-      meta << "]";
+        estimates << (n ? ", " : "") << int32_t(record[1 + n / 8][n % 8]);
+      estimates << "]";
     }
+    meta << (first_set ? "" : ",") << "\n    \"" << set.number << "\": {\"loading\": " << set.load
+         << ", \"from_ring\": " << int(from_ring) << ", \"covariance\": [" << estimates.str();
+    first_set = false;
     meta << "], \"model_words\": [";
     for (size_t i = 0; i < set.words.size(); ++i) meta << (i ? ", " : "") << set.words[i];
     meta << "]}";
   }
-  meta << "\n  }\n}\n";
+  meta << "\n  },\n  \"model_only\": " << w.scenario.integer("chain_from_model", 0) << "\n}\n";
 }
 
 // Show where the block's snapshots leave the model's, bin by bin

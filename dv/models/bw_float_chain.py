@@ -126,6 +126,11 @@ def main():
         if args.require_set and period["snap_slots"] and not period.get("set", 0):
             print(f"[chain] FAIL period {period['number']} has snapshots but used no set")
             failures += 1
+        weight_set = meta.get("sets", {}).get(str(period.get("set", 0)))
+        if weight_set and not weight_set["from_ring"] and not meta.get("model_only", 0):
+            print(f"[chain] FAIL period {period['number']}: set {period['set']} has covariance records that the "
+                  f"block did not write, so its weights come from the model's records")
+            failures += 1
 
         # CIR error energy of every snapshot against the float window
         for index, slot in enumerate(period["snap_slots"]):
