@@ -7,48 +7,48 @@ module bw_null #(
     parameter LANES = 16,
     parameter MACS  = 4
 ) (
-    input  wire                                clk,
-    input  wire                                rst,
-    input  wire                                cfg_null,
-    input  wire [                         3:0] cfg_load,
-    input  wire                                cfg_bank,
+    input  wire                               clk,
+    input  wire                               rst,
+    input  wire                               cfg_null,
+    input  wire [                        3:0] cfg_load,
+    input  wire                               cfg_bank,
     // Round handover from bw_cov
-    input  wire                                round_valid,
-    input  wire                                round_half,
-    input  wire [                   LANES-1:0] round_mask,
-    input  wire [          `BW_SUBBANDS*5-1:0] round_exponent,
+    input  wire                               round_valid,
+    input  wire                               round_half,
+    input  wire [                  LANES-1:0] round_mask,
+    input  wire [         `BW_SUBBANDS*5-1:0] round_exponent,
     // Estimate reads
-    output wire                                est_rd_valid,
-    output wire                                est_rd_half,
-    output wire [                         7:0] est_rd_pair,
-    input  wire [         `BW_SUBBANDS*64-1:0] est_rd_data,
+    output wire                               est_rd_valid,
+    output wire                               est_rd_half,
+    output wire [                        7:0] est_rd_pair,
+    input  wire [        `BW_SUBBANDS*64-1:0] est_rd_data,
     // Codebook reads through bw_beam
-    output wire                                null_cb_valid,
-    input  wire                                null_cb_ready,
-    output wire                                null_cb_bank,
-    output wire [                         9:0] null_cb_addr,
-    input  wire                                null_cb_rvalid,
+    output wire                               null_cb_valid,
+    input  wire                               null_cb_ready,
+    output wire                               null_cb_bank,
+    output wire [                        9:0] null_cb_addr,
+    input  wire                               null_cb_rvalid,
     input  wire [`BW_SUBBANDS*`BW_CPLX_W-1:0] null_cb_rdata,
     // Set writes into bw_beam
-    output wire                                set_wr_valid,
-    output wire                                set_wr_bank,
-    output wire [            `BW_SUBBANDS-1:0] set_wr_enable,
-    output wire [                         9:0] set_wr_addr,
+    output wire                               set_wr_valid,
+    output wire                               set_wr_bank,
+    output wire [           `BW_SUBBANDS-1:0] set_wr_enable,
+    output wire [                        9:0] set_wr_addr,
     output wire [`BW_SUBBANDS*`BW_CPLX_W-1:0] set_wr_data,
-    input  wire [                         1:0] set_bank_busy,
+    input  wire [                        1:0] set_bank_busy,
     // Set ownership from bw_framer
-    input  wire                                set_applied_valid,
-    input  wire                                set_applied_bank,
-    input  wire                                set_waiting,
-    input  wire                                set_discard,
-    output wire                                set_done,
-    output wire                                set_done_bank,
-    output wire                                set_done_host_bank,
-    output wire [                   LANES-1:0] set_done_mask,
+    input  wire                               set_applied_valid,
+    input  wire                               set_applied_bank,
+    input  wire                               set_waiting,
+    input  wire                               set_discard,
+    output wire                               set_done,
+    output wire                               set_done_bank,
+    output wire                               set_done_host_bank,
+    output wire [                  LANES-1:0] set_done_mask,
     // Counters and status
-    output wire                                event_fallback,
-    output wire [                         3:0] event_saturated,
-    output wire                                status_solving
+    output wire                               event_fallback,
+    output wire [                        3:0] event_saturated,
+    output wire                               status_solving
 );
 
   localparam MAC_W = $clog2(MACS);
@@ -57,6 +57,7 @@ module bw_null #(
   wire [15:0] element_active;
   wire [3:0] load_shift;
   wire set_done_pulse;
+  wire factored;
   wire round_clear;
   wire trace_valid;
   wire exponent_valid;
@@ -120,7 +121,7 @@ module bw_null #(
       .write_addr        (write_addr),
       .write_pop         (write_pop),
       .set_wr_bank       (set_wr_bank),
-      .set_bank_busy     (set_bank_busy),
+      .first_bank_busy   (set_bank_busy[0]),
       .set_applied_valid (set_applied_valid),
       .set_applied_bank  (set_applied_bank),
       .set_waiting       (set_waiting),
@@ -131,6 +132,7 @@ module bw_null #(
       .set_done_mask     (set_done_mask),
       .status_solving    (status_solving),
       .load_shift        (load_shift),
+      .factored          (factored),
       .element_active    (element_active),
       .round_clear       (round_clear),
       .trace_valid       (trace_valid),
@@ -242,48 +244,45 @@ module bw_null #(
   end
 
   // Hold the weights while the set bank is busy
-  localparam WRITE_W = 10 + 4 + `BW_SUBBANDS * `BW_CPLX_W;
   wire write_ready;
-  wire write_waiting;
-  wire [WRITE_W-1:0] write_head;
-  wire write_allowed = !set_bank_busy[set_wr_bank];
+  wire [3:0] write_count;
 
-  bw_fifo_flop #(
-      .WIDTH(WRITE_W),
-      .DEPTH(8)
-  ) u_write_fifo (
-      .clk    (clk),
-      .rst    (rst || set_discard),
-      .s_valid(write_push),
-      .s_ready(write_ready),
-      .s_data ({write_addr, saturated_count, engine_weight}),
-      .m_valid(write_waiting),
-      .m_ready(write_allowed),
-      .m_data (write_head),
-      .count  ()
+  bw_null_write #(
+      .DATA_W(`BW_SUBBANDS * `BW_CPLX_W)
+  ) u_write (
+      .clk            (clk),
+      .rst            (rst),
+      .set_discard    (set_discard),
+      .push           (write_push),
+      .push_addr      (write_addr),
+      .push_saturated (saturated_count),
+      .push_data      (engine_weight),
+      .push_ready     (write_ready),
+      .pop            (write_pop),
+      .count          (write_count),
+      .set_bank_busy  (set_bank_busy),
+      .set_wr_bank    (set_wr_bank),
+      .set_wr_valid   (set_wr_valid),
+      .set_wr_addr    (set_wr_addr),
+      .set_wr_data    (set_wr_data),
+      .event_saturated(event_saturated)
   );
 
-  assign write_pop = write_waiting && write_allowed;
-
-  // Pulse once per subband that fell back, after the set is reported
+  // Pulse once per subband that fell back, once the factorizations are done
   reg [`BW_SUBBANDS-1:0] fallback_reg;
 
   always @(posedge clk) begin
-    if (rst) begin
+    if (rst || set_discard) begin
       fallback_reg <= {`BW_SUBBANDS{1'b0}};
-    end else if (set_done_pulse) begin
+    end else if (factored) begin
       fallback_reg <= engine_fallback;
     end else begin
       fallback_reg <= fallback_reg & (fallback_reg - 1'b1);
     end
   end
 
-  assign set_done        = set_done_pulse;
-  assign set_wr_valid    = write_pop;
-  assign set_wr_addr     = write_head[WRITE_W-1-:10];
-  assign set_wr_data     = write_head[`BW_SUBBANDS*`BW_CPLX_W-1:0];
-  assign set_wr_enable   = {`BW_SUBBANDS{write_pop}};
-  assign event_saturated = write_pop ? write_head[WRITE_W-11-:4] : 4'd0;
-  assign event_fallback  = |fallback_reg;
+  assign set_done       = set_done_pulse;
+  assign set_wr_enable  = {`BW_SUBBANDS{write_pop}};
+  assign event_fallback = |fallback_reg;
 
 endmodule

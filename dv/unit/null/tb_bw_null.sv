@@ -74,7 +74,7 @@ module tb_bw_null;
   import "DPI-C" function real null_worst_error_db();
   import "DPI-C" function real null_total_error_db();
   import "DPI-C" function real null_mean_depth_db();
-  import "DPI-C" function real null_case_depth_worst();
+  import "DPI-C" function real null_shallowest_depth_db();
   import "DPI-C" function int null_depths();
   import "DPI-C" function int null_vectors();
   import "DPI-C" function int null_identity_words();
@@ -172,12 +172,12 @@ module tb_bw_null;
   longint cycle;
   int errors;
   bit in_reset;
-  bit trace;
 
   // Codebook port stalls: a stall pattern per scenario
   int late_handover;
   int stall_percent;
   int stall_period;
+  int stall_burst;
   int busy_percent;
 
   // Expected round
@@ -186,9 +186,9 @@ module tb_bw_null;
   longint discard_cycle;
   longint handover_cycle;
   longint last_write_cycle;
-  longint first_read_cycle;
   int expect_set_bank;
   int expect_host_bank;
+  int expect_half;
   logic [LANES-1:0] expect_mask;
   int writes_seen;
   int saturated_seen;
@@ -261,6 +261,8 @@ module tb_bw_null;
   always @(posedge clk) begin
     if (in_reset) begin
       null_cb_ready <= 1'b0;
+    end else if (stall_burst > 0) begin
+      null_cb_ready <= (cycle % (4 * stall_burst)) >= stall_burst;
     end else if (stall_period > 0) begin
       null_cb_ready <= (cycle % stall_period) != 0;
     end else begin
@@ -285,7 +287,7 @@ module tb_bw_null;
     if (null_cb_valid && null_cb_ready) begin
       direction = null_cb_addr[9:4];
       element = null_cb_addr[3:0];
-      if (!round_open || round_abandoned) begin
+      if (!round_open || (round_abandoned && cycle != discard_cycle)) begin
         fail($sformatf("codebook read of word %0d outside a solve", null_cb_addr));
       end else begin
         if (null_cb_bank !== expect_host_bank[0]) begin
@@ -294,17 +296,16 @@ module tb_bw_null;
         if (masked_element(element)) begin
           fail($sformatf("codebook read of masked or missing element %0d", element));
         end
-        reads_seen[null_cb_addr]++;
-        if (first_read_cycle < 0) first_read_cycle = cycle;
+        if (!round_abandoned) reads_seen[null_cb_addr]++;
       end
     end
 
     // Estimate reads
-    // The specification stops codebook reads in the clock of a discard but
-    // says nothing of estimate reads, so one in that clock is let pass
+    // A discard stops the reads after its own clock, so a read in that clock is let pass
     if (est_rd_valid) begin
       if (!round_open || (round_abandoned && cycle != discard_cycle)) fail("estimate read outside a solve");
       else if (est_rd_pair >= PAIRS) fail($sformatf("estimate read of pair %0d", est_rd_pair));
+      else if (est_rd_half !== expect_half[0]) fail($sformatf("estimate read from half %0d", est_rd_half));
       else estimate_reads++;
     end
 
@@ -354,7 +355,7 @@ module tb_bw_null;
     // Completion
     if (set_done) begin
       if (!round_open || round_abandoned || done_seen) begin
-        fail("set_done without a elapsed");
+        fail("set_done without a solve");
       end else begin
         done_seen = 1'b1;
         done_cycle = cycle;
@@ -406,6 +407,7 @@ module tb_bw_null;
     round_valid = 1'b1;
     expect_mask = mask[LANES-1:0];
     expect_host_bank = host_bank;
+    expect_half = half;
     if (set_applied_valid) expect_set_bank = !set_applied_bank;
     else if (set_bank_busy[0]) expect_set_bank = 1;
     else expect_set_bank = 0;
@@ -413,7 +415,6 @@ module tb_bw_null;
     round_abandoned = 1'b0;
     handover_cycle = cycle;
     last_write_cycle = -1;
-    first_read_cycle = -1;
     writes_seen = 0;
     saturated_seen = 0;
     fallbacks_seen = 0;
@@ -434,15 +435,17 @@ module tb_bw_null;
   endtask
 
   // Wait for set_done and the fallback pulses, then check the round
-  task automatic finish_round(input string name);
+  task automatic finish_round(input string name, input bit next_at_once = 1'b0);
     int identity_failures;
     int words;
     int elapsed;
     int expect_done;
     while (!done_seen && cycle - handover_cycle < ROUND_WATCHDOG) @(negedge clk);
     if (!done_seen) $fatal(1, "tb_bw_null: watchdog, no set_done %0d clocks after the handover", ROUND_WATCHDOG);
-    repeat (SUBBANDS + 4) @(negedge clk);
-    if (status_solving) fail("status_solving high after set_done");
+    if (!next_at_once) begin
+      repeat (SUBBANDS + 4) @(negedge clk);
+      if (status_solving) fail("status_solving high after set_done");
+    end
 
     // Timing of the completion
     elapsed = int'(last_write_cycle - handover_cycle);
@@ -524,13 +527,29 @@ module tb_bw_null;
     finish_round(name);
   endtask
 
-  // Abandon a elapsed with the discard pulse after a given number of clocks
+  // Rounds without fallbacks, each handed over in the clock after the previous set_done
+  task automatic back_to_back(input int rounds);
+    int half;
+    int host_bank;
+    for (int index = 0; index < rounds; index++) begin
+      half = index % 2;
+      host_bank = (index / 2) % 2;
+      $display("tb_bw_null: round back-to-back-%0d, half %0d, host bank %0d", index, half, host_bank);
+      load_round(seed * 20 + index, KIND_WELL, 6, 0, 2, 256, 0, half, host_bank);
+      hand_over(6, 0, half, host_bank, index > 0);
+      finish_round($sformatf("back-to-back-%0d", index), 1'b1);
+    end
+    repeat (SUBBANDS + 4) @(negedge clk);
+    if (status_solving) fail("status_solving high after set_done");
+  endtask
+
+  // Abandon a solve with the discard pulse after a given number of clocks
   task automatic discard_round(input int case_seed, input int after);
     int half;
     int host_bank;
     half = $urandom % 2;
     host_bank = $urandom % 2;
-    $display("tb_bw_null: discard %0d clocks after the handover", after);
+    $display("tb_bw_null: discard %0d clocks after the handover", after + 1);
     load_round(case_seed, KIND_WELL, 6, 0, 2, 256, 0, half, host_bank);
     hand_over(6, 0, half, host_bank);
     repeat (after) @(negedge clk);
@@ -640,6 +659,18 @@ module tb_bw_null;
         check_solve_target = 1'b1;
         run_round("clocks, no mask", seed, KIND_WELL, 6, 0, 2, 256, 0);
         run_round("clocks, one lane masked", seed + 1, KIND_WELL, 6, 'h0002, 2, 256, 0);
+        stall_period = 0;
+        stall_burst = 256;
+        run_round("clocks, port taken 256 clocks in every 1,024", seed + 2, KIND_WELL, 6, 0, 2, 256, 0);
+        stall_burst = 0;
+      end
+      "discard_done": begin
+        // A discard in the clock in which set_done would come
+        discard_round(seed, SOLVE_CLOCKS - 1);
+        run_round("after the discard", seed + 1, KIND_WELL, 6, 0, 2, 256, 0);
+      end
+      "back_to_back": begin
+        back_to_back(3);
       end
       "ownership": begin
         // Applied set in bank 0, so the set goes to bank 1, whose busy bit pulses
@@ -665,25 +696,28 @@ module tb_bw_null;
         discard_round(seed, 0);
         discard_round(seed + 1, 150);
         discard_round(seed + 2, 3000);
+        discard_round(seed + 4, SOLVE_CLOCKS - 401);
         run_round("after the discards", seed + 3, KIND_WELL, 6, 0, 2, 256, 0);
       end
       "reset": begin
-        int half;
-        int host_bank;
+        int points[3];
 
-        // Reset in the middle of a elapsed
-        half = 0;
-        host_bank = 1;
-        load_round(seed, KIND_WELL, 6, 0, 2, 256, 0, half, host_bank);
-        hand_over(6, 0, half, host_bank);
-        repeat (2000 + $urandom % 2000) @(negedge clk);
-        $display("tb_bw_null: reset at cycle %0d, during the solve", cycle);
-        apply_reset(3);
+        // Reset during the estimate reads, the substitutions, and after the last write
+        points[0] = 5;
+        points[1] = 2000 + $urandom % 2000;
+        points[2] = SOLVE_CLOCKS - 400;
+        for (int index = 0; index < 3; index++) begin
+          load_round(seed + 2 * index, KIND_WELL, 6, 0, 2, 256, 0, index % 2, 1 - index % 2);
+          hand_over(6, 0, index % 2, 1 - index % 2);
+          repeat (points[index]) @(negedge clk);
+          $display("tb_bw_null: reset %0d clocks after the handover", cycle - handover_cycle + 1);
+          apply_reset(3);
 
-        // A round in the first clock after reset
-        load_round(seed + 1, KIND_WELL, 8, 'h0004, 1, 256, 0, 1, 0);
-        hand_over(8, 'h0004, 1, 0, 1'b1);
-        finish_round("first clock after reset");
+          // A round in the first clock after reset
+          load_round(seed + 2 * index + 1, KIND_WELL, 8, 'h0004, 1, 256, 0, 1 - index % 2, index % 2);
+          hand_over(8, 'h0004, 1 - index % 2, index % 2, 1'b1);
+          finish_round($sformatf("first clock after reset %0d", index));
+        end
       end
       default: $fatal(1, "tb_bw_null: unknown test %s", test);
     endcase
@@ -700,7 +734,6 @@ module tb_bw_null;
   initial begin
     if (!$value$plusargs("test=%s", test)) test = "well";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    trace = $test$plusargs("trace");
     void'($urandom(seed));
     errors = 0;
     cycle = 0;
@@ -712,6 +745,7 @@ module tb_bw_null;
     late_handover = 0;
     stall_percent = 25;
     stall_period = 0;
+    stall_burst = 0;
     busy_percent = 0;
     round_open = 1'b0;
     round_abandoned = 1'b0;
@@ -748,7 +782,7 @@ module tb_bw_null;
     end
     if (null_depths() > 0) begin
       $display("tb_bw_null: interferer response against the quiescent peak: mean %.1f dB, shallowest %.1f dB",
-               null_mean_depth_db(), null_case_depth_worst());
+               null_mean_depth_db(), null_shallowest_depth_db());
     end
     if (null_identity_words() > 0) begin
       $display("tb_bw_null: identity: %0d weights, %0d not equal to w", null_identity_words(), null_identity_inexact());
