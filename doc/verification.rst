@@ -347,8 +347,74 @@ bw_beam_slot, bw_zc, bw_ram_sp and bw_csr_regs), which accounted for the
 other 35 lines missed before. The adders themselves are checked by the
 bit-exact tests, which run through them in the reduced and the full build.
 
+Covariance estimation and nulling
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The figures below were measured on the RTL without channel 4 of bw_dma, so
+every run also fails on ring 4 (see Known issues). The floor and path
+figures are the means over the periods that used a set, against the run
+without interferers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Measured
+     - Make target
+   * - Floor rise, one interferer 20 dB above the signal, outside the path's
+       main lobe, N = 4,096
+     - at most 3 dB
+     - -0.03 dB (7 periods, 16 directions)
+     - ``test-top-covar-null1-4k``
+   * - Strongest path change with that interferer
+     - within 0.5 dB
+     - 0.00 dB
+     - ``test-top-covar-null1-4k``
+   * - Floor rise with that interferer and the feature off
+     - measured
+     - 12.28 dB
+     - ``test-top-covar-null1-4k``
+   * - Floor rise and path change, two interferers
+     - at most 3 dB, within 0.5 dB
+     - 0.00 dB, 0.01 dB
+     - ``test-top-covar-null2-4k``
+   * - Floor rise with two interferers and the feature off
+     - measured
+     - 14.84 dB
+     - ``test-top-covar-null2-4k``
+   * - First period that uses a set, N = 4,096, m = 0
+     - p + 5 at the latest
+     - p + 4 (both sets)
+     - ``test-top-covar-latency-4k``
+   * - Set reported after its round's handover, N = 1,024, m = 0, full build
+     - within 7,000 clocks
+     - 7,000 clocks (15 reads of ``COV_STATUS`` agree with the model)
+     - ``test-top-covar-solve-1k``
+   * - Periods lost in 32 clean periods, N = 4,096, estimation, nulling and
+       coherent averaging with hold
+     - none
+     - none (32 valid, no observation skipped)
+     - ``test-top-covar-throughput-4k``
+
 Known issues
 ------------
+
+bw_dma has no channel 4 in this version. The ring 4 registers answer SLVERR,
+no covariance record reaches host memory, and snapshot headers carry no set
+number, so every ``test-top-covar-*`` test fails and is listed in
+``dv/known_failures.txt``. In the reduced tests and in the full-build tests
+at N = 1,024 and 4,096, everything else that the tests compare (path records
+with their set numbers, snapshot bodies, every covariance register, the reads
+of ``COV_SET``, ``COV_STATUS`` and of the applied set, and the interrupt bits)
+matches the model, with one exception: ``COH_ERROR`` in
+``test-top-covar-n4-drain-1k`` differs by 2, because this model does not yet
+have the phase detector's gate of Coherent averaging. Without ring 4 the
+covariance records themselves are not compared, and the float chain of
+``test-top-covar-accuracy-4k`` has no block records to compute its MVDR
+weights from, so that target is not measured. The same chain on the model's
+own snapshots and records reaches 45.7 dB.
+
 
 An epoch drain of all 64 directions pauses 9 periods at N = 1,024 and 4 at
 N = 2,048, because 8,256 beats can't cross a 256-bit port in two periods at

@@ -925,7 +925,7 @@ void Model::detect_and_accumulate() {
     draining_until = start + 129l * directions;
     const long unstalled = std::max(decided, window_end) + 10 + 129l * directions + 2;
     drain_spans.push_back({decided, start + 129l * directions - 1, unstalled, directions});
-    draining_slack = 16 + (stalls ? 129l * directions * 4 + 2000 : 0);
+    draining_slack = 16 + (stalls ? 129l * directions * 4 + 2000 : 0) + long(world_.scenario.integer("drain_slack", 0));
     if (show)
       notes += "epoch end decided at " + std::to_string(decided) + ", " + std::to_string(directions) +
                " directions, draining until about " + std::to_string(draining_until) + "\n";
