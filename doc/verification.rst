@@ -413,7 +413,8 @@ have the phase detector's gate of Coherent averaging. Without ring 4 the
 covariance records themselves are not compared, and the float chain of
 ``test-top-covar-accuracy-4k`` has no block records to compute its MVDR
 weights from, so that target is not measured. The same chain on the model's
-own snapshots and records reaches 45.7 dB.
+own snapshots and records, from ``make top-model-run-covar_accuracy_4k
+BUILD_SIZE=full``, reaches 45.7 dB over 32 snapshots.
 
 
 An epoch drain of all 64 directions pauses 9 periods at N = 1,024 and 4 at
