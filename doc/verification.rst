@@ -383,6 +383,12 @@ without interferers.
      - measured
      - 14.84 dB
      - ``test-top-covar-null2-4k``
+   * - Floor rise of the beams whose main lobe holds no interferer, and of
+       those whose main lobe holds it (reported only), interferer at sine
+       10.5/32
+     - at most 3 dB, none
+     - 0.46 dB, 22.33 dB
+     - ``test-top-covar-n3-mainlobe``
    * - First period that uses a set, N = 4,096, m = 0
      - p + 5 at the latest
      - p + 4 (both sets)
@@ -409,7 +415,10 @@ with their set numbers, snapshot bodies, every covariance register, the reads
 of ``COV_SET``, ``COV_STATUS`` and of the applied set, and the interrupt bits)
 matches the model, with one exception: ``COH_ERROR`` in
 ``test-top-covar-n4-drain-1k`` differs by 2, because this model does not yet
-have the phase detector's gate of Coherent averaging. Without ring 4 the
+have the phase detector's gate of Coherent averaging. In
+``test-top-covar-n3-mainlobe`` the quiescent beams that point at the
+interferer saturate, so periods 1 to 11 of the run with the interferer are
+invalid. The comparison uses the periods that used the set, which are valid. Without ring 4 the
 covariance records themselves are not compared, and the float chain of
 ``test-top-covar-accuracy-4k`` has no block records to compute its MVDR
 weights from, so that target is not measured. The same chain on the model's
