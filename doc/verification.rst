@@ -389,6 +389,20 @@ without interferers.
      - at most 3 dB, none
      - 0.46 dB, 22.33 dB
      - ``test-top-covar-n3-mainlobe``
+   * - Strongest path change and floor rise, quiet-period training, a path
+       10 dB above the noise per element halfway between two directions,
+       against the run without the interferer and with nulling off
+     - within 0.5 dB, at most 3 dB
+     - 0.02 dB, 0.15 dB
+     - ``test-top-covar-quiet-4k``
+   * - The same case with every period training
+     - measured
+     - path -8.14 dB, floor 31.85 dB
+     - ``test-top-covar-quiet-4k``
+   * - The same case with nulling off
+     - measured
+     - path 0.04 dB, floor 24.37 dB
+     - ``test-top-covar-quiet-4k``
    * - First period that uses a set, N = 4,096, m = 0
      - p + 5 at the latest
      - p + 4 (both sets)
@@ -418,7 +432,12 @@ matches the model, with one exception: ``COH_ERROR`` in
 have the phase detector's gate of Coherent averaging. In
 ``test-top-covar-n3-mainlobe`` the quiescent beams that point at the
 interferer saturate, so periods 1 to 11 of the run with the interferer are
-invalid. The comparison uses the periods that used the set, which are valid. Without ring 4 the
+invalid. The comparison uses the periods that used the set, which are valid.
+With every period training, the path between directions 2 and 3 is in the
+estimate, and the adapted weights of those two directions need about twice
+the quiescent magnitude, so they saturate against a codebook 6 dB below full
+scale (391 saturated weights per set). That accounts for the loss of the path
+and the rise of the floor in that measured run. Without ring 4 the
 covariance records themselves are not compared, and the float chain of
 ``test-top-covar-accuracy-4k`` has no block records to compute its MVDR
 weights from, so that target is not measured. The same chain on the model's
