@@ -434,7 +434,7 @@ have the phase detector's gate of Coherent averaging. In
 interferer saturate, so periods 1 to 11 of the run with the interferer are
 invalid. The comparison uses the periods that used the set, which are valid.
 With every period training, the path between directions 2 and 3 is in the
-estimate, and the adapted weights of those two directions need about twice
+estimate, and the adapted weights of those two directions need about four times
 the quiescent magnitude, so they saturate against a codebook 6 dB below full
 scale (391 saturated weights per set). That accounts for the loss of the path
 and the rise of the floor in that measured run. Without ring 4 the
