@@ -429,20 +429,22 @@ with their set numbers, snapshot bodies, every covariance register, the reads
 of ``COV_SET``, ``COV_STATUS`` and of the applied set, and the interrupt bits)
 matches the model, with one exception: ``COH_ERROR`` in
 ``test-top-covar-n4-drain-1k`` differs by 2, because this model does not yet
-have the phase detector's gate of Coherent averaging. In
-``test-top-covar-n3-mainlobe`` the quiescent beams that point at the
-interferer saturate, so periods 1 to 11 of the run with the interferer are
-invalid. The comparison uses the periods that used the set, which are valid.
-With every period training, the path between directions 2 and 3 is in the
-estimate, and the adapted weights of those two directions need about four times
-the quiescent magnitude, so they saturate against a codebook 6 dB below full
-scale (391 saturated weights per set). That accounts for the loss of the path
-and the rise of the floor in that measured run. Without ring 4 the
+have the phase detector's gate of Coherent averaging. Without ring 4 the
 covariance records themselves are not compared, and the float chain of
 ``test-top-covar-accuracy-4k`` has no block records to compute its MVDR
 weights from, so that target is not measured. The same chain on the model's
 own snapshots and records, from ``make top-model-run-covar_accuracy_4k
 BUILD_SIZE=full``, reaches 45.7 dB over 32 snapshots.
+
+In ``test-top-covar-n3-mainlobe`` the quiescent beams that point at the
+interferer saturate, so periods 1 to 11 of the run with the interferer are
+invalid. The comparison uses the periods that used the set, which are valid.
+
+With every period training, the path between directions 2 and 3 is in the
+estimate, and the adapted weights of those two directions grow to about four
+times their quiescent magnitude, so they saturate against a codebook 6 dB
+below full scale (391 saturated weights per set). That accounts for the loss
+of the path and the rise of the floor in that measured run.
 
 
 An epoch drain of all 64 directions pauses 9 periods at N = 1,024 and 4 at
