@@ -443,8 +443,9 @@ invalid. The comparison uses the periods that used the set, which are valid.
 With every period training, the path between directions 2 and 3 is in the
 estimate, and the adapted weights of those two directions grow to about four
 times their quiescent magnitude, so they saturate against a codebook 6 dB
-below full scale (391 saturated weights per set). That accounts for the loss
-of the path and the rise of the floor in that measured run.
+below full scale (391 saturated weights per set). The loss of the path and
+the rise of the floor in that measured run come from this saturation and from
+the path's cancellation in its own beams, which were not measured apart.
 
 
 An epoch drain of all 64 directions pauses 9 periods at N = 1,024 and 4 at
