@@ -173,7 +173,7 @@ module tb_bw_null;
   int errors;
   bit in_reset;
 
-  // Codebook port stalls: a stall pattern per scenario
+  // Scenario settings
   int late_handover;
   int stall_percent;
   int stall_period;
@@ -193,7 +193,6 @@ module tb_bw_null;
   int writes_seen;
   int saturated_seen;
   int fallbacks_seen;
-  int fallback_pulses_left;
   bit done_seen;
   longint done_cycle;
   int reads_seen[WORDS];
@@ -364,9 +363,10 @@ module tb_bw_null;
         if (set_done_mask !== expect_mask) fail($sformatf("set_done_mask %h, expected %h", set_done_mask, expect_mask));
       end
     end
+    // Fallbacks come with the writes, because bw_csr adds them at set_done
     if (event_fallback) begin
-      fallbacks_seen++;
-      if (!done_seen) fail("event_fallback before set_done");
+      if (!round_open || round_abandoned || done_seen || set_done) fail("event_fallback outside the writes of a set");
+      else fallbacks_seen++;
     end
   endtask
 
