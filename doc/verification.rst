@@ -457,8 +457,6 @@ The random scenarios draw no covariance settings, and ``COV_TESTS`` lists
 no covariance test, so the coverage target does not run them. The model
 reports a set exactly 7,000 clocks after its handover, so a solver that
 reports later shows up as records and counters that differ from the model.
-The covariance record of a block is compared whole, but a test cannot tell
-which of its 35 beats carries a fault from the host memory alone.
 
 In ``test-top-covar-n3-mainlobe`` the quiescent beams that point at the
 interferer saturate, so periods 1 to 11 of the run with the interferer are
