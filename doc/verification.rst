@@ -379,8 +379,104 @@ bw_beam_slot, bw_zc, bw_ram_sp and bw_csr_regs), which accounted for the
 other 35 lines missed before. The adders themselves are checked by the
 bit-exact tests, which run through them in the reduced and the full build.
 
+Covariance estimation and nulling
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The floor and path figures are the means over the periods that used a set,
+against the run without interferers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Measured
+     - Make target
+   * - Floor rise, one interferer 20 dB above the signal, outside the path's
+       main lobe, N = 4,096
+     - at most 3 dB
+     - -0.03 dB (7 periods, 16 directions)
+     - ``test-top-covar-null1-4k``
+   * - Strongest path change with that interferer
+     - within 0.5 dB
+     - 0.00 dB
+     - ``test-top-covar-null1-4k``
+   * - Floor rise with that interferer and the feature off
+     - measured
+     - 12.28 dB
+     - ``test-top-covar-null1-4k``
+   * - Floor rise and path change, two interferers
+     - at most 3 dB, within 0.5 dB
+     - 0.00 dB, 0.01 dB
+     - ``test-top-covar-null2-4k``
+   * - Floor rise with two interferers and the feature off
+     - measured
+     - 14.84 dB
+     - ``test-top-covar-null2-4k``
+   * - Floor rise of the beams whose main lobe holds no interferer, and of
+       those whose main lobe holds it (reported only), interferer at sine
+       10.5/32
+     - at most 3 dB, none
+     - 0.46 dB, 22.33 dB
+     - ``test-top-covar-n3-mainlobe``
+   * - Strongest path change and floor rise, quiet-period training, a path
+       10 dB above the noise per element halfway between two directions,
+       against the run without the interferer and with nulling off
+     - within 0.5 dB, at most 3 dB
+     - 0.02 dB, 0.15 dB
+     - ``test-top-covar-quiet-4k``
+   * - The same case with every period training
+     - measured
+     - path -8.14 dB, floor 31.85 dB
+     - ``test-top-covar-quiet-4k``
+   * - The same case with nulling off
+     - measured
+     - path 0.04 dB, floor 24.37 dB
+     - ``test-top-covar-quiet-4k``
+   * - First period that uses a set, N = 4,096, m = 0
+     - p + 5 at the latest
+     - p + 4 (both sets)
+     - ``test-top-covar-latency-4k``
+   * - Set reported after its round's handover, N = 1,024, m = 0, full build
+     - within 7,000 clocks
+     - 7,000 clocks (15 reads of ``COV_STATUS`` agree with the model)
+     - ``test-top-covar-solve-1k``
+   * - CIR error energy below window energy, worst of 16 beams, nulling on,
+       input 12 dB below full scale, N = 4,096
+     - at least 45 dB
+     - 45.7 dB (32 snapshots)
+     - ``test-top-covar-accuracy-4k``
+   * - Periods lost in 32 clean periods, N = 4,096, estimation, nulling and
+       coherent averaging with hold
+     - none
+     - none (32 valid, no observation skipped)
+     - ``test-top-covar-throughput-4k``
+
 Known issues
 ------------
+
+``test-top-covar-n4-drain-1k`` fails on ``COH_ERROR``, which differs from
+the model by a few units, because this model does not yet have the phase
+detector's gate of Coherent averaging. Every covariance record of that run is
+written and matches, and no record of channel 4 is dropped beside the epoch
+drain and the coherent records at K = 1.
+
+The random scenarios draw no covariance settings, and ``COV_TESTS`` lists
+no covariance test, so the coverage target does not run them. The model
+reports a set exactly 7,000 clocks after its handover, so a solver that
+reports later shows up as records and counters that differ from the model.
+
+In ``test-top-covar-n3-mainlobe`` the quiescent beams that point at the
+interferer saturate, so periods 1 to 11 of the run with the interferer are
+invalid. The comparison uses the periods that used the set, which are valid.
+
+With every period training, the path between directions 2 and 3 is in the
+estimate, and the adapted weights of those two directions grow to about four
+times their quiescent magnitude, so they saturate against a codebook 6 dB
+below full scale (391 saturated weights per set). The loss of the path and
+the rise of the floor in that measured run come from this saturation and from
+the path's cancellation in its own beams, which were not measured apart.
+
 
 An epoch drain of all 64 directions pauses 9 periods at N = 1,024 and 4 at
 N = 2,048, because 8,256 beats can't cross a 256-bit port in two periods at
