@@ -69,6 +69,8 @@ package bw_tb_regs_pkg;
   localparam bit [15:0] COH_SKIPPED = 16'h1A8;
   localparam bit [15:0] COH_ABORTED = 16'h1AC;
   localparam bit [15:0] COH_WRITTEN = 16'h1B0;
+  localparam bit [15:0] COH_GATE = 16'h1B4;
+  localparam bit [15:0] COH_LOOP_LOCKED = 16'h1B8;
 
   // Covariance estimation and nulling
   localparam bit [15:0] COV_CTRL = 16'h1C0;
@@ -162,6 +164,10 @@ package bw_tb_regs_pkg;
   localparam int HOST_BANK_ADAPTED = 1;
   localparam int COV_STATUS_WAITING = 1;
   localparam int COV_STATUS_OPEN = 4;
+  localparam int COH_GATE_THRESHOLD = 0;
+  localparam int COH_LOOP_LOCKED_KP = 0;
+  localparam int COH_LOOP_LOCKED_KI = 8;
+  localparam int COH_LOOP_LOCKED_ENABLE = 16;
 
   localparam bit [31:0] ID_VALUE = 32'h4257_0001;
   localparam bit [1:0] RESP_OKAY = 2'b00;
