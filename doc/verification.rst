@@ -116,6 +116,141 @@ eight rotated bins is proved only to 32 steps, which does not reach a
 block's second observation, so the addition to an old sum is checked in
 simulation by the same checker.
 
+Record writer
+~~~~~~~~~~~~~
+
+bw_dma has a testbench of its own, ``dv/unit/dma``. It drives the four record
+sources, the window stream and the ring registers, answers the AXI4 master
+with random backpressure and injected error responses, and compares every
+record in host memory with the one it sent, beat for beat. Each case stresses
+one rule (``full_ring``, ``priority``, ``wrap``, the error and restart cases,
+``cut`` and ``short`` for cut windows, ``done_with_bin`` for done events that
+come with a bin of their own window, ``reset``, ``late_rings``, the FIFO
+cases and the coherent cases), and ``random`` also runs on the 16-slot
+build. The expected snapshot of a cut window keeps the body beats that
+entered the FIFO by the clock after the cut and holds zeros in the rest.
+These cases keep channel 4 closed. A second testbench of the unit,
+``tb_bw_dma_cov`` (``test-dma-cov``), sends covariance records on channel 4
+alone, with gaps, a slow host, back-to-back records, a write error and a
+restart, and checks every record beat for beat and that written and dropped
+records add up to the records sent.
+
+The proofs in ``dv/formal/dma`` run the unit with its bound checker at small
+sizes, and ``dv/formal/dma/README.rst`` lists every property, task, depth
+and run time. Record atomicity, pointers that move by whole records, exact
+drop counts and error isolation are proved unbounded by k-induction. The
+progress bound and the open-record count of channel 3 are proved by
+k-induction on the condition of the accounting invariants (the snapshot
+builder's pending writes, the unissued beats, the FIFO room and the counts
+of the sources), which are checked to 13 steps and in every simulation but
+not proved unbounded. The bound checker follows channels 0 to 3. Of channel
+4 it checks only that its bursts keep the master's data queue consistent,
+that the covariance source is never held and that its open records span the
+ring from the write to the admit pointer, and the proofs keep channel 4 idle.
+
+Nulling solver
+~~~~~~~~~~~~~~
+
+bw_null has a testbench of its own, ``dv/unit/null``. It hands rounds of
+estimates to the unit, answers its estimate and codebook reads from
+behavioural memories, drops the codebook port's ready at random, and checks
+every set write bit for bit against a C++ reference of Nulling solver,
+``dv/models/bw_solver.cpp``. The reference is a stateless function of one
+round, so that the top-level transaction model can call the same code. The
+rounds are exact covariance sums of a 16-element array with noise and
+interferers, and
+rank-deficient, all-zero, identity, indefinite and full-range estimates,
+with masked lanes, saturating weights, discards, busy set banks and a reset
+during a solve. Each round is also compared with float64 MVDR on ``conj(R)``,
+and ``test-null-reference-accuracy`` makes the same comparison for the
+reference alone.
+
+.. list-table:: Solver figures
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Measured
+     - Make target
+   * - Clocks from the handover to the last set write, codebook port taken
+       one clock in four, or 256 clocks in every 1,024
+     - under 7,000
+     - 6,409, and 6,611
+     - ``test-null-clocks``
+   * - Worst weight vector error against float64, 1 to 3 interferers 20 to
+       35 dB over the noise, L = 4 / 6 / 8 / 10
+     - none
+     - -72 / -64 / -55 / -44 dB
+     - ``test-null-reference-accuracy``
+   * - The same, rank-2 estimate without noise, L = 0 / 10 / 14 / 15
+     - none
+     - -88 / -37 / -13 / -3.5 dB
+     - ``test-null-reference-accuracy``
+   * - Weights more than 1 LSB from w, with R a multiple of the identity
+     - none
+     - 0 of 24,576 (none differ at all)
+     - ``test-null-identity``
+
+Covariance estimation and nulling
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The channel emulator adds wideband interferers. Each is a complex Gaussian
+source with a power relative to the signal per element, an arrival angle on
+the same half-wavelength array as the paths, an optional band of bins and an
+optional span of periods. Every bin of its band gets an independent Gaussian
+value per period of the channel, turned by the array phase of that bin, so its
+spatial signature squints across the band as a path's does. It is added after
+the carrier offset, which belongs to the sounder. The channel can also keep
+the transmitter silent in given periods, for quiet-period training.
+``test-top-interferer-selftest`` checks the power of a source, that the lane
+covariance of one source is the outer product of its steering vector, that
+each bin carries the phase of its own frequency, that a subband stays nearly
+rank one while the whole band does not, that the codebook beam of the
+source's direction receives the most power, that two sources span exactly
+their two steering vectors, and the band, span and silent periods.
+
+The transaction model gives every covariance record, the sets, the set number
+of every period, path record and snapshot, and the covariance counters and
+status. It forms each training period's exact sums from the element bins after
+excision, follows the block states, aborts, normalization and rounds of
+Covariance estimation and adaptive nulling, and solves each round with the
+solver reference of the unit testbench (``dv/models/bw_solver.cpp``) against
+the codebook bank as it stood at the handover. It keeps every codebook write
+with its clock, so a bank that is rewritten after use gives each period the
+weights that it loaded. A set completes 7,000 clocks after its handover and is
+applied, held back or discarded by the rules of Sets and Hold, and a change of
+set breaks coherent blocks. The period's lane mask is posted 40 clocks after
+its sop reaches bw_ingress, where the set decision is made.
+
+Every covariance test checks records and registers bit for bit like the other
+tests, and the three counting rules (``COV_STARTED`` against completed,
+aborted and open blocks, ``COV_BLOCKS`` against records written and dropped,
+``COV_SETS`` against applied, discarded and waiting sets) from the registers
+alone. Each read of ``COV_SET`` and of the ``SOLVING`` and ``WAITING`` bits is
+compared with the model's timeline unless an edge lies within 3 clocks, and
+each read of the applied set through the codebook window is compared with the
+model's weights. The path records give the first period that used each set,
+which is held to p + 5 where the scenario asks for it.
+
+Two scripts measure the targets. ``dv/models/bw_null_compare.py`` takes a run
+without interferers, a run with nulling and any number of measured runs, and
+compares the mean floor of every direction and the mean strongest path over
+the periods that used a set. A direction whose main lobe, out to its first
+nulls, holds an interferer is reported but not held to the floor limit. The
+float chain applies float64 MVDR weights, computed by ``dv/models/bw_mvdr.py``
+from the covariance records that the block wrote into ring 4, in place of the
+codebook for every period that used a set. ``test-top-mvdr-selftest`` checks
+that step alone: white noise keeps the quiescent weights, ``w'^H w = w^H w``,
+a null forms toward an interferer with the beam sum of bw_beam and not toward
+its mirror, and the weights do not depend on the scale of the estimate.
+
+Every scenario can also run on the model alone, without the RTL, with
+``make top-model-run-<scenario>`` (``BUILD_SIZE=full`` for the full build).
+The target replays the testbench's settings, codebook and writes at their
+stream times, prints the model's sets and notes and writes the float chain's
+data from the model's own snapshots. Its ring comparisons have no block to
+compare with and mean nothing.
+
 Running the tests
 -----------------
 
@@ -296,12 +431,113 @@ bw_beam_slot, bw_zc, bw_ram_sp and bw_csr_regs), which accounted for the
 other 35 lines missed before. The adders themselves are checked by the
 bit-exact tests, which run through them in the reduced and the full build.
 
+Covariance estimation and nulling
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The floor and path figures are the means over the periods that used a set,
+against the run without interferers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Measured
+     - Make target
+   * - Floor rise, one interferer 20 dB above the signal, outside the path's
+       main lobe, N = 4,096
+     - at most 3 dB
+     - -0.03 dB (7 periods, 16 directions)
+     - ``test-top-covar-null1-4k``
+   * - Strongest path change with that interferer
+     - within 0.5 dB
+     - 0.00 dB
+     - ``test-top-covar-null1-4k``
+   * - Floor rise with that interferer and the feature off
+     - measured
+     - 12.28 dB
+     - ``test-top-covar-null1-4k``
+   * - Floor rise and path change, two interferers
+     - at most 3 dB, within 0.5 dB
+     - 0.00 dB, 0.01 dB
+     - ``test-top-covar-null2-4k``
+   * - Floor rise with two interferers and the feature off
+     - measured
+     - 14.84 dB
+     - ``test-top-covar-null2-4k``
+   * - Floor rise of the beams whose main lobe holds no interferer, and of
+       those whose main lobe holds it (reported only), interferer at sine
+       10.5/32
+     - at most 3 dB, none
+     - 0.46 dB, 22.33 dB
+     - ``test-top-covar-n3-mainlobe``
+   * - Strongest path change and floor rise, quiet-period training, a path
+       10 dB above the noise per element halfway between two directions,
+       against the run without the interferer and with nulling off
+     - within 0.5 dB, at most 3 dB
+     - 0.02 dB, 0.15 dB
+     - ``test-top-covar-quiet-4k``
+   * - The same case with every period training
+     - measured
+     - path -8.14 dB, floor 31.85 dB
+     - ``test-top-covar-quiet-4k``
+   * - The same case with nulling off
+     - measured
+     - path 0.04 dB, floor 24.37 dB
+     - ``test-top-covar-quiet-4k``
+   * - First period that uses a set, N = 4,096, m = 0
+     - p + 5 at the latest
+     - p + 4 (both sets)
+     - ``test-top-covar-latency-4k``
+   * - Set reported after its round's handover, N = 1,024, m = 0, full build
+     - within 7,000 clocks
+     - 7,000 clocks (15 reads of ``COV_STATUS`` agree with the model)
+     - ``test-top-covar-solve-1k``
+   * - CIR error energy below window energy, worst of 16 beams, nulling on,
+       input 12 dB below full scale, N = 4,096
+     - at least 45 dB
+     - 45.7 dB (32 snapshots)
+     - ``test-top-covar-accuracy-4k``
+   * - Periods lost in 32 clean periods, N = 4,096, estimation, nulling and
+       coherent averaging with hold
+     - none
+     - none (32 valid, no observation skipped)
+     - ``test-top-covar-throughput-4k``
+
 Known issues
 ------------
+
+``test-top-covar-n4-drain-1k`` fails on ``COH_ERROR``, which differs from
+the model by a few units, because this model does not yet have the phase
+detector's gate of Coherent averaging. Every covariance record of that run is
+written and matches, and no record of channel 4 is dropped beside the epoch
+drain and the coherent records at K = 1.
+
+The random scenarios draw no covariance settings, and ``COV_TESTS`` lists
+no covariance test, so the coverage target does not run them. The model
+reports a set exactly 7,000 clocks after its handover, so a solver that
+reports later shows up as records and counters that differ from the model.
+
+In ``test-top-covar-n3-mainlobe`` the quiescent beams that point at the
+interferer saturate, so periods 1 to 11 of the run with the interferer are
+invalid. The comparison uses the periods that used the set, which are valid.
+
+With every period training, the path between directions 2 and 3 is in the
+estimate, and the adapted weights of those two directions grow to about four
+times their quiescent magnitude, so they saturate against a codebook 6 dB
+below full scale (391 saturated weights per set). The loss of the path and
+the rise of the floor in that measured run come from this saturation and from
+the path's cancellation in its own beams, which were not measured apart.
+
 
 An epoch drain of all 64 directions pauses 9 periods at N = 1,024 and 4 at
 N = 2,048, because 8,256 beats can't cross a 256-bit port in two periods at
 those sizes. The two-period target is met at N = 4,096.
+
+The nulling solver's accuracy falls with L, about 10 dB per two steps with
+strong interferers, because the normalized entries keep about 21 bits. The
+specification sets no accuracy limit for the unit, so the solver figures
+above are reported only.
 
 The model takes the class of a period whose first window bin falls near a
 drain's end from the paused bit of that period's own records, because the
@@ -384,10 +620,20 @@ turns a value of about (21,900, 21,900) onto the axis, and its sums reach
 7.9 million, inside 24 bits. The 25-bit range is left to the unit testbench
 of bw_coherent, which drives windows of (30,000, 30,000).
 
-The model keeps one codebook state for the whole run, so a write to a bank
-that an earlier period read would change that period's expected records.
-``test-top-corner-bank_swap_disabled`` writes the old weight back after its
-accepted write for that reason.
+The model keeps every accepted codebook write with the clock at which it
+takes effect, and each period takes the bank as it stood at its opening, so a
+bank that is rewritten after use gives earlier periods their old weights.
+``test-top-corner-bank_swap_disabled`` still writes the old weight back
+after its accepted write, from the time when the model kept one codebook
+state for the whole run.
+
+The interferers of the channel emulator are drawn afresh for every period of
+the channel and are circular within it, so each bin is an exact plane wave
+and a period that starts off the channel's period grid sees a jump in the
+interference at the grid edge. The covariance scenarios keep their triggers
+on the grid. The model compares the ``OPEN`` and ``COMPLETE`` fields of
+``COV_STATUS`` only at the end of a run, and ``SOLVING``, ``WAITING`` and
+``COV_SET`` at every read.
 
 Whether a coherent direction is still ready at a window start depends on the
 clock at which bw_dma accepted its record's last beat, which host memory does

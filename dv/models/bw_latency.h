@@ -62,6 +62,11 @@ constexpr long kPdap = kPowerStream;
 constexpr long kReleaseFirst = kPowerStream + 1;
 constexpr long kReleaseLast = kPowerStream + 200 + 1;
 
+// bw_cov completes a block and hands a round over this many clocks after the period's last bin leaves
+// bw_excise, and bw_null reports a set this many clocks after the handover
+constexpr long kCovDone = 384;
+constexpr long kSolve = 7000;
+
 // An interrupt whose cause is seen at the ports sets its bit at the end of a fixed clock after the cause
 // in clock t: SLIP, CANCEL and TABLE_FULL at the end of t + 1, DMA_ERROR at the end of t + 2 after the
 // error response's handshake, COMMIT_APPLIED and WINDOW_REFUSED at the end of t itself

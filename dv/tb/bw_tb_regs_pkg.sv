@@ -72,10 +72,29 @@ package bw_tb_regs_pkg;
   localparam bit [15:0] COH_GATE = 16'h1B4;
   localparam bit [15:0] COH_LOOP_LOCKED = 16'h1B8;
 
+  // Covariance estimation and nulling
+  localparam bit [15:0] COV_CTRL = 16'h1C0;
+  localparam bit [15:0] COV_QUIET = 16'h1C4;
+  localparam bit [15:0] COV_SET = 16'h1C8;
+  localparam bit [15:0] COV_STATUS = 16'h1CC;
+  localparam bit [15:0] COV_STARTED = 16'h1D0;
+  localparam bit [15:0] COV_BLOCKS = 16'h1D4;
+  localparam bit [15:0] COV_ABORTED = 16'h1D8;
+  localparam bit [15:0] COV_WRITTEN = 16'h1DC;
+  localparam bit [15:0] COV_TRAINED = 16'h1E0;
+  localparam bit [15:0] COV_QUIET_PERIODS = 16'h1E4;
+  localparam bit [15:0] COV_SETS_APPLIED = 16'h1E8;
+  localparam bit [15:0] COV_SETS_DISCARDED = 16'h1EC;
+  localparam bit [15:0] COV_FALLBACK = 16'h1F0;
+  localparam bit [15:0] COV_SATURATED = 16'h1F4;
+  localparam bit [15:0] COV_ADAPTED = 16'h1F8;
+  localparam bit [15:0] COV_SETS = 16'h1FC;
+
   // Record rings, one block per channel, with channel 3 past DMA_ERROR
   localparam bit [15:0] RING = 16'h200;
   localparam bit [15:0] RING_STRIDE = 16'h020;
   localparam bit [15:0] COH_RING = 16'h280;
+  localparam bit [15:0] COV_RING = 16'h2A0;
   localparam bit [15:0] RING_BASE_LO = 16'h00;
   localparam bit [15:0] RING_BASE_HI = 16'h04;
   localparam bit [15:0] RING_SIZE = 16'h08;
@@ -87,6 +106,7 @@ package bw_tb_regs_pkg;
   localparam int CHANNEL_DRAIN = 1;
   localparam int CHANNEL_SNAP = 2;
   localparam int CHANNEL_COHERENT = 3;
+  localparam int CHANNEL_COVARIANCE = 4;
 
   // Record error, counters and statistics
   localparam bit [15:0] DMA_ERROR = 16'h260;
@@ -119,6 +139,7 @@ package bw_tb_regs_pkg;
   localparam int STATUS_DRAINING = 4;
   localparam int STATUS_BANK_BUSY = 5;
   localparam int STATUS_RING_STOPPED = 8;
+  localparam int STATUS_COV_RING_STOPPED = 14;
   localparam int IRQ_SLIP = 0;
   localparam int IRQ_CANCEL = 1;
   localparam int IRQ_TABLE_FULL = 2;
@@ -130,6 +151,8 @@ package bw_tb_regs_pkg;
   localparam int IRQ_WINDOW_REFUSED = 8;
   localparam int IRQ_EXCISE_OVER = 9;
   localparam int IRQ_COH_UNLOCK = 10;
+  localparam int IRQ_SET_APPLIED = 11;
+  localparam int IRQ_FALLBACK = 12;
   localparam int COH_CTRL_ENABLE = 0;
   localparam int COH_CTRL_K_LOG2 = 4;
   localparam int COH_CTRL_MODE = 8;
@@ -138,6 +161,9 @@ package bw_tb_regs_pkg;
   localparam int COH_LOCK_THRESHOLD = 0;
   localparam int COH_LOCK_COUNT = 16;
   localparam int COH_STATUS_LOCKED = 0;
+  localparam int HOST_BANK_ADAPTED = 1;
+  localparam int COV_STATUS_WAITING = 1;
+  localparam int COV_STATUS_OPEN = 4;
   localparam int COH_GATE_THRESHOLD = 0;
   localparam int COH_LOOP_LOCKED_KP = 0;
   localparam int COH_LOOP_LOCKED_KI = 8;

@@ -1,0 +1,554 @@
+// Solver engine of one subband
+
+`include "bw_null_defs.vh"
+
+module bw_null_engine #(
+    parameter MACS = 4
+) (
+    input  wire                       clk,
+    input  wire                       rst,
+    input  wire [                3:0] cfg_loading,
+    input  wire [               15:0] element_active,
+    // Estimate
+    input  wire                       round_clear,
+    input  wire                       trace_valid,
+    input  wire                       exponent_valid,
+    input  wire                       entry_valid,
+    input  wire                       load_valid,
+    input  wire [                3:0] entry_row,
+    input  wire [                3:0] entry_col,
+    input  wire [               63:0] entry_data,
+    // Quiescent weights
+    input  wire                       word_valid,
+    input  wire                       word_bank,
+    input  wire [   $clog2(MACS)-1:0] word_mac,
+    input  wire [                3:0] word_element,
+    input  wire [               31:0] word_data,
+    // Operations
+    input  wire                       op_valid,
+    input  wire                       op_first,
+    input  wire                       op_last,
+    input  wire                       op_zero,
+    input  wire [`BW_NULL_KIND_W-1:0] op_kind,
+    input  wire [                3:0] op_row,
+    input  wire [                3:0] op_col,
+    input  wire [                3:0] op_base,
+    input  wire                       op_bank,
+    // Results, aligned with each lane's outputs
+    input  wire                       sum_event,
+    input  wire [`BW_NULL_KIND_W-1:0] sum_kind,
+    input  wire [                3:0] sum_row,
+    input  wire                       scaled_event,
+    input  wire [`BW_NULL_KIND_W-1:0] scaled_kind,
+    input  wire [                3:0] scaled_row,
+    input  wire [                3:0] scaled_base,
+    input  wire                       scaled_bank,
+    // Forms and output
+    input  wire                       back_valid,
+    input  wire                       back_first,
+    input  wire                       back_output,
+    input  wire                       back_bank,
+    input  wire [   $clog2(MACS)-1:0] back_mac,
+    input  wire [                3:0] back_element,
+    input  wire                       recip_start,
+    input  wire [   $clog2(MACS)-1:0] recip_mac,
+    output wire                       fallback,
+    output wire [               31:0] weight,
+    output wire                       weight_saturated
+);
+
+  localparam VALUE_W = 24;
+  localparam SUM_W = 54;
+  localparam MAC_W = $clog2(MACS);
+  localparam ENTRIES = 120;
+  localparam GUARD_FORWARD = 4;
+  localparam GUARD_BACKWARD = 1;
+
+  // Register the estimate reads ahead of their scaling
+  reg trace_valid_reg;
+  reg exponent_valid_reg;
+  reg entry_valid_reg;
+  reg load_valid_reg;
+  reg [3:0] entry_row_reg;
+  reg [3:0] entry_col_reg;
+  reg [63:0] entry_data_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      trace_valid_reg    <= 1'b0;
+      exponent_valid_reg <= 1'b0;
+      entry_valid_reg    <= 1'b0;
+      load_valid_reg     <= 1'b0;
+    end else begin
+      trace_valid_reg    <= trace_valid;
+      exponent_valid_reg <= exponent_valid;
+      entry_valid_reg    <= entry_valid;
+      load_valid_reg     <= load_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    entry_row_reg  <= entry_row;
+    entry_col_reg  <= entry_col;
+    entry_data_reg <= entry_data;
+  end
+
+  // Position of entry (row, col), col < row, in the lower triangle
+  function [6:0] triangle;
+    input [3:0] row;
+    input [3:0] col;
+    reg [7:0] row_start;
+    begin
+      row_start = ({4'd0, row} * ({4'd0, row} - 8'd1)) >> 1;
+      triangle  = row_start[6:0] + {3'd0, col};
+    end
+  endfunction
+
+  // Round by a signed shift, halves up, then saturate to 24 bits
+  function [VALUE_W-1:0] rescale;
+    input [31:0] value;
+    input signed [6:0] shift;
+    reg signed [63:0] wide;
+    reg signed [63:0] scaled;
+    begin
+      wide = $signed({{32{value[31]}}, value});
+      if (shift > 0) begin
+        scaled = (wide + (64'sd1 <<< (shift - 7'sd1))) >>> shift;
+      end else begin
+        scaled = wide <<< (-shift);
+      end
+      if (scaled > 64'sd8388607) begin
+        rescale = 24'h7fffff;
+      end else if (scaled < -64'sd8388608) begin
+        rescale = 24'h800000;
+      end else begin
+        rescale = scaled[VALUE_W-1:0];
+      end
+    end
+  endfunction
+
+  // Normalization state
+  reg signed [35:0] trace_reg;
+  reg signed [6:0] exponent_reg;
+  reg signed [27:0] trace_loaded_reg;
+  reg fallback_reg;
+  reg [4:0] block_k_reg;
+
+  // Matrix, pivots and per-lane vectors
+  wire [2*VALUE_W-1:0] factor_word[0:127];
+  reg [VALUE_W-1:0] diagonal_reg[0:15];
+  reg [VALUE_W-1:0] pivot_r_reg[0:15];
+  reg [4:0] pivot_k_reg[0:15];
+  reg [31:0] quiescent_reg[0:2*MACS*16-1];
+  reg [2*VALUE_W-1:0] forward_reg[0:MACS*16-1];
+  reg [2*VALUE_W-1:0] solution_even_reg[0:MACS*16-1];
+  reg [2*VALUE_W-1:0] solution_odd_reg[0:MACS*16-1];
+
+  // Highest set bit of the trace
+  function [5:0] trace_msb;
+    input [35:0] value;
+    integer bit_index;
+    begin
+      trace_msb = 6'd0;
+      for (bit_index = 0; bit_index < 36; bit_index = bit_index + 1) begin
+        if (value[bit_index]) begin
+          trace_msb = bit_index[5:0];
+        end
+      end
+    end
+  endfunction
+
+  wire [VALUE_W-1:0] entry_re = rescale(entry_data_reg[31:0], exponent_reg);
+  wire [VALUE_W-1:0] entry_im = rescale(entry_data_reg[63:32], exponent_reg);
+  wire [4:0] load_shift = 5'd4 + {1'b0, cfg_loading};
+  wire signed [27:0] delta_value = (trace_loaded_reg + (28'sd1 <<< (load_shift - 5'd1))) >>> load_shift;
+  reg signed [27:0] delta_reg;
+
+  // Register each scaled diagonal before the trace adds it, to keep the
+  // scaling and the add in separate clocks
+  reg diagonal_valid_reg;
+  reg [VALUE_W-1:0] diagonal_value_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      diagonal_valid_reg <= 1'b0;
+    end else begin
+      diagonal_valid_reg <= entry_valid_reg && entry_row_reg == entry_col_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    diagonal_value_reg <= entry_re;
+  end
+
+  // Register the loading to keep its shift off the diagonal update
+  always @(posedge clk) begin
+    delta_reg <= delta_value;
+  end
+
+
+  // Trace, exponent and loaded entries
+  integer index;
+  always @(posedge clk) begin
+    if (rst || round_clear) begin
+      trace_reg        <= 36'sd0;
+      trace_loaded_reg <= 28'sd0;
+      exponent_reg     <= 7'sd0;
+    end else begin
+      if (trace_valid_reg) begin
+        trace_reg <= trace_reg + $signed({{4{entry_data_reg[31]}}, entry_data_reg[31:0]});
+      end
+      if (exponent_valid_reg) begin
+        exponent_reg <= $signed({1'b0, trace_msb($unsigned(trace_reg))}) - 7'sd21;
+      end
+      if (diagonal_valid_reg) begin
+        trace_loaded_reg <= trace_loaded_reg +
+            $signed({{4{diagonal_value_reg[VALUE_W-1]}}, diagonal_value_reg});
+      end
+    end
+  end
+
+  // Shared operand of every lane
+  wire [3:0] shared_row = (op_kind == `BW_NULL_BACKWARD) ? op_col : op_row;
+  wire [3:0] shared_col = (op_kind == `BW_NULL_BACKWARD) ? op_row : op_col;
+  wire [2*VALUE_W-1:0] shared_entry = factor_word[triangle(shared_row, shared_col)];
+
+  // Start of the forward and backward sums
+  wire [4:0] forward_shift = 5'd31 - block_k_reg - GUARD_FORWARD[4:0];
+  wire signed [6:0] backward_shift = $signed({2'b00, block_k_reg}) + GUARD_BACKWARD - 7'sd23;
+
+  // Pivot unit, shared by the factorization and the scale
+  wire pivot_done;
+  wire pivot_fail;
+  wire [VALUE_W-1:0] pivot_result;
+  wire [4:0] pivot_result_k;
+  wire [7:0] pivot_shift;
+  wire [SUM_W-1:0] lane_sum_re[0:MACS-1];
+  wire [MACS-1:0] lane_scaled_valid;
+  wire [VALUE_W-1:0] lane_scaled_re[0:MACS-1];
+  wire [VALUE_W-1:0] lane_scaled_im[0:MACS-1];
+  wire start_rsqrt = sum_event && (sum_kind == `BW_NULL_PIVOT);
+  wire [45:0] form_p;
+  wire [35:0] form_q;
+  reg [3:0] pivot_column_reg;
+  reg pivot_recip_reg;
+  reg [MAC_W-1:0] pivot_mac_reg;
+
+  bw_null_pivot u_pivot (
+      .clk        (clk),
+      .rst        (rst),
+      .start_rsqrt(start_rsqrt),
+      .start_recip(recip_start),
+      .pivot_sum  (lane_sum_re[0]),
+      .form_p     (form_p),
+      .form_q     (form_q),
+      .done       (pivot_done),
+      .fail       (pivot_fail),
+      .result     (pivot_result),
+      .pivot_k    (pivot_result_k),
+      .scale_shift(pivot_shift)
+  );
+
+  always @(posedge clk) begin
+    if (start_rsqrt) begin
+      pivot_column_reg <= sum_row;
+      pivot_recip_reg  <= 1'b0;
+    end else if (recip_start) begin
+      pivot_mac_reg   <= recip_mac;
+      pivot_recip_reg <= 1'b1;
+    end
+  end
+
+  // Pivots, block exponent and fallback
+  always @(posedge clk) begin
+    if (rst || round_clear) begin
+      fallback_reg <= 1'b0;
+      block_k_reg  <= 5'd0;
+    end else begin
+      if (exponent_valid_reg && trace_reg <= 36'sd0) begin
+        fallback_reg <= 1'b1;
+      end
+      if (pivot_done && !pivot_recip_reg) begin
+        if (pivot_fail) begin
+          fallback_reg <= 1'b1;
+        end
+        if (element_active[pivot_column_reg] && pivot_result_k > block_k_reg) begin
+          block_k_reg <= pivot_result_k;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pivot_done && !pivot_recip_reg) begin
+      pivot_r_reg[pivot_column_reg] <= pivot_result;
+      pivot_k_reg[pivot_column_reg] <= pivot_result_k;
+    end
+  end
+
+  // Quiescent weights
+  always @(posedge clk) begin
+    if (word_valid) begin
+      quiescent_reg[{word_bank, word_mac, word_element}] <= word_data;
+    end
+  end
+
+  // Lanes
+  genvar mac;
+  generate
+    for (mac = 0; mac < MACS; mac = mac + 1) begin : g_mac
+      localparam [MAC_W-1:0] MAC_INDEX = mac;
+      wire [3:0] lane_row = op_base + mac[3:0];
+      wire lane_row_valid = ({1'b0, op_base} + mac) < 16;
+      wire [2*VALUE_W-1:0] lane_entry = factor_word[triangle(lane_row, op_col)];
+      wire [2*VALUE_W-1:0] lane_start = factor_word[triangle(lane_row, op_row)];
+      wire [31:0] lane_weight_row = element_active[op_row] ? quiescent_reg[{op_bank, MAC_INDEX, op_row}] : 32'd0;
+      wire [2*VALUE_W-1:0] lane_forward = forward_reg[{MAC_INDEX, op_col}];
+      wire [2*VALUE_W-1:0] lane_forward_row = forward_reg[{MAC_INDEX, op_row}];
+      wire [2*VALUE_W-1:0] lane_backward = op_bank ? solution_odd_reg[{MAC_INDEX, op_col}] :
+          solution_even_reg[{MAC_INDEX, op_col}];
+      wire signed [SUM_W-1:0] forward_start_re = $signed(
+          {{(SUM_W - 16) {lane_weight_row[15]}}, lane_weight_row[15:0]}
+      ) <<< forward_shift;
+      wire signed [SUM_W-1:0] forward_start_im = $signed(
+          {{(SUM_W - 16) {lane_weight_row[31]}}, lane_weight_row[31:16]}
+      ) <<< forward_shift;
+      wire signed [SUM_W-1:0] row_re = $signed(
+          {{(SUM_W - VALUE_W) {lane_forward_row[VALUE_W-1]}}, lane_forward_row[VALUE_W-1:0]}
+      );
+      wire signed [SUM_W-1:0] row_im = $signed(
+          {
+            {(SUM_W - VALUE_W) {lane_forward_row[2*VALUE_W-1]}},
+            lane_forward_row[2*VALUE_W-1:VALUE_W]
+          }
+      );
+      wire signed [SUM_W-1:0] backward_start_re = (backward_shift > 0) ?
+          (row_re + (54'sd1 <<< (backward_shift - 7'sd1))) >>> backward_shift : row_re <<< (-backward_shift);
+      wire signed [SUM_W-1:0] backward_start_im = (backward_shift > 0) ?
+          (row_im + (54'sd1 <<< (backward_shift - 7'sd1))) >>> backward_shift : row_im <<< (-backward_shift);
+
+      reg lane_valid;
+      reg lane_conj;
+      reg [SUM_W-1:0] init_re;
+      reg [SUM_W-1:0] init_im;
+      reg [VALUE_W-1:0] a_re;
+      reg [VALUE_W-1:0] a_im;
+      reg [VALUE_W-1:0] b_re;
+      reg [VALUE_W-1:0] b_im;
+      reg [VALUE_W-1:0] lane_r;
+      reg [4:0] lane_k;
+
+      // Select the operands of this lane
+      always @(*) begin
+        lane_valid = op_valid;
+        lane_conj  = 1'b0;
+        init_re    = {SUM_W{1'b0}};
+        init_im    = {SUM_W{1'b0}};
+        a_re       = shared_entry[VALUE_W-1:0];
+        a_im       = shared_entry[2*VALUE_W-1:VALUE_W];
+        b_re       = shared_entry[VALUE_W-1:0];
+        b_im       = shared_entry[2*VALUE_W-1:VALUE_W];
+        lane_r     = pivot_r_reg[op_row];
+        lane_k     = pivot_k_reg[op_row];
+        case (op_kind)
+          `BW_NULL_PIVOT: begin
+            lane_valid = op_valid && (mac == 0);
+            lane_conj = 1'b1;
+            init_re = {
+              {(SUM_W - VALUE_W - 23) {diagonal_reg[op_row][VALUE_W-1]}},
+              diagonal_reg[op_row],
+              23'd0
+            };
+          end
+          `BW_NULL_COLUMN: begin
+            lane_valid = op_valid && lane_row_valid;
+            lane_conj = 1'b1;
+            a_re = lane_entry[VALUE_W-1:0];
+            a_im = lane_entry[2*VALUE_W-1:VALUE_W];
+            init_re = {
+              {(SUM_W - VALUE_W - 23) {lane_start[VALUE_W-1]}}, lane_start[VALUE_W-1:0], 23'd0
+            };
+            init_im = {
+              {(SUM_W - VALUE_W - 23) {lane_start[2*VALUE_W-1]}},
+              lane_start[2*VALUE_W-1:VALUE_W],
+              23'd0
+            };
+          end
+          `BW_NULL_FORWARD: begin
+            a_re    = lane_forward[VALUE_W-1:0];
+            a_im    = lane_forward[2*VALUE_W-1:VALUE_W];
+            init_re = $unsigned(forward_start_re);
+            init_im = $unsigned(forward_start_im);
+          end
+          `BW_NULL_BACKWARD: begin
+            lane_conj = 1'b1;
+            a_re      = lane_backward[VALUE_W-1:0];
+            a_im      = lane_backward[2*VALUE_W-1:VALUE_W];
+            init_re   = $unsigned(backward_start_re);
+            init_im   = $unsigned(backward_start_im);
+          end
+          default: begin
+          end
+        endcase
+        if (op_zero) begin
+          a_re = {VALUE_W{1'b0}};
+          a_im = {VALUE_W{1'b0}};
+        end
+      end
+
+      bw_null_mac u_mac (
+          .clk         (clk),
+          .rst         (rst),
+          .op_valid    (lane_valid),
+          .op_first    (op_first),
+          .op_last     (op_last),
+          .op_conj     (lane_conj),
+          .init_re     (init_re),
+          .init_im     (init_im),
+          .a_re        (a_re),
+          .a_im        (a_im),
+          .b_re        (b_re),
+          .b_im        (b_im),
+          .pivot_r     (lane_r),
+          .pivot_k     (lane_k),
+          .sum_re      (lane_sum_re[mac]),
+          .scaled_valid(lane_scaled_valid[mac]),
+          .scaled_re   (lane_scaled_re[mac]),
+          .scaled_im   (lane_scaled_im[mac])
+      );
+
+    end
+  endgenerate
+
+  // Write the loaded matrix and the results of every lane
+  integer lane;
+  reg [3:0] write_row[0:MACS-1];
+  always @(*) begin
+    for (lane = 0; lane < MACS; lane = lane + 1) begin
+      write_row[lane] = scaled_base + lane[3:0];
+    end
+  end
+
+  integer writer;
+  always @(posedge clk) begin
+    if (entry_valid_reg) begin
+      if (entry_row_reg == entry_col_reg) begin
+        diagonal_reg[entry_row_reg] <= entry_re;
+      end
+    end
+    if (load_valid_reg) begin
+      for (index = 0; index < 16; index = index + 1) begin
+        diagonal_reg[index] <= rescale(
+            {{8{diagonal_reg[index][VALUE_W-1]}}, diagonal_reg[index]} + {{4{delta_reg[27]}}, delta_reg},
+            7'sd0
+        );
+      end
+    end
+    for (writer = 0; writer < MACS; writer = writer + 1) begin
+      if (scaled_event && lane_scaled_valid[writer]) begin
+        case (scaled_kind)
+          `BW_NULL_FORWARD: begin
+            forward_reg[{
+              writer[MAC_W-1:0], scaled_row
+            }] <= {
+              lane_scaled_im[writer], lane_scaled_re[writer]
+            };
+          end
+          `BW_NULL_BACKWARD: begin
+            if (scaled_bank) begin
+              solution_odd_reg[{
+                writer[MAC_W-1:0], scaled_row
+              }] <= {
+                lane_scaled_im[writer], lane_scaled_re[writer]
+              };
+            end else begin
+              solution_even_reg[{
+                writer[MAC_W-1:0], scaled_row
+              }] <= {
+                lane_scaled_im[writer], lane_scaled_re[writer]
+              };
+            end
+          end
+          default: begin
+          end
+        endcase
+      end
+    end
+  end
+
+  // Factor entries as single registers, written by the load or by the lanes
+  wire [6:0] load_index = triangle(entry_col_reg, entry_row_reg);
+  wire load_write = entry_valid_reg && (entry_row_reg != entry_col_reg);
+  wire [MACS-1:0] column_write;
+  wire [6:0] column_index[0:MACS-1];
+
+  genvar writer_index;
+  generate
+    for (
+        writer_index = 0; writer_index < MACS; writer_index = writer_index + 1
+    ) begin : g_column_write
+      assign column_write[writer_index] = scaled_event && lane_scaled_valid[writer_index] &&
+          (scaled_kind == `BW_NULL_COLUMN) && ({1'b0, scaled_base} + writer_index < 16);
+      assign column_index[writer_index] = triangle(write_row[writer_index], scaled_row);
+    end
+  endgenerate
+
+  genvar entry;
+  generate
+    for (entry = 0; entry < 128; entry = entry + 1) begin : g_factor
+      if (entry < ENTRIES) begin : g_stored
+        localparam [6:0] ENTRY_INDEX = entry;
+        reg [2*VALUE_W-1:0] value_reg;
+        integer source;
+
+        always @(posedge clk) begin
+          if (load_write && load_index == ENTRY_INDEX) begin
+            value_reg <= {entry_im, entry_re};
+          end
+          for (source = 0; source < MACS; source = source + 1) begin
+            if (column_write[source] && column_index[source] == ENTRY_INDEX) begin
+              value_reg <= {lane_scaled_im[source], lane_scaled_re[source]};
+            end
+          end
+        end
+
+        assign factor_word[entry] = value_reg;
+      end else begin : g_absent
+        assign factor_word[entry] = {2 * VALUE_W{1'b0}};
+      end
+    end
+  endgenerate
+
+  // Forms and output scale of the directions on the lanes
+  wire [31:0] back_weight = element_active[back_element] ?
+      quiescent_reg[{back_bank, back_mac, back_element}] : 32'd0;
+  wire [2*VALUE_W-1:0] back_solution = back_bank ? solution_odd_reg[{back_mac, back_element}] :
+      solution_even_reg[{back_mac, back_element}];
+
+  bw_null_scale #(
+      .MACS(MACS)
+  ) u_scale (
+      .clk             (clk),
+      .rst             (rst),
+      .back_valid      (back_valid),
+      .back_first      (back_first),
+      .back_output     (back_output),
+      .back_mac        (back_mac),
+      .back_weight     (back_weight),
+      .back_solution   (back_solution),
+      .fallback        (fallback_reg),
+      .recip_done      (pivot_done && pivot_recip_reg),
+      .recip_fail      (pivot_fail),
+      .recip_result    (pivot_result),
+      .recip_shift     (pivot_shift),
+      .recip_mac       (pivot_mac_reg),
+      .form_mac        (recip_mac),
+      .form_p          (form_p),
+      .form_q          (form_q),
+      .weight          (weight),
+      .weight_saturated(weight_saturated)
+  );
+
+  assign fallback = fallback_reg;
+
+endmodule
