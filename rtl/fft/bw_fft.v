@@ -34,6 +34,7 @@ module bw_fft #(
   localparam LOG2N_MIN = 10;
   localparam STAGES = LOG2N_MAX;
   localparam POS_W = LOG2N_MAX;
+  localparam TWIDDLE_COPIES = (LANES + 3) / 4;
   localparam SKIP_W = 4;
   localparam MAX_SKIP = LOG2N_MAX - LOG2N_MIN;
   localparam LANE_W = 2 * SAMPLE_W + 1;
@@ -186,12 +187,13 @@ module bw_fft #(
       );
 
       if (HAS_TWIDDLE) begin : g_twiddle
-        wire signed [15:0] cosine;
-        wire signed [15:0] sine;
+        wire [16*TWIDDLE_COPIES-1:0] cosine;
+        wire [16*TWIDDLE_COPIES-1:0] sine;
 
         bw_xform_twiddle #(
-            .SPAN (SPAN),
-            .POS_W(POS_W)
+            .SPAN  (SPAN),
+            .POS_W (POS_W),
+            .COPIES(TWIDDLE_COPIES)
         ) u_twiddle (
             .clk     (clk),
             .position(ahead_position & frame_mask),
@@ -203,7 +205,8 @@ module bw_fft #(
             .LANES  (LANES),
             .DATA_W (SAMPLE_W),
             .FORWARD(1),
-            .TAG_W  (TAG_W)
+            .TAG_W  (TAG_W),
+            .COPIES (TWIDDLE_COPIES)
         ) u_rotate (
             .clk    (clk),
             .rst    (rst),

@@ -36,6 +36,7 @@ module bw_ifft #(
   localparam LOG2N_MIN = 10;
   localparam STAGES = LOG2N_MAX;
   localparam POS_W = LOG2N_MAX;
+  localparam TWIDDLE_COPIES = (SLOTS + 3) / 4;
   localparam SKIP_W = 4;
   localparam MAX_SKIP = LOG2N_MAX - LOG2N_MIN;
   localparam GUARD_W = 3;
@@ -177,12 +178,13 @@ module bw_ifft #(
       );
 
       if (NEXT_TWIDDLE) begin : g_twiddle
-        wire signed [15:0] cosine;
-        wire signed [15:0] sine;
+        wire [16*TWIDDLE_COPIES-1:0] cosine;
+        wire [16*TWIDDLE_COPIES-1:0] sine;
 
         bw_xform_twiddle #(
-            .SPAN (NEXT_SPAN),
-            .POS_W(POS_W)
+            .SPAN  (NEXT_SPAN),
+            .POS_W (POS_W),
+            .COPIES(TWIDDLE_COPIES)
         ) u_twiddle (
             .clk     (clk),
             .position(ahead_position & frame_mask),
@@ -194,7 +196,8 @@ module bw_ifft #(
             .LANES  (SLOTS),
             .DATA_W (DATA_W),
             .FORWARD(0),
-            .TAG_W  (TAG_W)
+            .TAG_W  (TAG_W),
+            .COPIES (TWIDDLE_COPIES)
         ) u_rotate (
             .clk    (clk),
             .rst    (rst),

@@ -4,7 +4,8 @@ module bw_xform_rotate #(
     parameter LANES   = 16,
     parameter DATA_W  = 16,
     parameter FORWARD = 1,
-    parameter TAG_W   = 3
+    parameter TAG_W   = 3,
+    parameter COPIES  = 1
 ) (
     input  wire                                       clk,
     input  wire                                       rst,
@@ -12,8 +13,8 @@ module bw_xform_rotate #(
     input  wire                                       s_sop,
     input  wire        [                   TAG_W-1:0] s_tag,
     input  wire        [LANES*(2*DATA_W+FORWARD)-1:0] s_data,
-    input  wire signed [                        15:0] cosine,
-    input  wire signed [                        15:0] sine,
+    input  wire        [                 16*COPIES-1:0] cosine,
+    input  wire        [                 16*COPIES-1:0] sine,
     output wire                                       m_valid,
     output wire                                       m_sop,
     output wire        [                   TAG_W-1:0] m_tag,
@@ -29,6 +30,7 @@ module bw_xform_rotate #(
   localparam PIPE = 3;
 
   localparam signed [SUM_W-1:0] HALF = 1 <<< (FRAC_W - 1);
+  localparam COPY_LANES = (LANES + COPIES - 1) / COPIES;
 
   // Delay the sideband
   reg [PIPE-1:0] valid_reg;
@@ -58,25 +60,25 @@ module bw_xform_rotate #(
   assign m_sop   = sop_reg[PIPE-1];
   assign m_tag   = tag_reg[PIPE-1];
 
-  // Widen the twiddle to the data, for a multiply of like operands
-  wire signed [DATA_W-1:0] cosine_wide;
-  wire signed [DATA_W-1:0] sine_wide;
-
-  generate
-    if (DATA_W > 16) begin : g_extend
-      assign cosine_wide = $signed({{(DATA_W - 16) {cosine[15]}}, cosine});
-      assign sine_wide   = $signed({{(DATA_W - 16) {sine[15]}}, sine});
-    end else begin : g_same
-      assign cosine_wide = cosine;
-      assign sine_wide   = sine;
-    end
-  endgenerate
-
   genvar lane;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
       wire signed [DATA_W-1:0] in_i = $signed(s_data[lane*LANE_W+:DATA_W]);
       wire signed [DATA_W-1:0] in_q = $signed(s_data[lane*LANE_W+DATA_W+:DATA_W]);
+      wire signed [      15:0] cosine_lane = $signed(cosine[16*(lane/COPY_LANES)+:16]);
+      wire signed [      15:0] sine_lane = $signed(sine[16*(lane/COPY_LANES)+:16]);
+
+      // Widen the twiddle to the data, for a multiply of like operands
+      wire signed [DATA_W-1:0] cosine_wide;
+      wire signed [DATA_W-1:0] sine_wide;
+
+      if (DATA_W > 16) begin : g_extend
+        assign cosine_wide = $signed({{(DATA_W - 16) {cosine_lane[15]}}, cosine_lane});
+        assign sine_wide   = $signed({{(DATA_W - 16) {sine_lane[15]}}, sine_lane});
+      end else begin : g_same
+        assign cosine_wide = cosine_lane;
+        assign sine_wide   = sine_lane;
+      end
 
       reg signed  [PROD_W-1:0] prod_ic_reg;
       reg signed  [PROD_W-1:0] prod_qs_reg;

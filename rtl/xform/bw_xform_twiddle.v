@@ -1,13 +1,14 @@
 // Twiddle lookup
 
 module bw_xform_twiddle #(
-    parameter SPAN  = 1024,
-    parameter POS_W = 12
+    parameter SPAN   = 1024,
+    parameter POS_W  = 12,
+    parameter COPIES = 1
 ) (
     input  wire                   clk,
-    input  wire       [POS_W-1:0] position,
-    output reg signed [     15:0] cosine,
-    output reg signed [     15:0] sine
+    input  wire [      POS_W-1:0] position,
+    output reg  [16*COPIES-1:0] cosine,
+    output reg  [16*COPIES-1:0] sine
 );
 
   localparam SPAN_LOG2 = $clog2(SPAN);
@@ -75,41 +76,55 @@ module bw_xform_twiddle #(
   wire signed [15:0] first = $signed(table_cosine_reg);
   wire signed [15:0] second = $signed(table_sine_reg);
 
-  always @(posedge clk) begin
+  reg signed [15:0] unfold_cosine;
+  reg signed [15:0] unfold_sine;
+
+  always @* begin
     case (table_octant_reg)
       3'd0: begin
-        cosine <= first;
-        sine   <= second;
+        unfold_cosine = first;
+        unfold_sine   = second;
       end
       3'd1: begin
-        cosine <= second;
-        sine   <= first;
+        unfold_cosine = second;
+        unfold_sine   = first;
       end
       3'd2: begin
-        cosine <= -second;
-        sine   <= first;
+        unfold_cosine = -second;
+        unfold_sine   = first;
       end
       3'd3: begin
-        cosine <= -first;
-        sine   <= second;
+        unfold_cosine = -first;
+        unfold_sine   = second;
       end
       3'd4: begin
-        cosine <= -first;
-        sine   <= -second;
+        unfold_cosine = -first;
+        unfold_sine   = -second;
       end
       3'd5: begin
-        cosine <= -second;
-        sine   <= -first;
+        unfold_cosine = -second;
+        unfold_sine   = -first;
       end
       3'd6: begin
-        cosine <= second;
-        sine   <= -first;
+        unfold_cosine = second;
+        unfold_sine   = -first;
       end
       default: begin
-        cosine <= first;
-        sine   <= -second;
+        unfold_cosine = first;
+        unfold_sine   = -second;
       end
     endcase
+  end
+
+  // Register one copy per group of rotator lanes, to keep the fan-out of
+  // each copy to a few multipliers
+  integer copy;
+
+  always @(posedge clk) begin
+    for (copy = 0; copy < COPIES; copy = copy + 1) begin
+      cosine[16*copy+:16] <= $unsigned(unfold_cosine);
+      sine[16*copy+:16]   <= $unsigned(unfold_sine);
+    end
   end
 
 endmodule
