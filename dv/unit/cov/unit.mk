@@ -7,7 +7,7 @@ COV_UNIT_SIM = $(SIM_RUN) $(COV_UNIT_SOURCES) $(COV_UNIT_CHECKERS) $(COV_UNIT_TB
 
 COV_CASES := basic masked faults quiet aborts records reset random long
 COV_UNIT_TESTS := $(foreach case,$(COV_CASES),test-cov-$(case)) test-cov-full-basic test-cov-full-random \
-	test-cov-full-4096
+	test-cov-full-4096 test-cov-full-long
 
 UNIT_TESTS += test-cov
 .PHONY: test-cov $(COV_UNIT_TESTS)
@@ -34,6 +34,12 @@ test-cov-full-random:
 test-cov-full-4096:
 	$(call run_test,cov_full_4096,$(COV_UNIT_SIM) -G LANES=16 -G LOG2N_MAX=12 --seed 8 +test=random +seed=8 \
 		+log2n=12 $(call SIM_RANDOM_INIT,bw_cov,8))
+
+# Full build with m = 7 and full-scale bins, so every bit of the block sums
+# and the largest exponents are reached
+test-cov-full-long:
+	$(call run_test,cov_full_long,$(COV_UNIT_SIM) -G LANES=16 -G LOG2N_MAX=12 --seed 9 +test=long +seed=9 \
+		$(call SIM_RANDOM_INIT,bw_cov,9))
 
 # Coverage of every case on the reduced build
 COV_TESTS += $(foreach case,$(COV_CASES),cov_$(case))
