@@ -190,7 +190,8 @@ module tb_bw_beam_sets;
         if (null_due.size() == 0 || null_due[0] != cycle) begin
           fail("solver word at an unexpected clock");
         end else begin
-          bit [255:0] expected = null_word.pop_front();
+          bit [255:0] expected;
+          expected = null_word.pop_front();
           void'(null_due.pop_front());
           if (null_cb_rdata !== expected) fail("solver word differs from the codebook");
           null_reads++;
@@ -220,7 +221,8 @@ module tb_bw_beam_sets;
   always @(posedge clk) begin
     #0.3;
     if (expected_clock.size() > 0 && expected_clock[0] == cycle) begin
-      bit [SLOTS*32-1:0] expected = expected_beams.pop_front();
+      bit [SLOTS*32-1:0] expected;
+      expected = expected_beams.pop_front();
       void'(expected_clock.pop_front());
       if (!m_valid) fail("beam missing");
       else if (m_data !== expected) fail($sformatf("beams %h, expected %h", m_data, expected));
