@@ -210,6 +210,7 @@ because at N = 1,024 the next window starts while the last bins of the
 previous one are still in the detector. The CORDIC scales the sums up or
 down by one bit per clock in its 25 normalizing clocks, so its schedule of 43
 clocks is unchanged.
+
 Covariance estimation and nulling
 ---------------------------------
 
