@@ -247,6 +247,7 @@ TOP_COVAR := $(addprefix test-top-covar-,$(TOP_COVAR_NAMES))
 
 $(TOP_COVAR): test-top-covar-%:
 	$(call run_test,top_covar_$(subst -,_,$*),sh -c "$(call top_sim,covar_$(subst -,_,$*),reduced,covar_$(subst -,_,$*),41)")
+$(foreach name,$(TOP_COVAR_NAMES),$(eval $(call top_cov,covar_$(subst -,_,$(name)),reduced,covar_$(subst -,_,$(name)),41)))
 
 # Bit-exact runs that need 16 elements or N = 4,096, full build
 TOP_COVAR_FULL_NAMES := solve-1k n4-drain-1k latency-4k throughput-4k

@@ -48,9 +48,10 @@ module bw_null_checker (
     end
   end
 
-  // Nothing leaves the unit in the clock after a reset clock
+  // Nothing leaves the unit in the clock after a reset clock. The first clock
+  // is skipped, because $past has no sampled value before it.
   quiet_after_reset :
-  assert property (@(posedge clk) $past(
+  assert property (@(posedge clk) ##1 $past(
       rst
   ) |-> !est_rd_valid && !null_cb_valid && !set_wr_valid && !set_done && !status_solving);
 
