@@ -164,22 +164,30 @@ module bw_null_engine #(
   wire signed [27:0] delta_value = (trace_loaded_reg + (28'sd1 <<< (load_shift - 5'd1))) >>> load_shift;
   reg signed [27:0] delta_reg;
 
-  // Register each scaled diagonal before the trace adds it, to keep the
-  // scaling and the add in separate clocks
-  reg diagonal_valid_reg;
-  reg [VALUE_W-1:0] diagonal_value_reg;
+  // Register each scaled entry before it is stored or added to the trace, to
+  // keep the scaling and the writes in separate clocks
+  reg scaled_entry_valid_reg;
+  reg [3:0] scaled_entry_row_reg;
+  reg [3:0] scaled_entry_col_reg;
+  reg [VALUE_W-1:0] scaled_entry_re_reg;
+  reg [VALUE_W-1:0] scaled_entry_im_reg;
 
   always @(posedge clk) begin
     if (rst) begin
-      diagonal_valid_reg <= 1'b0;
+      scaled_entry_valid_reg <= 1'b0;
     end else begin
-      diagonal_valid_reg <= entry_valid_reg && entry_row_reg == entry_col_reg;
+      scaled_entry_valid_reg <= entry_valid_reg;
     end
   end
 
   always @(posedge clk) begin
-    diagonal_value_reg <= entry_re;
+    scaled_entry_row_reg <= entry_row_reg;
+    scaled_entry_col_reg <= entry_col_reg;
+    scaled_entry_re_reg  <= entry_re;
+    scaled_entry_im_reg  <= entry_im;
   end
+
+  wire diagonal_valid = scaled_entry_valid_reg && scaled_entry_row_reg == scaled_entry_col_reg;
 
   // Register the loading to keep its shift off the diagonal update
   always @(posedge clk) begin
@@ -201,9 +209,9 @@ module bw_null_engine #(
       if (exponent_valid_reg) begin
         exponent_reg <= $signed({1'b0, trace_msb($unsigned(trace_reg))}) - 7'sd21;
       end
-      if (diagonal_valid_reg) begin
+      if (diagonal_valid) begin
         trace_loaded_reg <= trace_loaded_reg +
-            $signed({{4{diagonal_value_reg[VALUE_W-1]}}, diagonal_value_reg});
+            $signed({{4{scaled_entry_re_reg[VALUE_W-1]}}, scaled_entry_re_reg});
       end
     end
   end
@@ -431,10 +439,8 @@ module bw_null_engine #(
 
   integer writer;
   always @(posedge clk) begin
-    if (entry_valid_reg) begin
-      if (entry_row_reg == entry_col_reg) begin
-        diagonal_reg[entry_row_reg] <= entry_re;
-      end
+    if (diagonal_valid) begin
+      diagonal_reg[scaled_entry_row_reg] <= scaled_entry_re_reg;
     end
     if (load_valid_reg) begin
       for (index = 0; index < 16; index = index + 1) begin
@@ -477,8 +483,8 @@ module bw_null_engine #(
   end
 
   // Factor entries as single registers, written by the load or by the lanes
-  wire [6:0] load_index = triangle(entry_col_reg, entry_row_reg);
-  wire load_write = entry_valid_reg && (entry_row_reg != entry_col_reg);
+  wire [6:0] load_index = triangle(scaled_entry_col_reg, scaled_entry_row_reg);
+  wire load_write = scaled_entry_valid_reg && (scaled_entry_row_reg != scaled_entry_col_reg);
   wire [MACS-1:0] column_write;
   wire [6:0] column_index[0:MACS-1];
 
@@ -503,7 +509,7 @@ module bw_null_engine #(
 
         always @(posedge clk) begin
           if (load_write && load_index == ENTRY_INDEX) begin
-            value_reg <= {entry_im, entry_re};
+            value_reg <= {scaled_entry_im_reg, scaled_entry_re_reg};
           end
           for (source = 0; source < MACS; source = source + 1) begin
             if (column_write[source] && column_index[source] == ENTRY_INDEX) begin
