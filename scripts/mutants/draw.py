@@ -15,7 +15,7 @@ HEADER = [
     "# They are applied to copies of the tree by scripts/mutants/run.sh, never to the design.",
 ]
 
-UNITS = ["ingress", "framer", "fft", "excise", "beam", "zc", "ifft", "detect", "pdap", "dma", "csr", "coherent"]
+UNITS = ["ingress", "framer", "fft", "excise", "beam", "zc", "ifft", "detect", "pdap", "dma", "csr", "coherent", "cov", "null"]
 
 # Shared folders and the tests that exercise them
 SHARED = {"xform": "test-fft test-ifft"}
