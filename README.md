@@ -119,7 +119,7 @@ N up to 4,096) and on the reduced build (4 lanes, 4 slots, N up to 1,024).
 the top-level tests and ends with a line `N passed, N failed`. Tests listed in
 `dv/known_failures.txt` run and are reported, but don't fail the run.
 `formal` runs the SymbiYosys proofs in `dv/formal/`, and `mutants` applies
-each of the 48 deliberate test bugs in `dv/mutants/mutants.tsv` to a copy of
+each of the 60 deliberate test bugs in `dv/mutants/mutants.tsv` to a copy of
 the tree and runs against it the smallest test of its unit that catches it. `coverage` builds the tests
 again under Verilator and fails below 90% of the lines or branches of `rtl/`,
 or on a cover point of the test plan that no run reaches, unless
@@ -247,8 +247,8 @@ corrupts data or hangs the block.
 - Record channel 4 (covariance records) is checked by `test-dma-cov` and by
   the top-level covariance tests, but the bw_dma checker follows only its
   data queue entries, its never held source and its open records, and the
-  proofs keep it idle. No mutant has been drawn on its lines, because the
-  drawing script does not yet know the covariance units. The elaboration
+  proofs keep it idle. No mutant has been drawn on its lines in bw_dma.
+  The elaboration
   check warns that eight reads of per-channel arrays in `bw_dma_axi` could
   pass their fifth entry, which the channel numbers 0 to 4 never do.
 - The bw_dma proof keeps its accounting invariants bounded (13 clocks): the
@@ -306,3 +306,11 @@ corrupts data or hangs the block.
   `valid3_reg` is control. The table is kept as drawn. Mutant M44 left the
   table because its line, a default that every field of the coherent header
   overwrote, was removed as dead code, and M47 was drawn in its place.
+- Mutants M59 and M60 of bw_null and M67 of bw_cov pass every test of their
+  unit, so `mutants` fails on them. None has a new test or an equivalence
+  proof. As read from the RTL, M59 adds the entry reads to the trace sum only
+  after the exponent has been taken from it, and the next round clears the
+  sum. M60 gives one extra diagonal load after a reset or a discard, and the
+  next round's entry reads rewrite every diagonal before it is used. M67
+  changes the start value of a constant function whose loop always
+  overwrites it, so the elaborated logic is the same.
