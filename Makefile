@@ -149,9 +149,9 @@ PNR_PARAMS_reduced := $(PARAMS_reduced)
 PNR_RESET_reduced := rst_n
 PNR_UTILIZATION_reduced := 40
 
-# The reduced build's hold repair aims 20 ps above zero, because detailed
-# routing took back up to 11 ps of hold slack at the fast corner
-PNR_HOLD_MARGIN_reduced := 20
+# A run may set PNR_HOLD_MARGIN_<run> in ps for its hold repair. The reduced
+# build keeps the flow's own margin, because a repair to 20 ps above zero
+# inserted 43,348 hold buffers and global routing then failed on congestion
 
 # The reduced build stops at LOG2N_MAX=10, so its delay lines never reach the
 # banked RAMs of the full transforms. Two inverse lanes at LOG2N_MAX=12 are
