@@ -157,24 +157,26 @@ module bw_beam #(
   endgenerate
 
   // Load the next period's weights
-  wire              sop_ready;
-  wire              host_hold;
-  wire [       1:0] host_active;
-  wire              load_read;
-  wire              load_bank;
-  wire [ADDR_W-1:0] load_addr;
-  wire              load_from_set;
-  wire [       1:0] set_host_active;
-  wire [WORD_W-1:0] codebook_load_rdata;
-  wire [WORD_W-1:0] set_load_rdata;
-  wire              set_host_read;
-  wire              set_host_bank;
-  wire [ADDR_W-1:0] set_host_addr;
-  wire [WORD_W-1:0] set_host_rdata;
-  wire              stage_write;
-  wire [SLOT_W-1:0] stage_slot;
-  wire [LANE_W-1:0] stage_lane;
-  wire [WORD_W-1:0] stage_word;
+  wire                    sop_ready;
+  wire                    host_hold;
+  wire [             1:0] host_active;
+  wire                    load_read;
+  wire                    load_bank;
+  wire [      ADDR_W-1:0] load_addr;
+  wire                    load_from_set;
+  wire [`BW_SUBBANDS-1:0] rdata_from_set;
+  wire [      WORD_W-1:0] load_rdata;
+  wire [             1:0] set_host_active;
+  wire [      WORD_W-1:0] codebook_load_rdata;
+  wire [      WORD_W-1:0] set_load_rdata;
+  wire                    set_host_read;
+  wire                    set_host_bank;
+  wire [      ADDR_W-1:0] set_host_addr;
+  wire [      WORD_W-1:0] set_host_rdata;
+  wire                    stage_write;
+  wire [      SLOT_W-1:0] stage_slot;
+  wire [      LANE_W-1:0] stage_lane;
+  wire [      WORD_W-1:0] stage_word;
 
   bw_beam_loader #(
       .LANES(LANES),
@@ -193,6 +195,7 @@ module bw_beam #(
       .set_host_active  (set_host_active),
       .set_bank_busy    (set_bank_busy),
       .load_from_set    (load_from_set),
+      .rdata_from_set   (rdata_from_set),
       .sop_take         (take),
       .sop_tag          (s_tag),
       .sop_ready        (sop_ready),
@@ -202,12 +205,21 @@ module bw_beam #(
       .load_read        (load_read),
       .load_bank        (load_bank),
       .load_addr        (load_addr),
-      .load_rdata       (load_from_set ? set_load_rdata : codebook_load_rdata),
+      .load_rdata       (load_rdata),
       .stage_write      (stage_write),
       .stage_slot       (stage_slot),
       .stage_lane       (stage_lane),
       .stage_word       (stage_word)
   );
+
+  // Select the read data per subband, each from its own copy of the choice
+  genvar subband;
+  generate
+    for (subband = 0; subband < `BW_SUBBANDS; subband = subband + 1) begin : g_load_rdata
+      assign load_rdata[subband*CPLX_W+:CPLX_W] = rdata_from_set[subband] ?
+          set_load_rdata[subband*CPLX_W+:CPLX_W] : codebook_load_rdata[subband*CPLX_W+:CPLX_W];
+    end
+  endgenerate
 
   bw_beam_codebook #(
       .LANES(LANES)

@@ -41,6 +41,7 @@ module bw_beam_checker #(
     input logic [          SLOTS-1:0] ready_copy,
     input logic                       cb_adapted,
     input logic                       load_from_set,
+    input logic [   `BW_SUBBANDS-1:0] rdata_from_set,
     input logic [                1:0] set_host_active,
     input logic                       set_applied_valid,
     input logic                       set_applied_bank,
@@ -171,6 +172,22 @@ module bw_beam_checker #(
   set_write_apart_from_host :
   assert property (@(posedge clk) disable iff (rst) set_wr_valid |-> !set_host_active[set_wr_bank]);
 
+  // The set banks register each write and take it a clock later, when no
+  // load or host read may use that bank either
+  logic write_bank;
+
+  always_ff @(posedge clk) write_bank <= set_wr_bank;
+
+  registered_set_write_apart :
+  assert property (@(posedge clk) disable iff (rst)
+      set_wr_valid |=> !(load_read && load_from_set && load_bank == write_bank) &&
+                       !set_host_active[write_bank]);
+
+  // The copies of the loader's choice agree
+  read_data_choice_copies :
+  assert property (@(posedge clk) disable iff (rst)
+      rdata_from_set == {`BW_SUBBANDS{load_from_set}});
+
   quiet_sets_in_reset :
   assert property (@(posedge clk) rst |=> set_bank_busy == 2'b00 && !null_cb_rvalid);
 
@@ -277,6 +294,7 @@ bind bw_beam bw_beam_checker #(
     .ready_copy       (u_weights.ready),
     .cb_adapted       (cb_adapted),
     .load_from_set    (load_from_set),
+    .rdata_from_set   (rdata_from_set),
     .set_host_active  (set_host_active),
     .set_applied_valid(set_applied_valid),
     .set_applied_bank (set_applied_bank),

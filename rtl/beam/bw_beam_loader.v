@@ -19,6 +19,7 @@ module bw_beam_loader #(
     input  wire [                          1:0] set_host_active,
     output wire [                          1:0] set_bank_busy,
     output wire                                 load_from_set,
+    output wire [             `BW_SUBBANDS-1:0] rdata_from_set,
     input  wire                                 sop_take,
     input  wire [                `BW_TAG_W-1:0] sop_tag,
     output wire                                 sop_ready,
@@ -43,7 +44,8 @@ module bw_beam_loader #(
   localparam COUNT_W = LANE_W + SLOT_W;
   localparam ENTRY_W = `BW_SWEEP_ENTRY_W;
   localparam SWEEP_W = SLOTS * ENTRY_W;
-  localparam WORD_W = `BW_SUBBANDS * `BW_CPLX_W;
+  localparam SUBBANDS = `BW_SUBBANDS;
+  localparam WORD_W = SUBBANDS * `BW_CPLX_W;
   localparam [COUNT_W-1:0] LAST_COUNT = {COUNT_W{1'b1}};
   localparam [DEPTH-1:0] ONE_HOT = 1;
 
@@ -132,6 +134,7 @@ module bw_beam_loader #(
   reg [COUNT_W-1:0] count_reg;
   reg bank_reg;
   reg source_reg;
+  (* keep *) reg [SUBBANDS-1:0] source_copy_reg;
   reg [SWEEP_W-1:0] sweep_reg;
   reg [TAG_W-1:0] load_tag_reg;
   reg fetch_valid_reg;
@@ -168,15 +171,16 @@ module bw_beam_loader #(
   // Step through every slot and lane of the next period
   always @(posedge clk) begin
     if (rst) begin
-      target_reg     <= {TAG_W{1'b0}};
-      staged_reg     <= 1'b0;
-      staged_tag_reg <= {TAG_W{1'b0}};
-      loading_reg    <= 1'b0;
-      count_reg      <= {COUNT_W{1'b0}};
-      bank_reg       <= 1'b0;
-      source_reg     <= 1'b0;
-      sweep_reg      <= {SWEEP_W{1'b0}};
-      load_tag_reg   <= {TAG_W{1'b0}};
+      target_reg      <= {TAG_W{1'b0}};
+      staged_reg      <= 1'b0;
+      staged_tag_reg  <= {TAG_W{1'b0}};
+      loading_reg     <= 1'b0;
+      count_reg       <= {COUNT_W{1'b0}};
+      bank_reg        <= 1'b0;
+      source_reg      <= 1'b0;
+      source_copy_reg <= {SUBBANDS{1'b0}};
+      sweep_reg       <= {SWEEP_W{1'b0}};
+      load_tag_reg    <= {TAG_W{1'b0}};
     end else if (sop_take) begin
       target_reg  <= sop_tag + 1'b1;
       staged_reg  <= 1'b0;
@@ -187,6 +191,7 @@ module bw_beam_loader #(
       bank_reg     <= entry_adapted[target_reg] ? table_set_bank[target_reg] :
                                                   target_cfg[`BW_CFG_BEAM_BANK];
       source_reg <= entry_adapted[target_reg];
+      source_copy_reg <= {SUBBANDS{entry_adapted[target_reg]}};
       sweep_reg <= target_cfg[`BW_CFG_SWEEP_LSB+:SWEEP_W];
       load_tag_reg <= target_reg;
     end else begin
@@ -231,6 +236,7 @@ module bw_beam_loader #(
   assign load_read = issue && slot_enabled;
   assign load_bank = bank_reg;
   assign load_from_set = source_reg;
+  assign rdata_from_set = source_copy_reg;
   assign load_addr = {direction, count_reg[LANE_W-1:0]};
   assign stage_write = write_valid_reg;
   assign stage_slot = write_count_reg[COUNT_W-1:LANE_W];

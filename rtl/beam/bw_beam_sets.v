@@ -40,15 +40,61 @@ module bw_beam_sets #(
   // keeps the low element bits
   wire [ADDR_W-1:0] write_addr = {set_wr_addr[`BW_SET_ADDR_W-1:4], set_wr_addr[LANE_W-1:0]};
 
-  // One RAM per bank and subband, so that a write of one subband leaves the
-  // others untouched
+  // Register each write, with one copy of its enables and address per bank.
+  // The write reaches the RAM a clock after set_wr_valid, so the bank decode
+  // leaves the path from the solver's queue to the RAM address pins. The
+  // solver writes only a bank that is not busy, and no read of that bank can
+  // start in the next clock, so the delay is not seen at the ports.
+  reg  [WORD_W-1:0] write_data_reg;
+
+  always @(posedge clk) begin
+    write_data_reg <= set_wr_data;
+  end
+
+  // Steer the bank that each reader read, with one copy of the load's bank
+  // per subband for the data select
+  (* keep *) reg [SUBBANDS-1:0] load_bank_reg;
+  reg host_bank_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      load_bank_reg <= {SUBBANDS{1'b0}};
+      host_bank_reg <= 1'b0;
+    end else begin
+      if (load_read) begin
+        load_bank_reg <= {SUBBANDS{load_bank}};
+      end
+      if (host_read) begin
+        host_bank_reg <= host_bank;
+      end
+    end
+  end
+
   wire [WORD_W-1:0] bank_rdata[0:BANKS-1];
 
   genvar bank, subband;
   generate
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
+      (* keep *)reg [SUBBANDS-1:0] write_enable_reg;
+      (* keep *)reg [  ADDR_W-1:0] write_addr_reg;
+
+      always @(posedge clk) begin
+        if (rst) begin
+          write_enable_reg <= {SUBBANDS{1'b0}};
+        end else begin
+          write_enable_reg <= (set_wr_valid && (set_wr_bank == bank)) ? set_wr_enable :
+                                                                         {SUBBANDS{1'b0}};
+        end
+      end
+
+      always @(posedge clk) begin
+        write_addr_reg <= write_addr;
+      end
+
+      // One RAM per bank and subband, so that a write of one subband leaves
+      // the others untouched
       for (subband = 0; subband < SUBBANDS; subband = subband + 1) begin : g_subband
-        wire write_here = set_wr_valid && (set_wr_bank == bank) && set_wr_enable[subband];
+        wire write_here = write_enable_reg[subband];
         wire load_here = load_read && (load_bank == bank);
         wire host_here = host_read && (host_bank == bank);
 
@@ -59,33 +105,19 @@ module bw_beam_sets #(
             .clk  (clk),
             .en   (!rst && (write_here || load_here || host_here)),
             .we   (write_here),
-            .addr (write_here ? write_addr : load_here ? load_addr : host_addr),
-            .wdata(set_wr_data[subband*WEIGHT_W+:WEIGHT_W]),
+            .addr (write_here ? write_addr_reg : load_here ? load_addr : host_addr),
+            .wdata(write_data_reg[subband*WEIGHT_W+:WEIGHT_W]),
             .rdata(bank_rdata[bank][subband*WEIGHT_W+:WEIGHT_W])
         );
       end
     end
+
+    for (subband = 0; subband < SUBBANDS; subband = subband + 1) begin : g_load_rdata
+      assign load_rdata[subband*WEIGHT_W+:WEIGHT_W] =
+          bank_rdata[load_bank_reg[subband]][subband*WEIGHT_W+:WEIGHT_W];
+    end
   endgenerate
 
-  // Steer the bank that each reader read
-  reg load_bank_reg;
-  reg host_bank_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      load_bank_reg <= 1'b0;
-      host_bank_reg <= 1'b0;
-    end else begin
-      if (load_read) begin
-        load_bank_reg <= load_bank;
-      end
-      if (host_read) begin
-        host_bank_reg <= host_bank;
-      end
-    end
-  end
-
-  assign load_rdata = bank_rdata[load_bank_reg];
   assign host_rdata = bank_rdata[host_bank_reg];
 
 endmodule
