@@ -415,10 +415,25 @@ bw_beam gains the two set banks (two banks of eight subband RAMs of
 port and the ``cb_adapted`` bit of the host port (see Beamforming, Adapted
 weights). The loader reads the set bank of a period whose ``table_set`` is not
 zero in place of the codebook. The solver's codebook reads take the RAM only
-in clocks that the loader and the host leave free. bw_dma gains channel 4 with
-its FIFO of 70 beats (see Record writer), and bw_csr gains the covariance
-registers, ring 4 and the two status bits. It counts the pulses of bw_cov
-and bw_null itself, and reads the set counters from bw_framer. bw_framer keeps the set logic in ``bw_framer_sets``.
+in clocks that the loader and the host leave free.
+
+The set banks register every set write and write the RAM in the next clock,
+with one register of the subband enables and the address for each set bank. A
+RAM address pin is then fed through one short multiplexer from that register,
+the loader's address or the host's address, and the set bank decode stays off
+the path from the solver's write queue. No load or host read can use that set
+bank in the clock of the delayed write, because bw_null writes only a set bank
+whose ``set_bank_busy`` bit is low, and that bit is already high in the clock
+before a period's load or an adapted host read first reads the set bank. The
+unit checker asserts this. The loader's choice between the set banks and the
+codebook and the set banks' record of the bank that the load read are each
+held once per subband, so that each register drives the data select of 32 bits
+only.
+
+bw_dma gains channel 4 with its FIFO of 70 beats (see Record writer), and
+bw_csr gains the covariance registers, ring 4 and the two status bits. It
+counts the pulses of bw_cov and bw_null itself, and reads the set counters
+from bw_framer. bw_framer keeps the set logic in ``bw_framer_sets``.
 
 bw_null has one engine per subband, and all eight run on one schedule from
 ``bw_null_control``, so a codebook word feeds all eight in the clock it
