@@ -277,7 +277,8 @@ The solver reads the 16 diagonal pairs of the round first, for the trace,
 then all 136 pairs in pair order. It reads the codebook words of the host
 bank in direction order, and within a direction in element order, skipping
 the elements that are masked or do not exist. The first codebook read is
-requested two clocks after the handover. The directions are read in groups of
+requested two clocks after the handover, one clock later for each masked
+element below the lowest active element. The directions are read in groups of
 four, and the reads of a group start once the forms and output of the group
 two before it are done, because the two groups share a buffer. The solver
 writes the set in direction order, and within a direction in element order,
