@@ -39,7 +39,6 @@ module bw_fft #(
   localparam MAX_SKIP = LOG2N_MAX - LOG2N_MIN;
   localparam LANE_W = 2 * SAMPLE_W + 1;
   localparam SCALE_W = 12;
-  localparam SCALE_ROW_W = 16;
   localparam DATA_BITS = LANES * LANE_W;
   localparam [SKIP_W-1:0] LOG2N_TOP = LOG2N_MAX[SKIP_W-1:0];
   localparam [SKIP_W-1:0] LOG2N_BOTTOM = LOG2N_MIN[SKIP_W-1:0];
@@ -47,7 +46,6 @@ module bw_fft #(
 
   // Find the leading stages that the size bypasses
   reg [SKIP_W-1:0] skip_next;
-  reg [SKIP_W-1:0] skip;
 
   always @* begin
     if (cfg_log2n >= LOG2N_TOP) begin
@@ -59,16 +57,11 @@ module bw_fft #(
     end
   end
 
-  // Take the static size through a register, off the input timing
-  always @(posedge clk) begin
-    if (rst) begin
-      skip <= {SKIP_W{1'b0}};
-    end else begin
-      skip <= skip_next;
-    end
-  end
-
-  wire    [    POS_W-1:0] frame_mask = {POS_W{1'b1}} >> skip;
+  // Load each copy of the size decisions from the next size, so that every
+  // copy changes in the clock after cfg_log2n does. Each stage keeps its own
+  // copies, one per lane where a decision selects lane data, to keep the
+  // fan-out of one shared register off the butterflies.
+  wire    [    POS_W-1:0] mask_next = {POS_W{1'b1}} >> skip_next;
 
   // Register the input
   reg                     in_valid_reg;
@@ -122,20 +115,49 @@ module bw_fft #(
       // Enter here when the size skips every stage before this one. A skipped
       // stage sees no valid, so its line holds no frame when the size grows.
       if (stage == 0) begin : g_head
-        wire skipped = (skip != {SKIP_W{1'b0}});
+        reg skipped_reg;
 
-        assign stage_valid = in_valid_reg && !skipped;
-        assign stage_sop   = in_sop_reg && !skipped;
+        always @(posedge clk) begin
+          if (rst) begin
+            skipped_reg <= 1'b0;
+          end else begin
+            skipped_reg <= (skip_next != {SKIP_W{1'b0}});
+          end
+        end
+
+        assign stage_valid = in_valid_reg && !skipped_reg;
+        assign stage_sop   = in_sop_reg && !skipped_reg;
         assign stage_tag   = in_tag_reg;
         assign stage_data  = in_data_reg;
       end else if (stage <= MAX_SKIP) begin : g_entry
-        wire entry = (skip >= stage);
-        wire skipped = (skip > stage);
+        localparam [SKIP_W-1:0] ENTRY_SKIP = stage;
 
-        assign stage_valid = !skipped && (entry ? in_valid_reg : post_valid[stage-1]);
-        assign stage_sop   = !skipped && (entry ? in_sop_reg : post_sop[stage-1]);
-        assign stage_tag   = entry ? in_tag_reg : post_tag[stage-1];
-        assign stage_data  = entry ? in_data_reg : post_data[stage-1];
+        reg             entry_reg;
+        reg             skipped_reg;
+        reg [LANES-1:0] entry_lane_reg;
+
+        always @(posedge clk) begin
+          if (rst) begin
+            entry_reg      <= 1'b0;
+            skipped_reg    <= 1'b0;
+            entry_lane_reg <= {LANES{1'b0}};
+          end else begin
+            entry_reg      <= (skip_next >= ENTRY_SKIP);
+            skipped_reg    <= (skip_next > ENTRY_SKIP);
+            entry_lane_reg <= {LANES{skip_next >= ENTRY_SKIP}};
+          end
+        end
+
+        assign stage_valid = !skipped_reg && (entry_reg ? in_valid_reg : post_valid[stage-1]);
+        assign stage_sop   = !skipped_reg && (entry_reg ? in_sop_reg : post_sop[stage-1]);
+        assign stage_tag   = entry_reg ? in_tag_reg : post_tag[stage-1];
+
+        // Select each lane with its own copy
+        genvar lane;
+        for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+          assign stage_data[lane*LANE_W+:LANE_W] = entry_lane_reg[lane] ?
+              in_data_reg[lane*LANE_W+:LANE_W] : post_data[stage-1][lane*LANE_W+:LANE_W];
+        end
       end else begin : g_chain
         assign stage_valid = post_valid[stage-1];
         assign stage_sop   = post_sop[stage-1];
@@ -143,22 +165,41 @@ module bw_fft #(
         assign stage_data  = post_data[stage-1];
       end
 
-      // Pick this stage's scale bit for every tag
-      localparam [SKIP_W-1:0] STAGE_INDEX = stage;
+      // Pick this stage's scale bit for every tag, by a one-hot copy of the
+      // number of skipped stages that has a bit only for counts up to this one
+      localparam PICK_TOP = (stage < MAX_SKIP) ? stage : MAX_SKIP;
+      localparam [PICK_TOP:0] PICK_NONE = 1;
 
-      integer tag_index;
-      reg [CFG_W-1:0] entry_cfg;
-      reg [SCALE_ROW_W-1:0] entry_scale;
-      wire [SKIP_W-1:0] scale_index = STAGE_INDEX - skip;
+      integer               tag_index;
+      integer               pick_index;
+      reg     [  CFG_W-1:0] entry_cfg;
+      reg     [SCALE_W-1:0] entry_scale;
+      reg     [ PICK_TOP:0] pick_next;
+      reg     [ PICK_TOP:0] pick_reg;
+
+      always @* begin
+        for (pick_index = 0; pick_index <= PICK_TOP; pick_index = pick_index + 1) begin
+          pick_next[pick_index] = (skip_next == pick_index[SKIP_W-1:0]);
+        end
+      end
+
+      always @(posedge clk) begin
+        if (rst) begin
+          pick_reg <= PICK_NONE;
+        end else begin
+          pick_reg <= pick_next;
+        end
+      end
 
       always @* begin
         for (tag_index = 0; tag_index < TAGS; tag_index = tag_index + 1) begin
-          entry_cfg   = table_cfg[tag_index*CFG_W+:CFG_W];
-          entry_scale = {{(SCALE_ROW_W - SCALE_W) {1'b0}}, entry_cfg[`BW_CFG_FFT_SCALE]};
-          if (skip > STAGE_INDEX) begin
-            scale_table[tag_index] = 1'b0;
-          end else begin
-            scale_table[tag_index] = entry_scale[scale_index];
+          entry_cfg = table_cfg[tag_index*CFG_W+:CFG_W];
+          entry_scale = entry_cfg[`BW_CFG_FFT_SCALE];
+          scale_table[tag_index] = 1'b0;
+          for (pick_index = 0; pick_index <= PICK_TOP; pick_index = pick_index + 1) begin
+            if (pick_reg[pick_index]) begin
+              scale_table[tag_index] = entry_scale[stage-pick_index];
+            end
           end
         end
       end
@@ -189,6 +230,15 @@ module bw_fft #(
       if (HAS_TWIDDLE) begin : g_twiddle
         wire [16*TWIDDLE_COPIES-1:0] cosine;
         wire [16*TWIDDLE_COPIES-1:0] sine;
+        reg  [            POS_W-1:0] mask_reg;
+
+        always @(posedge clk) begin
+          if (rst) begin
+            mask_reg <= {POS_W{1'b1}};
+          end else begin
+            mask_reg <= mask_next;
+          end
+        end
 
         bw_xform_twiddle #(
             .SPAN  (SPAN),
@@ -196,7 +246,7 @@ module bw_fft #(
             .COPIES(TWIDDLE_COPIES)
         ) u_twiddle (
             .clk     (clk),
-            .position(ahead_position & frame_mask),
+            .position(ahead_position & mask_reg),
             .cosine  (cosine),
             .sine    (sine)
         );
@@ -230,6 +280,20 @@ module bw_fft #(
     end
   endgenerate
 
+  // Keep the size decisions of the output beside it
+  reg [ POS_W-1:0] frame_mask_reg;
+  reg [SKIP_W-1:0] bin_shift_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      frame_mask_reg <= {POS_W{1'b1}};
+      bin_shift_reg  <= {SKIP_W{1'b0}};
+    end else begin
+      frame_mask_reg <= mask_next;
+      bin_shift_reg  <= skip_next;
+    end
+  end
+
   // Count the output position and bin number
   wire                    last_valid = post_valid[STAGES-1];
   wire                    last_start = post_valid[STAGES-1] && post_sop[STAGES-1];
@@ -238,7 +302,7 @@ module bw_fft #(
 
   reg     [    POS_W-1:0] out_count_reg;
   wire    [    POS_W-1:0] out_position = last_start ? {POS_W{1'b0}} : out_count_reg + 1'b1;
-  wire    [    POS_W-1:0] frame_position = out_position & frame_mask;
+  wire    [    POS_W-1:0] frame_position = out_position & frame_mask_reg;
   reg     [    POS_W-1:0] reversed;
 
   integer                 bit_index;
@@ -249,7 +313,7 @@ module bw_fft #(
     end
   end
 
-  wire [  POS_W-1:0] bin = reversed >> skip;
+  wire [  POS_W-1:0] bin = reversed >> bin_shift_reg;
   wire [INDEX_W-1:0] bin_index;
 
   generate
@@ -295,7 +359,7 @@ module bw_fft #(
         open_reg     <= 1'b0;
         last_bin_reg <= 1'b0;
       end else if (open_reg && last_valid) begin
-        last_bin_reg       <= (frame_position == frame_mask);
+        last_bin_reg       <= (frame_position == frame_mask_reg);
         frame_overflow_reg <= frame_overflow_reg | overflow;
       end
     end

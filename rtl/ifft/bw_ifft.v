@@ -54,7 +54,6 @@ module bw_ifft #(
 
   // Find the trailing stages that the size bypasses
   reg [SKIP_W-1:0] skip_next;
-  reg [SKIP_W-1:0] skip;
 
   always @* begin
     if (cfg_log2n >= LOG2N_TOP) begin
@@ -66,16 +65,11 @@ module bw_ifft #(
     end
   end
 
-  // Take the static size through a register, off the input timing
-  always @(posedge clk) begin
-    if (rst) begin
-      skip <= {SKIP_W{1'b0}};
-    end else begin
-      skip <= skip_next;
-    end
-  end
-
-  wire    [    POS_W-1:0] frame_mask = {POS_W{1'b1}} >> skip;
+  // Load each copy of the size decisions from the next size, so that every
+  // copy changes in the clock after cfg_log2n does. The stages and the window
+  // keep their own copies, one per slot where a decision selects slot data,
+  // to keep the fan-out of one shared register off the datapath.
+  wire    [    POS_W-1:0] mask_next = {POS_W{1'b1}} >> skip_next;
 
   // Register the input, with guard bits below each component
   reg                     in_valid_reg;
@@ -141,10 +135,19 @@ module bw_ifft #(
         // A skipped stage sees no valid, so its line holds no frame when the size grows
         localparam LATER_COUNT = STAGES - 1 - stage;
         localparam [SKIP_W-1:0] LATER = LATER_COUNT[SKIP_W-1:0];
-        wire skipped = (skip > LATER);
 
-        assign stage_valid = post_valid[stage-1] && !skipped;
-        assign stage_sop   = post_sop[stage-1] && !skipped;
+        reg skipped_reg;
+
+        always @(posedge clk) begin
+          if (rst) begin
+            skipped_reg <= 1'b0;
+          end else begin
+            skipped_reg <= (skip_next > LATER);
+          end
+        end
+
+        assign stage_valid = post_valid[stage-1] && !skipped_reg;
+        assign stage_sop   = post_sop[stage-1] && !skipped_reg;
         assign stage_tag   = post_tag[stage-1];
         assign stage_data  = post_data[stage-1];
       end else begin : g_chain
@@ -180,6 +183,15 @@ module bw_ifft #(
       if (NEXT_TWIDDLE) begin : g_twiddle
         wire [16*TWIDDLE_COPIES-1:0] cosine;
         wire [16*TWIDDLE_COPIES-1:0] sine;
+        reg  [            POS_W-1:0] mask_reg;
+
+        always @(posedge clk) begin
+          if (rst) begin
+            mask_reg <= {POS_W{1'b1}};
+          end else begin
+            mask_reg <= mask_next;
+          end
+        end
 
         bw_xform_twiddle #(
             .SPAN  (NEXT_SPAN),
@@ -187,7 +199,7 @@ module bw_ifft #(
             .COPIES(TWIDDLE_COPIES)
         ) u_twiddle (
             .clk     (clk),
-            .position(ahead_position & frame_mask),
+            .position(ahead_position & mask_reg),
             .cosine  (cosine),
             .sine    (sine)
         );
@@ -221,25 +233,62 @@ module bw_ifft #(
     end
   endgenerate
 
-  // Take the last active stage, ahead of any twiddle
-  reg                     last_valid;
-  reg                     last_sop;
-  reg     [    TAG_W-1:0] last_tag;
-  reg     [DATA_BITS-1:0] last_data;
+  // Take the last active stage, ahead of any twiddle. Bit k of a pick is set
+  // when the size skips k stages, and the sideband and every slot have their
+  // own pick.
+  localparam PICK_W = MAX_SKIP + 1;
+  localparam [PICK_W-1:0] PICK_NONE = 1;
 
-  integer                 skip_index;
+  reg     [      PICK_W-1:0] pick_next;
+  reg     [      PICK_W-1:0] pick_reg;
+  reg     [SLOTS*PICK_W-1:0] pick_slot_reg;
+  reg     [       POS_W-1:0] frame_mask_reg;
+
+  integer                    skip_index;
 
   always @* begin
-    last_valid = out_valid[STAGES-1];
-    last_sop   = out_sop[STAGES-1];
-    last_tag   = out_tag[STAGES-1];
-    last_data  = out_data[STAGES-1];
-    for (skip_index = 1; skip_index <= MAX_SKIP; skip_index = skip_index + 1) begin
-      if (skip == skip_index[SKIP_W-1:0]) begin
+    for (skip_index = 0; skip_index <= MAX_SKIP; skip_index = skip_index + 1) begin
+      pick_next[skip_index] = (skip_next == skip_index[SKIP_W-1:0]);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      pick_reg       <= PICK_NONE;
+      frame_mask_reg <= {POS_W{1'b1}};
+      pick_slot_reg  <= {SLOTS{PICK_NONE}};
+    end else begin
+      pick_reg       <= pick_next;
+      frame_mask_reg <= mask_next;
+      pick_slot_reg  <= {SLOTS{pick_next}};
+    end
+  end
+
+  reg                 last_valid;
+  reg                 last_sop;
+  reg [    TAG_W-1:0] last_tag;
+  reg [DATA_BITS-1:0] last_data;
+
+  always @* begin
+    last_valid = 1'b0;
+    last_sop   = 1'b0;
+    last_tag   = {TAG_W{1'b0}};
+    for (skip_index = 0; skip_index <= MAX_SKIP; skip_index = skip_index + 1) begin
+      if (pick_reg[skip_index]) begin
         last_valid = out_valid[STAGES-1-skip_index];
         last_sop   = out_sop[STAGES-1-skip_index];
         last_tag   = out_tag[STAGES-1-skip_index];
-        last_data  = out_data[STAGES-1-skip_index];
+      end
+    end
+  end
+
+  always @* begin
+    for (slot_index = 0; slot_index < SLOTS; slot_index = slot_index + 1) begin
+      last_data[slot_index*LANE_W+:LANE_W] = {LANE_W{1'b0}};
+      for (skip_index = 0; skip_index <= MAX_SKIP; skip_index = skip_index + 1) begin
+        if (pick_slot_reg[slot_index*PICK_W+skip_index]) begin
+          last_data[slot_index*LANE_W+:LANE_W] = out_data[STAGES-1-skip_index][slot_index*LANE_W+:LANE_W];
+        end
       end
     end
   end
@@ -275,7 +324,7 @@ module bw_ifft #(
   wire [COMPARE_W-1:0] offset = position_wide - start_wide;
   wire                 in_window = in_frame && !offset[COMPARE_W-1] && (offset <= WIN_LAST);
   wire                 window_last = in_window && (offset == WIN_LAST);
-  wire                 frame_last = in_frame && (position == frame_mask);
+  wire                 frame_last = in_frame && (position == frame_mask_reg);
 
   // The previous clock ended the window or the frame
   wire                 cut = open_reg && (!last_valid || last_sop);
