@@ -45,6 +45,7 @@ struct Case {
   int kind = 0;
   int seed = 0;
   uint32_t excluded = 0;
+  int elements_built = kSolverElements;
   bw::SolverRound round;
   std::vector<Interferer> interferers;
   bw::SolverSet expected;
@@ -198,6 +199,20 @@ double response_db(const std::vector<complex> &weights, double sine, int subband
   return 10.0 * std::log10(std::max(std::norm(sum), 1e-30));
 }
 
+// Masked elements and those that the build does not have are zero, as the estimator delivers them
+void exclude_elements() {
+  for (auto &estimate : current.round.estimates) {
+    for (int row = 0; row < kSolverElements; ++row) {
+      for (int column = row; column < kSolverElements; ++column) {
+        if (((current.excluded >> row) | (current.excluded >> column)) & 1u) {
+          estimate.real[bw::solver_entry(row, column)] = 0;
+          estimate.imag[bw::solver_entry(row, column)] = 0;
+        }
+      }
+    }
+  }
+}
+
 }  // namespace
 
 extern "C" {
@@ -348,19 +363,10 @@ void null_case(int seed, int kind, int loading, int lane_mask, int interferers, 
     }
   }
 
-  // Masked elements and those that the build does not have are zero, as the estimator delivers them
+  current.elements_built = elements_built;
   current.excluded = current.round.lane_mask;
   for (int element = elements_built; element < kSolverElements; ++element) current.excluded |= 1u << element;
-  for (auto &estimate : current.round.estimates) {
-    for (int row = 0; row < kSolverElements; ++row) {
-      for (int column = row; column < kSolverElements; ++column) {
-        if (((current.excluded >> row) | (current.excluded >> column)) & 1u) {
-          estimate.real[bw::solver_entry(row, column)] = 0;
-          estimate.imag[bw::solver_entry(row, column)] = 0;
-        }
-      }
-    }
-  }
+  exclude_elements();
   bw::solver_round(current.round, current.expected, elements_built);
 
   std::printf("null_case: seed %d kind %d L %d mask 0x%04x, %zu interferers", seed, kind, loading, lane_mask & 0xffff,
@@ -369,6 +375,28 @@ void null_case(int seed, int kind, int loading, int lane_mask, int interferers, 
   std::printf(", exponents");
   for (const auto &estimate : current.round.estimates) std::printf(" %d", estimate.exponent);
   std::printf(", %d fallbacks, %d saturated\n", current.expected.fallbacks, current.expected.saturated);
+}
+
+// Change one estimate entry or quiescent word of the round. null_resolve
+// zeroes the excluded elements again and solves the changed round.
+void null_edit_estimate(int subband, int entry, int real, int imag) {
+  current.round.estimates[subband].real[entry] = real;
+  current.round.estimates[subband].imag[entry] = imag;
+}
+
+void null_edit_quiescent(int direction, int element, int subband, int word) {
+  current.round.weight(direction, element, subband) = uint32_t(word);
+}
+
+void null_resolve() {
+  exclude_elements();
+  current.expected = bw::SolverSet();
+  bw::solver_round(current.round, current.expected, current.elements_built);
+  std::printf("null_resolve: %d fallbacks (subbands", current.expected.fallbacks);
+  for (int subband = 0; subband < kSolverSubbands; ++subband) {
+    if (current.expected.fallback[subband]) std::printf(" %d", subband);
+  }
+  std::printf("), %d saturated\n", current.expected.saturated);
 }
 
 int null_expected(int direction, int element, int subband) {

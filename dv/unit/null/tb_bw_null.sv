@@ -178,6 +178,9 @@ module tb_bw_null;
   int stall_percent;
   int stall_period;
   int stall_burst;
+  int stall_window;
+  int stall_busy;
+  longint stall_origin;
   int busy_percent;
 
   // Expected round
@@ -204,6 +207,11 @@ module tb_bw_null;
   int solve_best;
   bit check_solve_target;
   int solve_over_target;
+  bit previous_open;
+  int previous_set_bank;
+  int previous_host_bank;
+  logic [LANES-1:0] previous_mask;
+  longint previous_done_cycle;
 
   function automatic void fail(input string message);
     errors++;
@@ -260,6 +268,8 @@ module tb_bw_null;
   always @(posedge clk) begin
     if (in_reset) begin
       null_cb_ready <= 1'b0;
+    end else if (stall_window > 0) begin
+      null_cb_ready <= ((cycle + 1 - stall_origin) % stall_window + stall_window) % stall_window >= stall_busy;
     end else if (stall_burst > 0) begin
       null_cb_ready <= (cycle % (4 * stall_burst)) >= stall_burst;
     end else if (stall_period > 0) begin
@@ -312,7 +322,7 @@ module tb_bw_null;
     if (set_wr_valid) begin
       direction = set_wr_addr[9:4];
       element = set_wr_addr[3:0];
-      if (!round_open || round_abandoned) begin
+      if (!round_open || (round_abandoned && cycle != discard_cycle)) begin
         fail($sformatf("set write of word %0d outside a solve", set_wr_addr));
       end else begin
         if (set_bank_busy[set_wr_bank]) fail($sformatf("set write into busy set bank %0d", set_wr_bank));
@@ -351,8 +361,14 @@ module tb_bw_null;
       fail("status_solving low during a solve");
     end
 
-    // Completion
-    if (set_done) begin
+    // Completion of the round before, in the clock of a new handover
+    if (set_done && previous_open) begin
+      previous_open = 1'b0;
+      previous_done_cycle = cycle;
+      if (set_done_bank !== previous_set_bank[0]) fail($sformatf("set_done_bank %0d", set_done_bank));
+      if (set_done_host_bank !== previous_host_bank[0]) fail($sformatf("set_done_host_bank %0d", set_done_host_bank));
+      if (set_done_mask !== previous_mask) fail($sformatf("set_done_mask %h, expected %h", set_done_mask, previous_mask));
+    end else if (set_done) begin
       if (!round_open || round_abandoned || done_seen) begin
         fail("set_done without a solve");
       end else begin
@@ -365,8 +381,11 @@ module tb_bw_null;
     end
     // Fallbacks come with the writes, because bw_csr adds them at set_done
     if (event_fallback) begin
-      if (!round_open || round_abandoned || done_seen || set_done) fail("event_fallback outside the writes of a set");
-      else fallbacks_seen++;
+      if (!round_open || (round_abandoned && cycle != discard_cycle) || done_seen || set_done) begin
+        fail("event_fallback outside the writes of a set");
+      end else begin
+        fallbacks_seen++;
+      end
     end
   endtask
 
@@ -374,6 +393,11 @@ module tb_bw_null;
   task automatic load_round(input int case_seed, input int kind, input int loading, input int mask, input int interferers,
                             input int snapshots, input int extra_shift, input int half, input int host_bank);
     null_case(case_seed, kind, loading, mask, interferers, snapshots, extra_shift, LANES);
+    fill_memories(half, host_bank);
+  endtask
+
+  // Copy the stimulus round into one estimate half and codebook bank
+  task automatic fill_memories(input int half, input int host_bank);
     for (int subband = 0; subband < SUBBANDS; subband++) begin
       for (int pair = 0; pair < PAIRS; pair++) begin
         estimate_memory[half][pair][subband] = {null_estimate_imag(subband, pair), null_estimate_real(subband, pair)};
@@ -399,6 +423,12 @@ module tb_bw_null;
   task automatic hand_over(input int loading, input int mask, input int half, input int host_bank,
                            input bit immediate = 1'b0);
     if (!immediate) @(negedge clk);
+
+    // Keep the expectations of a round whose set_done falls in this clock
+    previous_open = round_open && !done_seen && !round_abandoned;
+    previous_set_bank = expect_set_bank;
+    previous_host_bank = expect_host_bank;
+    previous_mask = expect_mask;
     cfg_null = 1'b1;
     cfg_load = loading[3:0];
     cfg_bank = host_bank[0];
@@ -436,8 +466,6 @@ module tb_bw_null;
 
   // Wait for set_done, then check the round
   task automatic finish_round(input string name, input bit next_at_once = 1'b0);
-    int identity_failures;
-    int words;
     int elapsed;
     int expect_done;
     while (!done_seen && cycle - handover_cycle < ROUND_WATCHDOG) @(negedge clk);
@@ -457,6 +485,17 @@ module tb_bw_null;
     if (elapsed > solve_worst) solve_worst = elapsed;
     if (elapsed < solve_best) solve_best = elapsed;
     if (elapsed >= SOLVE_CLOCKS) solve_over_target++;
+    check_round(name);
+    $display("tb_bw_null: round %s: last write %0d clocks after the handover, set_done at %0d, %0d fallbacks, %0d saturated",
+             name, elapsed, done_cycle - handover_cycle, fallbacks_seen, saturated_seen);
+    round_open = 1'b0;
+    rounds_checked++;
+  endtask
+
+  // Reads, writes, counts and float64 accuracy of the round
+  task automatic check_round(input string name);
+    int identity_failures;
+    int words;
 
     // Every word read and written once
     words = 0;
@@ -493,10 +532,6 @@ module tb_bw_null;
     // Float64 accuracy of what was written
     identity_failures = null_float_check(1);
     if (identity_failures != 0) fail($sformatf("%0d identity weights more than 1 LSB from w", identity_failures));
-    $display("tb_bw_null: round %s: last write %0d clocks after the handover, set_done at %0d, %0d fallbacks, %0d saturated",
-             name, elapsed, done_cycle - handover_cycle, fallbacks_seen, saturated_seen);
-    round_open = 1'b0;
-    rounds_checked++;
   endtask
 
   task automatic run_round(input string name, input int case_seed, input int kind, input int loading, input int mask,
@@ -577,8 +612,8 @@ module tb_bw_null;
     repeat (200) @(negedge clk);
   endtask
 
-  task automatic apply_reset(input int clocks);
-    @(negedge clk);
+  task automatic apply_reset(input int clocks, input bit at_once = 1'b0);
+    if (!at_once) @(negedge clk);
     rst = 1'b1;
     in_reset = 1'b1;
     round_valid = 1'b0;
@@ -719,9 +754,15 @@ module tb_bw_null;
           finish_round($sformatf("first clock after reset %0d", index));
         end
       end
-      default: $fatal(1, "tb_bw_null: unknown test %s", test);
+      default: begin
+        bit found;
+        run_corner_test(found);
+        if (!found) $fatal(1, "tb_bw_null: unknown test %s", test);
+      end
     endcase
   endtask
+
+  `include "tb_bw_null_corners.svh"
 
   // Busy pulses on the bank that the set goes to
   always @(posedge clk) begin
@@ -746,6 +787,10 @@ module tb_bw_null;
     stall_percent = 25;
     stall_period = 0;
     stall_burst = 0;
+    stall_window = 0;
+    stall_busy = 0;
+    stall_origin = 0;
+    previous_open = 1'b0;
     busy_percent = 0;
     round_open = 1'b0;
     round_abandoned = 1'b0;

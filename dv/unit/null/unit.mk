@@ -2,15 +2,19 @@
 
 NULL_OUT := $(TEST_DIR)/null
 NULL_SOURCES := -f rtl/common.f -f rtl/macros.f -f rtl/null.f -f rtl/common_sva.f -f rtl/null_sva.f
-NULL_TB := +incdir+dv/models dv/unit/null/tb_bw_null.sv dv/unit/null/bw_null_stimulus.cpp dv/models/bw_solver.cpp \
+NULL_TB := +incdir+dv/models +incdir+dv/unit/null dv/unit/null/tb_bw_null.sv dv/unit/null/bw_null_stimulus.cpp dv/models/bw_solver.cpp \
 	--top tb_bw_null
 NULL_SIM = $(SIM_RUN) $(NULL_SOURCES) $(NULL_TB)
 
 NULL_CASES := pair well interferers ill masked zero saturate extremes identity random clocks back_to_back ownership discard discard_done reset
+NULL_CORNER_CASES := discard_handover discard_last_write discard_fallback handover_done port_phase port_storm \
+	accuracy_strong accuracy_rank2 reset_early reset_late fallback_reasons singular busy_long first_read
+NULL_REDUCED_CASES := well masked masks_low masks_high
 NULL_SEEDS := 7 11
-NULL_TESTS := test-null-solver-selftest test-null-reference-accuracy $(foreach case,$(NULL_CASES),test-null-$(case)) \
+NULL_TESTS := test-null-solver-selftest test-null-reference-accuracy \
+	$(foreach case,$(NULL_CASES) $(NULL_CORNER_CASES),test-null-$(case)) \
 	$(foreach seed,$(NULL_SEEDS),test-null-well-$(seed) test-null-random-$(seed)) \
-	test-null-reduced-well test-null-reduced-masked
+	$(foreach case,$(NULL_REDUCED_CASES),test-null-reduced-$(case))
 
 UNIT_TESTS += test-null
 .PHONY: test-null $(NULL_TESTS)
@@ -36,7 +40,7 @@ test-null-$(1):
 	$$(call run_test,null_$(1),$$(NULL_SIM) -G LANES=16 --seed 3 +test=$(1) +seed=3 \
 		$$(call SIM_RANDOM_INIT,bw_null,3))
 endef
-$(foreach case,$(NULL_CASES),$(eval $(call null_case,$(case))))
+$(foreach case,$(NULL_CASES) $(NULL_CORNER_CASES),$(eval $(call null_case,$(case))))
 
 # More seeds of the well-conditioned and random rounds
 define null_seed
@@ -51,19 +55,21 @@ endef
 $(foreach seed,$(NULL_SEEDS),$(eval $(call null_seed,$(seed))))
 
 # Reduced build of four elements
-test-null-reduced-well:
-	$(call run_test,null_reduced_well,$(NULL_SIM) -G LANES=4 --seed 4 +test=well +seed=4 \
-		$(call SIM_RANDOM_INIT,bw_null,4))
-
-test-null-reduced-masked:
-	$(call run_test,null_reduced_masked,$(NULL_SIM) -G LANES=4 --seed 5 +test=masked +seed=5 \
-		$(call SIM_RANDOM_INIT,bw_null,5))
+define null_reduced
+test-null-reduced-$(1):
+	$$(call run_test,null_reduced_$(1),$$(NULL_SIM) -G LANES=4 --seed $(2) +test=$(1) +seed=$(2) \
+		$$(call SIM_RANDOM_INIT,bw_null,$(2)))
+endef
+$(eval $(call null_reduced,well,4))
+$(eval $(call null_reduced,masked,5))
+$(eval $(call null_reduced,masks_low,6))
+$(eval $(call null_reduced,masks_high,6))
 
 # Coverage of every case on the full build, which shares one build
-COV_TESTS += $(foreach case,$(NULL_CASES),null_$(case))
+COV_TESTS += $(foreach case,$(NULL_CASES) $(NULL_CORNER_CASES),null_$(case))
 define null_coverage
 COV_SOURCES_null_$(1) := $$(NULL_SOURCES) $$(NULL_TB) -G LANES=16
 COV_PLUSARGS_null_$(1) := +test=$(1) +seed=3
 COV_SEED_null_$(1) := 3
 endef
-$(foreach case,$(NULL_CASES),$(eval $(call null_coverage,$(case))))
+$(foreach case,$(NULL_CASES) $(NULL_CORNER_CASES),$(eval $(call null_coverage,$(case))))

@@ -1,0 +1,490 @@
+// Nulling solver corner cases
+
+  import "DPI-C" function void null_edit_estimate(
+    int subband,
+    int entry,
+    int real_part,
+    int imag_part
+  );
+  import "DPI-C" function void null_edit_quiescent(
+    int direction,
+    int element,
+    int subband,
+    int word
+  );
+  import "DPI-C" function void null_resolve();
+
+  // Events that a case waits for, seen at the falling edge inside their clock
+  localparam EVENT_HANDOVER = 0;
+  localparam EVENT_FIRST_ESTIMATE = 1;
+  localparam EVENT_LAST_ESTIMATE = 2;
+  localparam EVENT_FIRST_CODEBOOK = 3;
+  localparam EVENT_FIRST_WRITE = 4;
+  localparam EVENT_FALLBACK = 5;
+  localparam EVENT_LAST_WRITE = 6;
+  localparam EVENT_DONE = 7;
+  localparam EVENT_CLOCK_700 = 8;
+
+  localparam EVENT_LIMIT = 20000;
+
+  int corner_half;
+  int corner_bank;
+
+  function automatic int set_words();
+    return 64 * (LANES < 16 ? LANES : 16);
+  endfunction
+
+  function automatic int pair_entry(input int row, input int column);
+    return 16 * row - row * (row - 1) / 2 + (column - row);
+  endfunction
+
+  function automatic string event_name(input int kind);
+    case (kind)
+      EVENT_HANDOVER: return "the handover";
+      EVENT_FIRST_ESTIMATE: return "the first estimate read";
+      EVENT_LAST_ESTIMATE: return "the last estimate read";
+      EVENT_FIRST_CODEBOOK: return "the first codebook read";
+      EVENT_FIRST_WRITE: return "the first set write";
+      EVENT_FALLBACK: return "a fallback pulse";
+      EVENT_LAST_WRITE: return "the last set write";
+      EVENT_CLOCK_700: return "clock 700 after the handover";
+      default: return "set_done";
+    endcase
+  endfunction
+
+  // True in the current clock when the event is on the ports. The counters
+  // hold the clocks before this one, because the checks run at the rising edge.
+  function automatic bit event_now(input int kind, input int count = 0);
+    case (kind)
+      EVENT_FIRST_ESTIMATE: return est_rd_valid && estimate_reads == 0;
+      EVENT_LAST_ESTIMATE: return est_rd_valid && estimate_reads == 16 + PAIRS - 1;
+      EVENT_FIRST_CODEBOOK: return null_cb_valid;
+      EVENT_FIRST_WRITE: return set_wr_valid && writes_seen == 0;
+      EVENT_FALLBACK: return event_fallback && fallbacks_seen == count;
+      EVENT_LAST_WRITE: return set_wr_valid && writes_seen == set_words() - 1;
+      EVENT_DONE: return set_done;
+      EVENT_CLOCK_700: return cycle - handover_cycle == 700;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // Wait at falling edges until the event is on the ports
+  task automatic wait_event(input int kind, input int count = 0);
+    longint start;
+    start = cycle;
+    while (!event_now(kind, count)) begin
+      if (cycle - start > EVENT_LIMIT) $fatal(1, "tb_bw_null: %s never came", event_name(kind));
+      @(negedge clk);
+    end
+    $display("tb_bw_null: %s at %0d clocks after the handover", event_name(kind), cycle - handover_cycle);
+  endtask
+
+  // Load a round into a random half and bank
+  task automatic corner_load(input string name, input int case_seed, input int kind, input int loading,
+                             input int mask, input int interferers, input int snapshots);
+    corner_half = $urandom % 2;
+    corner_bank = $urandom % 2;
+    $display("tb_bw_null: round %s, kind %0d, L %0d, mask %h, half %0d, host bank %0d", name, kind, loading, mask,
+             corner_half, corner_bank);
+    load_round(case_seed, kind, loading, mask, interferers, snapshots, 0, corner_half, corner_bank);
+  endtask
+
+  // Pulse set_discard in the current clock
+  task automatic discard_now();
+    set_discard = 1'b1;
+    if (round_open) round_abandoned = 1'b1;
+    discard_cycle = cycle;
+    @(negedge clk);
+    set_discard = 1'b0;
+    if (status_solving) fail("status_solving high in the clock after the discard");
+  endtask
+
+  // After a discard nothing of the round may come, up to past its set_done
+  task automatic expect_abandoned();
+    repeat (SOLVE_CLOCKS + 1000) @(negedge clk);
+    if (done_seen) fail("set_done after a discard");
+    if (status_solving) fail("status_solving high after a discard");
+    round_open = 1'b0;
+  endtask
+
+  // Wait for set_done within a bound, so a round that was not taken fails without ending the run
+  task automatic finish_or_fail(input string name);
+    while (!done_seen && cycle - handover_cycle < SOLVE_CLOCKS + 3000) @(negedge clk);
+    if (!done_seen) begin
+      fail($sformatf("round %s: no set_done %0d clocks after the handover", name, SOLVE_CLOCKS + 3000));
+      round_open = 1'b0;
+      repeat (SOLVE_CLOCKS) @(negedge clk);
+    end else begin
+      finish_round(name);
+    end
+  endtask
+
+  // A discard pulse in the clock of a handover. The discard acted in the
+  // clock before, so the round handed over in the pulse's clock is the next
+  // round and is solved.
+  task automatic discard_at_handover();
+    corner_load("discard pulse in the clock of the handover", seed, KIND_WELL, 6, 0, 2, 256);
+    @(negedge clk);
+    set_discard = 1'b1;
+    discard_cycle = cycle;
+    hand_over(6, 0, corner_half, corner_bank, 1'b1);
+    set_discard = 1'b0;
+
+    // Close the round at once if it was not taken, so that one error stands for it
+    if (!status_solving) begin
+      $display("tb_bw_null: the round handed over in the clock of the discard pulse was not taken");
+      round_open = 1'b0;
+      repeat (SOLVE_CLOCKS + 1000) @(negedge clk);
+    end else begin
+      finish_or_fail("discard pulse in the clock of the handover");
+    end
+  endtask
+
+  // A discard pulse in the clock of a write or fallback pulse of the set
+  task automatic discard_at_event(input string name, input int case_seed, input int kind, input int event_kind,
+                                  input int count);
+    corner_load(name, case_seed, kind, 6, 0, 1, 256);
+    hand_over(6, 0, corner_half, corner_bank);
+    wait_event(event_kind, count);
+    discard_now();
+    expect_abandoned();
+  endtask
+
+  // Round R1, and R2 handed over in the clock of R1's set_done with no set
+  // waiting, as when R1's set is discarded at once (hold). Then R3 in the
+  // clock of R2's set_done with R2's set waiting, which must be dropped.
+  task automatic handover_at_done();
+    longint first_handover;
+    longint first_last_write;
+    int expect_done;
+
+    corner_load("R1", seed, KIND_WELL, 6, 0, 2, 256);
+    hand_over(6, 0, corner_half, corner_bank);
+    first_handover = handover_cycle;
+    while (writes_seen != set_words() && cycle - handover_cycle < EVENT_LIMIT) @(negedge clk);
+    first_last_write = last_write_cycle;
+
+    // Check R1 before R2's stimulus replaces the reference, because every read of R1 is done
+    check_round("R1");
+    corner_load("R2, handed over in the clock of R1's set_done", seed + 1, KIND_WELL, 8, 'h0010, 1, 256);
+    wait_event(EVENT_DONE);
+    hand_over(8, 'h0010, corner_half, corner_bank, 1'b1);
+    expect_done = int'(first_last_write - first_handover) + 1;
+    if (expect_done < SOLVE_CLOCKS) expect_done = SOLVE_CLOCKS;
+    if (previous_open) fail("no set_done of R1 in the clock of R2's handover");
+    else if (previous_done_cycle - first_handover != expect_done) begin
+      fail($sformatf("R1 set_done %0d clocks after its handover, expected %0d", previous_done_cycle - first_handover,
+                     expect_done));
+    end
+    $display("tb_bw_null: round R1: last write %0d clocks after the handover, set_done at %0d",
+             first_last_write - first_handover, previous_done_cycle - first_handover);
+    rounds_checked++;
+
+    // R3 in the clock of R2's set_done, with R2's set waiting from that clock
+    while (writes_seen != set_words() && cycle - handover_cycle < EVENT_LIMIT) @(negedge clk);
+    wait_event(EVENT_DONE);
+    $display("tb_bw_null: R3 handed over in the clock of R2's set_done, with a set waiting");
+    set_waiting = 1'b1;
+    round_valid = 1'b1;
+    round_half = !corner_half[0];
+    round_mask = 0;
+    @(negedge clk);
+    round_valid = 1'b0;
+    finish_or_fail("R2, handed over in the clock of R1's set_done");
+    repeat (200) @(negedge clk);
+    if (status_solving) fail("R3 taken with a set waiting");
+    set_waiting = 1'b0;
+
+    run_round("after the handovers", seed + 2, KIND_WELL, 6, 0, 2, 256, 0);
+  endtask
+
+  // Codebook port taken in a window of every period, at a phase from the handover
+  task automatic port_round(input string name, input int case_seed, input int window, input int busy,
+                            input int phase);
+    corner_load(name, case_seed, KIND_WELL, 6, 0, 2, 256);
+    @(negedge clk);
+    stall_window = window;
+    stall_busy = busy;
+    stall_origin = cycle + phase;
+    hand_over(6, 0, corner_half, corner_bank, 1'b1);
+    finish_round(name);
+    stall_window = 0;
+  endtask
+
+  // Every fallback reason, a direction with zero weights and one with its
+  // only weight on a masked element
+  task automatic fallback_round(input string name, input int case_seed, input int loading, input int mask);
+    int unmasked[$];
+    int level;
+
+    $display("tb_bw_null: round %s, L %0d, mask %h", name, loading, mask);
+    corner_half = $urandom % 2;
+    corner_bank = $urandom % 2;
+    null_case(case_seed, KIND_PAIR, loading, mask, 0, 0, 0, LANES);
+
+    // Subband 0 all zero, subband 1 with a negative trace
+    for (int element = 0; element < 16; element++) begin
+      null_edit_estimate(0, pair_entry(element, element), 0, 0);
+      null_edit_estimate(1, pair_entry(element, element), -1000, 0);
+    end
+    null_edit_estimate(0, pair_entry(0, 1), 0, 0);
+    null_edit_estimate(1, pair_entry(0, 1), 0, 0);
+
+    // Subband 2 with a positive trace and a negative first pivot
+    null_edit_estimate(2, pair_entry(0, 0), -1000, 0);
+
+    // Subbands 3 and 4 with pairs above their diagonals, so pivots 7 and 15 go negative
+    null_edit_estimate(3, pair_entry(6, 7), 2500, 0);
+    null_edit_estimate(4, pair_entry(14, 15), 0, 2500);
+
+    // Subband 5 with a zero trace from diagonals of both signs
+    for (int element = 0; element < LANES && element < 16; element++) begin
+      if (!mask[element]) unmasked.push_back(element);
+    end
+    for (int index = 0; index < unmasked.size(); index++) begin
+      if (index < unmasked.size() / 2) level = 1000;
+      else if (index < 2 * (unmasked.size() / 2)) level = -1000;
+      else level = 0;
+      null_edit_estimate(5, pair_entry(unmasked[index], unmasked[index]), level, 0);
+    end
+
+    // Subband 6: direction 5 has zero weights, direction 9 weights only on element 8
+    for (int element = 0; element < 16; element++) begin
+      null_edit_quiescent(5, element, 6, 0);
+      if (element != 8) null_edit_quiescent(9, element, 6, 0);
+    end
+    null_resolve();
+
+    // The stimulus must give exactly these fallbacks, or the case tests less than it says
+    for (int subband = 0; subband < SUBBANDS; subband++) begin
+      if (null_expected_fallback(subband) != (subband <= 5)) begin
+        fail($sformatf("stimulus: reference fallback of subband %0d is %0d", subband, null_expected_fallback(subband)));
+      end
+    end
+    for (int element = 0; element < 16; element++) begin
+      if (null_expected(5, element, 6) != 0) fail("stimulus: direction 5 of subband 6 is not zero");
+      if (element != 8 && null_expected(9, element, 6) != 0) fail("stimulus: direction 9 of subband 6 is not zero");
+    end
+    fill_memories(corner_half, corner_bank);
+    hand_over(loading, mask, corner_half, corner_bank);
+    finish_round(name);
+  endtask
+
+  // Reset in the clock of an event of a round, then a round in the first clock after it
+  task automatic reset_at(input int event_kind, input int case_seed);
+    int kind;
+    kind = event_kind == EVENT_FALLBACK ? KIND_ZERO : KIND_WELL;
+    corner_load($sformatf("reset in the clock of %s", event_name(event_kind)), case_seed, kind, 6, 0, 2, 256);
+    if (event_kind == EVENT_HANDOVER) begin
+      @(negedge clk);
+      handover_cycle = cycle;
+      $display("tb_bw_null: reset in the clock of the handover");
+      rst = 1'b1;
+      in_reset = 1'b1;
+      round_valid = 1'b1;
+      round_half = corner_half[0];
+      round_mask = 0;
+      cfg_load = 6;
+      cfg_bank = corner_bank[0];
+      @(negedge clk);
+      round_valid = 1'b0;
+      apply_reset(2, 1'b1);
+    end else begin
+      hand_over(6, 0, corner_half, corner_bank);
+      wait_event(event_kind);
+      apply_reset(3, 1'b1);
+    end
+
+    corner_load($sformatf("first clock after the reset in the clock of %s", event_name(event_kind)), case_seed + 1,
+                KIND_WELL, 8, 'h0004, 1, 256);
+    hand_over(8, 'h0004, corner_half, corner_bank, 1'b1);
+    finish_round($sformatf("first clock after the reset in the clock of %s", event_name(event_kind)));
+  endtask
+
+  // Cases of this file
+  task automatic run_corner_test(output bit found);
+    found = 1'b1;
+    case (test)
+      "discard_handover": begin
+        discard_at_handover();
+        run_round("after the discard", seed + 1, KIND_WELL, 6, 0, 2, 256, 0);
+      end
+      "discard_last_write": begin
+        discard_at_event("discard in the clock of the last write", seed, KIND_WELL, EVENT_LAST_WRITE, 0);
+        run_round("after the discard", seed + 1, KIND_WELL, 6, 0, 2, 256, 0);
+      end
+      "discard_fallback": begin
+        discard_at_event("discard in the clock of the first fallback pulse", seed, KIND_ZERO, EVENT_FALLBACK, 0);
+        discard_at_event("discard in the clock of the third fallback pulse", seed + 1, KIND_ZERO, EVENT_FALLBACK, 2);
+        run_round("after the discards", seed + 2, KIND_ZERO, 6, 0, 1, 256, 0);
+      end
+      "handover_done": handover_at_done();
+      "port_phase": begin
+        // The period loads of N = 1,024 take 256 clocks in every 1,024. A sweep in steps of one clock found
+        // the longest solve with the loads starting 497 clocks after the handover.
+        int phases[8] = '{0, 128, 256, 384, 497, 640, 768, 896};
+        check_solve_target = 1'b1;
+        foreach (phases[index]) begin
+          port_round($sformatf("port taken 256 of 1,024 clocks from %0d after the handover", phases[index]),
+                     seed + index, 1024, 256, phases[index]);
+        end
+      end
+      "port_storm": begin
+        // Loads back to back after slips, measured against the solve time without a limit
+        port_round("port taken 512 of 1,024 clocks", seed, 1024, 512, 0);
+        port_round("port taken 768 of 1,024 clocks", seed + 1, 1024, 768, 0);
+        port_round("port taken 256 of 290 clocks", seed + 2, 290, 256, 0);
+      end
+      "accuracy_strong": begin
+        // The same three interferers at every L, so that only the loading changes
+        for (int loading = 10; loading <= 15; loading++) begin
+          run_round($sformatf("accuracy, three interferers, L=%0d", loading), seed, KIND_WELL, loading, 0, 3, 512, 0);
+        end
+      end
+      "accuracy_rank2": begin
+        for (int loading = 10; loading <= 15; loading++) begin
+          run_round($sformatf("accuracy, rank 2 without noise, L=%0d", loading), seed, KIND_ILL, loading, 0, 2, 8, 0);
+        end
+      end
+      "reset_early": begin
+        reset_at(EVENT_HANDOVER, seed);
+        reset_at(EVENT_FIRST_ESTIMATE, seed + 2);
+        reset_at(EVENT_LAST_ESTIMATE, seed + 4);
+        reset_at(EVENT_FIRST_CODEBOOK, seed + 6);
+        reset_at(EVENT_CLOCK_700, seed + 8);
+
+        // A discard pulse in the first clock after a reset, and a round in the clock after it
+        apply_reset(3);
+        discard_now();
+        corner_load("after a discard pulse in the first clock after reset", seed + 10, KIND_WELL, 6, 0, 2, 256);
+        hand_over(6, 0, corner_half, corner_bank, 1'b1);
+        finish_round("after a discard pulse in the first clock after reset");
+      end
+      "reset_late": begin
+        reset_at(EVENT_FIRST_WRITE, seed);
+        reset_at(EVENT_FALLBACK, seed + 2);
+        reset_at(EVENT_LAST_WRITE, seed + 4);
+        reset_at(EVENT_DONE, seed + 6);
+      end
+      "fallback_reasons": begin
+        fallback_round("every fallback reason, L=0", seed, 0, 0);
+        fallback_round("every fallback reason, L=15, lane 8 masked", seed + 1, 15, 'h0100);
+      end
+      "singular": begin
+        run_round("rank 1 without noise, L=0", seed, KIND_ILL, 0, 0, 1, 1, 0);
+        run_round("rank 2 from two bins, L=0", seed + 1, KIND_ILL, 0, 0, 2, 2, 0);
+        run_round("three subbands zero, L=0", seed + 2, KIND_ZERO, 0, 0, 1, 256, 0);
+      end
+      "busy_long": begin
+        corner_load("set bank busy for 1,200 clocks from the first write", seed, KIND_WELL, 6, 0, 2, 256);
+        hand_over(6, 0, corner_half, corner_bank);
+        wait_event(EVENT_FIRST_WRITE);
+        set_bank_busy[expect_set_bank] = 1'b1;
+        repeat (1200) @(negedge clk);
+        set_bank_busy = 2'b00;
+        finish_round("set bank busy for 1,200 clocks from the first write");
+
+        // The applied set is released during the solve, and the set stays in the bank chosen at the handover
+        set_applied_valid = 1'b1;
+        set_applied_bank = 1'b1;
+        set_bank_busy = 2'b10;
+        corner_load("applied set released during the solve", seed + 1, KIND_WELL, 6, 0, 2, 256);
+        hand_over(6, 0, corner_half, corner_bank);
+        repeat (3000) @(negedge clk);
+        set_applied_valid = 1'b0;
+        set_bank_busy = 2'b00;
+        finish_round("applied set released during the solve");
+      end
+      "first_read": begin
+        // Masked elements before the first unmasked one move no read
+        check_first_read = 1'b1;
+        run_round("first read, no lane masked", seed, KIND_WELL, 6, 0, 2, 256, 0);
+        run_round("first read, element 0 masked", seed + 1, KIND_WELL, 6, 'h0001, 2, 256, 0);
+        run_round("first read, elements 0 to 2 masked", seed + 2, KIND_WELL, 6, 'h0007, 2, 256, 0);
+      end
+      "masks_low", "masks_high": begin
+        for (int pattern = test == "masks_low" ? 0 : 8; pattern < (test == "masks_low" ? 8 : 16); pattern++) begin
+          run_round($sformatf("lane mask %b", pattern[3:0]), seed * 100 + pattern, KIND_WELL, (5 * pattern) % 16,
+                    pattern, 1 + pattern % 3, 256, 0);
+        end
+      end
+      default: found = 1'b0;
+    endcase
+  endtask
+
+  // Order of the reads and writes of a round, from the handover on
+  longint order_handover = -1;
+  int next_diagonal;
+  int next_pair;
+  int next_word;
+  int next_write;
+  bit [15:0] diagonals_read;
+  bit codebook_requested;
+  bit check_first_read = 1'b0;
+
+  // Next codebook word of the round, or WORDS when none is left
+  function automatic int next_unmasked(input int word);
+    while (word < WORDS && masked_element(word % 16)) word++;
+    return word;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!in_reset && round_open && !round_abandoned) begin
+      if (order_handover != handover_cycle) begin
+        order_handover = handover_cycle;
+        next_diagonal = 0;
+        next_pair = 0;
+        next_word = next_unmasked(0);
+        next_write = 0;
+        diagonals_read = 0;
+        codebook_requested = 1'b0;
+      end
+
+      // The first codebook read is requested two clocks after the handover
+      if (null_cb_valid && !codebook_requested) begin
+        codebook_requested = 1'b1;
+        $display("tb_bw_null: first codebook read requested %0d clocks after the handover", cycle - handover_cycle);
+        if (check_first_read && cycle - handover_cycle != 2) begin
+          fail($sformatf("first codebook read requested %0d clocks after the handover", cycle - handover_cycle));
+        end
+      end
+
+      // The 16 diagonal pairs first, then every pair in pair order
+      if (est_rd_valid && est_rd_pair < PAIRS) begin
+        if (next_diagonal < 16) begin
+          int element;
+          element = -1;
+          for (int index = 0; index < 16; index++) if (pair_entry(index, index) == est_rd_pair) element = index;
+          if (element < 0 || diagonals_read[element]) begin
+            fail($sformatf("estimate read %0d is pair %0d, expected a diagonal pair not yet read", next_diagonal,
+                           est_rd_pair));
+          end else begin
+            diagonals_read[element] = 1'b1;
+          end
+          next_diagonal++;
+        end else begin
+          if (est_rd_pair != next_pair) begin
+            fail($sformatf("estimate read of pair %0d, expected pair %0d", est_rd_pair, next_pair));
+          end
+          next_pair++;
+        end
+      end
+
+      // Codebook words in direction and element order, without the masked ones
+      if (null_cb_valid && null_cb_ready) begin
+        if (null_cb_addr != next_word) begin
+          fail($sformatf("codebook read of word %0d, expected word %0d", null_cb_addr, next_word));
+        end
+        next_word = next_unmasked(int'(null_cb_addr) + 1);
+      end
+
+      // Set writes in direction and element order over the elements of the build
+      if (set_wr_valid && cycle != discard_cycle) begin
+        if (set_wr_addr != next_write) begin
+          fail($sformatf("set write of word %0d, expected word %0d", set_wr_addr, next_write));
+        end
+        next_write = int'(set_wr_addr) + 1;
+        while (next_write % 16 >= LANES) next_write++;
+      end
+    end
+  end
