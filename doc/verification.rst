@@ -153,17 +153,37 @@ Nulling solver
 
 bw_null has a testbench of its own, ``dv/unit/null``. It hands rounds of
 estimates to the unit, answers its estimate and codebook reads from
-behavioural memories, drops the codebook port's ready at random, and checks
-every set write bit for bit against a C++ reference of Nulling solver,
-``dv/models/bw_solver.cpp``. The reference is a stateless function of one
-round, so that the top-level transaction model can call the same code. The
-rounds are exact covariance sums of a 16-element array with noise and
-interferers, and
+behavioural memories, drops the codebook port's ready at random or in set
+patterns, and checks every set write bit for bit against a C++ reference of
+Nulling solver, ``dv/models/bw_solver.cpp``, with the designers' checker
+bound. The reference is a stateless function of one round, so that the
+top-level transaction model can call the same code. The rounds are exact
+covariance sums of a 16-element array with noise and interferers, and
 rank-deficient, all-zero, identity, indefinite and full-range estimates,
-with masked lanes, saturating weights, discards, busy set banks and a reset
-during a solve. Each round is also compared with float64 MVDR on ``conj(R)``,
-and ``test-null-reference-accuracy`` makes the same comparison for the
-reference alone.
+with masked lanes (every mask of the reduced build), saturating weights,
+every fallback reason, discards, busy set banks and resets. Each round is
+also compared with float64 MVDR on ``conj(R)``, and
+``test-null-reference-accuracy`` makes the same comparison for the reference
+alone. Every case also checks the order that Nulling solver, Order and timing
+gives: the diagonal
+pairs first and then every pair in pair order, and the codebook reads and
+set writes in direction and element order.
+
+The corner cases drive a discard, a reset or a new handover in the very clock
+in which the unit shows a handover, an estimate or codebook read, a write, a
+fallback pulse or ``set_done``. Where the specification gives no outcome at
+the unit, they follow the order of the transaction model. A discard acts in
+the clock before its ``set_discard`` pulse, so a round handed over in the
+clock of the pulse is taken and solved. A pulse in the clock of the last
+write or of a fallback pulse abandons the set. A round handed over in the
+clock of ``set_done`` is taken, unless ``set_waiting`` is high in that clock.
+
+The period loads of N = 1,024 take 256 clocks of the codebook port in every
+1,024 in steady operation, which is the condition of the 7,000-clock solve
+target. After a burst of slips the loads can follow each other with only the
+8-entry period table as a bound, so ``test-null-port_storm`` measures the
+solve time beyond that share and holds it only to the rule that ``set_done``
+comes in the clock after the last write.
 
 .. list-table:: Solver figures
    :header-rows: 1
@@ -175,21 +195,50 @@ reference alone.
    * - Clocks from the handover to the last set write, codebook port taken
        one clock in four, or 256 clocks in every 1,024
      - under 7,000
-     - 6,409, and 6,611
+     - 6,410, and 6,611
      - ``test-null-clocks``
+   * - The same with the 256 clocks starting at eight phases of the
+       handover (0 to 896 clocks after it)
+     - under 7,000
+     - 6,510 to 6,805, the worst with the loads starting 497 clocks after
+       the handover
+     - ``test-null-port_phase``
+   * - The same with the port taken 512 or 768 clocks in every 1,024, or
+       256 in every 290
+     - none
+     - 8,612, 8,868 and 9,808, each with ``set_done`` in the next clock
+     - ``test-null-port_storm``
+   * - The same with the set bank busy for 1,200 clocks from the first write
+     - none
+     - 7,568, with ``set_done`` at 7,569
+     - ``test-null-busy_long``
    * - Worst weight vector error against float64, 1 to 3 interferers 20 to
        35 dB over the noise, L = 4 / 6 / 8 / 10
      - none
      - -72 / -64 / -55 / -44 dB
      - ``test-null-reference-accuracy``
+   * - The same, three interferers 22.6 to 34.5 dB over the noise, one
+       estimate, L = 10 / 11 / 12 / 13 / 14 / 15
+     - none
+     - -43.3 / -38.9 / -35.5 / -33.1 / -31.6 / -30.7 dB
+     - ``test-null-accuracy_strong``
    * - The same, rank-2 estimate without noise, L = 0 / 10 / 14 / 15
      - none
      - -88 / -37 / -13 / -3.5 dB
      - ``test-null-reference-accuracy``
+   * - The same, another rank-2 estimate without noise, L = 10 / 11 / 12 /
+       13 / 14 / 15
+     - none
+     - -37.9 / -31.8 / -25.9 / -19.6 / -13.4 / -6.5 dB
+     - ``test-null-accuracy_rank2``
    * - Weights more than 1 LSB from w, with R a multiple of the identity
      - none
      - 0 of 24,576 (none differ at all)
      - ``test-null-identity``
+
+The specification sets no accuracy limit for the unit. The CIR target of
+45 dB is held at the top level at the loading of
+``test-top-covar-accuracy-4k`` (L = 8).
 
 Covariance estimation and nulling
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -534,10 +583,30 @@ An epoch drain of all 64 directions pauses 9 periods at N = 1,024 and 4 at
 N = 2,048, because 8,256 beats can't cross a 256-bit port in two periods at
 those sizes. The two-period target is met at N = 4,096.
 
-The nulling solver's accuracy falls with L, about 10 dB per two steps with
-strong interferers, because the normalized entries keep about 21 bits. The
-specification sets no accuracy limit for the unit, so the solver figures
-above are reported only.
+The nulling solver's accuracy falls with L because the normalized entries
+keep about 21 bits: with three strong interferers from -43.3 dB at L = 10 to
+-30.7 dB at L = 15, and for a rank-2 estimate without noise by about 6 dB
+per step, to -13.4 dB at L = 14 and -6.5 dB at L = 15. The specification
+sets no accuracy limit for the unit, so these figures are reported only.
+With a weight error of -43 dB at L = 10 the top-level CIR target of 45 dB is
+at risk for L of 10 or more, which no top-level test runs.
+
+Two solver cases fail. ``test-null-discard_handover`` hands a round over in
+the clock of a ``set_discard`` pulse with no solve in progress, and the unit
+drops it, although the discard acted in the clock before. At the top level
+this needs a slip and a bank swap or lane mask change in one particular
+clock, and the round's set is then lost. ``test-null-first_read`` finds the
+first codebook read one clock late for every masked element before the
+first unmasked one, against the two clocks after the handover of Order and
+timing. No weight, count or ``set_done`` clock differs.
+
+The 7,000-clock solve target assumes that the period loads take at most a
+quarter of the codebook port. With loads back to back after slips the last
+write comes 8,612 to 9,808 clocks after the handover
+(``test-null-port_storm``). Every slip aborts the blocks of the round being
+built, so by the rules of Aborts the next round is handed over at least
+eight periods after the last slip, when the solve is done. This was reasoned
+from the specification, not run at the top level.
 
 The model takes the class of a period whose first window bin falls near a
 drain's end from the paused bit of that period's own records, because the
