@@ -29,6 +29,7 @@
 
   int corner_half;
   int corner_bank;
+  bit check_first_read = 1'b0;
 
   function automatic int set_words();
     return 64 * (LANES < 16 ? LANES : 16);
@@ -148,6 +149,48 @@
     wait_event(event_kind, count);
     discard_now();
     expect_abandoned();
+  endtask
+
+  // A discard while the data of an estimate read is on its way, and the next
+  // round in the clock after the pulse. Its trace must hold its own diagonals.
+  task automatic discard_in_trace(input int read, input int offset, input int case_seed);
+    string name;
+    int half;
+    int bank;
+    name = $sformatf("after a discard %0d clocks after estimate read %0d", offset, read);
+    corner_load("abandoned in the trace reads", case_seed, KIND_WELL, 6, 0, 3, 512);
+    half = 1 - corner_half;
+    bank = 1 - corner_bank;
+    hand_over(6, 0, corner_half, corner_bank);
+    while (!(est_rd_valid && estimate_reads == read)) begin
+      if (cycle - handover_cycle > 200) $fatal(1, "tb_bw_null: estimate read %0d never came", read);
+      @(negedge clk);
+    end
+    repeat (offset) @(negedge clk);
+    $display("tb_bw_null: discard in clock %0d, %0d clocks after the handover and %0d after estimate read %0d", cycle,
+             cycle - handover_cycle, offset, read);
+    discard_now();
+
+    // Fill only the other half and bank, so a late read of the abandoned round still gets its data
+    null_case(case_seed + 1, KIND_WELL, 8, 0, 1, 256, 0, LANES);
+    fill_one_round(half, bank);
+    hand_over(8, 0, half, bank, 1'b1);
+    finish_round(name);
+  endtask
+
+  // Copy the round into one half and bank, and leave the others as they are
+  task automatic fill_one_round(input int half, input int bank);
+    for (int subband = 0; subband < SUBBANDS; subband++) begin
+      for (int pair = 0; pair < PAIRS; pair++) begin
+        estimate_memory[half][pair][subband] = {null_estimate_imag(subband, pair), null_estimate_real(subband, pair)};
+      end
+      round_exponent[5*subband+:5] = null_estimate_exponent(subband);
+    end
+    for (int word = 0; word < WORDS; word++) begin
+      for (int subband = 0; subband < SUBBANDS; subband++) begin
+        codebook[bank][word][32*subband+:32] = null_quiescent(word / 16, word % 16, subband);
+      end
+    end
   endtask
 
   // Round R1, and R2 handed over in the clock of R1's set_done with no set
@@ -319,9 +362,14 @@
         run_round("after the discards", seed + 2, KIND_ZERO, 6, 0, 1, 256, 0);
       end
       "handover_done": handover_at_done();
+      "discard_trace": begin
+        discard_in_trace(7, 1, seed);
+        discard_in_trace(7, 3, seed + 10);
+        for (int offset = 2; offset <= 5; offset++) discard_in_trace(15, offset, seed + 20 + 10 * offset);
+      end
       "port_phase": begin
-        // The period loads of N = 1,024 take 256 clocks in every 1,024. A sweep in steps of one clock found
-        // the longest solve with the loads starting 497 clocks after the handover.
+        // The period loads of N = 1,024 take 256 clocks in every 1,024. A sweep of the phase found the
+        // longest solve with the loads starting 497 clocks after the handover.
         int phases[8] = '{0, 128, 256, 384, 497, 640, 768, 896};
         check_solve_target = 1'b1;
         foreach (phases[index]) begin
@@ -330,7 +378,7 @@
         end
       end
       "port_storm": begin
-        // Loads back to back after slips, measured against the solve time without a limit
+        // Loads back to back after slips. The solve time is reported, not held to 7,000 clocks.
         port_round("port taken 512 of 1,024 clocks", seed, 1024, 512, 0);
         port_round("port taken 768 of 1,024 clocks", seed + 1, 1024, 768, 0);
         port_round("port taken 256 of 290 clocks", seed + 2, 290, 256, 0);
@@ -396,11 +444,11 @@
         finish_round("applied set released during the solve");
       end
       "first_read": begin
-        // Masked elements before the first unmasked one move no read
         check_first_read = 1'b1;
         run_round("first read, no lane masked", seed, KIND_WELL, 6, 0, 2, 256, 0);
         run_round("first read, element 0 masked", seed + 1, KIND_WELL, 6, 'h0001, 2, 256, 0);
         run_round("first read, elements 0 to 2 masked", seed + 2, KIND_WELL, 6, 'h0007, 2, 256, 0);
+        run_round("first read, elements 0 to 7 and 12 masked", seed + 3, KIND_WELL, 6, 'h10ff, 2, 256, 0);
       end
       "masks_low", "masks_high": begin
         for (int pattern = test == "masks_low" ? 0 : 8; pattern < (test == "masks_low" ? 8 : 16); pattern++) begin
@@ -420,7 +468,6 @@
   int next_write;
   bit [15:0] diagonals_read;
   bit codebook_requested;
-  bit check_first_read = 1'b0;
 
   // Next codebook word of the round, or WORDS when none is left
   function automatic int next_unmasked(input int word);
@@ -440,12 +487,15 @@
         codebook_requested = 1'b0;
       end
 
-      // The first codebook read is requested two clocks after the handover
+      // The first codebook read is requested two clocks after the handover, one
+      // clock later for each masked element below the lowest active one
       if (null_cb_valid && !codebook_requested) begin
         codebook_requested = 1'b1;
-        $display("tb_bw_null: first codebook read requested %0d clocks after the handover", cycle - handover_cycle);
-        if (check_first_read && cycle - handover_cycle != 2) begin
-          fail($sformatf("first codebook read requested %0d clocks after the handover", cycle - handover_cycle));
+        $display("tb_bw_null: first codebook read requested %0d clocks after the handover, expected %0d",
+                 cycle - handover_cycle, 2 + next_unmasked(0));
+        if (check_first_read && cycle - handover_cycle != 2 + next_unmasked(0)) begin
+          fail($sformatf("first codebook read requested %0d clocks after the handover, expected %0d",
+                         cycle - handover_cycle, 2 + next_unmasked(0)));
         end
       end
 
