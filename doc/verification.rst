@@ -175,8 +175,10 @@ fallback pulse or ``set_done``. Where the specification gives no outcome at
 the unit, they follow the order of the transaction model. A discard acts in
 the clock before its ``set_discard`` pulse, so a round handed over in the
 clock of the pulse is taken and solved. A pulse in the clock of the last
-write or of a fallback pulse abandons the set. A round handed over in the
-clock of ``set_done`` is taken, unless ``set_waiting`` is high in that clock.
+write or of a fallback pulse abandons the set, and a round handed over in the
+clock after a pulse is solved from its own estimate, whatever reads of the
+abandoned round are still on their way. A round handed over in the clock of
+``set_done`` is taken, unless ``set_waiting`` is high in that clock.
 
 The period loads of N = 1,024 take 256 clocks of the codebook port in every
 1,024 in steady operation, which is the condition of the 7,000-clock solve
@@ -595,10 +597,11 @@ Two solver cases fail. ``test-null-discard_handover`` hands a round over in
 the clock of a ``set_discard`` pulse with no solve in progress, and the unit
 drops it, although the discard acted in the clock before. At the top level
 this needs a slip and a bank swap or lane mask change in one particular
-clock, and the round's set is then lost. ``test-null-first_read`` finds the
-first codebook read one clock late for every masked element before the
-first unmasked one, against the two clocks after the handover of Order and
-timing. No weight, count or ``set_done`` clock differs.
+clock, and the round's set is then lost. ``test-null-discard_trace`` hands a
+round over in the clock after a pulse that comes 4 clocks after the
+abandoned round's last diagonal estimate read, and the new round is solved
+with a wrong trace, so nearly every weight differs from the reference. A
+round cannot follow a discard that closely at the top level.
 
 The 7,000-clock solve target assumes that the period loads take at most a
 quarter of the codebook port. With loads back to back after slips the last
