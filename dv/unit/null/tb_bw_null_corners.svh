@@ -254,6 +254,32 @@
     stall_window = 0;
   endtask
 
+  // Steady loads of N = 1,024 up to a clock of the solve, then a burst of slips:
+  // eight loads back to back, then one load in every 290 clocks, or the steady
+  // loads again
+  task automatic storm_round(input string name, input int case_seed, input int start, input bit steady_after = 0);
+    corner_load(name, case_seed, KIND_WELL, 6, 0, 2, 256);
+    @(negedge clk);
+    stall_window = 1024;
+    stall_busy = 256;
+    stall_origin = cycle + 497;
+    hand_over(6, 0, corner_half, corner_bank, 1'b1);
+    fork
+      begin
+        repeat (start) @(negedge clk);
+        stall_window = 1 << 30;
+        stall_busy = 2048;
+        stall_origin = cycle;
+        repeat (2048) @(negedge clk);
+        stall_window = steady_after ? 1024 : 290;
+        stall_busy = 256;
+        stall_origin = cycle;
+      end
+    join_none
+    finish_round(name);
+    stall_window = 0;
+  endtask
+
   // Every fallback reason, a direction with zero weights and one with its
   // only weight on a masked element
   task automatic fallback_round(input string name, input int case_seed, input int loading, input int mask);
@@ -378,10 +404,15 @@
         end
       end
       "port_storm": begin
-        // Loads back to back after slips. The solve time is reported, not held to 7,000 clocks.
+        // Loads back to back after slips. The solve time is reported, not held to 7,000 clocks. Sweeps of
+        // the start of the slips in steps of 500 clocks found the longest solves from 1,500 clocks, and
+        // from 5,500 clocks when the steady loads follow the eight.
         port_round("port taken 512 of 1,024 clocks", seed, 1024, 512, 0);
         port_round("port taken 768 of 1,024 clocks", seed + 1, 1024, 768, 0);
         port_round("port taken 256 of 290 clocks", seed + 2, 290, 256, 0);
+        storm_round("slips from the handover", seed + 3, 0);
+        storm_round("slips from 1,500 clocks after the handover", seed + 4, 1500);
+        storm_round("eight slips from 5,500 clocks after the handover", seed + 5, 5500, 1'b1);
       end
       "accuracy_strong": begin
         // The same three interferers at every L, so that only the loading changes
