@@ -183,9 +183,11 @@ abandoned round are still on their way. A round handed over in the clock of
 The period loads of N = 1,024 take 256 clocks of the codebook port in every
 1,024 in steady operation, which is the condition of the 7,000-clock solve
 target. After a burst of slips the loads can follow each other with only the
-8-entry period table as a bound, so ``test-null-port_storm`` measures the
-solve time beyond that share and holds it only to the rule that ``set_done``
-comes in the clock after the last write.
+8-entry period table as a bound: eight loads back to back and then about one
+load in every 290 clocks, with the life of an entry estimated from the
+latencies of the transforms. ``test-null-port_storm`` measures the solve
+time beyond the quarter share and holds it only to the rule that
+``set_done`` comes in the clock after the last write.
 
 .. list-table:: Solver figures
    :header-rows: 1
@@ -209,6 +211,17 @@ comes in the clock after the last write.
        256 in every 290
      - none
      - 8,612, 8,868 and 9,808, each with ``set_done`` in the next clock
+     - ``test-null-port_storm``
+   * - The same with 256 clocks in every 1,024 until a burst of slips, then
+       2,048 clocks and then 256 in every 290, the slips starting at the
+       handover or 1,500 clocks after it
+     - none
+     - 11,561 and 11,608
+     - ``test-null-port_storm``
+   * - The same with eight slips alone 5,500 clocks after the handover, and
+       the steady loads after them
+     - none
+     - 9,013
      - ``test-null-port_storm``
    * - The same with the set bank busy for 1,200 clocks from the first write
      - none
@@ -605,11 +618,15 @@ round cannot follow a discard that closely at the top level.
 
 The 7,000-clock solve target assumes that the period loads take at most a
 quarter of the codebook port. With loads back to back after slips the last
-write comes 8,612 to 9,808 clocks after the handover
-(``test-null-port_storm``). Every slip aborts the blocks of the round being
-built, so by the rules of Aborts the next round is handed over at least
-eight periods after the last slip, when the solve is done. This was reasoned
-from the specification, not run at the top level.
+write comes up to 11,608 clocks after the handover
+(``test-null-port_storm``), more than the eight periods of a round at
+N = 1,024. Every slip aborts the blocks of the round being built, and the
+period that a slip opens does not train, so by the rules of Aborts the next
+round is handed over at least nine periods (9,216 clocks) after the last
+slip. Eight slips alone leave the solve 9,013 clocks long, and longer runs
+of slips push the next round out further, so the solve is done before it.
+This was reasoned from the specification and the unit's figures, not run at
+the top level.
 
 The model takes the class of a period whose first window bin falls near a
 drain's end from the paused bit of that period's own records, because the
