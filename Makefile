@@ -139,7 +139,7 @@ synth:
 # $(PNR_DIR)/<run>/, and pnr-report-<run> prints them again.
 PNR_DIR := $(BUILD)/pnr
 PNR_CORES ?= 3
-PNR_RUNS := framer reduced ifft
+PNR_RUNS := framer reduced ifft cov engine
 PNR_TOP_framer := bw_framer
 PNR_PARAMS_framer := $(PARAMS_reduced)
 PNR_RESET_framer := rst
@@ -152,6 +152,17 @@ PNR_UTILIZATION_reduced := 40
 # A run may set PNR_HOLD_MARGIN_<run> in ps for its hold repair. The reduced
 # build keeps the flow's own margin, because a repair to 20 ps above zero
 # inserted 43,348 hold buffers and global routing then failed on congestion
+
+# The covariance unit of the reduced build, and one subband engine of the
+# solver, whose eight copies hold most of the solver's cells in either build
+PNR_TOP_cov := bw_cov
+PNR_PARAMS_cov := LANES=4 LOG2N_MAX=10
+PNR_RESET_cov := rst
+PNR_UTILIZATION_cov := 40
+PNR_TOP_engine := bw_null_engine
+PNR_PARAMS_engine := MACS=4
+PNR_RESET_engine := rst
+PNR_UTILIZATION_engine := 45
 
 # The reduced build stops at LOG2N_MAX=10, so its delay lines never reach the
 # banked RAMs of the full transforms. Two inverse lanes at LOG2N_MAX=12 are
