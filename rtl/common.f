@@ -2,6 +2,7 @@
 rtl/common/bw_reset_sync.v
 rtl/common/bw_square.v
 rtl/common/bw_csa.v
+rtl/common/bw_sum.v
 rtl/common/bw_frame_saturation.v
 rtl/common/bw_ram_macro.v
 rtl/common/bw_ram_sp.v

@@ -1,6 +1,5 @@
 +incdir+rtl/include
 rtl/ingress/bw_ingress_sat.v
-rtl/ingress/bw_ingress_sum.v
 rtl/ingress/bw_ingress_sine_rom.v
 rtl/ingress/bw_ingress_cordic.v
 rtl/ingress/bw_ingress_dc.v

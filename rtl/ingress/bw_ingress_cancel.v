@@ -149,7 +149,7 @@ module bw_ingress_cancel (
   wire [CANCEL_SUM_W-1:0] cancel_i_full;
   wire [CANCEL_SUM_W-1:0] cancel_q_full;
 
-  bw_ingress_sum #(
+  bw_sum #(
       .WIDTH(CANCEL_SUM_W),
       .TERMS(5)
   ) u_cancel_i_sum (
@@ -163,7 +163,7 @@ module bw_ingress_cancel (
       .sum(cancel_i_full)
   );
 
-  bw_ingress_sum #(
+  bw_sum #(
       .WIDTH(CANCEL_SUM_W),
       .TERMS(5)
   ) u_cancel_q_sum (

@@ -62,7 +62,7 @@ module bw_ingress_cordic #(
   wire [WORK_W-1:0] x_step;
   wire [WORK_W-1:0] y_step;
 
-  bw_ingress_sum #(
+  bw_sum #(
       .WIDTH(WORK_W),
       .TERMS(3)
   ) u_x_step (
@@ -74,7 +74,7 @@ module bw_ingress_cordic #(
       .sum(x_step)
   );
 
-  bw_ingress_sum #(
+  bw_sum #(
       .WIDTH(WORK_W),
       .TERMS(3)
   ) u_y_step (

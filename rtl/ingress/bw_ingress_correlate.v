@@ -105,7 +105,7 @@ module bw_ingress_correlate (
   wire [CORR_SUM_W-1:0] corr_i_full;
   wire [CORR_SUM_W-1:0] corr_q_full;
 
-  bw_ingress_sum #(
+  bw_sum #(
       .WIDTH(CORR_SUM_W),
       .TERMS(5)
   ) u_corr_i_sum (
@@ -119,7 +119,7 @@ module bw_ingress_correlate (
       .sum(corr_i_full)
   );
 
-  bw_ingress_sum #(
+  bw_sum #(
       .WIDTH(CORR_SUM_W),
       .TERMS(5)
   ) u_corr_q_sum (

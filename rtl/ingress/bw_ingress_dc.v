@@ -91,7 +91,7 @@ module bw_ingress_dc (
   wire [DC_W-1:0] dc_i_sum;
   wire [DC_W-1:0] dc_q_sum;
 
-  bw_ingress_sum #(
+  bw_sum #(
       .WIDTH(DC_W),
       .TERMS(4)
   ) u_dc_i_sum (
@@ -99,7 +99,7 @@ module bw_ingress_dc (
       .sum  (dc_i_sum)
   );
 
-  bw_ingress_sum #(
+  bw_sum #(
       .WIDTH(DC_W),
       .TERMS(4)
   ) u_dc_q_sum (

@@ -161,7 +161,7 @@ module bw_ingress_health #(
   wire [SQ_W-1:0] square_i;
   wire [SQ_W-1:0] square_q;
 
-  bw_ingress_sum #(
+  bw_sum #(
       .WIDTH(SQ_W),
       .TERMS(4)
   ) u_square_i (
@@ -169,7 +169,7 @@ module bw_ingress_health #(
       .sum  (square_i)
   );
 
-  bw_ingress_sum #(
+  bw_sum #(
       .WIDTH(SQ_W),
       .TERMS(4)
   ) u_square_q (
@@ -194,7 +194,7 @@ module bw_ingress_health #(
 
   wire [SQ_W:0] square_sum;
 
-  bw_ingress_sum #(
+  bw_sum #(
       .WIDTH(SQ_W + 1),
       .TERMS(2)
   ) u_square_sum (
@@ -219,7 +219,7 @@ module bw_ingress_health #(
   // that misses the clock. The spread is never negative and fits POW_W bits.
   wire [POW_W-1:0] spread;
 
-  bw_ingress_sum #(
+  bw_sum #(
       .WIDTH(POW_W),
       .TERMS(3)
   ) u_spread_sum (

@@ -147,7 +147,7 @@ module bw_ingress_stats #(
 
   wire [POW_W-1:0] power_next;
 
-  bw_ingress_sum #(
+  bw_sum #(
       .WIDTH(POW_W),
       .TERMS(2)
   ) u_power_sum (

@@ -360,7 +360,7 @@ module bw_ingress_tone #(
   wire [32:0] c_imag_sum;
   wire [2*AMP_W:0] c_power_sum;
 
-  bw_ingress_sum #(
+  bw_sum #(
       .WIDTH(33),
       .TERMS(4)
   ) u_real_sum (
@@ -369,7 +369,7 @@ module bw_ingress_tone #(
   );
 
   // Subtract the second product as its complement plus one
-  bw_ingress_sum #(
+  bw_sum #(
       .WIDTH(33),
       .TERMS(5)
   ) u_imag_sum (
@@ -377,7 +377,7 @@ module bw_ingress_tone #(
       .sum  (c_imag_sum)
   );
 
-  bw_ingress_sum #(
+  bw_sum #(
       .WIDTH(2 * AMP_W + 1),
       .TERMS(4)
   ) u_power_sum (
@@ -428,7 +428,7 @@ module bw_ingress_tone #(
 
   wire [POWER_SUM_W-1:0] power_sum_next;
 
-  bw_ingress_sum #(
+  bw_sum #(
       .WIDTH(POWER_SUM_W),
       .TERMS(2)
   ) u_power_total (

@@ -1,12 +1,12 @@
 # M25, tracking of a period in the tone canceller, && changed to ||
 
 [gold]
-read_verilog -sv -Igold/rtl/include gold/rtl/ingress/bw_ingress_tone.v gold/rtl/ingress/bw_ingress_cordic.v gold/rtl/ingress/bw_ingress_sine_rom.v gold/rtl/ingress/bw_ingress_sum.v
+read_verilog -sv -Igold/rtl/include gold/rtl/ingress/bw_ingress_tone.v gold/rtl/ingress/bw_ingress_cordic.v gold/rtl/ingress/bw_ingress_sine_rom.v gold/rtl/common/bw_sum.v
 prep -top bw_ingress_tone
 memory_map
 
 [gate]
-read_verilog -sv -Igate/rtl/include gate/rtl/ingress/bw_ingress_tone.v gate/rtl/ingress/bw_ingress_cordic.v gate/rtl/ingress/bw_ingress_sine_rom.v gate/rtl/ingress/bw_ingress_sum.v
+read_verilog -sv -Igate/rtl/include gate/rtl/ingress/bw_ingress_tone.v gate/rtl/ingress/bw_ingress_cordic.v gate/rtl/ingress/bw_ingress_sine_rom.v gate/rtl/common/bw_sum.v
 prep -top bw_ingress_tone
 memory_map
 

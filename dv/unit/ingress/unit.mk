@@ -1,6 +1,6 @@
 # Lane ingress
 
-INGRESS_SIM = $(SIM_RUN) -I rtl/include -f rtl/ingress.f rtl/ingress/bw_ingress_checker.sv \
+INGRESS_SIM = $(SIM_RUN) -I rtl/include rtl/common/bw_sum.v -f rtl/ingress.f rtl/ingress/bw_ingress_checker.sv \
 	dv/unit/ingress/bw_ingress_model_pkg.sv dv/unit/ingress/tb_bw_ingress.sv --top tb_bw_ingress
 
 INGRESS_TESTS := test-ingress-reduced test-ingress-full test-ingress-2k
@@ -22,7 +22,7 @@ test-ingress-2k:
 	$(call run_test,ingress_2k,$(INGRESS_SIM) -G LANES=4 -G LOG2N_MAX=12 -G LOG2N=11 -G SEED=3 --seed 3 $(call SIM_RANDOM_INIT,bw_ingress,3))
 
 # Coverage of every size: the estimate scaling differs at N = 2,048 and 4,096
-INGRESS_COV := -I rtl/include -f rtl/ingress.f rtl/ingress/bw_ingress_checker.sv \
+INGRESS_COV := -I rtl/include rtl/common/bw_sum.v -f rtl/ingress.f rtl/ingress/bw_ingress_checker.sv \
 	dv/unit/ingress/bw_ingress_model_pkg.sv dv/unit/ingress/tb_bw_ingress.sv --top tb_bw_ingress
 
 COV_TESTS += ingress_reduced ingress_2k ingress_full

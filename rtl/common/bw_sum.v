@@ -1,6 +1,6 @@
-// Ingress multi-operand sum
+// Multi-operand sum
 
-module bw_ingress_sum #(
+module bw_sum #(
     parameter WIDTH = 32,
     parameter TERMS = 3
 ) (
