@@ -124,6 +124,31 @@ module bw_coherent_detector #(
   reg signed [PROD_W-1:0] term_i_reg;
   reg signed [PROD_W-1:0] term_q_reg;
 
+  // Add and subtract the products with prefix adders, because synthesis
+  // builds a carry chain here that misses the clock once wires are counted
+  wire [PROD_W-1:0] ii_wide = {{(PROD_W - 32) {pd_ii_reg[31]}}, pd_ii_reg};
+  wire [PROD_W-1:0] qq_wide = {{(PROD_W - 32) {pd_qq_reg[31]}}, pd_qq_reg};
+  wire [PROD_W-1:0] qi_wide = {{(PROD_W - 32) {pd_qi_reg[31]}}, pd_qi_reg};
+  wire [PROD_W-1:0] iq_wide = {{(PROD_W - 32) {pd_iq_reg[31]}}, pd_iq_reg};
+  wire [PROD_W-1:0] term_i;
+  wire [PROD_W-1:0] term_q;
+
+  bw_sum #(
+      .WIDTH(PROD_W),
+      .TERMS(2)
+  ) u_term_i (
+      .terms({ii_wide, qq_wide}),
+      .sum  (term_i)
+  );
+
+  bw_sum #(
+      .WIDTH(PROD_W),
+      .TERMS(3)
+  ) u_term_q (
+      .terms({qi_wide, ~iq_wide, {{(PROD_W - 1) {1'b0}}, 1'b1}}),
+      .sum  (term_q)
+  );
+
   always @(posedge clk) begin
     if (rst) begin
       pd3_valid_reg <= 1'b0;
@@ -136,8 +161,8 @@ module bw_coherent_detector #(
     pd3_sop_reg  <= pd2_sop_reg;
     pd3_last_reg <= pd2_last_reg;
     pd3_pass_reg <= pass;
-    term_i_reg   <= pd_ii_reg + pd_qq_reg;
-    term_q_reg   <= pd_qi_reg - pd_iq_reg;
+    term_i_reg   <= $signed(term_i);
+    term_q_reg   <= $signed(term_q);
   end
 
   // Sum the window in a low and a high part, with the carry applied one
