@@ -57,16 +57,50 @@ module bw_xform_stage #(
   // leave the delay line in the clocks after the restart.
   assign ahead_position = start ? START_AHEAD : count_reg + STEP_AHEAD;
 
-  wire drain = position[SPAN_LOG2];
-  wire turn;
+  // Keep one copy of the butterfly controls per lane, a clock ahead. A copy
+  // holds the bit of the position that follows the current one, and a start
+  // clears it, so the wide drain and turn nets start at a register instead of
+  // the counter's increment.
+  wire [POS_W-1:0] step_position = position + ONE;
+  reg  [LANES-1:0] drain_ahead_reg;
+  wire [LANES-1:0] lane_drain = start ? {LANES{1'b0}} : drain_ahead_reg;
+  wire [LANES-1:0] lane_turn;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      drain_ahead_reg <= {LANES{ONE[SPAN_LOG2]}};
+    end else begin
+      drain_ahead_reg <= {LANES{step_position[SPAN_LOG2]}};
+    end
+  end
 
   generate
     if (FORWARD != 0 && SECOND_KIND && SPAN_LOG2 + 1 < POS_W) begin : g_turn_forward
-      assign turn = position[SPAN_LOG2+1];
+      reg [LANES-1:0] turn_ahead_reg;
+
+      always @(posedge clk) begin
+        if (rst) begin
+          turn_ahead_reg <= {LANES{ONE[SPAN_LOG2+1]}};
+        end else begin
+          turn_ahead_reg <= {LANES{step_position[SPAN_LOG2+1]}};
+        end
+      end
+
+      assign lane_turn = start ? {LANES{1'b0}} : turn_ahead_reg;
     end else if (FORWARD == 0 && !SECOND_KIND) begin : g_turn_inverse
-      assign turn = position[SPAN_LOG2-1];
+      reg [LANES-1:0] turn_ahead_reg;
+
+      always @(posedge clk) begin
+        if (rst) begin
+          turn_ahead_reg <= {LANES{ONE[SPAN_LOG2-1]}};
+        end else begin
+          turn_ahead_reg <= {LANES{step_position[SPAN_LOG2-1]}};
+        end
+      end
+
+      assign lane_turn = start ? {LANES{1'b0}} : turn_ahead_reg;
     end else begin : g_no_turn
-      assign turn = 1'b0;
+      assign lane_turn = {LANES{1'b0}};
     end
   endgenerate
 
@@ -97,7 +131,7 @@ module bw_xform_stage #(
           valid_reg <= 3'b000;
           sop_reg   <= 3'b000;
         end else begin
-          drain_reg <= {drain_reg[0], drain};
+          drain_reg <= {drain_reg[0], lane_drain[0]};
           valid_reg <= {valid_reg[1:0], s_valid};
           sop_reg   <= {sop_reg[1:0], s_sop};
         end
@@ -109,8 +143,8 @@ module bw_xform_stage #(
             .FORWARD(FORWARD)
         ) u_butterfly (
             .clk       (clk),
-            .drain     (drain),
-            .turn      (turn),
+            .drain     (lane_drain[lane]),
+            .turn      (lane_turn[lane]),
             .scale     (scale_reg),
             .first     (first_reg[lane*LANE_W+:LANE_W]),
             .second    (s_data[lane*LANE_W+:LANE_W]),
@@ -158,8 +192,8 @@ module bw_xform_stage #(
             .FORWARD(FORWARD)
         ) u_butterfly (
             .clk       (clk),
-            .drain     (drain),
-            .turn      (turn),
+            .drain     (lane_drain[lane]),
+            .turn      (lane_turn[lane]),
             .scale     (scale_reg),
             .first     (line_data[lane*LANE_W+:LANE_W]),
             .second    (s_data[lane*LANE_W+:LANE_W]),
