@@ -104,25 +104,32 @@ module bw_null_engine #(
     end
   endfunction
 
-  // Round by a signed shift, halves up, then saturate to 24 bits
+  // Round by a signed shift, halves up, then saturate to 24 bits. A right
+  // shift adds the last bit shifted out after the shifter, which keeps the
+  // rounding carry within the 24 bits that survive the saturation.
   function [VALUE_W-1:0] rescale;
     input [31:0] value;
     input signed [6:0] shift;
     reg signed [63:0] wide;
-    reg signed [63:0] scaled;
+    reg signed [64:0] lowered;
+    reg signed [63:0] kept;
+    reg half;
     begin
       wide = $signed({{32{value[31]}}, value});
+      half = 1'b0;
       if (shift > 0) begin
-        scaled = (wide + (64'sd1 <<< (shift - 7'sd1))) >>> shift;
+        lowered = $signed({wide, 1'b0}) >>> shift;
+        kept    = lowered[64:1];
+        half    = lowered[0];
       end else begin
-        scaled = wide <<< (-shift);
+        kept = wide <<< (-shift);
       end
-      if (scaled > 64'sd8388607) begin
+      if (kept > 64'sd8388607 || (kept == 64'sd8388607 && half)) begin
         rescale = 24'h7fffff;
-      end else if (scaled < -64'sd8388608) begin
+      end else if (kept < -64'sd8388608) begin
         rescale = 24'h800000;
       end else begin
-        rescale = scaled[VALUE_W-1:0];
+        rescale = kept[VALUE_W-1:0] + {{(VALUE_W - 1) {1'b0}}, half};
       end
     end
   endfunction
@@ -130,6 +137,8 @@ module bw_null_engine #(
   // Normalization state
   reg signed [35:0] trace_reg;
   reg signed [6:0] exponent_reg;
+  // Copy of the exponent for the imaginary part, to halve the load of each
+  reg signed [6:0] exponent_im_reg;
   reg signed [27:0] trace_loaded_reg;
   reg fallback_reg;
   reg [4:0] block_k_reg;
@@ -159,7 +168,7 @@ module bw_null_engine #(
   endfunction
 
   wire [VALUE_W-1:0] entry_re = rescale(entry_data_reg[31:0], exponent_reg);
-  wire [VALUE_W-1:0] entry_im = rescale(entry_data_reg[63:32], exponent_reg);
+  wire [VALUE_W-1:0] entry_im = rescale(entry_data_reg[63:32], exponent_im_reg);
   wire [4:0] load_shift = 5'd4 + {1'b0, cfg_loading};
   wire signed [27:0] delta_value = (trace_loaded_reg + (28'sd1 <<< (load_shift - 5'd1))) >>> load_shift;
   reg signed [27:0] delta_reg;
@@ -202,12 +211,14 @@ module bw_null_engine #(
       trace_reg        <= 36'sd0;
       trace_loaded_reg <= 28'sd0;
       exponent_reg     <= 7'sd0;
+      exponent_im_reg  <= 7'sd0;
     end else begin
       if (trace_valid_reg) begin
         trace_reg <= trace_reg + $signed({{4{entry_data_reg[31]}}, entry_data_reg[31:0]});
       end
       if (exponent_valid_reg) begin
-        exponent_reg <= $signed({1'b0, trace_msb($unsigned(trace_reg))}) - 7'sd21;
+        exponent_reg    <= $signed({1'b0, trace_msb($unsigned(trace_reg))}) - 7'sd21;
+        exponent_im_reg <= $signed({1'b0, trace_msb($unsigned(trace_reg))}) - 7'sd21;
       end
       if (diagonal_valid) begin
         trace_loaded_reg <= trace_loaded_reg +

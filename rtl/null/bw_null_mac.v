@@ -26,15 +26,20 @@ module bw_null_mac (
   localparam SUM_W = 54;
   localparam SHIFT_W = 34;
 
-  // Operand stage
+  // Operand stage. Every operand is registered once per multiplier, so that
+  // no operand net fans out to the partial products of two multipliers.
   reg                      operand_valid_reg;
   reg                      operand_first_reg;
   reg                      operand_last_reg;
   reg                      operand_conj_reg;
-  reg signed [VALUE_W-1:0] a_re_reg;
-  reg signed [VALUE_W-1:0] a_im_reg;
-  reg signed [VALUE_W-1:0] b_re_reg;
-  reg signed [VALUE_W-1:0] b_im_reg;
+  reg signed [VALUE_W-1:0] ac_a_re_reg;
+  reg signed [VALUE_W-1:0] ac_b_re_reg;
+  reg signed [VALUE_W-1:0] bd_a_im_reg;
+  reg signed [VALUE_W-1:0] bd_b_im_reg;
+  reg signed [VALUE_W-1:0] ad_a_re_reg;
+  reg signed [VALUE_W-1:0] ad_b_im_reg;
+  reg signed [VALUE_W-1:0] bc_a_im_reg;
+  reg signed [VALUE_W-1:0] bc_b_re_reg;
   reg        [  SUM_W-1:0] init_re_reg;
   reg        [  SUM_W-1:0] init_im_reg;
   reg        [VALUE_W-1:0] operand_r_reg;
@@ -52,10 +57,14 @@ module bw_null_mac (
     operand_first_reg <= op_first;
     operand_last_reg  <= op_last;
     operand_conj_reg  <= op_conj;
-    a_re_reg          <= $signed(a_re);
-    a_im_reg          <= $signed(a_im);
-    b_re_reg          <= $signed(b_re);
-    b_im_reg          <= $signed(b_im);
+    ac_a_re_reg       <= $signed(a_re);
+    ac_b_re_reg       <= $signed(b_re);
+    bd_a_im_reg       <= $signed(a_im);
+    bd_b_im_reg       <= $signed(b_im);
+    ad_a_re_reg       <= $signed(a_re);
+    ad_b_im_reg       <= $signed(b_im);
+    bc_a_im_reg       <= $signed(a_im);
+    bc_b_re_reg       <= $signed(b_re);
     init_re_reg       <= init_re;
     init_im_reg       <= init_im;
     operand_r_reg     <= pivot_r;
@@ -90,10 +99,10 @@ module bw_null_mac (
     product_last_reg    <= operand_last_reg;
     product_conj_re_reg <= operand_conj_reg;
     product_conj_im_reg <= operand_conj_reg;
-    ac_reg              <= a_re_reg * b_re_reg;
-    bd_reg              <= a_im_reg * b_im_reg;
-    ad_reg              <= a_re_reg * b_im_reg;
-    bc_reg              <= a_im_reg * b_re_reg;
+    ac_reg              <= ac_a_re_reg * ac_b_re_reg;
+    bd_reg              <= bd_a_im_reg * bd_b_im_reg;
+    ad_reg              <= ad_a_re_reg * ad_b_im_reg;
+    bc_reg              <= bc_a_im_reg * bc_b_re_reg;
     product_init_re_reg <= init_re_reg;
     product_init_im_reg <= init_im_reg;
     product_r_reg       <= operand_r_reg;
@@ -214,7 +223,8 @@ module bw_null_mac (
   reg                      round_valid_reg;
   reg signed [VALUE_W-1:0] round_re_reg;
   reg signed [VALUE_W-1:0] round_im_reg;
-  reg        [VALUE_W-1:0] round_r_reg;
+  reg        [VALUE_W-1:0] round_r_re_reg;
+  reg        [VALUE_W-1:0] round_r_im_reg;
 
   function [VALUE_W-1:0] round_saturate;
     input [SHIFT_W-1:0] value;
@@ -243,17 +253,20 @@ module bw_null_mac (
   end
 
   always @(posedge clk) begin
-    round_re_reg <= $signed(round_saturate($unsigned(shift_re_reg)));
-    round_im_reg <= $signed(round_saturate($unsigned(shift_im_reg)));
-    round_r_reg  <= shift_r_reg;
+    round_re_reg   <= $signed(round_saturate($unsigned(shift_re_reg)));
+    round_im_reg   <= $signed(round_saturate($unsigned(shift_im_reg)));
+    round_r_re_reg <= shift_r_reg;
+    round_r_im_reg <= shift_r_reg;
   end
 
-  // Multiply by the reciprocal square root
+  // Multiply by the reciprocal square root, with a copy of it for each of
+  // the two multipliers
   reg                       pivot_valid_reg;
   reg signed  [PRODUCT_W:0] pivot_re_reg;
   reg signed  [PRODUCT_W:0] pivot_im_reg;
 
-  wire signed [  VALUE_W:0] r_signed = $signed({1'b0, round_r_reg});
+  wire signed [  VALUE_W:0] r_re_signed = $signed({1'b0, round_r_re_reg});
+  wire signed [  VALUE_W:0] r_im_signed = $signed({1'b0, round_r_im_reg});
 
   always @(posedge clk) begin
     if (rst) begin
@@ -264,8 +277,8 @@ module bw_null_mac (
   end
 
   always @(posedge clk) begin
-    pivot_re_reg <= $signed({round_re_reg[VALUE_W-1], round_re_reg}) * r_signed;
-    pivot_im_reg <= $signed({round_im_reg[VALUE_W-1], round_im_reg}) * r_signed;
+    pivot_re_reg <= $signed({round_re_reg[VALUE_W-1], round_re_reg}) * r_re_signed;
+    pivot_im_reg <= $signed({round_im_reg[VALUE_W-1], round_im_reg}) * r_im_signed;
   end
 
   // Round by 22 bits and saturate

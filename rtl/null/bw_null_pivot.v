@@ -35,6 +35,12 @@ module bw_null_pivot (
   reg [35:0] q_reg;
   reg [5:0] p_msb_reg;
   reg [5:0] q_msb_reg;
+  reg p_above_reg;
+  reg q_above_reg;
+  reg [5:0] p_down_reg;
+  reg [5:0] q_down_reg;
+  reg [4:0] p_up_reg;
+  reg [4:0] q_up_reg;
   reg [4:0] k_reg;
   reg [7:0] shift_reg;
   reg [MANTISSA_W-1:0] mantissa_reg;
@@ -67,18 +73,29 @@ module bw_null_pivot (
     end
   endfunction
 
-  // Mantissa with its top bit at 23, clamped below 2^24
+  // Mantissa with its top bit at 23, clamped below 2^24, shifted right by
+  // down or left by up. The right shift adds the last bit shifted out after
+  // the shifter, so that the rounding carry runs through the 24 kept bits
+  // and not through the whole word ahead of it.
   function [MANTISSA_W-1:0] normalize;
     input [SUM_W-1:0] value;
-    input [5:0] top;
-    reg [SUM_W+9:0] shifted;
+    input above;
+    input [5:0] down;
+    input [4:0] up;
+    reg [  SUM_W:0] lowered;
+    reg [SUM_W+9:0] raised;
     begin
-      if (top > 6'd23) begin
-        shifted = round_right({10'd0, value}, top - 6'd23);
+      if (above) begin
+        lowered = {value, 1'b0} >> down;
+        if (lowered[SUM_W:MANTISSA_W+1] != 0 || &lowered[MANTISSA_W:0]) begin
+          normalize = {MANTISSA_W{1'b1}};
+        end else begin
+          normalize = lowered[MANTISSA_W:1] + {{(MANTISSA_W - 1) {1'b0}}, lowered[0]};
+        end
       end else begin
-        shifted = {10'd0, value} << (6'd23 - top);
+        raised = {10'd0, value} << up;
+        normalize = (raised[SUM_W+9:MANTISSA_W] != 0) ? {MANTISSA_W{1'b1}} : raised[MANTISSA_W-1:0];
       end
-      normalize = (shifted[SUM_W+9:MANTISSA_W] != 0) ? {MANTISSA_W{1'b1}} : shifted[MANTISSA_W-1:0];
     end
   endfunction
 
@@ -94,6 +111,8 @@ module bw_null_pivot (
   endfunction
 
   wire [5:0] sum_msb = msb(sum_reg);
+  wire [5:0] p_top = msb({8'd0, p_reg});
+  wire [5:0] q_top = msb({18'd0, q_reg});
   wire [5:0] k_wide = (6'd45 - sum_msb) >> 1;
   wire [4:0] k_value = (sum_msb >= 6'd44) ? 5'd0 : k_wide[4:0];
   wire [SUM_W+9:0] pivot_rounded = round_right({10'd0, sum_reg << (2 * k_reg)}, 6'd22);
@@ -185,12 +204,21 @@ module bw_null_pivot (
       case (step_reg)
         5'd1: begin
           fail_reg  <= $signed(p_reg) <= 0;
-          p_msb_reg <= msb({8'd0, p_reg});
-          q_msb_reg <= msb({18'd0, q_reg});
+          p_msb_reg <= p_top;
+          q_msb_reg <= q_top;
+
+          // Register the shifts of both normalizations to keep their
+          // subtraction and its fan-out out of the next clock
+          p_above_reg <= p_top > 6'd23;
+          q_above_reg <= q_top > 6'd23;
+          p_down_reg  <= p_top - 6'd23;
+          q_down_reg  <= q_top - 6'd23;
+          p_up_reg    <= 5'd23 - p_top[4:0];
+          q_up_reg    <= 5'd23 - q_top[4:0];
         end
         5'd2: begin
-          mantissa_reg   <= normalize({8'd0, p_reg}, p_msb_reg);
-          mantissa_q_reg <= normalize({18'd0, q_reg}, q_msb_reg);
+          mantissa_reg   <= normalize({8'd0, p_reg}, p_above_reg, p_down_reg, p_up_reg);
+          mantissa_q_reg <= normalize({18'd0, q_reg}, q_above_reg, q_down_reg, q_up_reg);
           shift_reg      <= {2'b00, p_msb_reg} - {2'b00, q_msb_reg} + 8'd22;
         end
         5'd3: begin
