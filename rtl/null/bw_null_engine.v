@@ -119,7 +119,7 @@ module bw_null_engine #(
       half = 1'b0;
       if (shift > 0) begin
         lowered = $signed({wide, 1'b0}) >>> shift;
-        kept    = lowered[64:1];
+        kept    = $signed(lowered[64:1]);
         half    = lowered[0];
       end else begin
         kept = wide <<< (-shift);
