@@ -25,6 +25,27 @@ module bw_null_mac (
   localparam PRODUCT_W = 48;
   localparam SUM_W = 54;
   localparam SHIFT_W = 34;
+  localparam LOW_W = SUM_W / 2;
+  localparam HIGH_W = SUM_W - LOW_W;
+
+  // Add with a carry in, by halves, with the upper half summed for both
+  // carries of the lower one. The combine and accumulate stages use it, so
+  // that their longest carry chain is half the word whichever adder synthesis
+  // picks to save area. The extra low bit of each half gives it its carry in.
+  function [SUM_W-1:0] add_split;
+    input [SUM_W-1:0] augend;
+    input [SUM_W-1:0] addend;
+    input carry;
+    reg [LOW_W+1:0] low;
+    reg [ HIGH_W:0] high_plain;
+    reg [ HIGH_W:0] high_carried;
+    begin
+      low          = {1'b0, augend[LOW_W-1:0], carry} + {1'b0, addend[LOW_W-1:0], carry};
+      high_plain   = {augend[SUM_W-1:LOW_W], 1'b0} + {addend[SUM_W-1:LOW_W], 1'b0};
+      high_carried = {augend[SUM_W-1:LOW_W], 1'b1} + {addend[SUM_W-1:LOW_W], 1'b1};
+      add_split    = {low[LOW_W+1] ? high_carried[HIGH_W:1] : high_plain[HIGH_W:1], low[LOW_W:1]};
+    end
+  endfunction
 
   // Operand stage. Every operand is registered once per multiplier, so that
   // no operand net fans out to the partial products of two multipliers.
@@ -125,6 +146,10 @@ module bw_null_mac (
   wire signed [SUM_W-1:0] bd_wide = $signed({{(SUM_W - PRODUCT_W) {bd_reg[PRODUCT_W-1]}}, bd_reg});
   wire signed [SUM_W-1:0] ad_wide = $signed({{(SUM_W - PRODUCT_W) {ad_reg[PRODUCT_W-1]}}, ad_reg});
   wire signed [SUM_W-1:0] bc_wide = $signed({{(SUM_W - PRODUCT_W) {bc_reg[PRODUCT_W-1]}}, bc_reg});
+  wire [SUM_W-1:0] bd_term = product_conj_re_reg ? $unsigned(bd_wide) : ~$unsigned(bd_wide);
+  wire [SUM_W-1:0] ad_term = product_conj_im_reg ? ~$unsigned(ad_wide) : $unsigned(ad_wide);
+  wire [SUM_W-1:0] combine_re = add_split($unsigned(ac_wide), bd_term, ~product_conj_re_reg);
+  wire [SUM_W-1:0] combine_im = add_split($unsigned(bc_wide), ad_term, product_conj_im_reg);
 
   always @(posedge clk) begin
     if (rst) begin
@@ -138,8 +163,8 @@ module bw_null_mac (
     combine_first_re_reg <= product_first_reg;
     combine_first_im_reg <= product_first_reg;
     combine_last_reg     <= product_last_reg;
-    combine_re_reg       <= product_conj_re_reg ? ac_wide + bd_wide : ac_wide - bd_wide;
-    combine_im_reg       <= product_conj_im_reg ? bc_wide - ad_wide : ad_wide + bc_wide;
+    combine_re_reg       <= $signed(combine_re);
+    combine_im_reg       <= $signed(combine_im);
     combine_init_re_reg  <= product_init_re_reg;
     combine_init_im_reg  <= product_init_im_reg;
     combine_r_reg        <= product_r_reg;
@@ -162,6 +187,8 @@ module bw_null_mac (
   wire signed [SUM_W-1:0] base_im = combine_first_im_reg ? $signed(
       combine_init_im_reg
   ) : acc_im_reg;
+  wire [SUM_W-1:0] acc_re_next = add_split($unsigned(base_re), ~$unsigned(combine_re_reg), 1'b1);
+  wire [SUM_W-1:0] acc_im_next = add_split($unsigned(base_im), ~$unsigned(combine_im_reg), 1'b1);
 
   always @(posedge clk) begin
     if (rst) begin
@@ -173,8 +200,8 @@ module bw_null_mac (
 
   always @(posedge clk) begin
     if (combine_valid_reg) begin
-      acc_re_reg <= base_re - combine_re_reg;
-      acc_im_reg <= base_im - combine_im_reg;
+      acc_re_reg <= $signed(acc_re_next);
+      acc_im_reg <= $signed(acc_im_next);
     end
     if (combine_valid_reg & combine_last_reg) begin
       sum_r_reg <= combine_r_reg;

@@ -10,3 +10,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/null/bw_null.v" -match "*'round_exponent
 lint_off -rule UNUSEDSIGNAL -file "*rtl/null/bw_null_engine.v" -match "*'row_start'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/null/bw_null_pivot.v" -match "*'rounded'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/null/bw_null_pivot.v" -match "*'k_wide'*"
+
+// Each upper half of the split adder carries one extra low bit, which only
+// sets its carry in and is dropped from the sum.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/null/bw_null_mac.v" -match "*'high_plain'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/null/bw_null_mac.v" -match "*'high_carried'*"
