@@ -25,16 +25,42 @@ module bw_null_mac (
   localparam PRODUCT_W = 48;
   localparam SUM_W = 54;
   localparam SHIFT_W = 34;
+  localparam LOW_W = SUM_W / 2;
+  localparam HIGH_W = SUM_W - LOW_W;
 
-  // Operand stage
+  // Add with a carry in, by halves, with the upper half summed for both
+  // carries of the lower one. The combine and accumulate stages use it, so
+  // that their longest carry chain is half the word whichever adder synthesis
+  // picks to save area. The extra low bit of each half gives it its carry in.
+  function [SUM_W-1:0] add_split;
+    input [SUM_W-1:0] augend;
+    input [SUM_W-1:0] addend;
+    input carry;
+    reg [LOW_W+1:0] low;
+    reg [ HIGH_W:0] high_plain;
+    reg [ HIGH_W:0] high_carried;
+    begin
+      low          = {1'b0, augend[LOW_W-1:0], carry} + {1'b0, addend[LOW_W-1:0], carry};
+      high_plain   = {augend[SUM_W-1:LOW_W], 1'b0} + {addend[SUM_W-1:LOW_W], 1'b0};
+      high_carried = {augend[SUM_W-1:LOW_W], 1'b1} + {addend[SUM_W-1:LOW_W], 1'b1};
+      add_split    = {low[LOW_W+1] ? high_carried[HIGH_W:1] : high_plain[HIGH_W:1], low[LOW_W:1]};
+    end
+  endfunction
+
+  // Operand stage. Every operand is registered once per multiplier, so that
+  // no operand net fans out to the partial products of two multipliers.
   reg                      operand_valid_reg;
   reg                      operand_first_reg;
   reg                      operand_last_reg;
   reg                      operand_conj_reg;
-  reg signed [VALUE_W-1:0] a_re_reg;
-  reg signed [VALUE_W-1:0] a_im_reg;
-  reg signed [VALUE_W-1:0] b_re_reg;
-  reg signed [VALUE_W-1:0] b_im_reg;
+  reg signed [VALUE_W-1:0] ac_a_re_reg;
+  reg signed [VALUE_W-1:0] ac_b_re_reg;
+  reg signed [VALUE_W-1:0] bd_a_im_reg;
+  reg signed [VALUE_W-1:0] bd_b_im_reg;
+  reg signed [VALUE_W-1:0] ad_a_re_reg;
+  reg signed [VALUE_W-1:0] ad_b_im_reg;
+  reg signed [VALUE_W-1:0] bc_a_im_reg;
+  reg signed [VALUE_W-1:0] bc_b_re_reg;
   reg        [  SUM_W-1:0] init_re_reg;
   reg        [  SUM_W-1:0] init_im_reg;
   reg        [VALUE_W-1:0] operand_r_reg;
@@ -52,10 +78,14 @@ module bw_null_mac (
     operand_first_reg <= op_first;
     operand_last_reg  <= op_last;
     operand_conj_reg  <= op_conj;
-    a_re_reg          <= $signed(a_re);
-    a_im_reg          <= $signed(a_im);
-    b_re_reg          <= $signed(b_re);
-    b_im_reg          <= $signed(b_im);
+    ac_a_re_reg       <= $signed(a_re);
+    ac_b_re_reg       <= $signed(b_re);
+    bd_a_im_reg       <= $signed(a_im);
+    bd_b_im_reg       <= $signed(b_im);
+    ad_a_re_reg       <= $signed(a_re);
+    ad_b_im_reg       <= $signed(b_im);
+    bc_a_im_reg       <= $signed(a_im);
+    bc_b_re_reg       <= $signed(b_re);
     init_re_reg       <= init_re;
     init_im_reg       <= init_im;
     operand_r_reg     <= pivot_r;
@@ -90,10 +120,10 @@ module bw_null_mac (
     product_last_reg    <= operand_last_reg;
     product_conj_re_reg <= operand_conj_reg;
     product_conj_im_reg <= operand_conj_reg;
-    ac_reg              <= a_re_reg * b_re_reg;
-    bd_reg              <= a_im_reg * b_im_reg;
-    ad_reg              <= a_re_reg * b_im_reg;
-    bc_reg              <= a_im_reg * b_re_reg;
+    ac_reg              <= ac_a_re_reg * ac_b_re_reg;
+    bd_reg              <= bd_a_im_reg * bd_b_im_reg;
+    ad_reg              <= ad_a_re_reg * ad_b_im_reg;
+    bc_reg              <= bc_a_im_reg * bc_b_re_reg;
     product_init_re_reg <= init_re_reg;
     product_init_im_reg <= init_im_reg;
     product_r_reg       <= operand_r_reg;
@@ -116,6 +146,10 @@ module bw_null_mac (
   wire signed [SUM_W-1:0] bd_wide = $signed({{(SUM_W - PRODUCT_W) {bd_reg[PRODUCT_W-1]}}, bd_reg});
   wire signed [SUM_W-1:0] ad_wide = $signed({{(SUM_W - PRODUCT_W) {ad_reg[PRODUCT_W-1]}}, ad_reg});
   wire signed [SUM_W-1:0] bc_wide = $signed({{(SUM_W - PRODUCT_W) {bc_reg[PRODUCT_W-1]}}, bc_reg});
+  wire [SUM_W-1:0] bd_term = product_conj_re_reg ? $unsigned(bd_wide) : ~$unsigned(bd_wide);
+  wire [SUM_W-1:0] ad_term = product_conj_im_reg ? ~$unsigned(ad_wide) : $unsigned(ad_wide);
+  wire [SUM_W-1:0] combine_re = add_split($unsigned(ac_wide), bd_term, ~product_conj_re_reg);
+  wire [SUM_W-1:0] combine_im = add_split($unsigned(bc_wide), ad_term, product_conj_im_reg);
 
   always @(posedge clk) begin
     if (rst) begin
@@ -129,8 +163,8 @@ module bw_null_mac (
     combine_first_re_reg <= product_first_reg;
     combine_first_im_reg <= product_first_reg;
     combine_last_reg     <= product_last_reg;
-    combine_re_reg       <= product_conj_re_reg ? ac_wide + bd_wide : ac_wide - bd_wide;
-    combine_im_reg       <= product_conj_im_reg ? bc_wide - ad_wide : ad_wide + bc_wide;
+    combine_re_reg       <= $signed(combine_re);
+    combine_im_reg       <= $signed(combine_im);
     combine_init_re_reg  <= product_init_re_reg;
     combine_init_im_reg  <= product_init_im_reg;
     combine_r_reg        <= product_r_reg;
@@ -153,6 +187,8 @@ module bw_null_mac (
   wire signed [SUM_W-1:0] base_im = combine_first_im_reg ? $signed(
       combine_init_im_reg
   ) : acc_im_reg;
+  wire [SUM_W-1:0] acc_re_next = add_split($unsigned(base_re), ~$unsigned(combine_re_reg), 1'b1);
+  wire [SUM_W-1:0] acc_im_next = add_split($unsigned(base_im), ~$unsigned(combine_im_reg), 1'b1);
 
   always @(posedge clk) begin
     if (rst) begin
@@ -164,8 +200,8 @@ module bw_null_mac (
 
   always @(posedge clk) begin
     if (combine_valid_reg) begin
-      acc_re_reg <= base_re - combine_re_reg;
-      acc_im_reg <= base_im - combine_im_reg;
+      acc_re_reg <= $signed(acc_re_next);
+      acc_im_reg <= $signed(acc_im_next);
     end
     if (combine_valid_reg & combine_last_reg) begin
       sum_r_reg <= combine_r_reg;
@@ -214,7 +250,8 @@ module bw_null_mac (
   reg                      round_valid_reg;
   reg signed [VALUE_W-1:0] round_re_reg;
   reg signed [VALUE_W-1:0] round_im_reg;
-  reg        [VALUE_W-1:0] round_r_reg;
+  reg        [VALUE_W-1:0] round_r_re_reg;
+  reg        [VALUE_W-1:0] round_r_im_reg;
 
   function [VALUE_W-1:0] round_saturate;
     input [SHIFT_W-1:0] value;
@@ -243,17 +280,20 @@ module bw_null_mac (
   end
 
   always @(posedge clk) begin
-    round_re_reg <= $signed(round_saturate($unsigned(shift_re_reg)));
-    round_im_reg <= $signed(round_saturate($unsigned(shift_im_reg)));
-    round_r_reg  <= shift_r_reg;
+    round_re_reg   <= $signed(round_saturate($unsigned(shift_re_reg)));
+    round_im_reg   <= $signed(round_saturate($unsigned(shift_im_reg)));
+    round_r_re_reg <= shift_r_reg;
+    round_r_im_reg <= shift_r_reg;
   end
 
-  // Multiply by the reciprocal square root
+  // Multiply by the reciprocal square root, with a copy of it for each of
+  // the two multipliers
   reg                       pivot_valid_reg;
   reg signed  [PRODUCT_W:0] pivot_re_reg;
   reg signed  [PRODUCT_W:0] pivot_im_reg;
 
-  wire signed [  VALUE_W:0] r_signed = $signed({1'b0, round_r_reg});
+  wire signed [  VALUE_W:0] r_re_signed = $signed({1'b0, round_r_re_reg});
+  wire signed [  VALUE_W:0] r_im_signed = $signed({1'b0, round_r_im_reg});
 
   always @(posedge clk) begin
     if (rst) begin
@@ -264,8 +304,8 @@ module bw_null_mac (
   end
 
   always @(posedge clk) begin
-    pivot_re_reg <= $signed({round_re_reg[VALUE_W-1], round_re_reg}) * r_signed;
-    pivot_im_reg <= $signed({round_im_reg[VALUE_W-1], round_im_reg}) * r_signed;
+    pivot_re_reg <= $signed({round_re_reg[VALUE_W-1], round_re_reg}) * r_re_signed;
+    pivot_im_reg <= $signed({round_im_reg[VALUE_W-1], round_im_reg}) * r_im_signed;
   end
 
   // Round by 22 bits and saturate
