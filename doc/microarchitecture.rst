@@ -429,7 +429,9 @@ the reciprocal square root (``bw_null_pivot``) and one for the two forms and
 the output scale (``bw_null_scale``). A lane takes one complex product per
 clock. The four real products, their combination and the accumulation are
 one stage each, so a 24 x 24 multiply or a 54-bit add is all that a stage
-holds, and the scaling by a pivot takes four more stages.
+holds, and the scaling by a pivot takes four more stages. Every multiplier of
+a lane has its own copy of its operand registers, so that no operand net
+drives the partial products of two multipliers.
 
 .. list-table:: Solver steps
    :header-rows: 1

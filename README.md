@@ -281,8 +281,11 @@ corrupts data or hangs the block.
   did not lock in 44 periods on one seed each at -5 and +5 kHz (the table is
   in the verification document).
 - bw_null is built from registers rather than RAM macros for its factors and
-  vectors, so the full build's solver takes about 1.5 million cells, and its
-  slack alone in synthesis is +7.2 ps with the layout estimate.
+  vectors, so the full build's solver takes about 1.5 million cells. Its worst
+  slack alone in synthesis is +20.3 ps with the layout estimate and +52.5 ps
+  with ideal clocks (`make synth SYNTH_TOP=bw_null SYNTH_PARAMS="LANES=16
+  MACS=4" SYNTH_RESET=rst`, with `TOP_LIST` naming a list of rtl/common.f and
+  rtl/null.f), which is thin.
 - The solver keeps about 21 bits of the trace in its 24-bit entries, so with
   strong interferers its weights depart from float64 MVDR weights by about
   -55 dB at L = 8 and -44 dB at L = 10, and a noise-free rank-2 estimate at
