@@ -189,6 +189,7 @@ module bw_null #(
           .cfg_loading     (load_shift),
           .element_active  (element_active),
           .round_clear     (round_clear),
+          .set_discard     (set_discard),
           .trace_valid     (trace_valid),
           .exponent_valid  (exponent_valid),
           .entry_valid     (entry_valid),

@@ -91,7 +91,7 @@ module bw_null_checker (
   // A solve starts only from an accepted handover
   solve_starts_on_handover :
   assert property (@(posedge clk) disable iff (rst) !status_solving ##1 status_solving |-> $past(
-      round_valid && cfg_null && !set_waiting && !set_discard
+      round_valid && cfg_null && !set_waiting
   ));
 
   solve_ends_on_done_or_discard :

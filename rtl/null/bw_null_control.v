@@ -163,7 +163,7 @@ module bw_null_control #(
   reg [3:0] outstanding_reg;
 
   wire idle = phase_reg == PHASE_IDLE;
-  wire accept = round_valid && cfg_null && idle && !set_waiting;
+  wire accept = round_valid && cfg_null && (idle || set_discard) && !set_waiting;
   localparam [16:0] BUILT = (17'd1 << LANES) - 17'd1;
   wire [15:0] built = BUILT[15:0];
   wire [15:0] mask_wide = {{(16 - LANES) {1'b0}}, round_mask};
@@ -216,11 +216,6 @@ module bw_null_control #(
 
     case (phase_reg)
       PHASE_IDLE: begin
-        if (accept) begin
-          phase_next = PHASE_TRACE;
-          row_next   = 4'd0;
-          group_next = {(GROUP_W + 1) {1'b0}};
-        end
       end
 
       // Read the diagonal for the trace
@@ -374,6 +369,13 @@ module bw_null_control #(
 
     if (set_discard) begin
       phase_next = PHASE_IDLE;
+      group_next = {(GROUP_W + 1) {1'b0}};
+    end
+
+    // Start a round, also one handed over in the clock of a discard pulse
+    if (accept) begin
+      phase_next = PHASE_TRACE;
+      row_next   = 4'd0;
       group_next = {(GROUP_W + 1) {1'b0}};
     end
   end
@@ -671,7 +673,8 @@ module bw_null_control #(
   assign factored = (back_reg == BACK_IDLE) && (finished_reg == {(GROUP_W + 1) {1'b0}}) &&
       (handed_reg != {(GROUP_W + 1) {1'b0}}) && !set_discard;
 
-  assign est_rd_valid = est_issue;
+  // Skip the abandoned round's read in the clock of a handover, whose old half is bw_cov's again
+  assign est_rd_valid = est_issue && !accept;
   assign est_rd_half = half_reg;
   assign est_rd_pair = est_trace ? diagonal_entry(row_reg) : entry_reg;
 

@@ -11,6 +11,7 @@ module bw_null_engine #(
     input  wire [               15:0] element_active,
     // Estimate
     input  wire                       round_clear,
+    input  wire                       set_discard,
     input  wire                       trace_valid,
     input  wire                       exponent_valid,
     input  wire                       entry_valid,
@@ -64,7 +65,9 @@ module bw_null_engine #(
   localparam GUARD_FORWARD = 4;
   localparam GUARD_BACKWARD = 1;
 
-  // Register the estimate reads ahead of their scaling
+  // Register the estimate reads ahead of their scaling. A discard drops the
+  // reads still on their way, because the next round can clear the trace in
+  // the clock of the pulse, before they would land.
   reg trace_valid_reg;
   reg exponent_valid_reg;
   reg entry_valid_reg;
@@ -74,7 +77,7 @@ module bw_null_engine #(
   reg [63:0] entry_data_reg;
 
   always @(posedge clk) begin
-    if (rst) begin
+    if (rst || set_discard) begin
       trace_valid_reg    <= 1'b0;
       exponent_valid_reg <= 1'b0;
       entry_valid_reg    <= 1'b0;
@@ -182,7 +185,7 @@ module bw_null_engine #(
   reg [VALUE_W-1:0] scaled_entry_im_reg;
 
   always @(posedge clk) begin
-    if (rst) begin
+    if (rst || set_discard) begin
       scaled_entry_valid_reg <= 1'b0;
     end else begin
       scaled_entry_valid_reg <= entry_valid_reg;
