@@ -342,7 +342,9 @@ first bin while the previous period's sums are added.
      - 1
      - one-clock pulse from bw_framer. bw_null abandons its solve and reads
        no codebook word from the next clock on. ``set_done`` is low in the
-       clock of the pulse.
+       clock of the pulse. A round handed over in the clock of the pulse is
+       taken after the abandon, and the engines drop the estimate reads that
+       are still on their way, so that none reaches the new round's trace.
    * - ``set_done``, ``set_done_bank``, ``set_done_host_bank``,
        ``set_done_mask``
      - out

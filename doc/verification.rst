@@ -606,16 +606,6 @@ sets no accuracy limit for the unit, so these figures are reported only.
 With a weight error of -43 dB at L = 10 the top-level CIR target of 45 dB is
 at risk for L of 10 or more, which no top-level test runs.
 
-Two solver cases fail. ``test-null-discard_handover`` hands a round over in
-the clock of a ``set_discard`` pulse with no solve in progress, and the unit
-drops it, although the discard acted in the clock before. At the top level
-this needs a slip and a bank swap or lane mask change in one particular
-clock, and the round's set is then lost. ``test-null-discard_trace`` hands a
-round over in the clock after a pulse that comes 4 clocks after the
-abandoned round's last diagonal estimate read, and the new round is solved
-with a wrong trace, so nearly every weight differs from the reference. A
-round cannot follow a discard that closely at the top level.
-
 The 7,000-clock solve target assumes that the period loads take at most a
 quarter of the codebook port. With loads back to back after slips the last
 write comes up to 11,608 clocks after the handover
