@@ -25,7 +25,14 @@ module bw_null_checker (
     input logic       status_solving,
     input logic       write_push,
     input logic       write_ready,
-    input logic [3:0] write_count
+    input logic [3:0] write_count,
+    input logic       round_clear,
+    input logic       trace_valid,
+    input logic       exponent_valid,
+    input logic       entry_valid,
+    input logic       load_valid,
+    input logic [3:0] entry_row,
+    input logic [3:0] entry_col
 );
 
   localparam int unsigned SOLVE_CLOCKS = 7000;
@@ -140,6 +147,30 @@ module bw_null_checker (
   write_queue_bound :
   assert property (@(posedge clk) disable iff (rst) write_count <= 4'd8);
 
+  // Trace of the diagonal reads only, closed from its exponent until the
+  // next handover clears it
+  logic exponent_taken;
+
+  always_ff @(posedge clk) begin
+    if (rst || round_clear) begin
+      exponent_taken <= 1'b0;
+    end else if (exponent_valid) begin
+      exponent_taken <= 1'b1;
+    end
+  end
+
+  trace_on_diagonal :
+  assert property (@(posedge clk) disable iff (rst) trace_valid |-> entry_row == entry_col);
+
+  trace_closed_after_exponent :
+  assert property (@(posedge clk) disable iff (rst) exponent_taken |-> !trace_valid);
+
+  // Diagonal load three clocks after the read data of the last entry (15, 15)
+  load_after_last_entry :
+  assert property (@(posedge clk) disable iff (rst) load_valid |-> $past(
+      entry_valid && entry_row == 4'd15 && entry_col == 4'd15, 3
+  ));
+
   // Coverage
   write_held_by_busy :
   cover property (@(posedge clk) disable iff (rst)
@@ -181,5 +212,12 @@ bind bw_null bw_null_checker u_null_checker (
     .status_solving   (status_solving),
     .write_push       (write_push),
     .write_ready      (write_ready),
-    .write_count      (write_count)
+    .write_count      (write_count),
+    .round_clear      (round_clear),
+    .trace_valid      (trace_valid),
+    .exponent_valid   (exponent_valid),
+    .entry_valid      (entry_valid),
+    .load_valid       (load_valid),
+    .entry_row        (entry_row),
+    .entry_col        (entry_col)
 );
