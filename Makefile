@@ -463,21 +463,27 @@ formal:
 # mutant is applied to its own copy in $(BUILD)/mutants/<id>/ and its catching
 # test runs there, one make job per test and per mutant. A mutant is killed
 # only when that test fails on its own checks or cycle watchdog. A survivor
+# listed in dv/mutants/proved.txt counts as proved only when its eqy proof,
+# one more make job under the same time limit, passes. Any other survivor
 # fails the target unless dv/mutants/waivers.txt gives its reason (two at
 # most), and so does a mutant that does not build, times out or whose line is
-# gone.
+# gone, and a listed proof that fails, times out or can't run.
 MUTANT_DIR := $(BUILD)/mutants
 MUTANT_TIMEOUT ?= 600
 MUTANT_OPTIONS = --table dv/mutants/mutants.tsv --active dv/mutants/active_units.txt \
-	--waivers dv/mutants/waivers.txt --dir $(MUTANT_DIR) --timeout $(MUTANT_TIMEOUT)
+	--waivers dv/mutants/waivers.txt --proved dv/mutants/proved.txt \
+	--dir $(MUTANT_DIR) --timeout $(MUTANT_TIMEOUT)
 
-# Rows as <id>=<catching test>, read only when a mutant target runs
+# Rows as <id>=<catching test> and the proved rows, read only when a mutant
+# target runs
 ifneq ($(filter ci mutants mutant-%,$(MAKECMDGOALS)),)
 MUTANT_ROWS := $(shell scripts/mutants/run.sh list $(MUTANT_OPTIONS))
+MUTANT_PROVED := $(shell scripts/mutants/run.sh proofs $(MUTANT_OPTIONS))
 endif
 mutant_id = $(word 1,$(subst =, ,$(1)))
 mutant_test = $(word 2,$(subst =, ,$(1)))
 MUTANT_RUNS := $(foreach row,$(MUTANT_ROWS),mutant-run-$(call mutant_id,$(row)))
+MUTANT_PROOFS := $(addprefix mutant-prove-,$(MUTANT_PROVED))
 MUTANT_BASELINES := $(sort $(foreach row,$(MUTANT_ROWS),mutant-baseline-$(call mutant_test,$(row))))
 $(foreach row,$(MUTANT_ROWS),$(eval mutant-run-$(call mutant_id,$(row)): mutant-baseline-$(call mutant_test,$(row))))
 
@@ -489,11 +495,11 @@ endef
 mutants_report = scripts/mutants/run.sh summary $(MUTANT_OPTIONS) || status=1; \
 	$(call job_time,mutants,$(MUTANT_DIR))
 
-.PHONY: mutants $(MUTANT_RUNS) $(MUTANT_BASELINES)
+.PHONY: mutants $(MUTANT_RUNS) $(MUTANT_BASELINES) $(MUTANT_PROOFS)
 mutants:
 	@start=$$(date +%s); status=0; \
 	$(mutants_prepare); \
-	$(MAKE) --no-print-directory -k $(SUB_JOBS) $(call longest_first,$(MUTANT_RUNS)) || status=$$?; \
+	$(MAKE) --no-print-directory -k $(SUB_JOBS) $(call longest_first,$(MUTANT_PROOFS) $(MUTANT_RUNS)) || status=$$?; \
 	$(mutants_report); \
 	echo "mutants: took $$(( $$(date +%s) - start )) s"; \
 	exit $$status
@@ -503,6 +509,9 @@ $(MUTANT_BASELINES): mutant-baseline-%:
 
 $(MUTANT_RUNS): mutant-run-%:
 	@MAKE="$(MAKE)" SIM_CHECK="$(SIM_CHECK)" scripts/mutants/run.sh mutant $(MUTANT_OPTIONS) $*
+
+$(MUTANT_PROOFS): mutant-prove-%:
+	@scripts/mutants/run.sh prove $(MUTANT_OPTIONS) $*
 
 # $(call job_time,check,folder) adds up the seconds of the jobs' .time files
 job_time = cat $(2)/*.time 2> /dev/null | awk '{ total += $$1 } \
@@ -515,7 +524,7 @@ job_time = cat $(2)/*.time 2> /dev/null | awk '{ total += $$1 } \
 # to take long starts first. CI_FIRST lists those jobs, longest first, as
 # patterns. Each check then reports as it does alone, and a job that stopped
 # with an error fails the run too.
-CI_FIRST := formal-run-%_prove test-ifft-full test-fft-full coverage-run-ifft_sizes coverage-run-fft_sizes \
+CI_FIRST := formal-run-%_prove mutant-prove-% test-ifft-full test-fft-full coverage-run-ifft_sizes coverage-run-fft_sizes \
 	coverage-run-coherent_random test-coherent-full-% \
 	test-top-accuracy-4k test-top-coh-accuracy-4k test-top-coh-lock-% test-top-coh-latency-4k \
 	test-top-throughput-4k test-top-coh-throughput_4k test-top-exact-full-4k test-top-drain-4k \
@@ -535,7 +544,7 @@ ci:
 	rm -rf $(TEST_DIR); \
 	mkdir -p $(TEST_DIR); \
 	$(MAKE) --no-print-directory -k $(SUB_JOBS) $(call longest_first,$(COV_RUNS) $(FORMAL_RUNS) \
-	  $(MUTANT_RUNS) $(TEST_LEAVES) $(LINT_VERILATOR) $(LINT_SLANG) $(ELAB_TARGETS)) test-jobs; \
+	  $(MUTANT_PROOFS) $(MUTANT_RUNS) $(TEST_LEAVES) $(LINT_VERILATOR) $(LINT_SLANG) $(ELAB_TARGETS)) test-jobs; \
 	make_status=$$?; \
 	echo "ci: all jobs ended after $$(( $$(date +%s) - start )) s"; \
 	echo "ci: test"; \

@@ -43,7 +43,7 @@ fi
 # Prove gold and gate equal, with the sources relative to the work folder
 echo "prove: $id, $file:$line, running eqy in $work"
 cp "$config" "$work/$id.eqy"
-(cd "$work" && eqy -f -j "$(nproc)" "$id.eqy" > eqy.log 2>&1)
+(cd "$work" && eqy -f -j "${PROVE_JOBS:-$(nproc)}" "$id.eqy" > eqy.log 2>&1)
 status=$?
 grep "Failed to prove equivalence of partition" "$work/eqy.log" | sed 's/^/prove: /'
 if [ $status -eq 0 ] && grep -q "DONE (PASS" "$work/eqy.log"; then

@@ -7,6 +7,7 @@ shift
 table=dv/mutants/mutants.tsv
 active=dv/mutants/active_units.txt
 waivers=dv/mutants/waivers.txt
+proved=dv/mutants/proved.txt
 dir=build/mutants
 timeout=600
 make_command=${MAKE:-make}
@@ -17,6 +18,7 @@ while [ $# -gt 0 ]; do
     --table) table=$2; shift ;;
     --active) active=$2; shift ;;
     --waivers) waivers=$2; shift ;;
+    --proved) proved=$2; shift ;;
     --dir) dir=$2; shift ;;
     --timeout) timeout=$2; shift ;;
     -*) echo "mutants: unknown option $1"; exit 2 ;;
@@ -28,7 +30,23 @@ done
 root=$(pwd)
 here=$(dirname "$0")
 
-# Read the table, the active units and the waivers
+# Read a list of <id> <reason> lines into an associative array
+read_reasons() {
+  local file=$1 array=$2 id reason
+  declare -n list=$array
+  [ -f "$file" ] || return 0
+  while read -r id reason; do
+    [ -z "$id" ] && continue
+    case $id in \#*) continue ;; esac
+    if [ -z "$reason" ]; then
+      echo "mutants: FAILED, $id in $file has no reason"
+      exit 1
+    fi
+    list[$id]=$reason
+  done < "$file"
+}
+
+# Read the table, the active units, the proved mutants and the waivers
 read_inputs() {
   local file
   for file in "$table" "$active"; do
@@ -43,29 +61,17 @@ read_inputs() {
     exit 1
   fi
 
-  declare -gA waived
-  waiver_count=0
-  if [ -f "$waivers" ]; then
-    local id reason
-    while read -r id reason; do
-      [ -z "$id" ] && continue
-      case $id in \#*) continue ;; esac
-      if [ -z "$reason" ]; then
-        echo "mutants: FAILED, waiver $id has no reason"
-        exit 1
-      fi
-      waived[$id]=$reason
-      waiver_count=$((waiver_count + 1))
-    done < "$waivers"
-  fi
-  if [ "$waiver_count" -gt 2 ]; then
-    echo "mutants: FAILED, $waiver_count waivers where two at most are allowed"
+  declare -gA waived proven
+  read_reasons "$waivers" waived
+  read_reasons "$proved" proven
+  if [ ${#waived[@]} -gt 2 ]; then
+    echo "mutants: FAILED, ${#waived[@]} waivers where two at most are allowed"
     exit 1
   fi
 
   ids=()
   declare -gA row_unit row_file row_line row_operator row_old row_new row_test
-  local unit class file line operator old new test
+  local id unit class file line operator old new test
   while IFS=$'\t' read -r id unit class file line operator old new test; do
     case $id in \#*|id|'') continue ;; esac
     if [ -z "$test" ]; then
@@ -85,6 +91,20 @@ read_inputs() {
     echo "mutants: FAILED, $table holds no mutant"
     exit 1
   fi
+
+  # Check that each listed mutant is a row, and that none is both proved and waived
+  for id in "${!waived[@]}" "${!proven[@]}"; do
+    if [ -z "${row_test[$id]:-}" ]; then
+      echo "mutants: FAILED, $id is listed but is no row of $table"
+      exit 1
+    fi
+  done
+  for id in "${!proven[@]}"; do
+    if [ -n "${waived[$id]:-}" ]; then
+      echo "mutants: FAILED, $id is both proved and waived"
+      exit 1
+    fi
+  done
 }
 
 is_active() {
@@ -151,6 +171,58 @@ step_list() {
     is_active "${row_unit[$id]}" || continue
     echo "$id=$(test_key "${row_test[$id]}")"
   done
+}
+
+# Print the proved mutants of the active units for make
+step_proofs() {
+  read_inputs > /dev/null || exit 1
+  local id
+  for id in "${ids[@]}"; do
+    [ -n "${proven[$id]:-}" ] || continue
+    is_active "${row_unit[$id]}" || continue
+    echo "$id"
+  done
+}
+
+# Stop the solver processes left in a proof folder. The formal tool starts
+# its solvers in process groups of their own, which the time limit does not
+# reach, so they are found by their working folder.
+stop_strays() {
+  local folder pid cwd
+  folder=$(cd "$1" 2> /dev/null && pwd -P) || return 0
+  for pid in $(ls /proc | grep -E '^[0-9]+$'); do
+    cwd=$(readlink "/proc/$pid/cwd" 2> /dev/null) || continue
+    case $cwd in
+      "$folder"/*) kill "$pid" 2> /dev/null && echo "prove: stopped process $pid left in $cwd" ;;
+    esac
+  done
+}
+
+# Run the equivalence proof of one mutant under the time limit
+step_prove() {
+  read_inputs > /dev/null || exit 1
+  local id=$argument status verdict start
+  if [ -z "${proven[$id]:-}" ]; then
+    echo "mutants: FAILED, $id is not in $proved"
+    exit 1
+  fi
+  echo "mutants: proving $id equivalent"
+  start=$(date +%s)
+  mkdir -p "$dir"
+  PROVE_JOBS=${PROVE_JOBS:-1} timeout "$timeout" "$here/prove.sh" "$id" "$dir/prove" > "$dir/$id.prove.log" 2>&1
+  status=$?
+  case $status in
+    0) verdict=proved ;;
+    124)
+      verdict="timed out"
+      echo "prove: timed out after $timeout s" >> "$dir/$id.prove.log"
+      stop_strays "$dir/prove/$id"
+      ;;
+    *) verdict=failed ;;
+  esac
+  echo "$verdict" > "$dir/$id.proof"
+  echo $(( $(date +%s) - start )) > "$dir/$id.prove.time"
+  echo "mutants: proof of $id $verdict in $(cat "$dir/$id.prove.time") s, log in $dir/$id.prove.log"
 }
 
 # Run one catching test on an unchanged tree
@@ -221,7 +293,7 @@ step_mutant() {
 # Summarize every row of the table
 step_summary() {
   read_inputs || exit 1
-  local failed=0 id unit status detail
+  local failed=0 id unit status detail proof
   declare -A totals
   printf '%-4s %-8s %-17s %-16s %s\n' id unit operator result detail | tee "$dir/summary.txt"
   for id in "${ids[@]}"; do
@@ -235,10 +307,21 @@ step_summary() {
       failed=1
     else
       IFS=$'\t' read -r _ status detail < "$dir/$id.status"
+      proof=
+      if [ -n "${proven[$id]:-}" ]; then
+        proof=$(cat "$dir/$id.proof" 2> /dev/null || echo "not run")
+      fi
       case $status in
         killed) ;;
         survived)
-          if [ -n "${waived[$id]:-}" ]; then
+          if [ "$proof" = proved ]; then
+            status=proved
+            detail=${proven[$id]}
+          elif [ -n "$proof" ]; then
+            status="proof $proof"
+            detail="$detail, and its equivalence proof did not pass"
+            failed=1
+          elif [ -n "${waived[$id]:-}" ]; then
             status=waived
             detail=${waived[$id]}
           else
@@ -247,6 +330,10 @@ step_summary() {
           ;;
         *) failed=1 ;;
       esac
+      if [ -n "$proof" ] && [ "$proof" != proved ] && [ "$status" = killed ]; then
+        detail="$detail, but its listed equivalence proof is $proof"
+        failed=1
+      fi
     fi
     totals[$status]=$(( ${totals[$status]:-0} + 1 ))
     printf '%-4s %-8s %-17s %-16s %s\n' "$id" "$unit" "${row_operator[$id]}" "$status" "$detail" \
@@ -264,6 +351,8 @@ step_summary() {
 
 case $step in
   list) step_list ;;
+  proofs) step_proofs ;;
+  prove) step_prove ;;
   check)
     read_inputs
     echo "mutants: active units ${units[*]}"
@@ -275,7 +364,8 @@ case $step in
     ;;
   summary) step_summary ;;
   *)
-    echo "usage: run.sh list|check|summary [options]"
+    echo "usage: run.sh list|proofs|check|summary [options]"
+    echo "       run.sh prove [options] <id>"
     echo "       run.sh baseline [options] <catching test, targets joined by +>"
     echo "       run.sh mutant [options] <id>"
     exit 2
