@@ -272,6 +272,69 @@ suits a constant function that only sets parameters. Verilator places line
 points in such a function although no run calls it, and the target fails if
 a run ever reaches one of them.
 
+Mutants
+-------
+
+The mutants are deliberate test bugs. ``dv/mutants/mutants.tsv`` holds one
+row for each, with the line's old and new text and the smallest test of its
+unit that catches it. ``scripts/mutants/draw.py`` drew the lines with
+``shuf`` from a committed random source, half in control logic, and took
+each fault from a fixed list of operators. A later draw only adds rows, and
+the script finds each row's text again where its line has moved. Where the
+text appears more than once in its file (M64), the mutant is applied at the
+recorded line, and a row whose recorded line no longer holds its text is
+reported as gone rather than applied to another copy.
+
+``make mutants`` runs the rows of the units listed in
+``dv/mutants/active_units.txt``. Each catching test first runs on an
+unchanged copy of the tree. Each mutant is then applied to a copy of its own
+in ``build/mutants/<id>/``, and its test runs there. A mutant is killed only
+when the test fails on its own checks, the assertions of the bound checkers
+or the cycle watchdog. A build error or the 600 s time limit is not a kill.
+To run one row, type ``make mutant-run-M59``.
+
+A mutant that survives must be proved or waived:
+
+* A mutant listed in ``dv/mutants/proved.txt`` counts as proved when its eqy
+  proof in ``dv/mutants/equivalence`` passes. ``make mutants`` runs each of
+  these proofs as a job of its own (``make mutant-prove-M67``), with one eqy
+  job and the same 600 s limit, and a proof that fails, times out or can't
+  run fails the target.
+* A mutant listed in ``dv/mutants/waivers.txt`` is waived, with its reason.
+  At most two can be waived.
+
+Any other survivor fails the target. The README of
+``dv/mutants/equivalence`` describes each proof and its run time.
+
+Three mutants of bw_cov and bw_null survived every test of their unit at
+first. Two of them are now caught by the solver's checker:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mutant
+     - Fault
+     - Result
+   * - M59
+     - Entry reads are also added to the trace, after its exponent is taken
+     - killed by ``trace_on_diagonal`` and ``trace_closed_after_exponent`` in
+       ``test-null-pair``
+   * - M60
+     - The diagonal load runs once more after a reset or a discard
+     - killed by ``load_after_last_entry`` in ``test-null-pair``
+   * - M67
+     - The start value of a constant function that its loop overwrites
+     - proved equivalent by eqy on ``bw_cov_mac`` at the reduced build
+       (``make mutant-prove-M67``)
+
+As far as a reading of the RTL shows, neither M59 nor M60 can be seen at
+the unit's ports. The trace is not read
+after its exponent is taken, and the next handover clears it. Every round
+writes the whole diagonal in its entry reads before its own load, so the
+extra load changes nothing that is used. The checker states the intent
+instead: only diagonal reads enter the trace, none after its exponent, and
+the load follows the round's last entry read.
+
 Results
 -------
 
