@@ -17,7 +17,10 @@ def main():
     number = int(line)
     if not (number <= len(source) and source[number - 1].strip() == old):
         matches = [index for index, text in enumerate(source, 1) if text.strip() == old]
-        if len(matches) != 1:
+        if len(matches) > 1:
+            print(f"apply: the line of {path}:{line} has moved, and its text is on {len(matches)} lines")
+            return 3
+        if not matches:
             print(f"apply: the line of {path}:{line} is gone")
             return 3
         number = matches[0]

@@ -364,7 +364,11 @@ def locate(root, row):
     if line <= len(source) and source[line - 1] == row["old"]:
         return line
     matches = [number for number, text in enumerate(source, 1) if text == row["old"]]
-    return matches[0] if len(matches) == 1 else None
+    if len(matches) > 1:
+        raise SystemExit(f"draw: {row['id']} has moved from line {line} of {row['file']}, whose text it "
+                         f"shares with lines {', '.join(str(number) for number in matches)}; "
+                         "set its line in the table by hand")
+    return matches[0] if matches else None
 
 
 def main():
