@@ -282,8 +282,8 @@ unit that catches it. ``scripts/mutants/draw.py`` drew the lines with
 each fault from a fixed list of operators. A later draw only adds rows, and
 the script finds each row's text again where its line has moved. Where the
 text appears more than once in its file (M64), the mutant is applied at the
-recorded line, and a row whose recorded line no longer holds its text is
-reported as gone rather than applied to another copy.
+recorded line. If that line moves, the mutant run reports the row as gone
+and the draw script stops, so that you set the line in the table by hand.
 
 ``make mutants`` runs the rows of the units listed in
 ``dv/mutants/active_units.txt``. Each catching test first runs on an
