@@ -271,6 +271,15 @@ module tb_bw_dma_cov;
     if (read_records != int'(cov_written)) fail("records read differ from cov_written");
   endtask
 
+  task automatic finish();
+    if (errors == 0) begin
+      $display("tb_bw_dma_cov: PASS");
+    end else begin
+      $display("tb_bw_dma_cov: FAIL, %0d errors", errors);
+    end
+    $finish;
+  endtask
+
   initial begin
     cfg_ring_base = '0;
     cfg_ring_size = '0;
@@ -281,6 +290,19 @@ module tb_bw_dma_cov;
     $display("tb_bw_dma_cov: covariance channel, %0d-beat records, ring of %0d", BEATS,
              RING_RECORDS);
     repeat (4) @(posedge clk);
+
+    // A record whose first beat comes in the first clock after reset
+    if ($test$plusargs("after_reset")) begin
+      $display("tb_bw_dma_cov: a record from the first clock after reset");
+      rst <= 1'b0;
+      send_record();
+      wait_idle();
+      consume();
+      check_balance("after reset");
+      if (cov_written != 32'd1) fail($sformatf("%0d records written, 1 expected", cov_written));
+      finish();
+    end
+
     rst <= 1'b0;
     repeat (4) @(posedge clk);
 
@@ -331,12 +353,7 @@ module tb_bw_dma_cov;
     consume();
     check_balance("restart");
 
-    if (errors == 0) begin
-      $display("tb_bw_dma_cov: PASS");
-    end else begin
-      $display("tb_bw_dma_cov: FAIL, %0d errors", errors);
-    end
-    $finish;
+    finish();
   end
 
   // Cycle watchdog

@@ -6,7 +6,8 @@ DMA_SIM = $(SIM_RUN) -f rtl/common.f -f rtl/macros.f -f rtl/common_sva.f +incdir
 
 DMA_CASES := random full_ring priority wrap drain_error path_error stopped_path restart cut short done_with_bin reset late_rings \
 	path_fifo snap_fifo coh coh_full_ring coh_error coh_restart coh_priority coh_random
-DMA_TESTS := $(foreach case,$(DMA_CASES),test-dma-$(case)) test-dma-full test-dma-cov
+DMA_TESTS := $(foreach case,$(DMA_CASES),test-dma-$(case)) test-dma-full test-dma-cov \
+	test-dma-cov-after-reset
 
 UNIT_TESTS += test-dma
 .PHONY: test-dma $(DMA_TESTS)
@@ -27,6 +28,12 @@ test-dma-full:
 test-dma-cov:
 	$(call run_test,dma_cov,$(SIM_RUN) -f rtl/common.f -f rtl/macros.f -f rtl/common_sva.f +incdir+rtl/include \
 		$(DMA_SOURCES) dv/unit/dma/tb_bw_dma_cov.sv --top tb_bw_dma_cov --seed 5)
+
+# A covariance record from the first clock after reset
+test-dma-cov-after-reset:
+	$(call run_test,dma_cov_after_reset,$(SIM_RUN) -f rtl/common.f -f rtl/macros.f -f rtl/common_sva.f \
+		+incdir+rtl/include $(DMA_SOURCES) dv/unit/dma/tb_bw_dma_cov.sv --top tb_bw_dma_cov --seed 5 \
+		+after_reset)
 
 # Coverage of every case on the reduced build, which shares one build
 COV_TESTS += $(foreach case,$(DMA_CASES),dma_$(case))
