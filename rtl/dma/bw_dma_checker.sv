@@ -11,44 +11,36 @@ module bw_dma_checker #(
 ) (
     input logic         clk,
     input logic         rst,
-    input logic [255:0] cfg_ring_base,
-    input logic [127:0] cfg_ring_size,
-    input logic [127:0] cfg_ring_read,
-    input logic [  3:0] admit,
-    input logic [  3:0] drop,
-    input logic [  3:0] flush,
-    input logic [  3:0] running,
-    input logic [  3:0] stopped,
-    input logic [  3:0] grant,
-    input logic [ 19:0] cand_len,
-    input logic [ 11:0] cand_source,
+    input logic [319:0] cfg_ring_base,
+    input logic [159:0] cfg_ring_size,
+    input logic [159:0] cfg_ring_read,
+    input logic [  4:0] admit,
+    input logic [  4:0] drop,
+    input logic [  4:0] flush,
+    input logic [  4:0] running,
+    input logic [  4:0] stopped,
+    input logic [  4:0] grant,
+    input logic [ 24:0] cand_len,
+    input logic [ 14:0] cand_source,
     input logic         order_valid,
     input logic [  1:0] order_entry,
     input logic         s_path_valid,
-    input logic [  6:0] fifo_push,
-    input logic [  6:0] fifo_ready,
+    input logic [  7:0] fifo_push,
+    input logic [  7:0] fifo_ready,
     input logic         s_drain_valid,
     input logic         s_drain_ready,
     input logic         s_drain_first,
     input logic         s_drain_last,
     input logic [255:0] s_drain_data,
     input logic         s_coh_valid,
-    input logic         s_cov_valid,
-    input logic         cov_ready,
-    input logic [ 31:0] cov_open,
-    input logic         cov_counted,
-    input logic         cov_stopped,
-    input logic [ 31:0] cov_write,
-    input logic [ 31:0] cov_admit,
-    input logic [ 31:0] cov_size,
-    input logic         cov_grant,
-    input logic [  4:0] cov_len,
-    input logic         cov_busy,
-    input logic         cov_reset_state,
     input logic         s_coh_ready,
     input logic         s_coh_first,
     input logic         s_coh_last,
     input logic [255:0] s_coh_data,
+    input logic         s_cov_valid,
+    input logic         s_cov_first,
+    input logic         s_cov_last,
+    input logic         cov_ready,
     input logic         s_win_done_valid,
     input logic         release_valid,
     input logic         m_axi_awvalid,
@@ -65,17 +57,17 @@ module bw_dma_checker #(
     input logic         m_axi_bready,
     input logic [  3:0] m_axi_bid,
     input logic [  1:0] m_axi_bresp,
-    input logic [127:0] ring_write,
-    input logic [127:0] ring_admit,
-    input logic [127:0] ring_drops,
-    input logic [ 31:0] coh_written,
-    input logic [ 31:0] coh_open,
-    input logic         coh_counted_reg,
+    input logic [159:0] ring_write,
+    input logic [159:0] ring_admit,
+    input logic [159:0] ring_drops,
+    input logic [ 63:0] open_written,
+    input logic [ 63:0] open_count,
+    input logic [  1:0] open_counted,
     input logic         event_error,
-    input logic [  1:0] error_channel,
-    input logic [127:0] ring_size_reg,
-    input logic [  3:0] ring_usable,
-    input logic [111:0] fifo_count,
+    input logic [  2:0] error_channel,
+    input logic [159:0] ring_size_reg,
+    input logic [  4:0] ring_usable,
+    input logic [127:0] fifo_count,
     input logic [  3:0] record_final,
     input logic [  3:0] snap_admitted,
     input logic         snap_hold_valid,
@@ -84,8 +76,7 @@ module bw_dma_checker #(
     input logic [  3:0] snap_pad_mask,
     input logic [ 43:0] snap_reserved,
     input logic [  4:0] order_count,
-    input logic [  1:0] drain_state,
-    input logic [  1:0] coh_state,
+    input logic [  5:0] stream_state,
     input logic [  1:0] snap_entry,
     input logic         snap_abandon,
     input logic         snap_in_window,
@@ -108,29 +99,29 @@ module bw_dma_checker #(
     input logic [  2:0] snap_in_tag,
     input logic [  2:0] snap_cur_tag,
     input logic [  2:0] s_win_tag,
-    input logic [127:0] ring_admit_offset,
-    input logic [127:0] ring_admit_plus,
-    input logic         coh_read_wrap,
-    input logic         coh_read_ahead,
-    input logic [127:0] ring_write_offset,
-    input logic [ 95:0] ring_write_plus,
-    input logic [ 69:0] source_avail,
-    input logic [ 34:0] source_taken,
-    input logic [  7:0] plan_state,
-    input logic [127:0] plan_issue_offset,
-    input logic [ 35:0] plan_left,
-    input logic [ 19:0] plan_len,
-    input logic [235:0] plan_addr,
+    input logic [159:0] ring_admit_offset,
+    input logic [159:0] ring_admit_plus,
+    input logic [  1:0] open_read_wrap,
+    input logic [  1:0] open_read_ahead,
+    input logic [159:0] ring_write_offset,
+    input logic [127:0] ring_write_plus,
+    input logic [ 79:0] source_avail,
+    input logic [ 39:0] source_taken,
+    input logic [  9:0] plan_state,
+    input logic [159:0] plan_issue_offset,
+    input logic [ 44:0] plan_left,
+    input logic [ 24:0] plan_len,
+    input logic [294:0] plan_addr,
     input logic         aw_valid_reg,
     input logic [  3:0] aw_len_reg,
-    input logic [  1:0] aw_id_reg,
-    input logic [  7:0] mode,
-    input logic [ 15:0] outstanding,
-    input logic [ 15:0] data_pending,
-    input logic [ 11:0] track_head,
-    input logic [ 11:0] track_tail,
+    input logic [  2:0] aw_id_reg,
+    input logic [  9:0] mode,
+    input logic [ 19:0] outstanding,
+    input logic [ 19:0] data_pending,
+    input logic [ 14:0] track_head,
+    input logic [ 14:0] track_tail,
     input logic [511:0] track_path,
-    input logic [159:0] track_records,
+    input logic [199:0] track_records,
     input logic [ 55:0] wq_entries,
     input logic [  2:0] wq_head,
     input logic [  2:0] wq_tail,
@@ -139,13 +130,15 @@ module bw_dma_checker #(
     input logic         w_valid_reg,
     input logic         w_last_reg,
     input logic         b_valid_reg,
-    input logic [  1:0] b_id_reg,
+    input logic [  2:0] b_id_reg,
     input logic         b_id_high_reg,
     input logic [  1:0] b_resp_reg
 );
 
-  localparam CHANNELS = 4;
+  localparam CHANNELS = 5;
   localparam COH = 3;
+  localparam COV = 4;
+  localparam OPEN = 2;
   localparam logic [31:0] BLOCK_BEATS = BODY_BEATS + 1;
   localparam QUEUE = 16;
 
@@ -167,44 +160,61 @@ module bw_dma_checker #(
   logic [ 3:0] w_tail;
   logic [ 4:0] w_beat;
   logic [ 7:0] burst_ok;
-  logic [ 3:0] address_ok;
-  logic [ 3:0] write_ok;
-  logic [ 3:0] admit_ok;
-  logic [ 3:0] commit_ok;
-  logic [ 3:0] issue_ok;
-  logic [ 3:0] answer_ok;
-  logic [ 3:0] grant_ok;
+  logic [ 4:0] address_ok;
+  logic [ 4:0] write_ok;
+  logic [ 4:0] admit_ok;
+  logic [ 4:0] commit_ok;
+  logic [ 4:0] issue_ok;
+  logic [ 4:0] answer_ok;
+  logic [ 4:0] grant_ok;
   logic        wlast_ok;
-  logic [ 3:0] admit_prev;
-  logic [ 3:0] flush_prev;
-  logic [ 3:0] drop_prev;
-  logic [ 3:0] stopped_prev;
-  logic [ 3:0] error_prev;
-  logic [ 3:0] error_seen;
+  logic [ 4:0] admit_prev;
+  logic [ 4:0] flush_prev;
+  logic [ 4:0] drop_prev;
+  logic [ 4:0] stopped_prev;
+  logic [ 4:0] error_prev;
+  logic [ 4:0] error_seen;
   logic        path_prev;
   logic [31:0] last_drops       [CHANNELS];
-  logic [ 3:0] drops_ok;
+  logic [ 4:0] drops_ok;
   logic [31:0] last_size        [CHANNELS];
-  logic [31:0] lost_prev;
-  logic        coh_counted;
-  logic [31:0] last_coh_written;
-  logic        open_ok;
-  logic        written_ok;
-  logic        lost_ok;
-  logic        open_count_ok;
-  logic [31:0] open_records;
+  logic [31:0] last_read        [CHANNELS];
+  logic [31:0] lost_prev        [    OPEN];
+  logic [ 1:0] counted;
+  logic [31:0] last_written     [    OPEN];
+  logic [ 1:0] open_ok;
+  logic [ 1:0] written_ok;
+  logic [ 1:0] lost_ok;
+  logic        stop_event_ok;
+  logic [ 1:0] open_count_ok;
+  logic [31:0] open_records     [    OPEN];
   logic        path_decided_ok;
-  logic [ 3:0] stop_ok;
+  logic        cov_decided_ok;
+  logic        cov_room_ok;
+  logic        cov_bound_ok;
+  logic [ 4:0] stop_ok;
+
+  // The FIFOs take their first beat a clock after reset ends
+  logic reset_ended;
+  always_ff @(posedge clk) begin
+    reset_ended <= rst;
+  end
+
+  // Input states of the stream sources, and the beats of the record that
+  // each of them is receiving (drain, coherent, covariance)
+  localparam [1:0] STREAM_PASS = 2'd1;
+  logic [ 8:0] position    [3];
 
   // Progress of each channel while the slave is ready
-  localparam SOURCES = 7;
-  localparam COH_SOURCE = SOURCES - 1;
+  localparam SOURCES = 8;
+  localparam COH_SOURCE = SOURCES - 2;
+  localparam COV_SOURCE = SOURCES - 1;
   logic [15:0] waiting     [ SOURCES];
   logic [ 7:0] stall       [CHANNELS];
-  logic [ 3:0] has_record;
-  logic [ 3:0] has_beats;
-  logic [ 3:0] excused;
-  logic [ 3:0] progress_ok;
+  logic [ 4:0] has_record;
+  logic [ 4:0] has_beats;
+  logic [ 4:0] excused;
+  logic [ 4:0] progress_ok;
   logic [ 3:0] in_flight;
   localparam logic [7:0] STALL_LIMIT = PROGRESS_LIMIT;
 
@@ -212,27 +222,49 @@ module bw_dma_checker #(
   function automatic int owner(int source);
     if (source < 2) return source;
     if (source == COH_SOURCE) return COH;
+    if (source == COV_SOURCE) return COV;
     return 2;
   endfunction
+
+  // The covariance FIFO is built a power of two deep, and its admission
+  // rule keeps it to two records
+  localparam logic [31:0] COV_RECORD = COV_BEATS;
+  localparam logic [31:0] COV_BYTES = COV_RECORD * 32;
+  localparam logic [15:0] COV_LIMIT = 16'(2 * COV_RECORD);
+  localparam logic [15:0] COV_BUILT = 16'(1 << $clog2(2 * COV_BEATS));
 
   function automatic logic [15:0] fifo_depth(int source);
     if (source == 0) return 16'(PATH_DEPTH);
     if (source == 1) return 16'(DRAIN_DEPTH);
     if (source == COH_SOURCE) return 16'(COH_DEPTH);
+    if (source == COV_SOURCE) return COV_LIMIT;
     return 16'(SNAP_DEPTH);
+  endfunction
+
+  function automatic logic [15:0] fifo_built(int source);
+    if (source == COV_SOURCE) return COV_BUILT;
+    return fifo_depth(source);
   endfunction
 
   function automatic int rank(int channel);
     case (channel)
       0: return 0;
-      1: return 1;
-      COH: return 2;
-      default: return 3;
+      COV: return 1;
+      1: return 2;
+      COH: return 3;
+      default: return 4;
     endcase
   endfunction
 
   function automatic logic [31:0] record_beats(int channel);
-    return (channel == 0) ? 32'd1 : BLOCK_BEATS;
+    if (channel == 0) return 32'd1;
+    if (channel == COV) return COV_RECORD;
+    return BLOCK_BEATS;
+  endfunction
+
+  // Channel of each open-record count: 0 for channel 3, 1 for channel 4
+  function automatic int open_channel(int index);
+    return COH + index;
   endfunction
 
   function automatic logic [31:0] ring_size(int channel);
@@ -307,39 +339,97 @@ module bw_dma_checker #(
       burst_ok[0] = (m_axi_awlen <= 8'd15);
       burst_ok[1] = (m_axi_awsize == 3'd5) && (m_axi_awburst == 2'b01);
       burst_ok[2] = ({1'b0, m_axi_awaddr[11:5]} + {1'b0, m_axi_awlen[6:0]} <= 8'd127);
-      burst_ok[3] = (m_axi_awaddr[4:0] == 5'd0) && (m_axi_awid <= 4'd3);
+      burst_ok[3] = (m_axi_awaddr[4:0] == 5'd0) && (m_axi_awid <= 4'd4);
     end
 
     wlast_ok = !m_axi_wvalid || ((w_head != w_tail) && (m_axi_wlast == (w_beat == w_len[w_head])));
 
-    // Each drop adds exactly one to the count, and channel 3 also adds the
-    // open records that its stop or the end of its restart loses
+    // Each drop adds exactly one to the count, and channels 3 and 4 also add
+    // the open records that a stop or the end of a restart loses
     for (int channel = 0; channel < CHANNELS; channel++) begin
       drops_ok[channel] = (ring_drops[channel*32+:32] == last_drops[channel] +
-                           32'(drop_prev[channel]) + ((channel == COH) ? lost_prev : 32'd0));
+                           32'(drop_prev[channel]) +
+                           ((channel >= COH) ? lost_prev[channel-COH] : 32'd0));
     end
 
-    // The open coherent records are those from the write to the admit pointer,
-    // and every record that the write pointer passes is counted as written
-    open_ok = (64'(coh_open) * 64'(BLOCK_BEATS * 32) ==
-               64'(distance(COH, ring_write[COH*32+:32], ring_admit[COH*32+:32])));
-    // The unit counts the open records as the checker does, and until a
-    // failure they hold every beat not yet committed
-    open_count_ok = (coh_open + 32'(ring_write[COH*32+:32] != last_write[COH]) == open_records) &&
-        (failed[COH] || (64'(open_records) * 64'(BLOCK_BEATS) ==
-                         64'(unissued[COH]) + 64'(unanswered[COH]) + 64'(uncommitted[COH])));
-    written_ok = (coh_written == last_coh_written + 32'(ring_write[COH*32+:32] != last_write[COH]));
+    for (int index = 0; index < OPEN; index++) begin
+      int          channel;
+      logic [31:0] now_write;
+      logic [31:0] open;
+      logic        moved;
+      channel = open_channel(index);
+      now_write = ring_write[channel*32+:32];
+      open = open_count[index*32+:32];
+      moved = (now_write != last_write[channel]);
 
-    // A channel stops in the clock of its error event, and the unit knows
-    // whether the stop of channel 3 has counted its open records
-    lost_ok = (coh_counted_reg == coh_counted) && (!coh_counted || stopped[COH]);
+      // The open records are those from the write to the admit pointer, and
+      // every record that the write pointer passes is counted as written
+      open_ok[index] = (64'(open) * 64'(record_beats(channel) * 32) ==
+                        64'(distance(channel, now_write, ring_admit[channel*32+:32])));
+
+      // The unit counts the open records as the checker does, and until a
+      // failure they hold every beat not yet committed
+      open_count_ok[index] = (open + 32'(moved) == open_records[index]) &&
+          (failed[channel] ||
+           (64'(open_records[index]) * 64'(record_beats(channel)) ==
+            64'(unissued[channel]) + 64'(unanswered[channel]) + 64'(uncommitted[channel])));
+      written_ok[index] = (open_written[index*32+:32] == last_written[index] + 32'(moved));
+
+      // The unit knows whether a stop has counted the open records
+      lost_ok[index] = (open_counted[index] == counted[index]) &&
+          (!counted[index] || stopped[channel]);
+    end
+
+    // A channel stops in the clock of its error event
+    stop_event_ok = 1'b1;
     for (int channel = 0; channel < CHANNELS; channel++) begin
-      lost_ok = lost_ok && ((stopped[channel] && !stopped_prev[channel]) ==
-                            (event_error && (int'(error_channel) == channel)));
+      stop_event_ok = stop_event_ok && ((stopped[channel] && !stopped_prev[channel]) ==
+                                        (event_error && (int'(error_channel) == channel)));
     end
 
     // Every path record is admitted or dropped in the clock after it arrives
     path_decided_ok = (path_prev == (admit[0] || drop[0]));
+
+    // A covariance record is decided at its first beat. It is admitted
+    // exactly when the channel runs, the FIFO holds at most one record and
+    // the ring has room by the read pointer and size of the clock before.
+    begin
+      logic        decided;
+      logic [31:0] size;
+      logic [31:0] admit_ptr;
+      logic [31:0] read;
+      logic [31:0] used;
+      logic        room;
+      size = {1'b0, last_size[COV][30:5], 5'd0};
+      admit_ptr = ring_admit[COV*32+:32];
+      read = last_read[COV];
+      used = (admit_ptr[31] == read[31]) ? {1'b0, admit_ptr[30:0]} - {1'b0, read[30:0]} :
+          size - {1'b0, read[30:0]} + {1'b0, admit_ptr[30:0]};
+      room = !last_size[COV][31] && (last_size[COV][30:0] >= COV_BYTES[30:0]) &&
+          (size >= used) && (size - used >= COV_BYTES);
+      decided = s_cov_valid && s_cov_first && (stream_state[5:4] == 2'd0);
+      cov_decided_ok = ((admit[COV] || drop[COV]) == decided) &&
+          (!admit[COV] || (running[COV] && (fifo_count[COV_SOURCE*16+:16] <= 16'(COV_RECORD))));
+      cov_room_ok = (admit[COV] == (decided && running[COV] && room &&
+                                    (fifo_count[COV_SOURCE*16+:16] <= 16'(COV_RECORD))));
+    end
+
+    // The covariance FIFO holds at most two records, counting the beats
+    // still to come of the record being received
+    begin
+      logic [15:0] count;
+      logic [ 8:0] place;
+      count = fifo_count[COV_SOURCE*16+:16];
+      place = position[2];
+      cov_bound_ok = (place < 9'(COV_RECORD)) && ((place == 9'd0) == (stream_state[5:4] == 2'd0)) &&
+          (reset_ended ? ((fifo_ready[COV_SOURCE] == 1'b0) && (count == 16'd0)) :
+           (fifo_ready[COV_SOURCE] == (count != COV_BUILT)));
+      if (stream_state[5:4] == STREAM_PASS) begin
+        cov_bound_ok = cov_bound_ok && (count + 16'(COV_RECORD) - 16'(place) <= COV_LIMIT);
+      end else begin
+        cov_bound_ok = cov_bound_ok && (count <= COV_LIMIT);
+      end
+    end
 
     // A channel stops only in the second clock after an error of its own
     for (int channel = 0; channel < CHANNELS; channel++) begin
@@ -351,11 +441,13 @@ module bw_dma_checker #(
     has_beats[1] = (waiting[1] != 16'd0);
     has_beats[2] = 1'b0;
     has_beats[COH] = (waiting[COH_SOURCE] != 16'd0);
+    has_beats[COV] = (waiting[COV_SOURCE] != 16'd0);
     has_record[0] = has_beats[0];
     has_record[1] = (waiting[1] >= 16'(BLOCK_BEATS));
     has_record[2] = order_valid && record_final[order_entry] &&
         (waiting[2+order_entry] >= 16'(BLOCK_BEATS));
     has_record[COH] = (waiting[COH_SOURCE] >= 16'(BLOCK_BEATS));
+    has_record[COV] = (waiting[COV_SOURCE] >= 16'(COV_RECORD));
 
     // Waits that the bound excuses: a slave that is not ready, a running
     // higher channel with beats of its own, or a channel with six or more
@@ -368,9 +460,6 @@ module bw_dma_checker #(
           excused[channel] = excused[channel] || (running[higher] && has_beats[higher]);
         end
       end
-      if (channel != 0) begin
-        excused[channel] = excused[channel] || cov_busy;
-      end
       progress_ok[channel] = (stall[channel] <= STALL_LIMIT);
     end
   end
@@ -380,15 +469,14 @@ module bw_dma_checker #(
   localparam [1:0] PLAN_START = 2'd0;
   localparam [1:0] PLAN_PLAN = 2'd1;
   localparam [1:0] PLAN_READY = 2'd2;
-  localparam [1:0] STREAM_PASS = 2'd1;
 
-  logic [3:0] ring_ok;
-  logic [3:0] plan_ok;
-  logic [3:0] position_ok;
-  logic [3:0] outstanding_ok;
+  logic [4:0] ring_ok;
+  logic [4:0] plan_ok;
+  logic [4:0] position_ok;
+  logic [4:0] outstanding_ok;
   logic       write_queue_ok;
   logic       path_track_ok;
-  logic [3:0] response_ok;
+  logic [4:0] response_ok;
 
   always_comb begin
     ring_ok        = '0;
@@ -483,10 +571,13 @@ module bw_dma_checker #(
           end
         end
         if (channel == 1) begin
-          plan_ok[channel] = plan_ok[channel] && (drain_state != STREAM_PASS);
+          plan_ok[channel] = plan_ok[channel] && (stream_state[1:0] != STREAM_PASS);
         end
         if (channel == COH) begin
-          plan_ok[channel] = plan_ok[channel] && (coh_state != STREAM_PASS);
+          plan_ok[channel] = plan_ok[channel] && (stream_state[3:2] != STREAM_PASS);
+        end
+        if (channel == COV) begin
+          plan_ok[channel] = plan_ok[channel] && (stream_state[5:4] != STREAM_PASS);
         end
         if (channel == 2) begin
           plan_ok[channel] = plan_ok[channel] && (snap_admitted == 4'd0) &&
@@ -497,7 +588,7 @@ module bw_dma_checker #(
       end
 
       // The planner continues where the last issued burst ends
-      pending = aw_valid_reg && (aw_id_reg == channel[1:0]);
+      pending = aw_valid_reg && (aw_id_reg == channel[2:0]);
       pending_beats = pending ? {5'd0, aw_len_reg} + 9'd1 : 9'd0;
       if (channel == 0) begin
         sum = {1'b0, issue_record[channel]} + {18'd0, pending_beats, 5'd0};
@@ -524,7 +615,7 @@ module bw_dma_checker #(
       queued = b_tail[channel] - b_head[channel];
       outstanding_ok[channel] = (outstanding[channel*4+:4] <= 4'd8) && (queued <= 4'd8) &&
           ({1'b0, outstanding[channel*4+:4]} == {1'b0, queued} + 5'(pending) +
-           5'(b_valid_reg && !b_id_high_reg && (b_id_reg == channel[1:0]))) &&
+           5'(b_valid_reg && !b_id_high_reg && (b_id_reg == channel[2:0]))) &&
           (track_tail[channel*3+:3] - track_head[channel*3+:3] == outstanding[channel*4+2-:3]);
 
       // A flushing or resuming channel has nothing in flight
@@ -552,11 +643,8 @@ module bw_dma_checker #(
         mirror = w_head + 4'(last_out) + 4'(unsigned'(entry));
         source = wq_entries[slot*7+4+:3];
         if (unsigned'(entry) < 32'(wq_count)) begin
-          write_queue_ok = write_queue_ok && (w_len[mirror] == {1'b0, wq_entries[slot*7+:4]}) &&
-              (int'(source) <= COH_SOURCE + 1);
-          if (int'(source) <= COH_SOURCE) begin
-            pending_data[owner(int'(source))] = pending_data[owner(int'(source))] + 4'd1;
-          end
+          write_queue_ok = write_queue_ok && (w_len[mirror] == {1'b0, wq_entries[slot*7+:4]});
+          pending_data[owner(int'(source))] = pending_data[owner(int'(source))] + 4'd1;
         end
       end
       for (int channel = 0; channel < CHANNELS; channel++) begin
@@ -643,7 +731,7 @@ module bw_dma_checker #(
 
       beats                = record_beats(channel) [7:0];
       queued               = b_tail[channel] - b_head[channel];
-      answering            = b_valid_reg && !b_id_high_reg && (b_id_reg == channel[1:0]);
+      answering            = b_valid_reg && !b_id_high_reg && (b_id_reg == channel[2:0]);
       place                = (channel == 0) ? 8'd0 : issue_beat[channel];
       response_ok[channel] = 1'b1;
       waiting_beats        = '0;
@@ -668,7 +756,7 @@ module bw_dma_checker #(
         end
       end
       // The burst waiting on the address channel is the newest in the tracker
-      if (aw_valid_reg && (aw_id_reg == channel[1:0])) begin
+      if (aw_valid_reg && (aw_id_reg == channel[2:0])) begin
         tail_slot = track_tail[channel*3+:3] - 3'd1;
         tail_records = track_records[(channel*8+int'(tail_slot))*5+:5];
         if (channel == 0) begin
@@ -717,13 +805,7 @@ module bw_dma_checker #(
   localparam [1:0] MODE_FLUSH = 2'd2;
 
   logic       source_ok;
-  logic [3:0] rank_ok;
-  logic       reset_ended;
-
-  // The FIFOs take their first beat a clock after reset ends
-  always_ff @(posedge clk) begin
-    reset_ended <= rst;
-  end
+  logic [4:0] rank_ok;
 
   always_comb begin
     source_ok = 1'b1;
@@ -746,7 +828,7 @@ module bw_dma_checker #(
           (waiting[source] <= fifo_depth(source)) &&
           (16'(source_avail[source*10+:10]) >= 16'(source_taken[source*5+:5])) &&
           (reset_ended ? ((fifo_ready[source] == 1'b0) && (fifo_count[source*16+:16] == 16'd0)) :
-           (fifo_ready[source] == (fifo_count[source*16+:16] != fifo_depth(source))));
+           (fifo_ready[source] == (fifo_count[source*16+:16] != fifo_built(source))));
       if (mode[owner(source)*2+:2] != MODE_FLUSH) begin
         source_ok = source_ok && (fifo_count[source*16+:16] == waiting[source] + queued_beats);
       end else begin
@@ -793,7 +875,6 @@ module bw_dma_checker #(
   logic [11:0] port_next;
   logic [ 2:0] port_tag;
   logic [15:0] unwritten    [4];
-  logic [ 8:0] position     [2];
   logic        snap_ok;
   logic        issue_ok_all;
 
@@ -902,19 +983,22 @@ module bw_dma_checker #(
         issue_ok_all = issue_ok_all && (spare <= 33'(SNAP_ROOM) * 33'd4) &&
             ((spare == 33'd0) || (mode[5:4] != 2'd0));
       end else begin
+        int         stream;
         logic [1:0] state;
         logic [8:0] place;
-        state = (channel == 1) ? drain_state : coh_state;
-        place = position[(channel==1)?0 : 1];
+        logic [8:0] beats;
+        stream = (channel == 1) ? 0 : ((channel == COH) ? 1 : 2);
+        state = stream_state[stream*2+:2];
+        place = position[stream];
+        beats = 9'(record_beats(channel));
         if (state == STREAM_PASS) begin
-          issue_ok_all = issue_ok_all && (place != 9'd0) && (place < 9'(BLOCK_BEATS)) &&
-              (spare == 33'(BLOCK_BEATS) - 33'(place));
+          issue_ok_all = issue_ok_all && (place != 9'd0) && (place < beats) &&
+              (spare == 33'(beats) - 33'(place));
         end else begin
-          issue_ok_all = issue_ok_all && (spare < 33'(BLOCK_BEATS)) &&
+          issue_ok_all = issue_ok_all && (spare < 33'(beats)) &&
               ((spare == 33'd0) || !running[channel]);
         end
-        issue_ok_all = issue_ok_all && (place < 9'(BLOCK_BEATS)) &&
-            ((place == 9'd0) == (state == 2'd0));
+        issue_ok_all = issue_ok_all && (place < beats) && ((place == 9'd0) == (state == 2'd0));
       end
     end
   end
@@ -958,6 +1042,11 @@ module bw_dma_checker #(
       if (s_coh_valid && s_coh_ready) begin
         position[1] <= s_coh_last ? 9'd0 : position[1] + 9'd1;
       end
+
+      // The covariance source moves on whether or not its beat was taken
+      if (s_cov_valid) begin
+        position[2] <= s_cov_last ? 9'd0 : position[2] + 9'd1;
+      end
     end
   end
 
@@ -968,15 +1057,12 @@ module bw_dma_checker #(
     end
   end
 
-  // The host's read pointer of channel 3 never passes the write pointer,
-  // starts at it after reset, and the host shrinks the ring below a record
-  // only while it is empty. The ring's room flags follow the read pointer of
-  // the clock before. Without these an arbitrary state can admit into a full
-  // ring.
-  localparam logic [31:0] BLOCK_BYTES = BLOCK_BEATS * 32;
-
-  logic [31:0] last_read;
-  logic        read_ok;
+  // The host's read pointers of channels 3 and 4 never pass the write
+  // pointer, start at it after reset, and the host shrinks a ring below a
+  // record only while it is empty. The ring's room flags follow the read
+  // pointer of the clock before. Without these an arbitrary state can admit
+  // into a full ring.
+  logic [1:0] read_ok;
 
   // Bytes from one pointer to a later one, on the two laps that the wrap bit
   // tells apart
@@ -989,42 +1075,58 @@ module bw_dma_checker #(
     return (to >= from) ? to - from : to + {1'b0, size, 1'b0} - from;
   endfunction
 
-  function automatic logic on_record(logic [31:0] pointer);
-    return ({1'b0, pointer[30:0]} % BLOCK_BYTES) == 32'd0;
+  function automatic logic on_record(int channel, logic [31:0] pointer);
+    return ({1'b0, pointer[30:0]} % (record_beats(channel) * 32)) == 32'd0;
   endfunction
 
-  always_ff @(posedge clk) last_read <= cfg_ring_read[COH*32+:32];
+  always_ff @(posedge clk) begin
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      last_read[channel] <= cfg_ring_read[channel*32+:32];
+    end
+  end
 
   always_comb begin
-    logic [31:0] read;
-    logic [31:0] write;
-    logic [31:0] admit_ptr;
-    logic [31:0] size;
-    logic [33:0] ahead;
-    read = cfg_ring_read[COH*32+:32];
-    write = ring_write[COH*32+:32];
-    admit_ptr = ring_admit[COH*32+:32];
-    size = ring_size_reg[COH*32+:32];
-    ahead = lap_distance(read, write, size) + lap_distance(write, admit_ptr, size);
-    read_ok = on_record(ring_admit_offset[COH*32+:32]) && on_record(ring_write_offset[COH*32+:32]);
-    if (!reset_ended) begin
-      read_ok = read_ok && (coh_read_wrap == last_read[31]) &&
-          (coh_read_ahead == ({1'b0, last_read[30:0]} >= ring_admit_plus[COH*32+:32]));
-    end
-    if (ring_usable[COH]) begin
-      read_ok = read_ok && on_record(read) && ({1'b0, read[30:0]} < size) &&
-          (ahead <= {2'b00, size});
-      if ((cfg_ring_size[COH*32+:31] < BLOCK_BYTES[30:0]) || cfg_ring_size[COH*32+31]) begin
-        read_ok = read_ok && (read == write) && (write == admit_ptr);
+    for (int index = 0; index < OPEN; index++) begin
+      int          channel;
+      logic [31:0] record_bytes;
+      logic [31:0] read;
+      logic [31:0] previous;
+      logic [31:0] write;
+      logic [31:0] admit_ptr;
+      logic [31:0] size;
+      logic [33:0] ahead;
+      channel = open_channel(index);
+      record_bytes = record_beats(channel) * 32;
+      read = cfg_ring_read[channel*32+:32];
+      previous = last_read[channel];
+      write = ring_write[channel*32+:32];
+      admit_ptr = ring_admit[channel*32+:32];
+      size = ring_size_reg[channel*32+:32];
+      ahead = lap_distance(read, write, size) + lap_distance(write, admit_ptr, size);
+      read_ok[index] = on_record(channel, ring_admit_offset[channel*32+:32]) &&
+          on_record(channel, ring_write_offset[channel*32+:32]);
+      if (!reset_ended) begin
+        read_ok[index] = read_ok[index] && (open_read_wrap[index] == previous[31]) &&
+            (open_read_ahead[index] ==
+             ({1'b0, previous[30:0]} >= ring_admit_plus[channel*32+:32]));
       end
-      if (reset_ended) begin
-        read_ok = read_ok && (read == write);
+      if (ring_usable[channel]) begin
+        read_ok[index] = read_ok[index] && on_record(channel, read) &&
+            ({1'b0, read[30:0]} < size) && (ahead <= {2'b00, size});
+        if ((cfg_ring_size[channel*32+:31] < record_bytes[30:0]) || cfg_ring_size[channel*32+31])
+        begin
+          read_ok[index] = read_ok[index] && (read == write) && (write == admit_ptr);
+        end
+        if (reset_ended) begin
+          read_ok[index] = read_ok[index] && (read == write);
+        end else begin
+          read_ok[index] = read_ok[index] && on_record(channel, previous) &&
+              ({1'b0, previous[30:0]} < size) &&
+              (lap_distance(previous, read, size) + ahead <= {2'b00, size});
+        end
       end else begin
-        read_ok = read_ok && on_record(last_read) && ({1'b0, last_read[30:0]} < size) &&
-            (lap_distance(last_read, read, size) + ahead <= {2'b00, size});
+        read_ok[index] = read_ok[index] && (read == write) && (reset_ended || (previous == read));
       end
-    end else begin
-      read_ok = read_ok && (read == write) && (reset_ended || (last_read == read));
     end
   end
 
@@ -1054,10 +1156,10 @@ module bw_dma_checker #(
       error_prev <= '0;
       error_seen <= '0;
       path_prev <= 1'b0;
-      lost_prev <= '0;
-      coh_counted <= 1'b0;
-      last_coh_written <= '0;
-      open_records <= '0;
+      lost_prev <= '{default: '0};
+      counted <= '0;
+      last_written <= '{default: '0};
+      open_records <= '{default: '0};
       for (int channel = 0; channel < CHANNELS; channel++) begin
         last_drops[channel] <= '0;
         stall[channel] <= '0;
@@ -1072,28 +1174,36 @@ module bw_dma_checker #(
       stopped_prev <= stopped;
       path_prev <= s_path_valid;
       error_seen <= error_prev;
-      last_coh_written <= coh_written;
 
-      // Open coherent records lost at a stop, or at the end of a restart
-      // that no stop has counted
-      if ((stopped[COH] && !stopped_prev[COH]) || (flush[COH] && !coh_counted)) begin
-        lost_prev <= coh_open;
-      end else begin
-        lost_prev <= '0;
-      end
-      // Records admitted and not yet passed by the write pointer
-      if (flush[COH]) begin
-        open_records <= '0;
-      end else begin
-        open_records <= open_records + 32'(admit[COH]) -
-            32'(ring_write[COH*32+:32] != last_write[COH]);
+      for (int index = 0; index < OPEN; index++) begin
+        int channel;
+        channel = open_channel(index);
+        last_written[index] <= open_written[index*32+:32];
+
+        // Open records lost at a stop, or at the end of a restart that no
+        // stop has counted
+        if ((stopped[channel] && !stopped_prev[channel]) || (flush[channel] && !counted[index]))
+        begin
+          lost_prev[index] <= open_count[index*32+:32];
+        end else begin
+          lost_prev[index] <= '0;
+        end
+
+        // Records admitted and not yet passed by the write pointer
+        if (flush[channel]) begin
+          open_records[index] <= '0;
+        end else begin
+          open_records[index] <= open_records[index] + 32'(admit[channel]) -
+              32'(ring_write[channel*32+:32] != last_write[channel]);
+        end
+
+        if (flush[channel]) begin
+          counted[index] <= 1'b0;
+        end else if (stopped[channel] && !stopped_prev[channel]) begin
+          counted[index] <= 1'b1;
+        end
       end
 
-      if (flush[COH]) begin
-        coh_counted <= 1'b0;
-      end else if (stopped[COH] && !stopped_prev[COH]) begin
-        coh_counted <= 1'b1;
-      end
       for (int channel = 0; channel < CHANNELS; channel++) begin
         last_drops[channel] <= ring_drops[channel*32+:32];
         error_prev[channel] <= m_axi_bvalid && m_axi_bready && (m_axi_bid == channel[3:0]) &&
@@ -1190,16 +1300,12 @@ module bw_dma_checker #(
         end
       end
 
-      // Write data of granted bursts, in grant order, channel 4 included
+      // Write data of granted bursts, in grant order
       for (int channel = 0; channel < CHANNELS; channel++) begin
         if (grant[channel]) begin
           w_len[w_tail] <= cand_len[channel*5+:5] - 5'd1;
           w_tail <= w_tail + 1;
         end
-      end
-      if (cov_grant) begin
-        w_len[w_tail] <= cov_len - 5'd1;
-        w_tail <= w_tail + 1;
       end
       if (m_axi_wvalid && m_axi_wready) begin
         if (m_axi_wlast) begin
@@ -1282,27 +1388,58 @@ module bw_dma_checker #(
   commit_after_okay :
   assert property (@(posedge clk) rst || (&commit_ok));
 
-  // Drops are counted one by one, and lost coherent records with them
+  // Drops are counted one by one, and lost open records with them
   drop_count_exact :
   assert property (@(posedge clk) rst || (&drops_ok[2:0]));
 
   coh_drop_count_exact :
   assert property (@(posedge clk) rst || drops_ok[COH]);
 
+  cov_drop_count_exact :
+  assert property (@(posedge clk) rst || drops_ok[COV]);
+
   coh_open_matches_pointers :
-  assert property (@(posedge clk) rst || open_ok);
+  assert property (@(posedge clk) rst || open_ok[0]);
+
+  cov_open_matches_pointers :
+  assert property (@(posedge clk) rst || open_ok[1]);
 
   coh_written_counts_records :
-  assert property (@(posedge clk) rst || written_ok);
+  assert property (@(posedge clk) rst || written_ok[0]);
+
+  cov_written_counts_records :
+  assert property (@(posedge clk) rst || written_ok[1]);
 
   coh_lost_consistent :
-  assert property (@(posedge clk) rst || lost_ok);
+  assert property (@(posedge clk) rst || lost_ok[0]);
+
+  cov_lost_consistent :
+  assert property (@(posedge clk) rst || lost_ok[1]);
+
+  stop_at_error_event :
+  assert property (@(posedge clk) rst || stop_event_ok);
 
   coh_open_counted :
-  assert property (@(posedge clk) rst || open_count_ok);
+  assert property (@(posedge clk) rst || open_count_ok[0]);
+
+  cov_open_counted :
+  assert property (@(posedge clk) rst || open_count_ok[1]);
 
   coh_read_behind_write :
-  assert property (@(posedge clk) rst || read_ok);
+  assert property (@(posedge clk) rst || read_ok[0]);
+
+  cov_read_behind_write :
+  assert property (@(posedge clk) rst || read_ok[1]);
+
+  // Covariance records enter the FIFO whole, which holds at most two
+  cov_record_decided :
+  assert property (@(posedge clk) rst || cov_decided_ok);
+
+  cov_admit_by_room :
+  assert property (@(posedge clk) rst || cov_room_ok);
+
+  cov_fifo_two_records :
+  assert property (@(posedge clk) rst || cov_bound_ok);
 
   path_record_decided :
   assert property (@(posedge clk) rst || path_decided_ok);
@@ -1313,7 +1450,7 @@ module bw_dma_checker #(
 
   // A stopped or restarting channel issues no burst
   grant_only_running :
-  assert property (@(posedge clk) rst || ((grant & ~running) == 4'd0));
+  assert property (@(posedge clk) rst || ((grant & ~running) == 5'd0));
 
   // A waiting record gets a burst within the bound while the slave is ready
   path_progress :
@@ -1327,6 +1464,9 @@ module bw_dma_checker #(
 
   coh_progress :
   assert property (@(posedge clk) rst || progress_ok[COH]);
+
+  cov_progress :
+  assert property (@(posedge clk) rst || progress_ok[COV]);
 
   sources_consistent :
   assert property (@(posedge clk) rst || source_ok);
@@ -1356,41 +1496,9 @@ module bw_dma_checker #(
   responses_follow_records :
   assert property (@(posedge clk) rst || (&response_ok));
 
-  // Every covariance beat is taken, because its source never waits. The open
-  // records of channel 4 fill the ring from its write to its admit pointer,
-  // and a stop has counted them only while the channel is stopped.
-  localparam logic [31:0] COV_BYTES = COV_BEATS * 32;
-  logic [31:0] cov_span;
-  assign cov_span = (cov_write[31] == cov_admit[31]) ?
-      {1'b0, cov_admit[30:0]} - {1'b0, cov_write[30:0]} :
-      cov_size - {1'b0, cov_write[30:0]} + {1'b0, cov_admit[30:0]};
-
+  // Every covariance beat is taken, because its source never waits
   cov_never_held :
   assert property (@(posedge clk) rst || !(s_cov_valid && !cov_ready));
-
-`ifdef FORMAL
-  // The proof keeps channel 4 closed and idle. Its state then stays as reset
-  // left it, and no burst of it waits in the master's data queue.
-  logic cov_queued;
-  always_comb begin
-    cov_queued = 1'b0;
-    for (int entry = 0; entry < 8; entry++) begin
-      logic [2:0] slot;
-      slot = wq_head + 3'(unsigned'(entry));
-      if ((unsigned'(entry) < 32'(wq_count)) && (wq_entries[slot*7+4+:3] == 3'd7)) begin
-        cov_queued = 1'b1;
-      end
-    end
-  end
-
-  channel_4_idle :
-  assert property (@(posedge clk) rst || (cov_reset_state && !cov_queued));
-`endif
-
-  cov_open_matches_pointers :
-  assert property (@(posedge clk) rst ||
-                   ((64'(cov_open) * 64'(COV_BYTES) == 64'(cov_span)) &&
-                    (!cov_counted || cov_stopped)));
 
   // A done event with a bin of its own window cuts before that bin's beat
   logic cut_with_bin;
@@ -1401,7 +1509,7 @@ module bw_dma_checker #(
 
   // FIFO writes land in reserved room
   fifo_write_has_room :
-  assert property (@(posedge clk) rst || ((fifo_push & ~fifo_ready) == 7'd0));
+  assert property (@(posedge clk) rst || ((fifo_push & ~fifo_ready) == 8'd0));
 
 `ifndef FORMAL
   // Every done event gets one release in the next clock
@@ -1423,6 +1531,12 @@ module bw_dma_checker #(
   window_keeps_tag :
   assert property (@(posedge clk) rst || !(s_win_valid && !s_win_sop && (s_win_tag != port_tag)));
 
+  // The covariance source sends whole records of its own length
+  cov_source_records :
+  assert property (@(posedge clk) rst || !s_cov_valid ||
+                   ((s_cov_first == (position[2] == 9'd0)) &&
+                    (s_cov_last == (position[2] == 9'(COV_RECORD - 1)))));
+
   coh_source_holds :
   assert property (@(posedge clk) disable iff (rst)
                    s_coh_valid && !s_coh_ready |=> s_coh_valid &&
@@ -1435,7 +1549,8 @@ module bw_dma_checker #(
   // Coverage
   covers_wrap :
   cover property (@(posedge clk) disable iff (rst)
-                  ring_write[31] || ring_write[63] || ring_write[95] || ring_write[127]);
+                  ring_write[31] || ring_write[63] || ring_write[95] || ring_write[127] ||
+                  ring_write[159]);
 
   covers_error :
   cover property (@(posedge clk) disable iff (rst) m_axi_bvalid && m_axi_bresp[1]);
@@ -1452,9 +1567,6 @@ module bw_dma_checker #(
 
 endmodule
 
-// The checker follows channels 0 to 3. Of channel 4 it keeps the bursts in
-// the master's data queue, the open records and the never held source, and
-// it leaves the rest of channel 4 out of its view of the bus.
 bind bw_dma bw_dma_checker #(
     .BODY_BEATS (BODY_BEATS),
     .PATH_DEPTH (PATH_DEPTH),
@@ -1465,52 +1577,39 @@ bind bw_dma bw_dma_checker #(
 ) u_dma_checker (
     .clk(clk),
     .rst(rst),
-    .cfg_ring_base(cfg_ring_base[255:0]),
-    .cfg_ring_size(cfg_ring_size[127:0]),
-    .cfg_ring_read(cfg_ring_read[127:0]),
-    .admit(admit[3:0]),
-    .drop(drop[3:0]),
-    .flush(flush[3:0]),
-    .running(running[3:0]),
-    .stopped(stopped[3:0]),
-    .grant(grant[3:0]),
-    .cand_len(cand_len[19:0]),
-    .cand_source(cand_source[11:0]),
+    .cfg_ring_base(cfg_ring_base),
+    .cfg_ring_size(cfg_ring_size),
+    .cfg_ring_read(cfg_ring_read),
+    .admit(admit),
+    .drop(drop),
+    .flush(flush),
+    .running(running),
+    .stopped(stopped),
+    .grant(grant),
+    .cand_len(cand_len),
+    .cand_source(cand_source),
     .order_valid(order_valid),
     .order_entry(order_entry),
     .s_path_valid(s_path_valid),
-    .fifo_push(fifo_push[6:0]),
-    .fifo_ready(fifo_ready[6:0]),
+    .fifo_push(fifo_push),
+    .fifo_ready(fifo_ready),
     .s_drain_valid(s_drain_valid),
     .s_drain_ready(s_drain_ready),
     .s_drain_first(s_drain_first),
     .s_drain_last(s_drain_last),
     .s_drain_data(s_drain_data),
     .s_coh_valid(s_coh_valid),
-    .s_cov_valid(s_cov_valid),
-    .cov_ready(cov_ready),
-    .cov_open(32'(cov_open)),
-    .cov_counted(cov_counted),
-    .cov_stopped(stopped[4]),
-    .cov_write(ring_write[159:128]),
-    .cov_admit(ring_admit[159:128]),
-    .cov_size(g_channel[4].u_ring.size_reg),
-    .cov_grant(grant[4]),
-    .cov_len(cand_len[24:20]),
-    .cov_busy(running[4] && (avail_reg[7] != 10'(taken_reg[7]))),
-    .cov_reset_state((g_channel[4].u_plan.state_reg == 2'd0) && (avail_reg[7] == 10'd0) &&
-                     (taken_reg[7] == 5'd0) && (u_cov.state_reg == 2'd0) && (cov_count == '0) &&
-                     (u_axi.mode_reg[4] == 2'd0) && !u_axi.stopped_reg[4] &&
-                     (u_axi.outstanding_reg[4] == '0) && (u_axi.data_pending_reg[4] == '0) &&
-                     (u_axi.track_head_reg[4] == u_axi.track_tail_reg[4]) && (cov_open == '0) &&
-                     !cov_counted && (ring_write[159:128] == ring_admit[159:128])),
     .s_coh_ready(s_coh_ready),
     .s_coh_first(s_coh_first),
     .s_coh_last(s_coh_last),
     .s_coh_data(s_coh_data),
+    .s_cov_valid(s_cov_valid),
+    .s_cov_first(s_cov_first),
+    .s_cov_last(s_cov_last),
+    .cov_ready(cov_ready),
     .s_win_done_valid(s_win_done_valid),
     .release_valid(release_valid),
-    .m_axi_awvalid(m_axi_awvalid && !m_axi_awid[2]),
+    .m_axi_awvalid(m_axi_awvalid),
     .m_axi_awready(m_axi_awready),
     .m_axi_awid(m_axi_awid),
     .m_axi_awaddr(m_axi_awaddr),
@@ -1520,31 +1619,34 @@ bind bw_dma bw_dma_checker #(
     .m_axi_wvalid(m_axi_wvalid),
     .m_axi_wready(m_axi_wready),
     .m_axi_wlast(m_axi_wlast),
-    .m_axi_bvalid(m_axi_bvalid && (m_axi_bid != 4'd4)),
+    .m_axi_bvalid(m_axi_bvalid),
     .m_axi_bready(m_axi_bready),
     .m_axi_bid(m_axi_bid),
     .m_axi_bresp(m_axi_bresp),
-    .ring_write(ring_write[127:0]),
-    .ring_admit(ring_admit[127:0]),
-    .ring_drops(ring_drops[127:0]),
-    .coh_written(coh_written),
-    .coh_open(32'(coh_open_reg)),
-    .coh_counted_reg(coh_counted_reg),
-    .event_error(event_error && (error_channel != 3'd4)),
-    .error_channel(error_channel[1:0]),
+    .ring_write(ring_write),
+    .ring_admit(ring_admit),
+    .ring_drops(ring_drops),
+    .open_written({cov_written, coh_written}),
+    .open_count({32'(cov_open), 32'(coh_open_reg)}),
+    .open_counted({cov_counted, coh_counted_reg}),
+    .event_error(event_error),
+    .error_channel(error_channel),
     .ring_size_reg({
+      g_channel[4].u_ring.size_reg,
       g_channel[3].u_ring.size_reg,
       g_channel[2].u_ring.size_reg,
       g_channel[1].u_ring.size_reg,
       g_channel[0].u_ring.size_reg
     }),
     .ring_usable({
+      g_channel[4].u_ring.usable_reg,
       g_channel[3].u_ring.usable_reg,
       g_channel[2].u_ring.usable_reg,
       g_channel[1].u_ring.usable_reg,
       g_channel[0].u_ring.usable_reg
     }),
     .fifo_count({
+      16'(cov_count),
       16'(coh_count),
       16'(g_snap_fifo[3].count),
       16'(g_snap_fifo[2].count),
@@ -1563,8 +1665,7 @@ bind bw_dma bw_dma_checker #(
       u_snap.reserved_reg[3], u_snap.reserved_reg[2], u_snap.reserved_reg[1], u_snap.reserved_reg[0]
     }),
     .order_count(order_count),
-    .drain_state(u_drain.state_reg),
-    .coh_state(u_coh.state_reg),
+    .stream_state({u_cov.state_reg, u_coh.state_reg, u_drain.state_reg}),
     .snap_entry(snap_entry),
     .snap_abandon(cmd_ring_restart[2]),
     .snap_in_window(u_snap.in_window_reg),
@@ -1588,31 +1689,36 @@ bind bw_dma bw_dma_checker #(
     .snap_cur_tag(u_snap.cur_tag_reg),
     .s_win_tag(s_win_tag),
     .ring_admit_offset({
+      g_channel[4].u_ring.admit_offset_reg,
       g_channel[3].u_ring.admit_offset_reg,
       g_channel[2].u_ring.admit_offset_reg,
       g_channel[1].u_ring.admit_offset_reg,
       g_channel[0].u_ring.admit_offset_reg
     }),
-    .coh_read_wrap(g_channel[3].u_ring.read_wrap_reg),
-    .coh_read_ahead(g_channel[3].u_ring.read_ahead_reg),
+    .open_read_wrap({g_channel[4].u_ring.read_wrap_reg, g_channel[3].u_ring.read_wrap_reg}),
+    .open_read_ahead({g_channel[4].u_ring.read_ahead_reg, g_channel[3].u_ring.read_ahead_reg}),
     .ring_admit_plus({
+      g_channel[4].u_ring.admit_plus_reg,
       g_channel[3].u_ring.admit_plus_reg,
       g_channel[2].u_ring.admit_plus_reg,
       g_channel[1].u_ring.admit_plus_reg,
       g_channel[0].u_ring.admit_plus_reg
     }),
     .ring_write_offset({
+      g_channel[4].u_ring.write_offset_reg,
       g_channel[3].u_ring.write_offset_reg,
       g_channel[2].u_ring.write_offset_reg,
       g_channel[1].u_ring.write_offset_reg,
       g_channel[0].u_ring.write_offset_reg
     }),
     .ring_write_plus({
+      g_channel[4].u_ring.g_block.write_plus_reg,
       g_channel[3].u_ring.g_block.write_plus_reg,
       g_channel[2].u_ring.g_block.write_plus_reg,
       g_channel[1].u_ring.g_block.write_plus_reg
     }),
     .source_avail({
+      avail_reg[7],
       avail_reg[6],
       avail_reg[5],
       avail_reg[4],
@@ -1622,6 +1728,7 @@ bind bw_dma bw_dma_checker #(
       avail_reg[0]
     }),
     .source_taken({
+      taken_reg[7],
       taken_reg[6],
       taken_reg[5],
       taken_reg[4],
@@ -1631,58 +1738,67 @@ bind bw_dma bw_dma_checker #(
       taken_reg[0]
     }),
     .plan_state({
+      g_channel[4].u_plan.state_reg,
       g_channel[3].u_plan.state_reg,
       g_channel[2].u_plan.state_reg,
       g_channel[1].u_plan.state_reg,
       g_channel[0].u_plan.state_reg
     }),
     .plan_issue_offset({
+      g_channel[4].u_plan.issue_offset_reg,
       g_channel[3].u_plan.issue_offset_reg,
       g_channel[2].u_plan.issue_offset_reg,
       g_channel[1].u_plan.issue_offset_reg,
       g_channel[0].u_plan.issue_offset_reg
     }),
     .plan_left({
+      g_channel[4].u_plan.left_reg,
       g_channel[3].u_plan.left_reg,
       g_channel[2].u_plan.left_reg,
       g_channel[1].u_plan.left_reg,
       g_channel[0].u_plan.left_reg
     }),
     .plan_len({
+      g_channel[4].u_plan.len_reg,
       g_channel[3].u_plan.len_reg,
       g_channel[2].u_plan.len_reg,
       g_channel[1].u_plan.len_reg,
       g_channel[0].u_plan.len_reg
     }),
     .plan_addr({
+      g_channel[4].u_plan.addr_reg,
       g_channel[3].u_plan.addr_reg,
       g_channel[2].u_plan.addr_reg,
       g_channel[1].u_plan.addr_reg,
       g_channel[0].u_plan.addr_reg
     }),
-    .aw_valid_reg(u_axi.awvalid_reg && !u_axi.awid_reg[2]),
+    .aw_valid_reg(u_axi.awvalid_reg),
     .aw_len_reg(u_axi.awlen_reg),
-    .aw_id_reg(u_axi.awid_reg[1:0]),
-    .mode({u_axi.mode_reg[3], u_axi.mode_reg[2], u_axi.mode_reg[1], u_axi.mode_reg[0]}),
+    .aw_id_reg(u_axi.awid_reg),
+    .mode({u_axi.mode_reg[4], u_axi.mode_reg[3], u_axi.mode_reg[2], u_axi.mode_reg[1], u_axi.mode_reg[0]}),
     .outstanding({
+      u_axi.outstanding_reg[4],
       u_axi.outstanding_reg[3],
       u_axi.outstanding_reg[2],
       u_axi.outstanding_reg[1],
       u_axi.outstanding_reg[0]
     }),
     .data_pending({
+      u_axi.data_pending_reg[4],
       u_axi.data_pending_reg[3],
       u_axi.data_pending_reg[2],
       u_axi.data_pending_reg[1],
       u_axi.data_pending_reg[0]
     }),
     .track_head({
+      u_axi.track_head_reg[4],
       u_axi.track_head_reg[3],
       u_axi.track_head_reg[2],
       u_axi.track_head_reg[1],
       u_axi.track_head_reg[0]
     }),
     .track_tail({
+      u_axi.track_tail_reg[4],
       u_axi.track_tail_reg[3],
       u_axi.track_tail_reg[2],
       u_axi.track_tail_reg[1],
@@ -1699,6 +1815,14 @@ bind bw_dma bw_dma_checker #(
       u_axi.track_mem[0][0]
     }),
     .track_records({
+      u_axi.track_mem[4][7][4:0],
+      u_axi.track_mem[4][6][4:0],
+      u_axi.track_mem[4][5][4:0],
+      u_axi.track_mem[4][4][4:0],
+      u_axi.track_mem[4][3][4:0],
+      u_axi.track_mem[4][2][4:0],
+      u_axi.track_mem[4][1][4:0],
+      u_axi.track_mem[4][0][4:0],
       u_axi.track_mem[3][7][4:0],
       u_axi.track_mem[3][6][4:0],
       u_axi.track_mem[3][5][4:0],
@@ -1749,7 +1873,7 @@ bind bw_dma bw_dma_checker #(
     .w_valid_reg(u_axi.wvalid_reg),
     .w_last_reg(u_axi.wlast_reg),
     .b_valid_reg(u_axi.b_valid_reg),
-    .b_id_reg(u_axi.b_id_reg[1:0]),
-    .b_id_high_reg(u_axi.b_id_high_reg || u_axi.b_id_reg[2]),
+    .b_id_reg(u_axi.b_id_reg),
+    .b_id_high_reg(u_axi.b_id_high_reg),
     .b_resp_reg(u_axi.b_resp_reg)
 );

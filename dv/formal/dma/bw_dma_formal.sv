@@ -30,6 +30,8 @@ module bw_dma_formal #(
     input logic s_coh_first,
     input logic s_coh_last,
     input logic [255:0] s_coh_data,
+    input logic s_cov_valid,
+    input logic [255:0] s_cov_data,
     input logic s_win_valid,
     input logic s_win_sop,
     input logic [2:0] s_win_tag,
@@ -57,6 +59,9 @@ module bw_dma_formal #(
   logic             s_drain_ready;
   logic             s_coh_ready;
   logic [     31:0] coh_written;
+  logic [     31:0] cov_written;
+  logic             s_cov_first;
+  logic             s_cov_last;
   logic             release_valid;
   logic [      2:0] release_tag;
   logic             awvalid;
@@ -89,16 +94,17 @@ module bw_dma_formal #(
   localparam logic [63:0] BASE_DRAIN = 64'h0000_0020_0000_0F80;
   localparam logic [63:0] BASE_SNAP = 64'h0000_0030_0000_0F80;
   localparam logic [63:0] BASE_COH = 64'h0000_0040_0000_0FC0;
+  localparam logic [63:0] BASE_COV = 64'h0000_0050_0000_0FC0;
 
   // Small rings: four path records and two records on every other channel
+  localparam COV_BEATS = 2;
   localparam logic [31:0] PATH_SIZE = 4 * 32;
   localparam logic [31:0] BLOCK_SIZE = 2 * RECORD_BEATS * 32;
+  localparam logic [31:0] COV_SIZE = 2 * COV_BEATS * 32;
 
   logic [CH*32-1:0] ring_size;
-  // Channel 4 stays closed and idle, because the checker follows channels 0
-  // to 3 only
   assign ring_size = {
-    32'd0,
+    ring_open[4] ? COV_SIZE : 32'd0,
     ring_open[3] ? BLOCK_SIZE : 32'd0,
     ring_open[2] ? BLOCK_SIZE : 32'd0,
     ring_open[1] ? BLOCK_SIZE : 32'd0,
@@ -112,11 +118,11 @@ module bw_dma_formal #(
       .SNAP_DEPTH (8),
       .COH_DEPTH  (8),
       .BODY_BEATS (BODY_BEATS),
-      .COV_BEATS  (2)
+      .COV_BEATS  (COV_BEATS)
   ) dut (
       .clk                (clk),
       .rst                (rst),
-      .cfg_ring_base      ({64'd0, BASE_COH, BASE_SNAP, BASE_DRAIN, BASE_PATH}),
+      .cfg_ring_base      ({BASE_COV, BASE_COH, BASE_SNAP, BASE_DRAIN, BASE_PATH}),
       .cfg_ring_size      (ring_size),
       .cfg_ring_read      (host_read),
       .cmd_ring_restart   (cmd_ring_restart),
@@ -138,10 +144,10 @@ module bw_dma_formal #(
       .s_coh_first        (s_coh_first),
       .s_coh_last         (s_coh_last),
       .s_coh_data         (s_coh_data),
-      .s_cov_valid        (1'b0),
-      .s_cov_first        (1'b0),
-      .s_cov_last         (1'b0),
-      .s_cov_data         ('0),
+      .s_cov_valid        (s_cov_valid),
+      .s_cov_first        (s_cov_first),
+      .s_cov_last         (s_cov_last),
+      .s_cov_data         (s_cov_data),
       .s_win_valid        (s_win_valid),
       .s_win_sop          (s_win_sop),
       .s_win_tag          (s_win_tag),
@@ -175,7 +181,7 @@ module bw_dma_formal #(
       .ring_drops         (ring_drops),
       .ring_stopped       (ring_stopped),
       .coh_written        (coh_written),
-      .cov_written        (),
+      .cov_written        (cov_written),
       .event_error        (event_error),
       .error_channel      (error_channel),
       .error_resp         (error_resp),
@@ -186,7 +192,8 @@ module bw_dma_formal #(
   logic started = 1'b0;
   always_ff @(posedge clk) started <= 1'b1;
 
-  assign record_offered = s_path_valid || s_drain_valid || s_coh_valid || s_win_valid;
+  assign record_offered = s_path_valid || s_drain_valid || s_coh_valid || s_cov_valid ||
+      s_win_valid;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -222,8 +229,8 @@ module bw_dma_formal #(
   // used here.
   always_comb begin
     if (bvalid) begin
-      assume (bid < 4'd4);
-      assume (dut.u_dma_checker.b_tail[bid[1:0]] != dut.u_dma_checker.b_head[bid[1:0]]);
+      assume (bid < 4'd5);
+      assume (dut.u_dma_checker.b_tail[bid[2:0]] != dut.u_dma_checker.b_head[bid[2:0]]);
     end
   end
 
@@ -294,10 +301,19 @@ module bw_dma_formal #(
     end
   end
 
-  // Channel 4 is closed, takes no records and gets no restart, so every part
-  // of it stays in its reset state, which the checker asserts in the proof
+  // The covariance source never waits and sends whole records, so the
+  // flags follow the checker's count of the beats that it has sent
+  logic [7:0] cov_beat;
+  assign cov_beat = 8'(dut.u_dma_checker.position[2]);
+  assign s_cov_first = (cov_beat == 8'd0);
+  assign s_cov_last = (cov_beat == 8'(COV_BEATS - 1));
+
+  // Keep covariance beats out of the first clock after reset. The unit
+  // neither takes nor counts a record that starts there, a known failure
+  // that test-dma-cov-after-reset keeps, and the other properties of
+  // channel 4 are proved without it. Remove this once the unit is fixed.
   always_comb begin
-    assume (!cmd_ring_restart[4]);
+    if (dut.u_dma_checker.reset_ended) assume (!s_cov_valid);
   end
 
   // Every bin of a window carries the tag of its first bin
@@ -319,13 +335,14 @@ module bw_dma_formal #(
   // Keep the other channels, restarts and the slave quiet, which keeps the
   // deep cover of a whole window fast
   always_comb begin
-    assume (!s_path_valid && !s_drain_valid && !s_coh_valid && (cmd_ring_restart == '0));
+    assume (!s_path_valid && !s_drain_valid && !s_coh_valid && !s_cov_valid &&
+            (cmd_ring_restart == '0));
     assume (awready && wready && (bresp == 2'b00));
     if (started) assume (!rst);
   end
 `endif
 
-  // Reach a committed record on each channel, and on all four at once
+  // Reach a committed record on each channel, and on all five at once
   path_record_written :
   cover property (@(posedge clk) !rst && (ring_write[31:0] != 32'd0));
 
@@ -338,15 +355,37 @@ module bw_dma_formal #(
   coh_record_written :
   cover property (@(posedge clk) !rst && (ring_write[127:96] != 32'd0));
 
+  cov_record_written :
+  cover property (@(posedge clk) !rst && (ring_write[159:128] != 32'd0));
+
   every_record_written :
   cover property (@(posedge clk) !rst && (ring_write[31:0] != 32'd0) &&
                   (ring_write[63:32] != 32'd0) && (ring_write[95:64] != 32'd0) &&
-                  (ring_write[127:96] != 32'd0));
+                  (ring_write[127:96] != 32'd0) && (ring_write[159:128] != 32'd0));
 
   // Every open coherent record is counted once the channel stops
   coh_lost_on_stop :
   cover property (@(posedge clk) !rst && ring_stopped[3] && (ring_drops[127:96] != 32'd0) &&
                   (ring_admit[127:96] != ring_write[127:96]));
+
+  cov_lost_on_stop :
+  cover property (@(posedge clk) !rst && ring_stopped[4] && (ring_drops[159:128] != 32'd0) &&
+                  (ring_admit[159:128] != ring_write[159:128]));
+
+  // Write a covariance record after a restart of its channel
+  logic        cov_restarted;
+  logic [31:0] cov_written_at_restart;
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      cov_restarted <= 1'b0;
+    end else if (cmd_ring_restart[4]) begin
+      cov_restarted          <= 1'b1;
+      cov_written_at_restart <= cov_written;
+    end
+  end
+
+  cov_written_after_restart :
+  cover property (@(posedge clk) !rst && cov_restarted && (cov_written != cov_written_at_restart));
 
   // Reach a snapshot record of a whole window
   snap_whole_record_written :

@@ -19,7 +19,7 @@ bmc: depth 15
 bmc_accounting: mode bmc
 bmc_accounting: depth 13
 cover: mode cover
-cover: depth 16
+cover: depth 18
 cover_whole: mode cover
 cover_whole: depth 40
 
@@ -41,7 +41,7 @@ memory_map
 opt -full
 opt_clean -purge
 setundef -anyseq
-select -set pointers */n:*coh_open_matches_pointers */n:*coh_open_counted */n:*coh_read_behind_write
+select -set pointers */n:*_open_matches_pointers */n:*_open_counted */n:*_read_behind_write */n:*cov_admit_by_room
 select -set accounting */n:*snapshot_writes_accounted */n:*issue_accounted */n:*issue_within_admitted */n:*fifo_write_has_room */n:*sources_consistent
 select -set bounded @pointers @accounting
 select -set progress */n:*_progress */n:*progress_ranked
