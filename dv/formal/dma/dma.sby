@@ -4,6 +4,7 @@ progress
 pointers
 bmc
 bmc_accounting
+accounting_pdr
 cover
 cover_whole
 
@@ -18,6 +19,7 @@ bmc: mode bmc
 bmc: depth 15
 bmc_accounting: mode bmc
 bmc_accounting: depth 13
+accounting_pdr: mode prove
 cover: mode cover
 cover: depth 18
 cover_whole: mode cover
@@ -29,6 +31,7 @@ progress: smtbmc bitwuzla
 pointers: smtbmc bitwuzla
 bmc: smtbmc yices
 bmc_accounting: smtbmc yices
+accounting_pdr: abc pdr
 cover: smtbmc yices
 cover_whole: smtbmc yices
 
@@ -52,6 +55,11 @@ pointers: chformal -assert -remove @progress
 pointers: chformal -assert2assume */t:$check @pointers %d
 bmc: chformal -assert -remove */t:$check @pointers %d
 bmc_accounting: chformal -assert -remove */t:$check @accounting %d
+accounting_pdr: select -set snapshot */n:*snapshot_writes_accounted */n:*fifo_write_has_room
+accounting_pdr: chformal -assert -remove */t:$check @snapshot %d
+accounting_pdr: techmap
+accounting_pdr: opt -fast
+accounting_pdr: setundef -anyseq
 cover: chformal -cover -remove */n:*snap_whole_record_written
 cover_whole: select -set whole */n:*snap_whole_record_written
 cover_whole: chformal -cover -remove */t:$check @whole %d
