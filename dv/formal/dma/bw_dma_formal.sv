@@ -96,11 +96,13 @@ module bw_dma_formal #(
   localparam logic [63:0] BASE_COH = 64'h0000_0040_0000_0FC0;
   localparam logic [63:0] BASE_COV = 64'h0000_0050_0000_0FC0;
 
-  // Small rings: four path records and two records on every other channel
+  // Small rings: four path records, three covariance records and two
+  // records on every other channel. The covariance ring holds one record
+  // more than its FIFO, so that the FIFO rule decides some admissions.
   localparam COV_BEATS = 2;
   localparam logic [31:0] PATH_SIZE = 4 * 32;
   localparam logic [31:0] BLOCK_SIZE = 2 * RECORD_BEATS * 32;
-  localparam logic [31:0] COV_SIZE = 2 * COV_BEATS * 32;
+  localparam logic [31:0] COV_SIZE = 3 * COV_BEATS * 32;
 
   logic [CH*32-1:0] ring_size;
   assign ring_size = {
@@ -367,6 +369,10 @@ module bw_dma_formal #(
   coh_lost_on_stop :
   cover property (@(posedge clk) !rst && ring_stopped[3] && (ring_drops[127:96] != 32'd0) &&
                   (ring_admit[127:96] != ring_write[127:96]));
+
+  // Drop a covariance record for a full FIFO while the ring has room
+  cov_dropped_for_fifo :
+  cover property (@(posedge clk) !rst && dut.drop[4] && dut.running[4] && dut.room[4]);
 
   cov_lost_on_stop :
   cover property (@(posedge clk) !rst && ring_stopped[4] && (ring_drops[159:128] != 32'd0) &&
