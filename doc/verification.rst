@@ -133,20 +133,26 @@ These cases keep channel 4 closed. A second testbench of the unit,
 ``tb_bw_dma_cov`` (``test-dma-cov``), sends covariance records on channel 4
 alone, with gaps, a slow host, back-to-back records, a write error and a
 restart, and checks every record beat for beat and that written and dropped
-records add up to the records sent.
+records add up to the records sent. ``test-dma-cov-after-reset`` runs the
+same testbench with one record whose first beat comes in the first clock
+after reset, which the unit neither writes nor counts.
 
 The proofs in ``dv/formal/dma`` run the unit with its bound checker at small
 sizes, and ``dv/formal/dma/README.rst`` lists every property, task, depth
-and run time. Record atomicity, pointers that move by whole records, exact
-drop counts and error isolation are proved unbounded by k-induction. The
-progress bound and the open-record count of channel 3 are proved by
-k-induction on the condition of the accounting invariants (the snapshot
-builder's pending writes, the unissued beats, the FIFO room and the counts
-of the sources), which are checked to 13 steps and in every simulation but
-not proved unbounded. The bound checker follows channels 0 to 3. Of channel
-4 it checks only that its bursts keep the master's data queue consistent,
-that the covariance source is never held and that its open records span the
-ring from the write to the admit pointer, and the proofs keep channel 4 idle.
+and run time. The checker follows all five record channels, in simulation
+and in the proofs. Record atomicity, pointers that move by whole records,
+exact drop counts, the admission of covariance records at their first beat
+into a FIFO of two records, and error isolation are proved unbounded by
+k-induction. The progress bound of every channel and the open-record counts
+of channels 3 and 4 are proved by k-induction on the condition of the
+accounting invariants (the snapshot builder's pending writes, the unissued
+beats, the FIFO room and the counts of the sources). Of these, the snapshot
+builder's pending writes and the FIFO room are proved unbounded by
+property-directed reachability, and the unissued beats and the counts of
+the sources are checked to 13 steps and in every simulation but not proved
+unbounded. The proofs keep
+covariance beats out of the first clock after reset, where the unit loses a
+record (``test-dma-cov-after-reset``, a known failure).
 
 Nulling solver
 ~~~~~~~~~~~~~~

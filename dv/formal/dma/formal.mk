@@ -1,7 +1,8 @@
 # Record writer proofs: k-induction of the safety properties, of the
-# progress bound and of the open records of channels 3 and 4, bounded checks
-# of the rest to 15 and 13 steps, and two covers. The short tasks come first, so that a
-# proof listed after them starts early on two jobs.
+# progress bound and of the open records of channels 3 and 4, reachability of
+# two accounting invariants, bounded checks of the rest to 15 and 13 steps,
+# and two covers. The short tasks come first, so that a proof listed after
+# them starts early on two jobs.
 
 FORMAL_TARGETS += dv/formal/dma/dma.sby:bmc dv/formal/dma/dma.sby:cover \
 	dv/formal/dma/dma.sby:bmc_accounting dv/formal/dma/dma.sby:accounting_pdr \
