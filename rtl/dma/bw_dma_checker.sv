@@ -143,19 +143,19 @@ module bw_dma_checker #(
   localparam QUEUE = 16;
 
   // Shadow state of each channel since reset or its last restart
-  logic [32:0] unissued         [CHANNELS];
-  logic [32:0] unanswered       [CHANNELS];
-  logic [32:0] uncommitted      [CHANNELS];
-  logic        failed           [CHANNELS];
-  logic [ 7:0] okay_place       [CHANNELS];
-  logic [30:0] issue_record     [CHANNELS];
-  logic [ 7:0] issue_beat       [CHANNELS];
-  logic [31:0] last_write       [CHANNELS];
-  logic [31:0] last_admit       [CHANNELS];
-  logic [ 4:0] b_len            [CHANNELS] [QUEUE];
-  logic [ 3:0] b_head           [CHANNELS];
-  logic [ 3:0] b_tail           [CHANNELS];
-  logic [ 4:0] w_len            [   QUEUE];
+  logic [32:0] unissued        [CHANNELS];
+  logic [32:0] unanswered      [CHANNELS];
+  logic [32:0] uncommitted     [CHANNELS];
+  logic        failed          [CHANNELS];
+  logic [ 7:0] okay_place      [CHANNELS];
+  logic [30:0] issue_record    [CHANNELS];
+  logic [ 7:0] issue_beat      [CHANNELS];
+  logic [31:0] last_write      [CHANNELS];
+  logic [31:0] last_admit      [CHANNELS];
+  logic [ 4:0] b_len           [CHANNELS] [QUEUE];
+  logic [ 3:0] b_head          [CHANNELS];
+  logic [ 3:0] b_tail          [CHANNELS];
+  logic [ 4:0] w_len           [   QUEUE];
   logic [ 3:0] w_head;
   logic [ 3:0] w_tail;
   logic [ 4:0] w_beat;
@@ -175,19 +175,19 @@ module bw_dma_checker #(
   logic [ 4:0] error_prev;
   logic [ 4:0] error_seen;
   logic        path_prev;
-  logic [31:0] last_drops       [CHANNELS];
+  logic [31:0] last_drops      [CHANNELS];
   logic [ 4:0] drops_ok;
-  logic [31:0] last_size        [CHANNELS];
-  logic [31:0] last_read        [CHANNELS];
-  logic [31:0] lost_prev        [    OPEN];
+  logic [31:0] last_size       [CHANNELS];
+  logic [31:0] last_read       [CHANNELS];
+  logic [31:0] lost_prev       [    OPEN];
   logic [ 1:0] counted;
-  logic [31:0] last_written     [    OPEN];
+  logic [31:0] last_written    [    OPEN];
   logic [ 1:0] open_ok;
   logic [ 1:0] written_ok;
   logic [ 1:0] lost_ok;
   logic        stop_event_ok;
   logic [ 1:0] open_count_ok;
-  logic [31:0] open_records     [    OPEN];
+  logic [31:0] open_records    [    OPEN];
   logic        path_decided_ok;
   logic        cov_decided_ok;
   logic        cov_room_ok;
@@ -195,7 +195,7 @@ module bw_dma_checker #(
   logic [ 4:0] stop_ok;
 
   // The FIFOs take their first beat a clock after reset ends
-  logic reset_ended;
+  logic        reset_ended;
   always_ff @(posedge clk) begin
     reset_ended <= rst;
   end
@@ -203,7 +203,7 @@ module bw_dma_checker #(
   // Input states of the stream sources, and the beats of the record that
   // each of them is receiving (drain, coherent, covariance)
   localparam [1:0] STREAM_PASS = 2'd1;
-  logic [ 8:0] position    [3];
+  logic [8:0] position[3];
 
   // Progress of each channel while the slave is ready
   localparam SOURCES = 8;
@@ -372,7 +372,7 @@ module bw_dma_checker #(
       open_count_ok[index] = (open + 32'(moved) == open_records[index]) &&
           (failed[channel] ||
            (64'(open_records[index]) * 64'(record_beats(channel)) ==
-            64'(unissued[channel]) + 64'(unanswered[channel]) + 64'(uncommitted[channel])));
+          64'(unissued[channel]) + 64'(unanswered[channel]) + 64'(uncommitted[channel])));
       written_ok[index] = (open_written[index*32+:32] == last_written[index] + 32'(moved));
 
       // The unit knows whether a stop has counted the open records
@@ -988,9 +988,9 @@ module bw_dma_checker #(
         logic [8:0] place;
         logic [8:0] beats;
         stream = (channel == 1) ? 0 : ((channel == COH) ? 1 : 2);
-        state = stream_state[stream*2+:2];
-        place = position[stream];
-        beats = 9'(record_beats(channel));
+        state  = stream_state[stream*2+:2];
+        place  = position[stream];
+        beats  = 9'(record_beats(channel));
         if (state == STREAM_PASS) begin
           issue_ok_all = issue_ok_all && (place != 9'd0) && (place < beats) &&
               (spare == 33'(beats) - 33'(place));
@@ -1775,7 +1775,9 @@ bind bw_dma bw_dma_checker #(
     .aw_valid_reg(u_axi.awvalid_reg),
     .aw_len_reg(u_axi.awlen_reg),
     .aw_id_reg(u_axi.awid_reg),
-    .mode({u_axi.mode_reg[4], u_axi.mode_reg[3], u_axi.mode_reg[2], u_axi.mode_reg[1], u_axi.mode_reg[0]}),
+    .mode({
+      u_axi.mode_reg[4], u_axi.mode_reg[3], u_axi.mode_reg[2], u_axi.mode_reg[1], u_axi.mode_reg[0]
+    }),
     .outstanding({
       u_axi.outstanding_reg[4],
       u_axi.outstanding_reg[3],
