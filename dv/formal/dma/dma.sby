@@ -4,6 +4,7 @@ progress
 pointers
 bmc
 bmc_accounting
+accounting_pdr
 cover
 cover_whole
 
@@ -18,8 +19,9 @@ bmc: mode bmc
 bmc: depth 15
 bmc_accounting: mode bmc
 bmc_accounting: depth 13
+accounting_pdr: mode prove
 cover: mode cover
-cover: depth 16
+cover: depth 18
 cover_whole: mode cover
 cover_whole: depth 40
 
@@ -29,6 +31,7 @@ progress: smtbmc bitwuzla
 pointers: smtbmc bitwuzla
 bmc: smtbmc yices
 bmc_accounting: smtbmc yices
+accounting_pdr: abc pdr
 cover: smtbmc yices
 cover_whole: smtbmc yices
 
@@ -41,7 +44,7 @@ memory_map
 opt -full
 opt_clean -purge
 setundef -anyseq
-select -set pointers */n:*coh_open_matches_pointers */n:*coh_open_counted */n:*coh_read_behind_write
+select -set pointers */n:*_open_matches_pointers */n:*_open_counted */n:*_read_behind_write */n:*cov_admit_by_room
 select -set accounting */n:*snapshot_writes_accounted */n:*issue_accounted */n:*issue_within_admitted */n:*fifo_write_has_room */n:*sources_consistent
 select -set bounded @pointers @accounting
 select -set progress */n:*_progress */n:*progress_ranked
@@ -52,6 +55,11 @@ pointers: chformal -assert -remove @progress
 pointers: chformal -assert2assume */t:$check @pointers %d
 bmc: chformal -assert -remove */t:$check @pointers %d
 bmc_accounting: chformal -assert -remove */t:$check @accounting %d
+accounting_pdr: select -set snapshot */n:*snapshot_writes_accounted */n:*fifo_write_has_room
+accounting_pdr: chformal -assert -remove */t:$check @snapshot %d
+accounting_pdr: techmap
+accounting_pdr: opt -fast
+accounting_pdr: setundef -anyseq
 cover: chformal -cover -remove */n:*snap_whole_record_written
 cover_whole: select -set whole */n:*snap_whole_record_written
 cover_whole: chformal -cover -remove */t:$check @whole %d
