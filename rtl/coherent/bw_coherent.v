@@ -388,22 +388,55 @@ module bw_coherent #(
     end
   endgenerate
 
+  // Add each pair with a prefix adder, because synthesis builds these
+  // 48-bit adds as carry chains that miss the clock once wires are counted
   reg [SUM_W-1:0] node_i_reg[1:LEAVES-1];
   reg [SUM_W-1:0] node_q_reg[1:LEAVES-1];
 
-  integer node;
+  genvar node;
+  generate
+    for (node = 1; node < LEAVES; node = node + 1) begin : g_node
+      wire [SUM_W-1:0] left_i;
+      wire [SUM_W-1:0] right_i;
+      wire [SUM_W-1:0] left_q;
+      wire [SUM_W-1:0] right_q;
+      wire [SUM_W-1:0] pair_i;
+      wire [SUM_W-1:0] pair_q;
 
-  always @(posedge clk) begin
-    for (node = 1; node < LEAVES; node = node + 1) begin
-      if (2 * node >= LEAVES) begin
-        node_i_reg[node] <= leaf_i[2*node-LEAVES] + leaf_i[2*node+1-LEAVES];
-        node_q_reg[node] <= leaf_q[2*node-LEAVES] + leaf_q[2*node+1-LEAVES];
-      end else begin
-        node_i_reg[node] <= node_i_reg[2*node] + node_i_reg[2*node+1];
-        node_q_reg[node] <= node_q_reg[2*node] + node_q_reg[2*node+1];
+      if (2 * node >= LEAVES) begin : g_leaves
+        assign left_i  = leaf_i[2*node-LEAVES];
+        assign right_i = leaf_i[2*node+1-LEAVES];
+        assign left_q  = leaf_q[2*node-LEAVES];
+        assign right_q = leaf_q[2*node+1-LEAVES];
+      end else begin : g_nodes
+        assign left_i  = node_i_reg[2*node];
+        assign right_i = node_i_reg[2*node+1];
+        assign left_q  = node_q_reg[2*node];
+        assign right_q = node_q_reg[2*node+1];
+      end
+
+      bw_sum #(
+          .WIDTH(SUM_W),
+          .TERMS(2)
+      ) u_sum_i (
+          .terms({left_i, right_i}),
+          .sum  (pair_i)
+      );
+
+      bw_sum #(
+          .WIDTH(SUM_W),
+          .TERMS(2)
+      ) u_sum_q (
+          .terms({left_q, right_q}),
+          .sum  (pair_q)
+      );
+
+      always @(posedge clk) begin
+        node_i_reg[node] <= pair_i;
+        node_q_reg[node] <= pair_q;
       end
     end
-  end
+  endgenerate
 
   always @(posedge clk) begin
     if (rst) begin
