@@ -36,11 +36,14 @@ module bw_dma_stream #(
 
   // Decide a record at its first beat. A source that never waits is admitted
   // only while the FIFO holds at most ADMIT_LIMIT beats, which leaves room
-  // for its whole record, so that every beat is taken.
+  // for its whole record, so that every beat is taken. Its record is dropped
+  // when the FIFO is not ready, as in the first clock after reset, because
+  // that beat could not be taken either.
   localparam COUNT_W = $clog2(DEPTH + 1);
   localparam [COUNT_W-1:0] LIMIT = ADMIT_LIMIT;
 
-  assign open = running && room && ((ADMIT_LIMIT >= DEPTH) || (count <= LIMIT));
+  assign open = running && room &&
+      ((ADMIT_LIMIT >= DEPTH) || ((count <= LIMIT) && fifo_ready));
 
   always @(*) begin
     case (state_reg)
