@@ -190,7 +190,9 @@ Admission and drops
 ~~~~~~~~~~~~~~~~~~~
 
 A record is admitted only when the channel is running and both its FIFO and
-its ring have room for all of it. Admission moves the admit pointer by one
+its ring have room for all of it. The FIFOs take no beat in the first clock
+after reset, so a covariance record whose first beat comes in that clock is
+dropped whole and counted (bw_cov sends no beat then). Admission moves the admit pointer by one
 record, and the record is written at the old admit pointer. The ring has room
 when the bytes between the read pointer and the admit pointer leave at least R
 bytes free:

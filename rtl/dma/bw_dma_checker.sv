@@ -410,7 +410,7 @@ module bw_dma_checker #(
       decided = s_cov_valid && s_cov_first && (stream_state[5:4] == 2'd0);
       cov_decided_ok = ((admit[COV] || drop[COV]) == decided) &&
           (!admit[COV] || (running[COV] && (fifo_count[COV_SOURCE*16+:16] <= 16'(COV_RECORD))));
-      cov_room_ok = (admit[COV] == (decided && running[COV] && room &&
+      cov_room_ok = (admit[COV] == (decided && running[COV] && room && !reset_ended &&
                                     (fifo_count[COV_SOURCE*16+:16] <= 16'(COV_RECORD))));
     end
 

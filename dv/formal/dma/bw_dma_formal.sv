@@ -310,14 +310,6 @@ module bw_dma_formal #(
   assign s_cov_first = (cov_beat == 8'd0);
   assign s_cov_last = (cov_beat == 8'(COV_BEATS - 1));
 
-  // Keep covariance beats out of the first clock after reset. The unit
-  // neither takes nor counts a record that starts there, a known failure
-  // that test-dma-cov-after-reset keeps, and the other properties of
-  // channel 4 are proved without it. Remove this once the unit is fixed.
-  always_comb begin
-    if (dut.u_dma_checker.reset_ended) assume (!s_cov_valid);
-  end
-
   // Every bin of a window carries the tag of its first bin
   always_comb begin
     if (s_win_valid && !s_win_sop) assume (s_win_tag == dut.u_dma_checker.port_tag);

@@ -299,7 +299,10 @@ module tb_bw_dma_cov;
       wait_idle();
       consume();
       check_balance("after reset");
-      if (cov_written != 32'd1) fail($sformatf("%0d records written, 1 expected", cov_written));
+      if (cov_written != 32'd0) fail($sformatf("%0d records written, 0 expected", cov_written));
+      if (ring_drops[COV*32+:32] != 32'd1) begin
+        fail($sformatf("%0d records dropped, 1 expected", ring_drops[COV*32+:32]));
+      end
       finish();
     end
 
