@@ -1422,11 +1422,11 @@ void Model::coherent() {
   expected_.register_mask[reg::kCohStatus] = counts.lock_doubt ? 0xfffffffeu : 0xffffffffu;
   r[reg::kCohStatus] = locked;
 
-  // A guessed skip can hide a block and its phase detector contribution, so the counts and the tracker
-  // are not compared then
+  // A guessed skip can hide a block, which a later break can abort, and its phase detector contribution,
+  // so the counts and the tracker are not compared then
   if (counts.guesses)
-    for (uint32_t address : {reg::kCohBlocks, reg::kCohBlocks + 4, reg::kCohBlocks + 8, reg::kCohFreq,
-                             reg::kCohPhase, reg::kCohError, reg::kCohStatus})
+    for (uint32_t address : {reg::kCohBlocks, reg::kCohBlocks + 4, reg::kCohBlocks + 8, reg::kCohBlocks + 12,
+                             reg::kCohFreq, reg::kCohPhase, reg::kCohError, reg::kCohStatus})
       expected_.register_mask[address] = 0;
 }
 
