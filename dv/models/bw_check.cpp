@@ -1004,8 +1004,8 @@ int bw_scn_event(int line, int *period, int *offset, int *argument, int *value) 
   *argument = words.size() > 3 ? int(parse_integer(words[3])) : 0;
   *value = words.size() > 4 ? int(parse_integer(words[4])) : 0;
   static const char *const actions[] = {"write", "commit", "epoch_end", "reset", "ring_restart", "codebook", "enable",
-                                        "consume", "read", "burst", "refused_write", "reset_access"};
-  for (int action = 0; action < 12; ++action)
+                                        "consume", "read", "burst", "refused_write", "reset_access", "peek"};
+  for (int action = 0; action < 13; ++action)
     if (words.at(2) == actions[action]) return action;
   fatal("unknown scenario action " + words.at(2));
 }
@@ -1015,7 +1015,11 @@ int bw_check_run(const char *test) {
   Model model(world());
 
   std::vector<Walk> walks;
-  for (int channel = 0; channel < kChannels; ++channel) walks.push_back(walk_channel(channel));
+  for (int channel = 0; channel < kChannels; ++channel) {
+    walks.push_back(walk_channel(channel));
+    for (long stop : walks.back().stops)
+      std::printf("[check] ring %d stopped by an error response in clock %ld\n", channel, stop);
+  }
 
   // Take the class of periods that end near a drain from their own records
   std::map<uint32_t, bool> observed;

@@ -368,6 +368,17 @@ module bw_tb #(
           host.configure();
           host.enable(1'b1);
         end
+        12: begin
+          bit [31:0] data;
+          bit [1:0] response;
+
+          // Take either answer, which the final check compares with the model
+          host.bus_lock.get();
+          host.bus.read(16'(argument), data, response);
+          host.bus_lock.put();
+          $display("[tb] register 0x%04h reads 0x%08h with response %0d at cycle %0d", argument, data, response,
+                   cycle);
+        end
         default: $fatal(1, "FAIL: unknown scenario action %0d", action);
       endcase
     end
@@ -405,6 +416,7 @@ module bw_tb #(
 
     // Configure, enable and stream
     host.configure();
+    if (bw_scn_count("spare_bank") != 0) host.program_spare(bw_scn_int("spare_bank", 0, 0));
     $display("[tb] configured at cycle %0d", cycle);
     host.enable(1'b1);
     bw_stim_start();

@@ -523,6 +523,20 @@ package bw_tb_pkg;
       end
     endtask
 
+    // Program bank 0 with a variant of the weights before the stream, for a later swap to it. Bank 1 is
+    // in use by then, and the variant is put back for the configurations after a reset.
+    task program_spare(int variant);
+      bit used[64];
+      int previous;
+      previous = bw_scn_int("codebook_variant", 0, 0);
+      for (int direction = 0; direction < 64; direction++)
+        used[direction] = (direction % 16) < slots || channels == 5;
+      bw_world_set("codebook_variant", $sformatf("%0d", variant));
+      program_codebook(0, used);
+      bw_world_set("codebook_variant", $sformatf("%0d", previous));
+      write(HOST_BANK, 0);
+    endtask
+
     // Set up the rings from the scenario, line c of the ring key for channel c
     task program_rings();
       longint unsigned bases[5] = '{64'h1_0000_0000, 64'h2_0000_0000, 64'h3_0000_0000, 64'h4_0000_0000,
