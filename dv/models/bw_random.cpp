@@ -17,6 +17,9 @@ namespace {
 constexpr uint64_t kRingBase[3] = {0x100000000ull, 0x200000000ull, 0x300000000ull};
 constexpr uint32_t kRingSize[3] = {0x10000, 4128 * 64, 4128 * 256};
 constexpr uint64_t kCoherentBase = 0x400000000ull;
+constexpr uint32_t kCoherentSize = 4128 * 256;
+constexpr uint64_t kCovarianceBase = 0x500000000ull;
+constexpr uint32_t kCovarianceRecord = 1120;
 
 std::string hex(uint64_t value) {
   char text[24];
@@ -55,6 +58,7 @@ class Drawer {
     memory();
     commits();
     if (scn_.integer("random_coherent", 0)) coherent();
+    if (scn_.integer("random_covariance", 0)) covariance();
     finish_events();
   }
 
@@ -73,7 +77,9 @@ class Drawer {
   void stream() {
     log2n_ = int(between(10, log2n_max_));
     size_ = 1l << log2n_;
-    if (lanes_ <= 4) periods_ = between(8, 12);
+    // A covariance run needs rounds of at least eight training periods and a solve of seven
+    if (scn_.integer("random_covariance", 0)) periods_ = between(40, 64);
+    else if (lanes_ <= 4) periods_ = between(8, 12);
     else periods_ = log2n_ == 10 ? between(7, 9) : (log2n_ == 11 ? between(5, 6) : between(4, 5));
     set("log2n", number(log2n_));
     set("periods", number(periods_));
@@ -315,6 +321,7 @@ class Drawer {
         event(period, offset, "codebook 0 " + number(between(1, 2)));
         write(period, offset + 1, 0x0c0, 0);
         swapped_ = true;
+        bus_periods_.push_back(period);
         offset += 2;
       }
       event(period, offset, "commit");
@@ -387,6 +394,215 @@ class Drawer {
       set("coh_loop_locked", hex(0x10000u | uint32_t(between(2, 6)) | uint32_t(between(3, 9)) << 8));
   }
 
+  // Draw covariance estimation and nulling on top, after every other key, as the coherent draw does.
+  // Estimation is always on, and the rest of the covariance settings, the interferers, the quiet
+  // periods and the covariance events are drawn here.
+  void covariance() {
+    const bool averaging = chance(0.3);
+    if (averaging) coherent();
+
+    nulling_ = chance(0.75);
+    hold_ = chance(0.2);
+    mode_ = chance(0.35) ? 1 : 0;
+    block_log2_ = draw_block_log2();
+    load_ = between(0, 15);
+    set("cov_ctrl", hex(cov_control()));
+    set("weight_amp", chance(0.8) ? "16384" : "32767");
+    if (chance(0.5)) set("irq_enable", hex(0x1bff));
+    std::string summary = "mode " + number(mode_) + ", m " + number(block_log2_) + ", L " + number(load_) +
+                          ", nulling " + (nulling_ ? "on" : "off") + ", hold " + (hold_ ? "on" : "off") + ", " +
+                          number(periods_) + " periods" + (averaging ? ", coherent averaging" : "");
+
+    interferers(summary);
+    quiet_spans(summary);
+    cov_commits(summary);
+    bank_swap(summary);
+    lane_mask(summary);
+    covariance_ring(summary);
+
+    // Reset in the first third, because the configuration after it takes about 16 periods and only the
+    // periods after it are compared. The configuration puts bank 1 in use, so a rewrite of bank 1 is not
+    // drawn with a reset.
+    if (!swap_back_ && chance(0.35)) {
+      const long period = between(8, periods_ / 3);
+      event(period, between(0, size_ - 1), "reset_access " + number(between(2, 16)));
+      bus_periods_.push_back(period);
+      summary += ", reset in period " + number(period);
+    }
+
+    // Reads of the set number and status, compared with the model's timeline
+    const long reads = between(2, 6);
+    for (long r = 0; r < reads; ++r)
+      event(between(4, periods_ - 1), between(0, size_ - 1), chance(0.5) ? "read 0x1c8 0" : "read 0x1cc 0");
+    window_reads(summary);
+    std::printf("[harness] covariance draw: %s\n", summary.c_str());
+  }
+
+  long draw_block_log2() {
+    const double pick = rng_.uniform();
+    return pick < 0.5 ? 0 : (pick < 0.75 ? 1 : (pick < 0.85 ? 2 : between(3, 7)));
+  }
+
+  uint32_t cov_control() const {
+    return 1u | uint32_t(nulling_) << 1 | uint32_t(hold_) << 2 | uint32_t(mode_) << 3 | uint32_t(block_log2_) << 4 |
+           uint32_t(load_) << 8;
+  }
+
+  // Draw 0 to 2 wideband interferers and scale the signal so that the lanes stay well clear of clipping,
+  // since one saturated code keeps a period out of training
+  void interferers(std::string &summary) {
+    const long sources = between(0, 2);
+    double total = 1.0;
+    for (long s = 0; s < sources; ++s) {
+      const double power = uniform(6.0, 25.0);
+      std::string line = real(power) + " " + real(uniform(-70.0, 70.0));
+      const bool band = chance(0.25), span = chance(0.25);
+
+      // A span of periods needs a band, so a white source with a span names the whole band
+      if (band || span) {
+        const long low = band ? between(-size_ / 2, size_ / 4) : -size_ / 2;
+        line += " " + number(low) + " " + number(band ? std::min(low + between(size_ / 8, size_ / 4), size_ / 2 - 1) : size_ / 2 - 1);
+      }
+      if (span) {
+        const long first = between(0, periods_ / 2);
+        line += " " + number(first) + " " + number(first + between(4, periods_));
+      }
+      add("interferer", line);
+      total += std::pow(10.0, power / 10.0);
+    }
+    if (sources) set("rms_dbfs", real(uniform(-26.0, -16.0) - 10.0 * std::log10(total)));
+    summary += ", " + number(sources) + " interferers";
+  }
+
+  // Mark spans of periods quiet, with the transmitter silent in them. In mode 1 only these periods train.
+  void quiet_spans(std::string &summary) {
+    const long spans = mode_ == 1 ? between(1, 3) : (chance(0.35) ? 1 : 0);
+    if (!spans) return;
+    const long length = periods_ / spans;
+    for (long k = 0; k < spans; ++k) {
+      const long first = k * length + between(1, length / 3);
+      const long last = std::min(first + between(3, std::max(3l, 2 * length / 3)), periods_ - 2);
+      const long offset = between(0, size_ - 400);
+      write(first, offset, 0x1c4, 1);
+      event(first, offset + 10, "commit");
+      write(last, offset, 0x1c4, 0);
+      event(last, offset + 10, "commit");
+      add("silent", number(first + 1) + " " + number(last));
+      summary += ", quiet periods " + number(first + 1) + " to " + number(last);
+    }
+  }
+
+  // Commit other covariance settings in mid-run: m, L, hold, nulling (a discard when cleared) or the
+  // training mode (an abort)
+  void cov_commits(std::string &summary) {
+    const long count = between(1, 3);
+    std::vector<long> at;
+    for (long c = 0; c < count; ++c) at.push_back(between(4, periods_ - 4));
+    std::sort(at.begin(), at.end());
+    for (long period : at) {
+      const uint32_t kind = rng_.below(5);
+      if (kind == 0) block_log2_ = draw_block_log2();
+      else if (kind == 1) load_ = between(0, 15);
+      else if (kind == 2) hold_ = !hold_;
+      else if (kind == 3) nulling_ = !nulling_;
+      else mode_ ^= 1;
+      const long offset = between(0, size_ - 400);
+      write(period, offset, 0x1c0, cov_control());
+      event(period, offset + 10, "commit");
+      summary += ", COV_CTRL " + hex(cov_control()) + " in period " + number(period);
+    }
+  }
+
+  // Swap to bank 0, which the testbench programs before the stream, and now and then rewrite bank 1 and
+  // swap back. Programming all 64 directions holds the control bus for about 16 periods, so the events
+  // after the rewrite run late.
+  void bank_swap(std::string &summary) {
+    if (swapped_ || !chance(0.5)) return;
+    swapped_ = true;
+    set("spare_bank", number(between(0, 2)));
+    swap_period_ = between(std::min(24l, periods_ / 2), std::max(periods_ / 2, periods_ - 16));
+    const long offset = between(0, size_ - 400);
+    write(swap_period_, offset, 0x0c0, 0);
+    event(swap_period_, offset + 10, "commit");
+    summary += ", bank swap in period " + number(swap_period_);
+    swap_back_ = swap_period_ + 6 < periods_ - 6 && chance(0.4);
+    if (!swap_back_) return;
+
+    // The old bank stays busy while the periods in flight load from it
+    const long rewrite = swap_period_ + 4;
+    event(rewrite, 100, "codebook 1 " + number(between(1, 2)));
+    bus_periods_.push_back(rewrite);
+    write(rewrite, 101, 0x0c0, 1);
+    event(rewrite, 110, "commit");
+    summary += ", bank 1 rewritten and swapped back in period " + number(rewrite);
+  }
+
+  // Mask a dead lane by its variance and unmask it later, which aborts blocks and discards sets
+  void lane_mask(std::string &summary) {
+    if (!chance(0.5)) return;
+
+    // Keep the floor below the weakest lane power that the signal and interferers leave
+    set("var_floor", "100");
+    const long lane = between(0, lanes_ - 1);
+    const long first = between(4, periods_ - 14);
+    const long last = first + between(2, 5);
+    add("fault", "dead " + number(lane) + " " + number(first) + " " + number(last) + " 0 " + number(size_));
+    summary += ", lane " + number(lane) + " dead in periods " + number(first) + " to " + number(last);
+    if (!chance(0.7)) return;
+    const long unmask = between(last + 2, last + 8);
+    write(unmask, between(0, size_ - 1), 0x064, 1u << lane);
+    summary += ", unmasked in period " + number(unmask);
+  }
+
+  // Give channel 4 backpressure, now and then a small ring that fills, and an occasional write error
+  // with a restart. The ring lines go in channel order, so channels 0 to 3 get theirs first.
+  void covariance_ring(std::string &summary) {
+    if (!scn_.has("dram_stall") && chance(0.5))
+      set("dram_stall", real(uniform(0.1, 0.5)) + " " + real(uniform(0.1, 0.5)) + " " + real(uniform(0.0, 0.3)));
+    uint32_t size = kCovarianceRecord * 64;
+    if (chance(0.4)) {
+      size = kCovarianceRecord * uint32_t(between(1, 4));
+      if (scn_.all("ring").empty())
+        for (int channel = 0; channel < 3; ++channel)
+          add("ring", number(channel) + " " + hex(kRingBase[channel] >> 4) + " " + hex(kRingSize[channel]));
+      if (scn_.all("ring").size() == 3) add("ring", "3 " + hex(kCoherentBase >> 4) + " " + hex(kCoherentSize));
+      add("ring", "4 " + hex(kCovarianceBase >> 4) + " " + hex(size));
+      const long consumes = between(0, 3);
+      for (long c = 0; c < consumes; ++c) event(between(8, periods_ - 1), between(0, size_ - 1), "consume 4");
+      summary += ", channel 4 ring of " + number(size / kCovarianceRecord) + " records";
+    }
+    if (!chance(0.35)) return;
+    const uint32_t per_lap = size / kCovarianceRecord;
+    const uint64_t offset = (kCovarianceRecord * uint64_t(between(0, std::min(per_lap, 8u) - 1)) +
+                             32ull * uint64_t(between(0, 34))) % size;
+    const uint64_t address = kCovarianceBase + offset;
+    add("dram_error", "SLVERR " + hex(address) + " " + hex(address + 32) + " 1");
+    add("error_channel", "4");
+    summary += ", SLVERR on channel 4 at " + hex(address);
+    if (!chance(0.7)) return;
+    const long restart = between(periods_ / 2, periods_ - 3);
+    event(restart, between(0, size_ - 1), "ring_restart 4");
+    summary += ", restart in period " + number(restart);
+  }
+
+  // Read the applied set through the codebook window, and try a write there, which is refused. The
+  // period is kept clear of the resets and codebook programs, which change HOST_BANK.
+  void window_reads(std::string &summary) {
+    if (!chance(0.5)) return;
+    const long period = between(12, periods_ - 2);
+    if (std::find(bus_periods_.begin(), bus_periods_.end(), period) != bus_periods_.end()) return;
+    long offset = between(0, size_ - 400);
+    write(period, offset, 0x0c8, 2);
+    for (int r = 0; r < 3; ++r) {
+      const uint32_t index = uint32_t(between(0, 63)) << 7 | uint32_t(between(0, lanes_ - 1)) << 3 |
+                             uint32_t(between(0, 7));
+      event(period, offset += 10, "peek " + hex(0x8000 + 4 * index));
+    }
+    event(period, offset += 10, "refused_write " + hex(0x8000 + 4 * (uint32_t(between(0, 63)) << 7)) + " 0x12345678");
+    write(period, offset + 10, 0x0c8, 0);
+    summary += ", applied set read in period " + number(period);
+  }
+
   // Sort the events, since the testbench runs them in the order given
   void finish_events() {
     std::stable_sort(events_.begin(), events_.end(), [](const Event &a, const Event &b) {
@@ -409,6 +625,14 @@ class Drawer {
   bool det_enabled_ = true;
   bool epochs_ = false;
   bool swapped_ = false;
+  bool nulling_ = true;
+  bool hold_ = false;
+  int mode_ = 0;
+  long block_log2_ = 0;
+  long load_ = 0;
+  long swap_period_ = -1;
+  bool swap_back_ = false;
+  std::vector<long> bus_periods_;
   bool programmed_[64] = {};
   std::vector<Event> events_;
 };
