@@ -239,7 +239,7 @@ $(TOP_RANDOM_COH): test-top-random-coh-%:
 	$(call run_test,top_random_coh_$*,sh -c "$(call top_sim,random_coh_$*,reduced,random_coh,$*,+RANDOM=$*)")
 
 # Drawn scenarios with covariance estimation and nulling on top, reduced build
-TOP_RANDOM_COVAR_SEEDS := 1 2 4 5 13 39
+TOP_RANDOM_COVAR_SEEDS := 1 2 4 5 13 24 39
 TOP_RANDOM_COVAR := $(addprefix test-top-random-covar-,$(TOP_RANDOM_COVAR_SEEDS))
 
 $(TOP_RANDOM_COVAR): test-top-random-covar-%:
