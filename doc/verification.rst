@@ -251,6 +251,125 @@ stream times, prints the model's sets and notes and writes the float chain's
 data from the model's own snapshots. Its ring comparisons have no block to
 compare with and mean nothing.
 
+Drawn covariance scenarios
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``test-top-random-covar-<seed>`` draws a scenario from its seed on top of
+``random_covar.scn`` and runs it in the reduced build at N = 1,024. The
+generator first draws the base scenario of the other random tests, over 40
+to 64 periods instead of 8 to 12, then coherent averaging in about three seeds
+in ten (the draw of the coherent random tests), and then the covariance part:
+
+* estimation on, nulling on in three seeds in four, hold in one in five,
+  training mode 1 in about a third, m from 0 to 7 (0 in half the seeds, 1 in
+  a quarter, 2 in one in ten and 3 to 7 in the rest) and L from 0 to 15,
+* 0 to 2 wideband interferers 6 to 25 dB above the signal at angles within
+  70 degrees of broadside, a quarter of them on a band of bins and a quarter
+  on a span of periods, with the signal scaled so that the lanes carry 16 to
+  26 dB below full scale and a saturated code stays out of reach,
+* one to three spans of quiet periods in mode 1, and one in about a third of
+  the mode 0 seeds, each set and cleared by a commit of ``COV_QUIET``, with the
+  transmitter silent in the periods between,
+* one to three commits of ``COV_CTRL`` in mid-run, each changing m, L, hold,
+  nulling enable (a discard when it clears) or the mode (an abort),
+* in half the seeds, a swap to codebook bank 0, which the testbench programs
+  with a variant of the weights before the stream (``spare_bank``), and in
+  some of them a rewrite of bank 1 and a swap back,
+* in half the seeds, a lane that is dead for 3 to 6 periods and is masked by
+  its variance, which the host unmasks later in most of them,
+* host memory backpressure in about two seeds in three, a channel 4 ring of
+  1 to 4 records that fills in two in five, with up to three host reads that
+  free it, and an SLVERR on a channel 4 burst in about a third, followed by a
+  ring restart in most of those,
+* in about a third of the seeds, a reset in the first third of the run, with
+  a read and a write offered in the first clock after reset ends,
+* two to six reads of ``COV_SET`` and ``COV_STATUS`` at drawn times, and in
+  half the seeds three reads of the applied set through the codebook window
+  and a write there, which must get SLVERR.
+
+The block has a single reset, so the drawn reset covers every unit at once.
+The harness prints a line that sums up the covariance draw, then the whole
+drawn scenario, at the start of the run, and leaves the scenario in
+``scenario.scn``.
+
+Each seed is compared like the directed covariance tests: every ring, every
+covariance record, the set number of every path record and snapshot, the
+counters and status registers, ``IRQ_STATUS`` and ``irq``, the reads of
+``COV_SET``, ``COV_STATUS`` and the applied set against the model's timeline,
+and the three counting rules with the count of quiet periods. With coherent
+averaging on, the coherent records and block counts are checked too.
+
+Some of this is compared loosely, as in the drawn coherent scenarios:
+
+* Only the periods after the last reset are compared, because the model starts
+  there. The configuration after a reset programs all 64 directions and takes
+  about 16 periods, so the reset is drawn early.
+* When the model has to guess whether a coherent direction was still ready
+  at a window start, ``COH_BLOCKS``, ``COH_OBSERVED``, ``COH_SKIPPED``,
+  ``COH_ABORTED`` and the tracker registers are not compared, and the block
+  balance is held to within one block per guess. ``COH_ABORTED`` joined that
+  list with these scenarios, because a guessed skip can hide a block that a
+  later change of weights aborts (seed 1 met it).
+* The rewrite of bank 1 holds the control bus for about 16 periods, so the
+  events drawn after it run late, and the model takes them at the clocks that
+  the testbench notes. A quiet span whose two commits both land behind the
+  rewrite, or behind one pending commit, leaves no quiet period.
+* A drawn error address that no burst reaches, as with a large m or a reset
+  before it, leaves channel 4 running, and a restart drawn before the error
+  leaves the channel stopped to the end. Both are valid runs.
+
+The seeds in ``dv/top.mk`` were chosen from their printed draws, before any
+of them ran, for the spread of what they draw. Seed 24 was added for hold
+with a set to discard. The last column is from the runs of the RTL as it
+stands, in which every seed passed.
+
+.. list-table:: Drawn covariance seeds
+   :header-rows: 1
+
+   * - Seed
+     - Draw
+     - Reached in the run
+   * - 1
+     - mode 1, m = 1, L = 9, coherent averaging, no interferer, two quiet
+       spans, three commits of ``COV_CTRL``, a bank swap, a ring of 3 records
+     - 25 quiet periods, 10 blocks with 7 dropped on the full ring, 7
+       aborted, one set waiting at the end
+   * - 2
+     - mode 0, m = 0, L = 5, nulling off at first, 2 interferers, a lane mask
+       and unmask, a ring of 4 records, SLVERR on channel 4, window reads
+     - ring 4 stopped by the error, 21 of 23 records dropped, set 1 applied
+       and released by the lane mask, window reads answered with SLVERR
+   * - 4
+     - mode 0, m = 0, L = 11, 1 interferer, quiet periods, a lane mask,
+       SLVERR and a restart, a reset in period 9, window reads
+     - first accesses after reset taken, 10 blocks after the reset, no set
+       before the end, and no error response after the reset, so the restart
+       found channel 4 running
+   * - 5
+     - m = 7, L = 4, 1 interferer, hold set by a commit, a bank swap, a lane
+       mask and unmask, a ring of 3 records, SLVERR and a restart, a reset in
+       period 13, window reads
+     - first accesses after reset taken, 8 blocks open at the end, none
+       complete, so the error address is never reached
+   * - 13
+     - mode 0, m = 0, L = 3, coherent averaging, 2 interferers, nulling
+       cleared by a commit, a bank swap, a rewrite of bank 1 and a swap back,
+       window reads
+     - 50 records written, sets 1 and 2 applied, set 2 released by the
+       commit, coherent blocks aborted by the set changes
+   * - 24
+     - mode 0, m = 0, L = 9, no interferer, hold set, then nulling cleared,
+       then mode 1, a lane mask and unmask, window reads
+     - set 1 discarded for hold, a solve abandoned by a lane mask post, 40
+       records written
+   * - 39
+     - mode 0, m = 0, L = 12, coherent averaging, 2 interferers, a commit of
+       m = 1, a bank swap, a rewrite of bank 1 and a swap back, a ring of 3
+       records, SLVERR and a restart, window reads
+     - ring 4 stopped by the error, sets 1 to 3 applied and set 4 waiting,
+       set 2 released by the swap, three reads of the applied set answered
+       with its weights
+
 Running the tests
 -----------------
 
@@ -399,6 +518,11 @@ it stands. A target that is not met leaves its test failing.
      - every seed
      - 9 of 9 seeds in the suite
      - ``test-top-random-*``
+   * - Drawn covariance scenarios bit-exact with the model, with the
+       covariance and coherent counting rules, reduced build, N = 1,024
+     - every seed
+     - 7 of 7 seeds in the suite
+     - ``test-top-random-covar-*``
    * - Valid + invalid + paused against triggers
      - equal
      - equal in every run
@@ -513,8 +637,8 @@ detector's gate of Coherent averaging. Every covariance record of that run is
 written and matches, and no record of channel 4 is dropped beside the epoch
 drain and the coherent records at K = 1.
 
-The random scenarios draw no covariance settings, and ``COV_TESTS`` lists
-no covariance test, so the coverage target does not run them. The model
+The drawn covariance scenarios are not in ``COV_TESTS``, like the drawn
+coherent scenarios, so the coverage target does not run them. The model
 reports a set exactly 7,000 clocks after its handover, so a solver that
 reports later shows up as records and counters that differ from the model.
 
