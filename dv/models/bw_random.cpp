@@ -461,7 +461,8 @@ class Drawer {
       // A span of periods needs a band, so a white source with a span names the whole band
       if (band || span) {
         const long low = band ? between(-size_ / 2, size_ / 4) : -size_ / 2;
-        line += " " + number(low) + " " + number(band ? std::min(low + between(size_ / 8, size_ / 4), size_ / 2 - 1) : size_ / 2 - 1);
+        const long high = band ? std::min(low + between(size_ / 8, size_ / 4), size_ / 2 - 1) : size_ / 2 - 1;
+        line += " " + number(low) + " " + number(high);
       }
       if (span) {
         const long first = between(0, periods_ / 2);
