@@ -1034,6 +1034,20 @@ int bw_check_run(const char *test) {
   }
   model.set_observed_paused(observed);
 
+  // The latest last period of each epoch number among the drain records in ring 1
+  std::map<uint32_t, uint32_t> drains;
+  {
+    const Ring ring = ring_of(1);
+    const int per_lap = ring.size < kRecordBytes[1] ? 0 : int(ring.size / kRecordBytes[1]);
+    const int written = int(walks[1].arrivals.size());
+    for (int i = std::max(0, written - per_lap); i < written; ++i) {
+      const Beat header = read_beat(ring.base + uint64_t(i % per_lap) * kRecordBytes[1]);
+      const uint32_t epoch = uint32_t(beat_get(header, 63, 32)), last = uint32_t(beat_get(header, 127, 96));
+      drains[epoch] = std::max(drains[epoch], last);
+    }
+  }
+  model.set_observed_drains(drains);
+
   // Coherent records by direction and first period, to tell when a ready direction was handed over
   std::map<std::pair<int, uint32_t>, long> coherent_seen;
   for (const auto &arrival : walks[3].arrivals)

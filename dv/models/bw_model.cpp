@@ -900,7 +900,16 @@ void Model::detect_and_accumulate() {
   long draining_slack = 0;
   long draining_from = -1;
   size_t next_command = 0;
-  const bool stalls = world_.scenario.has("dram_stall") || world_.scenario.has("dram_blackout");
+  const bool held = world_.scenario.has("dram_stall") || world_.scenario.has("dram_blackout");
+
+  // A host memory that answers a burst after up to latency clocks and holds few bursts at once can't
+  // take a beat per clock, and it slows the drain like a stall, by up to this factor
+  const auto latency = world_.scenario.words("dram_latency");
+  const long latency_max = latency.empty() ? 0 : long(parse_integer(latency.back()));
+  const long outstanding = std::max(1ll, world_.scenario.integer("dram_outstanding", 16));
+  const long slowdown = (16 + latency_max + 16 * outstanding - 1) / (16 * outstanding);
+  const bool stalls = held || slowdown > 1;
+  const long stall_factor = std::max(4l, slowdown);
   const bool show = world_.scenario.integer("show_periods", 0) != 0;
 
   auto drain = [&](long decided, long window_end) {
@@ -930,7 +939,8 @@ void Model::detect_and_accumulate() {
     draining_until = start + 129l * directions;
     const long unstalled = std::max(decided, window_end) + 10 + 129l * directions + 2;
     drain_spans.push_back({decided, start + 129l * directions - 1, unstalled, directions});
-    draining_slack = 16 + (stalls ? 129l * directions * 4 + 2000 : 0) + long(world_.scenario.integer("drain_slack", 0));
+    draining_slack = 16 + (stalls ? 129l * directions * stall_factor + 2000 : 0) +
+                     long(world_.scenario.integer("drain_slack", 0));
     if (show)
       notes += "epoch end decided at " + std::to_string(decided) + ", " + std::to_string(directions) +
                " directions, draining until about " + std::to_string(draining_until) + "\n";
@@ -950,6 +960,30 @@ void Model::detect_and_accumulate() {
     while (next_command < epoch_commands_.size() && epoch_commands_[next_command] < first) {
       const long command = epoch_commands_[next_command++];
       if (command <= draining_until) continue;
+
+      // Near the drain's end the command is lost if the drain still runs. A drain at the command holds
+      // no period after the ones added so far, so the ring's records of this epoch number decide it. A
+      // command that the ring does not decide, as after a stop of the drain channel, is taken as the
+      // command beyond the drain's earliest end.
+      if (command <= draining_until + draining_slack) {
+        uint32_t latest = 0;
+        for (int s = 0; s < slots; ++s)
+          for (int hi = 0; hi < 4; ++hi)
+            if (!empty[s][hi]) latest = std::max(latest, last_number[s][hi]);
+        // With every direction empty a taken command writes no record and the next drain has the next
+        // epoch number
+        const auto seen = observed_drains_.find(epoch_count_);
+        const bool next_seen = observed_drains_.count(epoch_count_ + 1) != 0;
+        int taken = -1;
+        if (latest == 0) taken = seen != observed_drains_.end() ? 0 : (next_seen ? 1 : -1);
+        else if (seen != observed_drains_.end()) taken = seen->second <= latest;
+        const std::string where = "epoch command in clock " + std::to_string(command) + " (epoch " +
+                                  std::to_string(epoch_count_) + ", last period added " + std::to_string(latest) +
+                                  ") falls near a drain's end, ";
+        if (taken < 0) notes += where + "taken, which the drain ring does not show\n";
+        else notes += where + (taken ? "taken" : "lost") + " as the drain ring shows\n";
+        if (!taken) continue;
+      }
       drain(command, command);
     }
 

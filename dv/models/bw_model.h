@@ -171,6 +171,9 @@ class Model {
   int triggers() const { return triggers_; }
   void set_observed_paused(const std::map<uint32_t, bool> &observed) { observed_paused_ = observed; }
 
+  // Drain records in ring 1, the latest last period of each epoch number
+  void set_observed_drains(const std::map<uint32_t, uint32_t> &observed) { observed_drains_ = observed; }
+
   // Coherent records in ring 3 by direction and first period, with the clock of the data of their last burst
   void set_observed_coherent(const std::map<std::pair<int, uint32_t>, long> &observed, bool stopped,
                              bool all_written) {
@@ -224,6 +227,7 @@ class Model {
   Expected expected_;
   std::vector<uint32_t> codebook_[2];
   std::map<uint32_t, bool> observed_paused_;
+  std::map<uint32_t, uint32_t> observed_drains_;
   std::map<std::pair<int, uint32_t>, long> observed_coherent_;
   bool coherent_stopped_ = false;  // channel 3 stopped or restarted during the run
   bool coherent_all_written_ = false;  // channel 3 wrote every record that it took
