@@ -756,6 +756,14 @@ package bw_tb_pkg;
         if (per_period >= 0 && per_period != count) uneven = 1'b1;
         per_period = count;
       end
+
+      // A write of the schedule in mid-run changes the enabled slots from the period that it reaches
+      for (int i = 0; i < bw_scn_count("event"); i++) begin
+        int period, offset, address, value;
+        if (bw_scn_event(i, period, offset, address, value) == 0 && address >= int'(SCHED_LEN) &&
+            address <= int'(SCHED_STEP_HI) + 24)
+          uneven = 1'b1;
+      end
       if (bw_scn_count("coh_observations") != 0) observations = bw_scn_int("coh_observations", 0, 0);
       else if (!uneven) observations = longint'(valid + paused) * per_period;
       else observations = -1;
@@ -765,7 +773,8 @@ package bw_tb_pkg;
 
       // The model counts the observations of an uneven schedule period by period
       if (observations < 0)
-        $display("[coh] the sweep steps enable different numbers of slots, the observations are left to the model");
+        $display("[coh] the sweep steps differ in enabled slots or change in mid-run, %s",
+                 "the observations are left to the model");
       else if (longint'(observed) + skipped != observations)
         fail($sformatf("observed %0d + skipped %0d, expected %0d observations", observed, skipped, observations));
       else $display("[coh] observations %0d = observed %0d + skipped %0d", observations, observed, skipped);
