@@ -317,6 +317,19 @@ Some of this is compared loosely, as in the drawn coherent scenarios:
 * A drawn error address that no burst reaches, as with a large m or a reset
   before it, leaves channel 4 running, and a restart drawn before the error
   leaves the channel stopped to the end. Both are valid runs.
+* A host memory that can't take a beat per clock, because it holds few bursts
+  at once and answers each after a long latency, makes the end of a drain as
+  uncertain as a stall does. The span after a drain's earliest end in which
+  the model takes a period's class from its own records grows by the
+  memory's slowdown. An epoch command that reaches bw_pdap in that span is
+  lost if the drain still runs, and the model decides it from the epoch
+  numbers and last periods of the drain records in ring 1. Where the ring
+  does not show it, as after a stop of the drain channel, the model takes the
+  command as it did before, and notes the guess. Seed 20, run beyond the
+  suite, needed both.
+* The observations of coherent averaging are left to the model's own count
+  when a commit in mid-run changes the sweep schedule (seed 8, run beyond the
+  suite, changes ``SCHED_LEN``).
 
 The seeds in ``dv/top.mk`` were chosen from their printed draws, before any
 of them ran, for the spread of what they draw. Seed 24 was added for hold
