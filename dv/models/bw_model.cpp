@@ -898,6 +898,7 @@ void Model::detect_and_accumulate() {
   uint32_t epoch_periods = 0;
   long draining_until = -1;       // last clock of the drain, earliest estimate
   long draining_slack = 0;
+  long draining_nominal = -1;     // the same with the drain started after the window's last bin
   long draining_from = -1;
   size_t next_command = 0;
   const bool held = world_.scenario.has("dram_stall") || world_.scenario.has("dram_blackout");
@@ -912,7 +913,7 @@ void Model::detect_and_accumulate() {
   const long stall_factor = std::max(4l, slowdown);
   const bool show = world_.scenario.integer("show_periods", 0) != 0;
 
-  auto drain = [&](long decided, long window_end) {
+  auto drain = [&](long decided, long window_end, bool window_adds = true) {
     int directions = 0;
     for (int hi = 0; hi < 4; ++hi)
       for (int s = 0; s < slots; ++s) {
@@ -936,10 +937,14 @@ void Model::detect_and_accumulate() {
     epoch_periods = 0;
     draining_from = decided + 1;
     const long start = std::max(decided + 1, window_end + 1);
-    draining_until = start + 129l * directions;
+
+    // A window that adds to no slot writes no word, so the drain can start at its decision
+    const long earliest = window_adds ? start : decided + 1;
+    draining_until = earliest + 129l * directions;
+    draining_nominal = start + 129l * directions;
     const long unstalled = std::max(decided, window_end) + 10 + 129l * directions + 2;
-    drain_spans.push_back({decided, start + 129l * directions - 1, unstalled, directions});
-    draining_slack = 16 + (stalls ? 129l * directions * stall_factor + 2000 : 0) +
+    drain_spans.push_back({decided, earliest + 129l * directions - 1, unstalled, directions});
+    draining_slack = 16 + (start - earliest) + (stalls ? 129l * directions * stall_factor + 2000 : 0) +
                      long(world_.scenario.integer("drain_slack", 0));
     if (show)
       notes += "epoch end decided at " + std::to_string(decided) + ", " + std::to_string(directions) +
@@ -995,7 +1000,7 @@ void Model::detect_and_accumulate() {
       else if (first <= draining_until + draining_slack) {
         period.paused_uncertain = true;
         const auto seen = observed_paused_.find(period.number);
-        paused = seen != observed_paused_.end() ? seen->second : false;
+        paused = seen != observed_paused_.end() ? seen->second : first <= draining_nominal - 16;
         notes += "period " + std::to_string(period.number) + " is close to the drain end, class taken from its records\n";
       }
     }
@@ -1112,11 +1117,13 @@ void Model::detect_and_accumulate() {
     uint32_t epoch_len = 0;
     for (const auto &change : epoch_lengths_)
       if (change.first < first) epoch_len = change.second;
+    bool window_adds = false;
+    for (int s = 0; s < slots; ++s) window_adds = window_adds || (period.sweep[s] & 4);
     if (epoch_len != 0 && epoch_periods >= epoch_len) {
-      drain(first, window_end);
+      drain(first, window_end, window_adds);
     } else if (next_command < epoch_commands_.size() && epoch_commands_[next_command] <= window_end &&
                epoch_commands_[next_command] > draining_until) {
-      drain(epoch_commands_[next_command++], window_end);
+      drain(epoch_commands_[next_command++], window_end, window_adds);
     }
   }
 
