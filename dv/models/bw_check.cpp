@@ -519,18 +519,19 @@ int diagnose_snapshots(const Model &model) {
 // Coherent records of ring 3 against the model's, each found by its direction and first period, since the
 // order of records from different windows depends on when the record writer takes them. Every record
 // that the block handed over is written or dropped, also across an error stop or a restart, so the
-// counts balance exactly.
+// counts balance exactly, or to within one record per guessed skip, which can start or hide a block.
 int compare_coherent(const Model &model, const Walk &walk) {
   const auto &expected = model.expected().coherent;
   const auto &masks = model.expected().coherent_mask;
   const Ring ring = ring_of(3);
   const int written = int(walk.arrivals.size());
+  const int64_t guesses = model.coherent_counts.guesses;
   int mismatches = 0;
   std::printf("[check] coherent ring: %d records written, %zu expected, %u dropped\n", written, expected.size(),
               ring.drops);
-  if (uint32_t(written) + ring.drops != uint32_t(expected.size())) {
-    std::printf("[check] MISMATCH coherent: %d written + %u dropped, the model hands over %zu records\n", written,
-                ring.drops, expected.size());
+  if (std::llabs(int64_t(written) + int64_t(ring.drops) - int64_t(expected.size())) > guesses) {
+    std::printf("[check] MISMATCH coherent: %d written + %u dropped, the model hands over %zu records%s\n", written,
+                ring.drops, expected.size(), guesses ? ", beyond what the guessed skips allow" : "");
     ++mismatches;
   }
   std::map<std::pair<uint64_t, uint64_t>, size_t> by_key;
