@@ -330,6 +330,15 @@ Some of this is compared loosely, as in the drawn coherent scenarios:
 * The observations of coherent averaging are left to the model's own count
   when a commit in mid-run changes the sweep schedule (seed 8, run beyond the
   suite, changes ``SCHED_LEN``).
+* When the last window of an epoch adds to no slot, because no slot is
+  enabled in its sweep step, it writes no word, and the specification bounds
+  the start of the drain only from above. The drain can then start at its
+  decision, so the model takes the class of the next periods from their own
+  records, as near any drain's end, and keeps its earlier estimate for a
+  period without records (seeds 25 and 34, run beyond the suite).
+* When the model guesses a coherent handover, the number of coherent records
+  that the block hands over is held to within one record per guess, since a
+  guess can start or hide a block (seeds 29 and 43, run beyond the suite).
 
 The seeds in ``dv/top.mk`` were chosen from their printed draws, before any
 of them ran, for the spread of what they draw. Seed 24 was added for hold
@@ -776,8 +785,8 @@ Whether a coherent direction is still ready at a window start depends on the
 clock at which bw_dma accepted its record's last beat, which host memory does
 not always show. When the model has to guess such a decision, as on seeds 1
 and 2 of ``test-top-random-coh``, the run does not compare the coherent counts
-and the tracker registers with the model, and the block balance is checked to
-within one open block per guess.
+and the tracker registers with the model, and the block balance and the
+number of coherent records are checked to within one per guess.
 
 Tests that fail on the RTL as it stands are listed with their reasons in
 ``dv/known_failures.txt``.
