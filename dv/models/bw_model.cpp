@@ -975,6 +975,7 @@ void Model::detect_and_accumulate() {
         for (int s = 0; s < slots; ++s)
           for (int hi = 0; hi < 4; ++hi)
             if (!empty[s][hi]) latest = std::max(latest, last_number[s][hi]);
+
         // With every direction empty a taken command writes no record and the next drain has the next
         // epoch number
         const auto seen = observed_drains_.find(epoch_count_);
