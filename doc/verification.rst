@@ -343,7 +343,12 @@ Some of this is compared loosely, as in the drawn coherent scenarios:
 The seeds in ``dv/top.mk`` were chosen from their printed draws, before any
 of them ran, for the spread of what they draw. Seed 24 was added for hold
 with a set to discard. The last column is from the runs of the RTL as it
-stands, in which every seed passed.
+stands, in which every seed passed. Seeds 1 to 60 were also run once each
+with the model as it stands, and all of them passed, in 83 s or less each on
+the shared machine. Of those runs, 13 applied at least one set, 9 discarded
+a set for hold, 21 reset the block and took the first accesses after it, 9
+stopped channel 4 with an error, 14 dropped covariance records, and 3 of
+the 34 that read the applied set found one applied.
 
 .. list-table:: Drawn covariance seeds
    :header-rows: 1
@@ -543,7 +548,7 @@ it stands. A target that is not met leaves its test failing.
    * - Drawn covariance scenarios bit-exact with the model, with the
        covariance and coherent counting rules, reduced build, N = 1,024
      - every seed
-     - 7 of 7 seeds in the suite
+     - 7 of 7 seeds in the suite, and 60 of 60 seeds (1 to 60) run once
      - ``test-top-random-covar-*``
    * - Valid + invalid + paused against triggers
      - equal
