@@ -586,11 +586,12 @@ class Drawer {
     summary += ", restart in period " + number(restart);
   }
 
-  // Read the applied set through the codebook window, and try a write there, which is refused. The
-  // period is kept clear of the resets and codebook programs, which change HOST_BANK.
+  // Read the applied set through the codebook window, and try a write there, which is refused. The reads
+  // come in the second half, where a set is most often applied, and the period is kept clear of the
+  // resets and codebook programs, which change HOST_BANK.
   void window_reads(std::string &summary) {
     if (!chance(0.5)) return;
-    const long period = between(12, periods_ - 2);
+    const long period = between(periods_ / 2, periods_ - 2);
     if (std::find(bus_periods_.begin(), bus_periods_.end(), period) != bus_periods_.end()) return;
     long offset = between(0, size_ - 400);
     write(period, offset, 0x0c8, 2);
