@@ -344,7 +344,7 @@ The seeds in ``dv/top.mk`` were chosen from their printed draws, before any
 of them ran, for the spread of what they draw. Seed 24 was added for hold
 with a set to discard. The last column is from the runs of the RTL as it
 stands, in which every seed passed. Seeds 1 to 60 were also run once each
-with the model as it stands, and all of them passed, in 83 s or less each on
+with the model as it stands, and all of them passed, in 71 s or less each on
 the shared machine. Of those runs, 13 applied at least one set, 9 discarded
 a set for hold, 21 reset the block and took the first accesses after it, 9
 stopped channel 4 with an error, 14 dropped covariance records, and 3 of
@@ -365,7 +365,8 @@ the 34 that read the applied set found one applied.
      - mode 0, m = 0, L = 5, nulling off at first, 2 interferers, a lane mask
        and unmask, a ring of 4 records, SLVERR on channel 4, window reads
      - ring 4 stopped by the error, 21 of 23 records dropped, set 1 applied
-       and released by the lane mask, window reads answered with SLVERR
+       and released by the lane mask, three reads of the applied set
+       answered with its weights
    * - 4
      - mode 0, m = 0, L = 11, 1 interferer, quiet periods, a lane mask,
        SLVERR and a restart, a reset in period 9, window reads
