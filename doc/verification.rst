@@ -659,12 +659,6 @@ against the run without interferers.
 Known issues
 ------------
 
-``test-top-covar-n4-drain-1k`` fails on ``COH_ERROR``, which differs from
-the model by a few units, because this model does not yet have the phase
-detector's gate of Coherent averaging. Every covariance record of that run is
-written and matches, and no record of channel 4 is dropped beside the epoch
-drain and the coherent records at K = 1.
-
 The drawn covariance scenarios are not in ``COV_TESTS``, like the drawn
 coherent scenarios, so the coverage target does not run them. The model
 reports a set exactly 7,000 clocks after its handover, so a solver that
