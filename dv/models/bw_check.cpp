@@ -519,18 +519,19 @@ int diagnose_snapshots(const Model &model) {
 // Coherent records of ring 3 against the model's, each found by its direction and first period, since the
 // order of records from different windows depends on when the record writer takes them. Every record
 // that the block handed over is written or dropped, also across an error stop or a restart, so the
-// counts balance exactly.
+// counts balance exactly, or to within one record per guessed skip, which can start or hide a block.
 int compare_coherent(const Model &model, const Walk &walk) {
   const auto &expected = model.expected().coherent;
   const auto &masks = model.expected().coherent_mask;
   const Ring ring = ring_of(3);
   const int written = int(walk.arrivals.size());
+  const int64_t guesses = model.coherent_counts.guesses;
   int mismatches = 0;
   std::printf("[check] coherent ring: %d records written, %zu expected, %u dropped\n", written, expected.size(),
               ring.drops);
-  if (uint32_t(written) + ring.drops != uint32_t(expected.size())) {
-    std::printf("[check] MISMATCH coherent: %d written + %u dropped, the model hands over %zu records\n", written,
-                ring.drops, expected.size());
+  if (std::llabs(int64_t(written) + int64_t(ring.drops) - int64_t(expected.size())) > guesses) {
+    std::printf("[check] MISMATCH coherent: %d written + %u dropped, the model hands over %zu records%s\n", written,
+                ring.drops, expected.size(), guesses ? ", beyond what the guessed skips allow" : "");
     ++mismatches;
   }
   std::map<std::pair<uint64_t, uint64_t>, size_t> by_key;
@@ -1004,8 +1005,8 @@ int bw_scn_event(int line, int *period, int *offset, int *argument, int *value) 
   *argument = words.size() > 3 ? int(parse_integer(words[3])) : 0;
   *value = words.size() > 4 ? int(parse_integer(words[4])) : 0;
   static const char *const actions[] = {"write", "commit", "epoch_end", "reset", "ring_restart", "codebook", "enable",
-                                        "consume", "read", "burst", "refused_write", "reset_access"};
-  for (int action = 0; action < 12; ++action)
+                                        "consume", "read", "burst", "refused_write", "reset_access", "peek"};
+  for (int action = 0; action < 13; ++action)
     if (words.at(2) == actions[action]) return action;
   fatal("unknown scenario action " + words.at(2));
 }
@@ -1015,7 +1016,11 @@ int bw_check_run(const char *test) {
   Model model(world());
 
   std::vector<Walk> walks;
-  for (int channel = 0; channel < kChannels; ++channel) walks.push_back(walk_channel(channel));
+  for (int channel = 0; channel < kChannels; ++channel) {
+    walks.push_back(walk_channel(channel));
+    for (long stop : walks.back().stops)
+      std::printf("[check] ring %d stopped by an error response in clock %ld\n", channel, stop);
+  }
 
   // Take the class of periods that end near a drain from their own records
   std::map<uint32_t, bool> observed;
@@ -1029,6 +1034,20 @@ int bw_check_run(const char *test) {
     }
   }
   model.set_observed_paused(observed);
+
+  // The latest last period of each epoch number among the drain records in ring 1
+  std::map<uint32_t, uint32_t> drains;
+  {
+    const Ring ring = ring_of(1);
+    const int per_lap = ring.size < kRecordBytes[1] ? 0 : int(ring.size / kRecordBytes[1]);
+    const int written = int(walks[1].arrivals.size());
+    for (int i = std::max(0, written - per_lap); i < written; ++i) {
+      const Beat header = read_beat(ring.base + uint64_t(i % per_lap) * kRecordBytes[1]);
+      const uint32_t epoch = uint32_t(beat_get(header, 63, 32)), last = uint32_t(beat_get(header, 127, 96));
+      drains[epoch] = std::max(drains[epoch], last);
+    }
+  }
+  model.set_observed_drains(drains);
 
   // Coherent records by direction and first period, to tell when a ready direction was handed over
   std::map<std::pair<int, uint32_t>, long> coherent_seen;

@@ -898,12 +898,22 @@ void Model::detect_and_accumulate() {
   uint32_t epoch_periods = 0;
   long draining_until = -1;       // last clock of the drain, earliest estimate
   long draining_slack = 0;
+  long draining_nominal = -1;     // the same with the drain started after the window's last bin
   long draining_from = -1;
   size_t next_command = 0;
-  const bool stalls = world_.scenario.has("dram_stall") || world_.scenario.has("dram_blackout");
+  const bool held = world_.scenario.has("dram_stall") || world_.scenario.has("dram_blackout");
+
+  // A host memory that answers a burst after up to latency clocks and holds few bursts at once can't
+  // take a beat per clock, and it slows the drain like a stall, by up to this factor
+  const auto latency = world_.scenario.words("dram_latency");
+  const long latency_max = latency.empty() ? 0 : long(parse_integer(latency.back()));
+  const long outstanding = std::max(1ll, world_.scenario.integer("dram_outstanding", 16));
+  const long slowdown = (16 + latency_max + 16 * outstanding - 1) / (16 * outstanding);
+  const bool stalls = held || slowdown > 1;
+  const long stall_factor = std::max(4l, slowdown);
   const bool show = world_.scenario.integer("show_periods", 0) != 0;
 
-  auto drain = [&](long decided, long window_end) {
+  auto drain = [&](long decided, long window_end, bool window_adds = true) {
     int directions = 0;
     for (int hi = 0; hi < 4; ++hi)
       for (int s = 0; s < slots; ++s) {
@@ -927,10 +937,15 @@ void Model::detect_and_accumulate() {
     epoch_periods = 0;
     draining_from = decided + 1;
     const long start = std::max(decided + 1, window_end + 1);
-    draining_until = start + 129l * directions;
+
+    // A window that adds to no slot writes no word, so the drain can start at its decision
+    const long earliest = window_adds ? start : decided + 1;
+    draining_until = earliest + 129l * directions;
+    draining_nominal = start + 129l * directions;
     const long unstalled = std::max(decided, window_end) + 10 + 129l * directions + 2;
-    drain_spans.push_back({decided, start + 129l * directions - 1, unstalled, directions});
-    draining_slack = 16 + (stalls ? 129l * directions * 4 + 2000 : 0) + long(world_.scenario.integer("drain_slack", 0));
+    drain_spans.push_back({decided, earliest + 129l * directions - 1, unstalled, directions});
+    draining_slack = 16 + (start - earliest) + (stalls ? 129l * directions * stall_factor + 2000 : 0) +
+                     long(world_.scenario.integer("drain_slack", 0));
     if (show)
       notes += "epoch end decided at " + std::to_string(decided) + ", " + std::to_string(directions) +
                " directions, draining until about " + std::to_string(draining_until) + "\n";
@@ -950,6 +965,31 @@ void Model::detect_and_accumulate() {
     while (next_command < epoch_commands_.size() && epoch_commands_[next_command] < first) {
       const long command = epoch_commands_[next_command++];
       if (command <= draining_until) continue;
+
+      // Near the drain's end the command is lost if the drain still runs. A drain at the command holds
+      // no period after the ones added so far, so the ring's records of this epoch number decide it. A
+      // command that the ring does not decide, as after a stop of the drain channel, is taken as the
+      // command beyond the drain's earliest end.
+      if (command <= draining_until + draining_slack) {
+        uint32_t latest = 0;
+        for (int s = 0; s < slots; ++s)
+          for (int hi = 0; hi < 4; ++hi)
+            if (!empty[s][hi]) latest = std::max(latest, last_number[s][hi]);
+
+        // With every direction empty a taken command writes no record and the next drain has the next
+        // epoch number
+        const auto seen = observed_drains_.find(epoch_count_);
+        const bool next_seen = observed_drains_.count(epoch_count_ + 1) != 0;
+        int taken = -1;
+        if (latest == 0) taken = seen != observed_drains_.end() ? 0 : (next_seen ? 1 : -1);
+        else if (seen != observed_drains_.end()) taken = seen->second <= latest;
+        const std::string where = "epoch command in clock " + std::to_string(command) + " (epoch " +
+                                  std::to_string(epoch_count_) + ", last period added " + std::to_string(latest) +
+                                  ") falls near a drain's end, ";
+        if (taken < 0) notes += where + "taken, which the drain ring does not show\n";
+        else notes += where + (taken ? "taken" : "lost") + " as the drain ring shows\n";
+        if (!taken) continue;
+      }
       drain(command, command);
     }
 
@@ -961,7 +1001,7 @@ void Model::detect_and_accumulate() {
       else if (first <= draining_until + draining_slack) {
         period.paused_uncertain = true;
         const auto seen = observed_paused_.find(period.number);
-        paused = seen != observed_paused_.end() ? seen->second : false;
+        paused = seen != observed_paused_.end() ? seen->second : first <= draining_nominal - 16;
         notes += "period " + std::to_string(period.number) + " is close to the drain end, class taken from its records\n";
       }
     }
@@ -1078,11 +1118,13 @@ void Model::detect_and_accumulate() {
     uint32_t epoch_len = 0;
     for (const auto &change : epoch_lengths_)
       if (change.first < first) epoch_len = change.second;
+    bool window_adds = false;
+    for (int s = 0; s < slots; ++s) window_adds = window_adds || (period.sweep[s] & 4);
     if (epoch_len != 0 && epoch_periods >= epoch_len) {
-      drain(first, window_end);
+      drain(first, window_end, window_adds);
     } else if (next_command < epoch_commands_.size() && epoch_commands_[next_command] <= window_end &&
                epoch_commands_[next_command] > draining_until) {
-      drain(epoch_commands_[next_command++], window_end);
+      drain(epoch_commands_[next_command++], window_end, window_adds);
     }
   }
 
@@ -1422,11 +1464,11 @@ void Model::coherent() {
   expected_.register_mask[reg::kCohStatus] = counts.lock_doubt ? 0xfffffffeu : 0xffffffffu;
   r[reg::kCohStatus] = locked;
 
-  // A guessed skip can hide a block and its phase detector contribution, so the counts and the tracker
-  // are not compared then
+  // A guessed skip can hide a block, which a later break can abort, and its phase detector contribution,
+  // so the counts and the tracker are not compared then
   if (counts.guesses)
-    for (uint32_t address : {reg::kCohBlocks, reg::kCohBlocks + 4, reg::kCohBlocks + 8, reg::kCohFreq,
-                             reg::kCohPhase, reg::kCohError, reg::kCohStatus})
+    for (uint32_t address : {reg::kCohBlocks, reg::kCohBlocks + 4, reg::kCohBlocks + 8, reg::kCohBlocks + 12,
+                             reg::kCohFreq, reg::kCohPhase, reg::kCohError, reg::kCohStatus})
       expected_.register_mask[address] = 0;
 }
 
