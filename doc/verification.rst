@@ -135,7 +135,7 @@ alone, with gaps, a slow host, back-to-back records, a write error and a
 restart, and checks every record beat for beat and that written and dropped
 records add up to the records sent. ``test-dma-cov-after-reset`` runs the
 same testbench with one record whose first beat comes in the first clock
-after reset, which the unit neither writes nor counts.
+after reset, which the unit must drop and count.
 
 The proofs in ``dv/formal/dma`` run the unit with its bound checker at small
 sizes, and ``dv/formal/dma/README.rst`` lists every property, task, depth
@@ -150,9 +150,7 @@ beats, the FIFO room and the counts of the sources). Of these, the snapshot
 builder's pending writes and the FIFO room are proved unbounded by
 property-directed reachability, and the unissued beats and the counts of
 the sources are checked to 13 steps and in every simulation but not proved
-unbounded. The proofs keep
-covariance beats out of the first clock after reset, where the unit loses a
-record (``test-dma-cov-after-reset``, a known failure).
+unbounded.
 
 Nulling solver
 ~~~~~~~~~~~~~~
