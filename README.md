@@ -21,12 +21,15 @@ that also scales small sums up, and a second pair of loop shifts for the
 locked carrier-offset tracker. Every feature below is built and tested at the
 top level. With nulling, the detector gate and the locked shifts disabled,
 which is their reset state, every earlier test still passes with its
-bit-exact checks. The full build with the two new units misses 425 MHz in
-synthesis, because the set number of the period table drives the address
-pins of the set banks through a wide decode without a register, and the
-layout of this version has not been run. The layout figures below come from
-the RTL of version 1.1. The misses and limits that remain are listed under
-known issues.
+bit-exact checks. The full build misses 425 MHz in synthesis by 50.8 ps
+with ideal clocks and by 56.6 ps with the layout estimate, on paths that
+move from run to run of nearly the same RTL. The reduced build with the two
+new units holds 2.29 million cells, three times as many as in version 1.1,
+and its layout was not run to the end on the 8-core, 23 GB machine where the
+project is built. bw_cov and one subband engine of the solver are laid out
+on their own instead, and the layout figures of the reduced build still come
+from version 1.1. The misses and limits that remain are listed under known
+issues.
 
 ```text
               16 lanes (AXI4-Stream, 12-bit I/Q)          trigger + timestamp
@@ -150,7 +153,9 @@ the top-level tests and ends with a line `N passed, N failed`. Tests listed in
 `dv/known_failures.txt` run and are reported, but don't fail the run.
 `formal` runs the SymbiYosys proofs in `dv/formal/`, and `mutants` applies
 each deliberate test bug of the units listed in `dv/mutants/active_units.txt`
-(50 of the 60 rows of `dv/mutants/mutants.tsv`) to a copy of the tree and runs against it the smallest test of its unit that catches it. `coverage` builds the tests
+(all 60 rows of `dv/mutants/mutants.tsv`) to a copy of the tree, runs
+against it the smallest test of its unit that catches it, and runs the eqy
+proof of each mutant listed in `dv/mutants/proved.txt`. `coverage` builds the tests
 again under Verilator and fails below 90% of the lines or branches of `rtl/`,
 or on a cover point of the test plan that no run reaches, unless
 `dv/coverage/exclusions` gives its reason. `.ci/run` installs what the flow
@@ -175,15 +180,18 @@ arithmetic are specified in the Covariance estimation and adaptive nulling
 and Nulling solver sections of the specification.
 
 `make synth` synthesizes the full build at the slow corner. `make pnr` runs
-three layouts, each through synthesis, layout with the stock flow from
+five layouts, each through synthesis, layout with the stock flow from
 `syn/config.mk` and `syn/bw_top.sdc`, the equivalence check of the routed
 netlist and a summary of the reports: bw_framer alone as a quick check of the
 flow, the reduced build (LANES=4 SLOTS=4 LOG2N_MAX=10), which holds every
-unit with its RAM macros, and bw_ifft with SLOTS=2 LOG2N_MAX=12, the smallest
+unit with its RAM macros, bw_ifft with SLOTS=2 LOG2N_MAX=12, the smallest
 transform whose longest delay line is built from four banks of the
-256 x 256 RAM macro, as in the full build. `make pnr-fft` lays out the full
-bw_fft (LANES=16 LOG2N_MAX=12) on its own, outside `make pnr`, because it
-takes about 40 minutes. `make pnr-gate` runs the smoke test and a reset test
+256 x 256 RAM macro, as in the full build, bw_cov of the reduced build, and
+one subband engine of the solver (bw_null_engine), whose eight copies hold
+most of the solver's cells in either build. The layout of the reduced build
+with bw_cov and bw_null has not been run to the end (see known issues).
+`make pnr-fft` lays out the full bw_fft (LANES=16 LOG2N_MAX=12) on its own,
+outside `make pnr`, because it takes about 40 minutes. `make pnr-gate` runs the smoke test and a reset test
 on the synthesized netlist of the reduced build. The tools behind each step
 are listed in [tools/README.rst](tools/README.rst).
 
@@ -192,10 +200,9 @@ are listed in [tools/README.rst](tools/README.rst).
 Every figure below names the make target that measured it. The test,
 formal, mutant and coverage figures come from one run of `.ci/run` on a
 checkout of this version whose test, proof, mutant and coverage folders were
-removed, with an empty HOME, on 8 cores, while a synthesis run used 3 of
-them for its first 12 minutes. The figures of `synth` come from one run on this version of the RTL,
-except where a row says otherwise, and those of `pnr` from runs on the RTL of
-version 1.1, which has neither bw_cov nor bw_null.
+removed, with an empty HOME, on 8 cores, with no other job on the machine. The figures of `synth`
+and `pnr` come from runs on this version of the RTL, except where a row says
+otherwise.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -231,31 +238,35 @@ version 1.1, which has neither bw_cov nor bw_null.
 | Quiet-period training, path 10 dB above the noise per element halfway between two codebook directions, one interferer | strongest path within 0.5 dB, floor rise at most 3 dB | path +0.02 dB, floor +0.15 dB; with nulling off +24.37 dB | `test-top-covar-quiet-4k` |
 | The same case with every period training | measured | path -8.14 dB, floor +31.85 dB | `test-top-covar-quiet-4k` |
 | CIR error energy below window energy with nulling on, input 12 dB below full scale, N = 4,096, against float64 MVDR weights from the block's own covariance records | at least 45 dB | 45.7 dB, worst of 32 snapshots | `test-top-covar-accuracy-4k` |
-| Solve time of a round | within 7,000 clocks | last write 6,410 clocks after the handover, 6,611 with the codebook port taken 256 clocks in every 1,024; every set reported at 7,000 | `test-null-clocks`, `test-top-covar-solve-1k` |
+| Solve time of a round | within 7,000 clocks | last write 6,410 clocks after the handover, 6,611 with the codebook port taken 256 clocks in every 1,024, and 6,805 at the worst of eight phases of those 256 clocks; every set reported at 7,000 | `test-null-clocks`, `test-null-port_phase`, `test-top-covar-solve-1k` |
 | First period that uses a set at N = 4,096, p the round's last training period | p + 5 at the latest | p + 4 for both sets | `test-top-covar-latency-4k` |
 | Periods lost over 32 clean periods at N = 4,096 with 16 beams, estimation, nulling and coherent averaging with hold | none | none (4,096 path records, 0 dropped) | `test-top-covar-throughput-4k` |
 | Covariance records beside an epoch drain and coherent records at K = 1, N = 1,024 | none dropped | 26 of 26 written | `test-top-covar-n4-drain-1k` |
 | Covariance and set counting invariants | hold | hold in every covariance test | `test` |
-| Solver weights against float64 MVDR weights of the same estimate, unit testbench | measured | -72 to -55 dB at L = 4 to 8 with 1 to 3 interferers 20 to 35 dB above the noise, -44 dB at L = 10; with R a multiple of the identity, 0 of 24,576 weights differ from the quiescent ones | `test-null` |
-| Unit and top-level tests | all pass | 239 passed, 0 failed, 124 of them top-level tests; 3 known failures (`test-coherent-weak_lock`, `test-top-coh-lock-window-snr10`, `test-top-coh-lock-window-snr10-5k-neg`) | `test` |
-| Worst setup slack at 425 MHz, slow corner, full build, synthesis layout estimate (with the 15% synthesis derate still applied) | 0 ps or more | -103.5 ps, from a register of bw_fft's stage bypass to a butterfly (missed, see known issues) | `synth` |
-| Worst setup slack at 425 MHz, slow corner, full build, ideal clocks | 0 ps or more | -1,109.3 ps, total negative slack -372.8 ns, from the set number of bw_framer to the address pins of bw_beam's set banks (missed, see known issues) | `synth` |
-| Worst setup slack of the full build without bw_cov and bw_null, the same RTL otherwise but for the twiddle copies of bw_fft and bw_ifft | 0 ps or more | -1.5 ps with the layout estimate, +77.5 ps with ideal clocks, total negative slack 0 | `synth`, on the tree before the covariance units were added |
-| Cells, registers and area, full build | none stated | 4.62 M cells, 754,468 registers, 1,326,060 um² | `synth` |
+| Solver weights against float64 MVDR weights of the same estimate, unit testbench | measured | -72 to -55 dB at L = 4 to 8 with 1 to 3 interferers 20 to 35 dB above the noise; with R a multiple of the identity, 0 of 24,576 weights differ from the quiescent ones | `test-null` |
+| The same at L = 10 to 15, three interferers 22.6 to 34.5 dB above the noise | measured | -43.3, -38.9, -35.5, -33.1, -31.6 and -30.7 dB | `test-null-accuracy_strong` |
+| The same at L = 10 to 15, noise-free rank-2 estimate | measured | -37.9, -31.8, -25.9, -19.6, -13.4 and -6.5 dB | `test-null-accuracy_rank2` |
+| Drawn covariance scenarios against the transaction model, reduced build at N = 1,024: records, covariance records, sets, counters, status, interrupts and the counting rules | bit for bit, every seed | 7 of 7 seeds of the suite; seeds 1 to 60 run once, all pass | `test-top-random-covar-*` |
+| Unit and top-level tests | all pass | 264 passed, 0 failed, 131 of them top-level tests; 3 known failures (`test-coherent-weak_lock`, `test-top-coh-lock-window-snr10`, `test-top-coh-lock-window-snr10-5k-neg`) | `test` |
+| Worst setup slack at 425 MHz, slow corner, full build, synthesis layout estimate (with the 15% synthesis derate still applied) | 0 ps or more | -56.6 ps, from a lane's combine stage to its accumulator in a solver engine (missed, see known issues); -4.3 ps on the RTL before the last three fixes | `synth` |
+| Worst setup slack at 425 MHz, slow corner, full build, ideal clocks | 0 ps or more, total negative slack 0 | -50.8 ps, total negative slack -408.3 ps, at a lane's combine register in a solver engine (missed, see known issues); +27.3 ps with total negative slack 0 on the RTL before the last three fixes | `synth` |
+| Cells, registers and area, full build | none stated | 4.58 M cells, 759,918 registers, 1,324,456 um² | `synth` |
 | bw_pdap forwarding and saturating write | proved | proved, unbounded | `formal` |
-| bw_dma record atomicity, write pointer by whole records, drop count, error isolation, five channels with channel 4 kept idle | proved | proved unbounded by k-induction, with a ring opened at any clock after reset; the channel 3 open-record count proved unbounded on the condition of the accounting invariants (the snapshot builder's pending writes, the unissued beats, the FIFO room and the counts of the sources), which are proved to 13 clocks, and to 15 clocks with no condition | `formal-dma` |
-| bw_dma progress bound (every waiting channel granted a burst within 32 counted clocks, a record within 330) | proved | proved unbounded, on the condition of the accounting invariants that are proved to 13 clocks | `formal-dma` |
+| bw_dma record atomicity, write pointer by whole records, drop and lost counts, admission of covariance records into a FIFO of two records, stop, restart and error isolation, all five channels | proved | proved unbounded by k-induction (depth 3), with a ring opened at any clock after reset; the open-record counts and read-pointer rule of channels 3 and 4 proved unbounded (depth 2) on the condition of the accounting invariants, of which the snapshot builder's pending writes and the FIFO room are proved unbounded and the unissued beats and the counts of the sources to 13 clocks, and to 15 clocks with no condition | `formal-dma` |
+| bw_dma progress bound (every waiting channel granted a burst within 32 counted clocks, a record within 330), all five channels | proved | proved unbounded (depth 3), on the condition of the three accounting invariants that are proved to 13 clocks | `formal-dma` |
 | Coherent bank: no ready direction written by an observation, every word of an added observation read once and written once, no read meeting a pending write | proved | proved unbounded on a bank with 16-bin windows; the written value (old sum plus the eight rotated bins) proved to 32 steps | `formal` |
 | Solver: no set write meets a busy set bank or the bank of the applied set | proved | proved unbounded by k-induction (depth 12) | `formal` |
-| Mutants killed by the smallest test of their unit that catches them | every row, at most 2 waived | 48 killed, 2 proved equivalent with eqy and waived (M05 and M25, unchanged since their proofs), of the 50 rows of the active units; the 10 rows of bw_cov and bw_null are not run (see known issues) | `mutants` |
-| Line and branch coverage of `rtl/`, cover points of the test plan | 90%, every point | 100.0% of 5,319 lines and 6,273 of 6,281 branches (99.9%); 167 of 210 cover points hit, the rest excluded in `dv/coverage/exclusions` with their reasons | `coverage` |
-| Time of the test command, 8 cores | within 30 minutes | 26 min 25 s in all: every job done after 26 min 13 s, with 89 min of test jobs, 32 min of proofs, 8 min of mutant jobs and 70 min of coverage jobs sharing the 8 cores | `.ci/run` |
-| Layout of the reduced build at 425 MHz | every net routed, no DRC, no negative slack at WC and BC, proved equal to the RTL | 739,503 cells and 90 macros, 237,115 um², all 768,507 signal nets routed, 0 DRC; WC setup +192.8 / hold +5.5 ps, BC setup +901.2 ps, BC hold -10.8 ps on 83 endpoints (missed, see known issues), total negative hold slack -268.6 ps at BC; proved equal; 87 min | `pnr-reduced` |
-| Layout of bw_framer alone at 425 MHz | as above | 21,189 cells, 2,377 um², all 20,072 signal nets routed, 0 DRC; WC setup +775.5 / hold +62.2 ps, BC setup +1,098.7 / hold +30.7 ps, total negative slack 0; proved equal; 4 min | `pnr-framer` |
-| Layout of bw_ifft with SLOTS=2 LOG2N_MAX=12 at 425 MHz | as above | 82,540 cells and 10 macros, 36,036 um², all 88,114 signal nets routed, 0 DRC; WC setup +364.3 / hold +44.3 ps, BC setup +1,382.3 / hold +12.8 ps, total negative slack 0; proved equal; 23 min | `pnr-ifft` |
+| Mutants killed by the smallest test of their unit that catches them | every row, at most 2 waived | 57 killed, 1 proved equivalent by eqy in the run (M67, at the reduced build), 2 waived with eqy proofs run by hand (M05 and M25), of the 60 rows | `mutants` |
+| Line and branch coverage of `rtl/`, cover points of the test plan | 90%, every point | 100.0% of 5,432 lines (5,430) and 6,389 of 6,397 branches (99.9%); 171 of 210 cover points hit, the rest excluded in `dv/coverage/exclusions` with their reasons | `coverage` |
+| Time of the test command, 8 cores | within 30 minutes | 24 min 57 s in all: every job done after 24 min 38 s, with 81 min of test jobs, 29 min of proofs, 8 min of mutant jobs and 68 min of coverage jobs sharing the 8 cores | `.ci/run` |
+| Layout of the reduced build at 425 MHz | every net routed, no DRC, no negative slack at WC and BC, proved equal to the RTL | not run to the end for this version (see known issues); its synthesis gives 2,288,807 cells and 462,954 um² with a peak of 11.1 GB. Version 1.1, without bw_cov and bw_null: 739,503 cells and 90 macros, 237,115 um², all 768,507 signal nets routed, 0 DRC; WC setup +192.8 / hold +5.5 ps, BC setup +901.2 ps, BC hold -10.8 ps on 83 endpoints, total negative hold slack -268.6 ps at BC; proved equal; 87 min | `pnr-reduced` |
+| Layout of bw_framer alone at 425 MHz | as above | 26,211 cells, 2,928 um², all 24,981 signal nets routed, 0 DRC; WC setup +396.1 / hold +57.7 ps, BC setup +923.9 / hold +26.6 ps, total negative slack 0; proved equal; 5 min | `pnr-framer` |
+| Layout of bw_ifft with SLOTS=2 LOG2N_MAX=12 at 425 MHz | as above | 82,915 cells and 10 macros, 36,073 um², all 88,897 signal nets routed, 0 DRC; WC setup +287.1 / hold +46.2 ps, BC setup +1,352.7 / hold +13.3 ps, total negative slack 0; proved equal; 9 min | `pnr-ifft` |
+| Layout of bw_cov of the reduced build, LANES=4 LOG2N_MAX=10, at 425 MHz | as above | 84,217 cells and 1 macro, 12,825 um², all 86,378 signal nets routed, 0 DRC; WC setup +420.5 / hold +47.2 ps, BC setup +1,150.6 / hold +13.2 ps, total negative slack 0; proved equal; 10 min | `pnr-cov` |
+| Layout of one solver engine, bw_null_engine with MACS=4, at 425 MHz | as above | 222,697 cells, 28,297 um², all 226,091 signal nets routed, 0 DRC; WC setup +225.6 / hold +44.8 ps, BC setup +1,111.5 / hold +17.8 ps, total negative slack 0; proved equal; 22 min | `pnr-engine` |
 | Layout of the full bw_fft, LANES=16 LOG2N_MAX=12, at 425 MHz | as above | 489,227 cells and 60 macros, 202,533 um², all 502,745 signal nets routed, 0 DRC; WC setup +427.3 / hold +36.0 ps, BC setup +1,323.1 / hold +3.1 ps, total negative slack 0; proved equal; 42 min. Run on the RTL of version 1.0, before bw_fft took one twiddle copy per four lanes | `pnr-fft` |
-| Smoke test on the synthesized netlist of the reduced build, from X | passes | passes, 0 mismatches | `pnr-gate-smoke` |
-| Control outputs known after reset, netlist started from X | every one | every one, in all 256 clocks after reset | `pnr-gate-reset` |
+| Smoke test on the synthesized netlist of the reduced build, from X | passes | passes, 0 mismatches, on the netlist of version 1.1; not run for this version | `pnr-gate-smoke` |
+| Control outputs known after reset, netlist started from X | every one | every one, in all 256 clocks after reset, on the netlist of version 1.1; not run for this version | `pnr-gate-reset` |
 
 ## Known issues
 
@@ -286,11 +297,14 @@ corrupts data or hangs the block.
   with ideal clocks (`make synth SYNTH_TOP=bw_null SYNTH_PARAMS="LANES=16
   MACS=4" SYNTH_RESET=rst`, with `TOP_LIST` naming a list of rtl/common.f and
   rtl/null.f), which is thin.
-- The solver keeps about 21 bits of the trace in its 24-bit entries, so with
-  strong interferers its weights depart from float64 MVDR weights by about
-  -55 dB at L = 8 and -44 dB at L = 10, and a noise-free rank-2 estimate at
-  L = 14 by -13 dB. The 45 dB accuracy target is met at the loading of
-  `test-top-covar-accuracy-4k` and is at risk for L of 10 or more.
+- The solver keeps about 21 bits of the trace in its 24-bit entries, so its
+  weights depart from float64 MVDR weights more as the loading grows. With
+  three interferers 22.6 to 34.5 dB above the noise they depart by -43.3 dB
+  at L = 10 and -30.7 dB at L = 15 (`test-null-accuracy_strong`), and for a
+  noise-free rank-2 estimate by -37.9 dB at L = 10 and -6.5 dB at L = 15
+  (`test-null-accuracy_rank2`). The 45 dB CIR target is met at L = 8
+  (`test-top-covar-accuracy-4k`) and is at risk for L of 10 or more, which
+  no top-level test runs.
 - Coherent record headers carry no set number, because every bit of that
   header is in use. A change of weights breaks a coherent block, so the set
   of a block is the set number of the path records and snapshots of its
@@ -312,12 +326,25 @@ corrupts data or hangs the block.
   needed.
 - The solver clamps some intermediate values in its scaling without a count,
   and a direction whose w^H u is not positive keeps its quiescent weights
-  without a count. The unit testbench does not test a discard in the clock
-  of the handover, of the last write or of a fallback pulse, a handover in
-  the clock of `set_done`, or a codebook port busier than 256 clocks in
-  every 1,024. The specification gives no exact clock for the `SOLVING` and
-  `WAITING` status bits. The solver's control module holds about 640 lines
-  of logic, a little over the house limit.
+  without a count. Neither case has a unit test, nor has a handover in the
+  clock of a discard pulse while a solve runs, nor a build with `MACS` other
+  than 4. The specification gives no exact clock for the `SOLVING` and
+  `WAITING` status bits, and gives the first codebook read's clock but not
+  those of later directions, which the solver delays by one clock for every
+  masked element. The solver's control module holds about 640 lines of
+  logic, a little over the house limit.
+- The 7,000-clock solve assumes that the period loads take at most a quarter
+  of the codebook port. After a burst of slips at N = 1,024 they can take
+  more, and in the unit testbench the last write then comes 8,612, 8,868 and
+  9,808 clocks after the handover with the port taken 50%, 75% and 88% of
+  the time, and 11,608 in a storm of slips (`test-null-port_storm`, reported
+  only). The slips abort the round being built, so the next round does not
+  arrive before the late solve ends.
+- By reading, a pivot still in flight in an engine at a discard pulse could
+  change that engine's exponent or fallback after the next round's clear.
+  Discards 165 to 300 clocks after a handover, each followed at once by a
+  round, left every round exact, but whether a pivot was in flight at those
+  clocks was not checked.
 - An epoch drain of 64 directions pauses 9 periods at N = 1,024 and 4 at
   N = 2,048, against the target of two periods, because 264 KB can't cross a
   256-bit port in two periods at those sizes (`test-top-drain-1k`,
@@ -325,45 +352,62 @@ corrupts data or hangs the block.
   epoch drain meets 16 block ends at N = 4,096, the coherent records wait
   behind it and reach memory 3.90 periods after their last sample, and 17
   observations are skipped (`test-top-coh-c3_epoch_drain`).
-- The layout of this version has not been run. The layout figures come from
-  the RTL of version 1.1 and do not contain bw_cov or bw_null. The reduced
-  build of version 1.1 missed hold at the fast corner by 10.8 ps on 83
-  endpoints (shift registers of bw_excise and data pins of RAM macros) with
-  every net routed, no DRC, setup met at both corners and the routed netlist
-  proved equal to the RTL. A run that repaired hold to 20 ps above zero
-  inserted 43,348 hold buffers after clock tree synthesis, and global routing
-  then failed on congestion at 40% utilization. A second run at 30%
-  utilization was stopped in global routing to free memory for the synthesis
-  of the full build, so the layout keeps its earlier repair setting and its
-  hold miss.
-- The full build misses 425 MHz in synthesis. With ideal clocks the worst
-  path runs from the set number in bw_framer's set logic through the bank
-  and address decode of bw_beam's set banks to the address pins of their RAM
-  macros, with nets of 32 to 42 loads and no register (-1,109.3 ps, total
-  negative slack -372.8 ns). The set choice needs a register stage per group
-  of banks. With the layout estimate the worst path is bw_fft's stage bypass
-  register into a butterfly (-103.5 ps). Two changes were made for the
-  earlier misses: one phasor copy per coherent slot (the coherent
-  de-rotation multiply had been at -92.1 ps) and one twiddle copy per four
-  rotator lanes (the bw_ifft twiddle multiply had been at -1.5 ps). The full
-  build is not laid out as a whole, and no build uses the 2,048 x 39 RAM
-  macro, because the RAM wrapper picks it only for words of about 39 bits or
-  fewer.
-- Record channel 4 (covariance records) is checked by `test-dma-cov` and by
-  the top-level covariance tests, but the bw_dma checker follows only its
-  data queue entries, its never held source and its open records, and the
-  proofs keep it idle. No mutant has been drawn on its lines in bw_dma.
-  The elaboration
-  check warns that eight reads of per-channel arrays in `bw_dma_axi` could
-  pass their fifth entry, which the channel numbers 0 to 4 never do.
-- The bw_dma proof keeps its accounting invariants bounded (13 clocks): the
-  snapshot builder's pending writes, the unissued beats, the FIFO room and
-  the counts of the sources. The unbounded proofs of the progress bound and
-  of channel 3's open-record count take them as assumptions, so both are
-  conditional. Their own k-induction did not finish (see the proof's
-  description in `dv/formal/dma`). The
-  proofs of bw_dma (9 min) and bw_pdap (11 min) and the bounded value check of
-  the coherent bank (10 min) are the longest jobs of the test command.
+- The layout of the reduced build with bw_cov and bw_null has not been run
+  to the end. Its synthesis gives 2,288,807 cells (462,954 um², about three
+  times the 739,503 cells of version 1.1, because the solver's eight engines
+  keep their 16-element size in the reduced build) with a peak of 11.1 GB.
+  One layout run was stopped in floorplanning, because scaled from the
+  7.7 GB and 87 minutes of the version 1.1 run it would need about three
+  times the memory and time, more than the 8-core, 23 GB machine has. A
+  second run started beside it ran out of memory in synthesis. Engines sized
+  by the build's lane count would bring the reduced build back near the
+  size of version 1.1.
+  bw_cov (`pnr-cov`) and one solver engine (`pnr-engine`) are laid out on
+  their own instead and meet every target. The reduced build of version 1.1
+  missed hold at the fast corner by 10.8 ps on 83 endpoints with every net
+  routed, no DRC and setup met at both corners. The gate-level smoke and
+  reset tests were not run on this version's netlist.
+- The full build misses 425 MHz in synthesis. On this version's RTL the
+  worst paths are the combine and accumulate adders of one solver lane
+  (-50.8 ps with ideal clocks, total negative slack -408.3 ps, and -56.6 ps
+  with the layout estimate) and twiddle multiplies of bw_ifft and bw_fft (down
+  to -22.3 ps with ideal clocks). Four full synthesis runs were made for this
+  version. The set choice of bw_framer into the address pins of the set
+  banks (-1,109.3 ps) and bw_fft's stage bypass (-103.5 ps) were fixed first,
+  which gave +9.7 ps with ideal clocks and -34.0 ps with the estimate (a
+  carry chain of the phase detector). With operand copies and split adders
+  in the solver lanes and prefix adders in the phase detector, the run on
+  the RTL before the last three fixes (the phase detector's sum tree, the
+  solver's discard handling and the drop of a covariance record in the first
+  clock after reset) reached +27.3 ps with ideal clocks and total negative
+  slack 0, and -4.3 ps with the estimate, on the 48-bit sum tree of the
+  phase detector. The run on this version's RTL then failed on paths that
+  none of those fixes touched, so the multipliers and wide adders of the
+  solver, bw_fft and bw_ifft need a margin of about 60 ps more than they have
+  against the run-to-run spread of synthesis. The full build is not laid out as a whole, and no build uses
+  the 2,048 x 39 RAM macro, because the RAM wrapper picks it only for words
+  of about 39 bits or fewer.
+- No mutant has been drawn on the lines of record channel 4 in bw_dma, and
+  the unit's main testbench keeps channel 4 closed, so channel 4 beside the
+  other channels is simulated only at the top level. A covariance record
+  whose first beat comes in the first clock after reset is dropped and
+  counted, as the specification now says, because the FIFOs take no beat in
+  that clock. The elaboration check warns that eight reads of per-channel
+  arrays in `bw_dma_axi` could pass their fifth entry, which the channel
+  numbers 0 to 4 never do.
+- The bw_dma proof (`formal-dma`) proves unbounded, on all five channels,
+  record atomicity, pointers that move by whole records, exact drop and
+  lost-record counts, admission of covariance records at their first beat,
+  stop, restart and error isolation, and the snapshot builder's pending
+  writes and the FIFO room. The progress bound of all five channels and the
+  open-record counts of channels 3 and 4 are proved unbounded on the
+  condition of three accounting invariants (the unissued beats and the
+  counts of the sources), which are proved only to 13 clocks. In the proof
+  the rings of the path, drain, snapshot and coherent channels never hold
+  more than their FIFOs, so none of their records is refused for its FIFO
+  alone there. The proofs of bw_dma (13 min on two jobs) and bw_pdap (11 min)
+  and the bounded value check of the coherent bank (10 min) are the longest
+  jobs of the test command.
 - The coherent bank proof checks the value of a write to 32 steps, which does
   not reach a block's second observation, so the addition to an old sum is
   checked in simulation only. The proof and several checkers read internal
@@ -414,12 +458,38 @@ corrupts data or hangs the block.
   `valid3_reg` is control. The table is kept as drawn. Mutant M44 left the
   table because its line, a default that every field of the coherent header
   overwrote, was removed as dead code, and M47 was drawn in its place.
-- Ten mutants are drawn on bw_cov and bw_null (M58 to M67). Seven are killed
-  by their unit tests. M59, M60 and M67 survive every test of their unit. By
-  reading, M59 adds entry reads to the trace after its exponent is taken,
-  M60 causes one extra diagonal load that the next round's reads overwrite,
-  and M67 changes the start value of a constant function that its loop
-  overwrites, so all three look equivalent, but no equivalence proof has
-  finished and two waivers are already used. The two units are therefore not
-  yet in `dv/mutants/active_units.txt`, and the mutant run does not include
-  their rows.
+- Mutants M59 and M60 of bw_null change nothing at the unit's ports, as far
+  as a reading of the RTL shows. They are killed by three assertions of the
+  solver's checker (`trace_on_diagonal`, `trace_closed_after_exponent`,
+  `load_after_last_entry`), not by a port check, and the last of them holds
+  the control's latency of three clocks. M67 is proved equivalent in the
+  mutant run at the reduced build (4 lanes) only, because the proof of the
+  full build took 21 minutes, past the run's limit of 600 s per job. The full
+  build passed once by hand.
+- M05 and M25 stay waived, with their eqy proofs run by hand, because
+  neither fits the 600 s limit of a mutant job. M05 took 17 minutes at one
+  job for this version, and M25 was not rerun.
+- M12 and M52 left the table because the timing changes of this version
+  removed their lines (the shared size register of bw_ifft and the carry
+  chain adder of the phase detector), and M68 and M69 were drawn in their
+  place. The text of M64, `if (gather) begin`, appears twice in
+  bw_cov_block.v. The mutant is applied at its recorded line, and if that
+  line moves, the draw script stops until the line is set in the table by
+  hand.
+- The drawn covariance scenarios (`test-top-random-covar-*`) compare only the
+  periods after a mid-run reset, because the model starts there, and compare
+  the coherent counters, tracker registers and number of coherent records
+  only to within one per guess where the model has to guess a coherent
+  handover. A rewrite of a whole codebook bank holds the control bus for
+  about 16 periods, so the events drawn after it run late. With m of 3 or
+  more no block completes in a run, and few runs read an applied set. Like
+  the drawn coherent scenarios, they are not in the coverage runs.
+- The specification bounds the start of a drain only from above when the
+  epoch's last window adds to no slot. The block then starts the drain at
+  the decision, so the next period is not paused, and the model takes that
+  period's class from its own records.
+- The set decision of bw_framer still reaches bw_null's write queue and the
+  set write registers of bw_beam through `set_bank_busy` without a register,
+  across three units. The set banks register every set write, so this path
+  no longer ends at the RAM address pins. A write into a set bank that a
+  period is loading is checked only by the set-bank unit testbench.
