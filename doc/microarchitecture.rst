@@ -260,6 +260,11 @@ and decides, period by period, which weights each period uses.
      - one-clock handover of a round, the estimate half that holds it, its
        lane mask and the exponent of each subband. The mask and exponents
        hold until the next handover.
+   * - ``round_ready``
+     - in
+     - 1
+     - registered by bw_null, high when a round handed over in the clock
+       would be solved. A round that completes while it is low is dropped.
    * - ``est_rd_valid``, ``est_rd_half``, ``est_rd_pair``
      - in
      - 1, 1, 8
@@ -274,9 +279,10 @@ and decides, period by period, which weights each period uses.
      - 1, 1, 1, 256
      - covariance records into bw_dma channel 4, 35 beats on consecutive
        clocks, no ready
-   * - ``event_started``, ``event_completed``, ``event_trained``
+   * - ``event_started``, ``event_completed``, ``event_trained``,
+       ``event_round_dropped``
      - out
-     - 1, 1, 1
+     - 1, 1, 1, 1
      - one-clock pulses for the counters
    * - ``event_aborted``
      - out

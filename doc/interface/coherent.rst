@@ -149,10 +149,11 @@ the reference bit of every direction (see Phase detector). Ready directions
 keep their blocks and are drained as usual.
 
 bw_framer sets ``table_break`` of a period that opens with a lock or a slip,
-and of a period in whose opening a commit applies. This covers every abort
-rule:
+and of a period in whose opening a commit applies that changes a break
+setting (see below). This covers every abort rule:
 
-* a commit that takes effect, which carries its period's new settings,
+* a commit that changes a break setting, which carries its period's new
+  settings,
 * a slip, which opens its period with a slip,
 * a disable, after which the first trigger with the block enabled again locks
   or slips, so the first period after it carries the break,
@@ -162,6 +163,44 @@ rule:
   coherent averaging).
 
 The lane mask of the previous window start is 0 after reset.
+
+A commit changes a break setting when the applied value of one of the
+registers below, compared bit by bit in its fields, differs after the commit
+from the value before it. A ``WIN_START`` that the window rule refuses keeps
+its value and changes nothing.
+
+.. list-table:: Break settings
+   :header-rows: 1
+
+   * - Registers
+     - What they change
+   * - ``FFT_SCALE``
+     - the scaling of every element bin
+   * - ``EXCISE_CTRL``, ``EXCISE_RATIO``
+     - the bins that are zeroed
+   * - ``BEAM_BANK``, ``BEAM_SHIFT``
+     - the quiescent weights and the beam scaling
+   * - ``SCHED_LEN``, ``SCHED_STEP_LO``, ``SCHED_STEP_HI``
+     - the periods that observe each direction
+   * - ``ZC_ROOT``, ``ZC_PRIME``, ``ZC_K0``, ``ZC_LEN``, ``ZC_SHIFT``,
+       ``ZC_AMP``
+     - the reference
+   * - ``WIN_START``
+     - the delay window
+   * - ``COH_CTRL``, ``COH_SEED``
+     - the block length, the enable and the de-rotation
+
+A commit that changes none of them breaks no block. This covers
+``TOLERANCE``, the ingress settings, ``DET_CTRL``, ``DET_THRESH``,
+``SNAP_SEL``, ``EPOCH_LEN``, ``COH_LOOP``, ``COH_LOCK``, ``COH_GATE``,
+``COH_LOOP_LOCKED``, ``COV_CTRL`` and ``COV_QUIET``. In particular you can
+mark every fourth period quiet by committing ``COV_QUIET`` alone, and the
+blocks keep running. A quiet period is invalid, so it adds nothing, and its
+blocks wait for their next observation. Note that every commit starts the
+sweep at step 0 (see Periods and validity, The period table), so with a
+schedule of more than one step a commit that breaks nothing can still change
+which period observes a direction next. Each observation is de-rotated by
+its own period's phase, so the block stays coherent.
 
 Tracker
 ~~~~~~~

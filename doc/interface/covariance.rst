@@ -111,11 +111,12 @@ period that makes it complete raises ``COV_BLOCKS`` and sends the block's
 covariance record to bw_dma. ``COV_TRAINED`` counts the periods added to a
 block.
 
-When the eighth block of a round completes, the round is handed to bw_null in
-the same clock, and all eight blocks are empty for the next period. Every
-block completion, and the handover, happens in clock E + 384, where E is the
-period's end at bw_cov (``BW_COV_DONE_DELAY`` in the shared definitions).
-The covariance record's 35 beats follow on consecutive clocks from then.
+When the eighth block of a round completes, the round is complete, and all
+eight blocks are empty for the next period. The round is then handed to
+bw_null or dropped (see Solving a round). Every block completion, and the
+round's handover or drop, happens in clock E + 384, where E is the period's
+end at bw_cov (``BW_COV_DONE_DELAY`` in the shared definitions). The
+covariance record's 35 beats follow on consecutive clocks from then.
 
 Normalization
 ~~~~~~~~~~~~~
@@ -185,18 +186,50 @@ channel 3 does, so once no record is in flight
 
    COV_BLOCKS = COV_WRITTEN + RING_DROPS (channel 4)
 
+Every round that completes is either handed over or dropped, so once the
+counter has taken the last drop
+
+.. code-block:: text
+
+   rounds = handovers + COV_ROUNDS_DROPPED
+
+where rounds counts the rounds completed since reset and handovers the
+clocks since reset in which ``round_valid`` is high.
+
 Solving a round
 ~~~~~~~~~~~~~~~
 
-bw_null takes a round when nulling is enabled in the applied ``COV_CTRL`` at
-the handover and no set waits (see Sets). Otherwise the round is dropped,
-and no set comes of it. A set waits only until the next period opens, so a
-round meets a waiting set only after the periods have stopped, for example
-when the block is disabled or the triggers cease. The round is solved
-against the codebook bank that the applied ``BEAM_BANK`` selects at the
-handover (the set's host bank) and against the lane mask of the round's
-training periods (the set's mask). L is taken from the applied
-``COV_CTRL.LOAD`` at the handover.
+The estimate memory holds two rounds. bw_cov builds a round in one half
+while bw_null may solve the round in the other. bw_null reports on its
+registered output ``round_ready`` whether a round handed over in that clock
+would be solved (see Nulling solver). It is low while nulling is disabled in
+the applied ``COV_CTRL``, while a set waits (see Sets) and while the solver
+still works on the previous round.
+
+In the clock in which a round completes, bw_cov looks at ``round_ready``:
+
+* High: the round is handed over (``round_valid``), and the next round is
+  built in the other half.
+* Low: the round is dropped. It is not handed over, no set comes of it, and
+  ``COV_ROUNDS_DROPPED`` rises by one. The next round is built in the same
+  half, over the dropped one.
+
+Either way the next round starts at once, and the records of the dropped
+round's blocks are written as usual. Because the half that was handed over
+last is never written until another round has been handed over, a round
+that is being built never overwrites the round that is being solved.
+
+A set waits only until the next period opens, so a round meets a waiting
+set only after the periods have stopped, for example when the block is
+disabled or the triggers cease. A round meets a busy solver only when a
+solve takes longer than a round, which can happen at N = 1,024 with m = 0
+when the period loads take more than a quarter of the codebook port (see
+Nulling solver).
+
+The round is solved against the codebook bank that the applied
+``BEAM_BANK`` selects at the handover (the set's host bank) and against the
+lane mask of the round's training periods (the set's mask). L is taken from
+the applied ``COV_CTRL.LOAD`` at the handover.
 
 For subband s and direction d, with ``w`` the quiescent weights of direction d
 and subband s in the host bank, masked elements set to zero, and ``R`` the
@@ -216,12 +249,15 @@ equals ``w``. Nulling solver gives every width and rounding of this
 computation, bit for bit. A subband whose factorization meets a pivot that is
 zero or negative is written as a copy of its quiescent weights, with masked
 elements zero, and counts as one fallback. A weight whose I or Q is limited
-to 16 bits counts as one saturated weight. bw_csr adds a set's fallbacks to
-``COV_FALLBACK`` and its saturated weights to ``COV_SATURATED`` in the clock
-in which bw_null reports the set complete, and sets
-``IRQ_STATUS.FALLBACK`` in that clock if the set had a fallback. This holds
-whether the set is then kept or discarded at once. A solve that is abandoned
-counts nothing.
+to 16 bits counts as one saturated weight. The clamps in the solver's
+scaling and the directions whose ``w^H u`` is not positive, which keep their
+quiescent weights, are counted as Nulling solver defines them. bw_csr adds a
+set's fallbacks to ``COV_FALLBACK``, its saturated weights to
+``COV_SATURATED``, its clamps to ``COV_CLAMPED`` and its non-positive
+directions to ``COV_NONPOSITIVE`` in the clock in which bw_null reports the
+set complete, and sets ``IRQ_STATUS.FALLBACK`` in that clock if the set had a
+fallback. This holds whether the set is then kept or discarded at once. A
+solve that is abandoned counts nothing.
 
 An adapted weight keeps the quiescent beam's gain in its own direction, but
 its elements can grow well past the quiescent ones. With a codebook at full
@@ -236,9 +272,7 @@ writes the set into the set bank that holds no applied set. A set completes
 when its last weight has been written, and bw_null reports it exactly
 7,000 clocks after the handover (``BW_NULL_SOLVE_CLOCKS``), or in the clock
 after its last write if that is later. A fixed report time makes the first
-period that uses a set independent of the load traffic. A round is always
-solved before the next round can be handed over, because a round takes at
-least eight periods.
+period that uses a set independent of the load traffic.
 
 Sets
 ~~~~
@@ -356,6 +390,10 @@ Set completion against a discard
 
 Abort against a completing block
    The previous period's completions stand (see Aborts).
+
+Round completion against a busy solver
+   The round is dropped and counted, and the next round is built in its
+   half. The round that the solver works on is not touched.
 
 Swap against a solve
    The solve is abandoned, so a weight that the host writes into the old bank

@@ -123,9 +123,10 @@ included.
        nulling, Sets)
 
 The entry's break flag (``table_break``) is set when the period opens with a
-lock or a slip, or when a commit applies in the clock in which it opens. It is
-written at the end of clock t for a lock or a slip, and with the period
-settings at the end of clock t+1 for a commit. bw_coherent aborts its blocks
+lock or a slip, or when a commit that changes a break setting (see Coherent
+averaging, Aborts) applies in the clock in which it opens. It is written at
+the end of clock t for a lock or a slip, and with the period settings at the
+end of clock t+1 for a commit. bw_coherent aborts its blocks
 at such a period (see Coherent averaging, Aborts). The break flag is also set,
 at the end of the clock in which the set decision is written, when the
 period's set number differs from that of the period opened before it, so a

@@ -97,8 +97,9 @@ ring registers.
 travel in the period's entry (``BW_CFG_COV_*``). ``HOLD``, ``LOAD`` and
 ``NULL`` are also used in their applied form, when a set completes and when a
 round is handed to the solver (see Covariance estimation and adaptive
-nulling). Note that every commit breaks coherent blocks, so a commit that only
-toggles ``COV_QUIET`` does as well.
+nulling). A commit breaks coherent blocks only if it changes one of the
+settings listed in Coherent averaging, Aborts, so a commit that only toggles
+``COV_QUIET`` leaves them running.
 
 Commands
 ~~~~~~~~
@@ -900,6 +901,25 @@ Coherent averaging).
      - ``COV_SETS``
      - 31:0
      - sets completed
+     - RO
+     - 0
+   * - 0x2C0
+     - ``COV_ROUNDS_DROPPED``
+     - 31:0
+     - rounds completed while the solver was not ready, and not solved
+     - RO
+     - 0
+   * - 0x2C4
+     - ``COV_CLAMPED``
+     - 31:0
+     - clamps in the solver's scaling
+     - RO
+     - 0
+   * - 0x2C8
+     - ``COV_NONPOSITIVE``
+     - 31:0
+     - directions whose ``w^H u`` was not positive, which kept their
+       quiescent weights
      - RO
      - 0
 
