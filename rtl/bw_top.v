@@ -214,6 +214,7 @@ module bw_top #(
   wire                      cov_event_started;
   wire                      cov_event_completed;
   wire                      cov_event_trained;
+  wire                      cov_event_round_dropped;
   wire [               3:0] cov_event_aborted;
   wire [              31:0] cov_written;
   wire                      cov_valid;
@@ -463,6 +464,7 @@ module bw_top #(
       .cov_event_started       (cov_event_started),
       .cov_event_completed     (cov_event_completed),
       .cov_event_trained       (cov_event_trained),
+      .cov_event_round_dropped (cov_event_round_dropped),
       .cov_event_aborted       (cov_event_aborted),
       .cov_written             (cov_written)
   );
@@ -732,6 +734,7 @@ module bw_top #(
       .round_half         (round_half),
       .round_mask         (round_mask),
       .round_exponent     (round_exponent),
+      .round_ready        (1'b1),
       .est_rd_valid       (est_rd_valid),
       .est_rd_half        (est_rd_half),
       .est_rd_pair        (est_rd_pair),
@@ -739,6 +742,7 @@ module bw_top #(
       .event_started      (cov_event_started),
       .event_completed    (cov_event_completed),
       .event_trained      (cov_event_trained),
+      .event_round_dropped(cov_event_round_dropped),
       .event_aborted      (cov_event_aborted),
       .status_open        (cov_open),
       .status_complete    (cov_complete)

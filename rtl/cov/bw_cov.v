@@ -38,6 +38,7 @@ module bw_cov #(
     output wire                                      round_half,
     output wire [                         LANES-1:0] round_mask,
     output wire [    `BW_SUBBANDS*`BW_COV_EXP_W-1:0] round_exponent,
+    input  wire                                      round_ready,
     input  wire                                      est_rd_valid,
     input  wire                                      est_rd_half,
     input  wire [                               7:0] est_rd_pair,
@@ -47,6 +48,7 @@ module bw_cov #(
     output wire       event_started,
     output wire       event_completed,
     output wire       event_trained,
+    output wire       event_round_dropped,
     output wire [3:0] event_aborted,
     output wire [3:0] status_open,
     output wire [3:0] status_complete
@@ -355,13 +357,15 @@ module bw_cov #(
     header[`BW_COV_LAST_TS]      = end_ts;
   end
 
-  // Build each round in the half that was not handed over last
-  reg build_half_reg;
+  // Build each round in the half that was not handed over last. A dropped
+  // round leaves the half in place, so the next round overwrites it.
+  reg  build_half_reg;
+  wire handover;
 
   always @(posedge clk) begin
     if (rst) begin
       build_half_reg <= 1'b0;
-    end else if (round_end) begin
+    end else if (handover) begin
       build_half_reg <= !build_half_reg;
     end
   end
@@ -443,7 +447,13 @@ module bw_cov #(
     end
   end
 
-  // Keep the exponent of every block of the round, and hand the round over
+  // Hand the round over only if the solver is ready for it, else drop it
+  wire round_done = complete_now && pending_round_reg;
+  wire round_dropped = round_done && !round_ready;
+
+  assign handover = round_done && round_ready;
+
+  // Keep the exponent of every block of the round
   reg [SUBBANDS*EXP_W-1:0] exponents_reg;
   reg [SUBBANDS*EXP_W-1:0] round_exponent_reg;
   reg                      round_half_reg;
@@ -470,7 +480,7 @@ module bw_cov #(
       round_mask_reg     <= {LANES{1'b0}};
     end else if (complete_now) begin
       exponents_reg <= exponents_now;
-      if (pending_round_reg) begin
+      if (handover) begin
         round_exponent_reg <= exponents_now;
         round_half_reg     <= pending_half_reg;
         round_mask_reg     <= pending_mask_reg;
@@ -478,10 +488,10 @@ module bw_cov #(
     end
   end
 
-  assign round_valid    = complete_now && pending_round_reg;
-  assign round_half     = complete_now ? pending_half_reg : round_half_reg;
-  assign round_mask     = complete_now ? pending_mask_reg : round_mask_reg;
-  assign round_exponent = complete_now ? exponents_now : round_exponent_reg;
+  assign round_valid    = handover;
+  assign round_half     = handover ? pending_half_reg : round_half_reg;
+  assign round_mask     = handover ? pending_mask_reg : round_mask_reg;
+  assign round_exponent = handover ? exponents_now : round_exponent_reg;
 
   // Send the record from its buffer, header first
   reg [REC_W-1:0] record_header;
@@ -547,11 +557,12 @@ module bw_cov #(
     end
   end
 
-  assign event_started   = add && end_empty;
-  assign event_completed = complete_now;
-  assign event_trained   = add;
-  assign event_aborted   = abort_reg ? open_now : 4'd0;
-  assign status_open     = open_now;
-  assign status_complete = complete_count;
+  assign event_started       = add && end_empty;
+  assign event_completed     = complete_now;
+  assign event_trained       = add;
+  assign event_round_dropped = round_dropped;
+  assign event_aborted       = abort_reg ? open_now : 4'd0;
+  assign status_open         = open_now;
+  assign status_complete     = complete_count;
 
 endmodule

@@ -16,10 +16,14 @@ module bw_cov_checker (
     input logic         complete_now,
     input logic         record_start,
     input logic         pending,
+    input logic         round_pending,
     input logic [ 15:0] block_states,
     input logic [  3:0] open_count,
     input logic         round_valid,
     input logic         round_half,
+    input logic         round_ready,
+    input logic         round_dropped,
+    input logic         build_half,
     input logic         est_rd_valid,
     input logic         est_rd_half,
     input logic         est_write,
@@ -104,8 +108,9 @@ module bw_cov_checker (
   cov_record_buffer_apart :
   assert property (@(posedge clk) disable iff (rst) !(record_write && record_read));
 
-  // The half that was handed over last is never written, and the solver
-  // reads only that half, so the two never meet on one RAM
+  // The half that was handed over last is never written until the next
+  // handover, so the round being built never overwrites the round being
+  // solved, and the solver reads only that half
   logic handed_valid;
   logic handed_half;
 
@@ -127,6 +132,21 @@ module bw_cov_checker (
   assert property (@(posedge clk) disable iff (rst)
       est_rd_valid |-> (round_valid && est_rd_half == round_half) ||
       (handed_valid && est_rd_half == handed_half));
+
+  cov_build_half_apart :
+  assert property (@(posedge clk) disable iff (rst) handed_valid |-> build_half != handed_half);
+
+  // A round is handed over only to a ready solver, and dropped otherwise
+  cov_handover_when_ready :
+  assert property (@(posedge clk) disable iff (rst) round_valid |-> round_ready && !round_dropped);
+
+  cov_drop_when_busy :
+  assert property (@(posedge clk) disable iff (rst) round_dropped |-> !round_ready);
+
+  // No block of the next round is judged before the last one is handed over
+  // or dropped, so its half is chosen after the decision
+  cov_add_after_round_decision :
+  assert property (@(posedge clk) disable iff (rst) add |-> !pending || !round_pending);
 
   cov_handover_with_round_end :
   assert property (@(posedge clk) disable iff (rst) round_end |-> add_complete);
@@ -162,6 +182,9 @@ module bw_cov_checker (
   cov_bin_lost :
   cover property (@(posedge clk) disable iff (rst) bin_lost);
 
+  cov_round_dropped :
+  cover property (@(posedge clk) disable iff (rst) round_dropped);
+
 endmodule
 
 bind bw_cov bw_cov_checker u_cov_checker (
@@ -178,6 +201,7 @@ bind bw_cov bw_cov_checker u_cov_checker (
     .complete_now(complete_now),
     .record_start(record_start),
     .pending(pending_reg),
+    .round_pending(pending_round_reg),
     .block_states({
       block_state_reg[7],
       block_state_reg[6],
@@ -191,6 +215,9 @@ bind bw_cov bw_cov_checker u_cov_checker (
     .open_count(open_now),
     .round_valid(round_valid),
     .round_half(round_half),
+    .round_ready(round_ready),
+    .round_dropped(round_dropped),
+    .build_half(build_half_reg),
     .est_rd_valid(est_rd_valid),
     .est_rd_half(est_rd_half),
     .est_write(est_write),

@@ -124,6 +124,7 @@ module bw_csr #(
     input  wire                                               cov_event_started,
     input  wire                                               cov_event_completed,
     input  wire                                               cov_event_trained,
+    input  wire                                               cov_event_round_dropped,
     input  wire [                                        3:0] cov_event_aborted,
     input  wire [                                       31:0] cov_written
 );
@@ -172,6 +173,7 @@ module bw_csr #(
   wire [           31:0] fallback_count;
   wire [           31:0] saturated_count;
   wire [       32*4-1:0] cov_counts;
+  wire [           31:0] round_drop_count;
 
   // Front end
   wire                   window_open = host_bank != active[F_BEAM_BANK];
@@ -285,6 +287,7 @@ module bw_csr #(
       .cov_event_completed  (cov_event_completed),
       .cov_event_trained    (cov_event_trained),
       .cov_event_aborted    (cov_event_aborted),
+      .cov_event_dropped    (cov_event_round_dropped),
       .excise_stat_valid    (excise_stat_valid),
       .excise_stat_zeroed   (excise_stat_zeroed),
       .excise_stat_over     (excise_stat_over),
@@ -292,6 +295,7 @@ module bw_csr #(
       .fallback_count       (fallback_count),
       .saturated_count      (saturated_count),
       .cov_counts           (cov_counts),
+      .round_drop_count     (round_drop_count),
       .excise_zeroed        (excise_zeroed),
       .excise_over          (excise_over),
       .irq                  (irq),
@@ -363,6 +367,7 @@ module bw_csr #(
       .cov_open             (cov_open),
       .cov_complete         (cov_complete),
       .cov_counts           (cov_counts),
+      .round_drop_count     (round_drop_count),
       .cov_written          (cov_written),
       .framer_cov_counters  (framer_cov_counters),
       .fallback_count       (fallback_count),

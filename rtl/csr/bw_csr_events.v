@@ -31,6 +31,7 @@ module bw_csr_events #(
     input  wire                        cov_event_completed,
     input  wire                        cov_event_trained,
     input  wire [                 3:0] cov_event_aborted,
+    input  wire                        cov_event_dropped,
     input  wire                        excise_stat_valid,
     input  wire [                 4:0] excise_stat_zeroed,
     input  wire [     `BW_INDEX_W-1:0] excise_stat_over,
@@ -38,6 +39,7 @@ module bw_csr_events #(
     output wire [                31:0] fallback_count,
     output wire [                31:0] saturated_count,
     output wire [            32*4-1:0] cov_counts,
+    output wire [                31:0] round_drop_count,
     output wire [                 4:0] excise_zeroed,
     output wire [     `BW_INDEX_W-1:0] excise_over,
     output wire                        irq,
@@ -82,6 +84,7 @@ module bw_csr_events #(
   reg [31:0] completed_count_reg;
   reg [31:0] aborted_count_reg;
   reg [31:0] trained_count_reg;
+  reg [31:0] dropped_count_reg;
   reg [3:0] pending_fallback_reg;
   reg [13:0] pending_saturated_reg;
 
@@ -166,6 +169,7 @@ module bw_csr_events #(
       completed_count_reg <= 32'd0;
       aborted_count_reg   <= 32'd0;
       trained_count_reg   <= 32'd0;
+      dropped_count_reg   <= 32'd0;
     end else begin
       fallback_count_reg  <= fallback_count_reg + {28'd0, fallback_flush};
       saturated_count_reg <= saturated_count_reg + {18'd0, saturated_flush};
@@ -173,6 +177,7 @@ module bw_csr_events #(
       completed_count_reg <= completed_count_reg + {31'd0, cov_event_completed};
       aborted_count_reg   <= aborted_count_reg + {28'd0, cov_event_aborted};
       trained_count_reg   <= trained_count_reg + {31'd0, cov_event_trained};
+      dropped_count_reg   <= dropped_count_reg + {31'd0, cov_event_dropped};
     end
   end
 
@@ -182,6 +187,7 @@ module bw_csr_events #(
   assign cov_counts = {
     trained_count_reg, aborted_count_reg, completed_count_reg, started_count_reg
   };
+  assign round_drop_count = dropped_count_reg;
   assign excise_zeroed = excise_zeroed_reg;
   assign excise_over = excise_over_reg;
   assign irq = |(irq_status_reg & irq_enable);

@@ -69,6 +69,7 @@ module tb_bw_cov;
   logic                   round_half;
   logic [      LANES-1:0] round_mask;
   logic [           39:0] round_exponent;
+  logic                   round_ready;
   logic                   est_rd_valid;
   logic                   est_rd_half;
   logic [            7:0] est_rd_pair;
@@ -76,6 +77,7 @@ module tb_bw_cov;
   logic                   event_started;
   logic                   event_completed;
   logic                   event_trained;
+  logic                   event_round_dropped;
   logic [            3:0] event_aborted;
   logic [            3:0] status_open;
   logic [            3:0] status_complete;
@@ -108,6 +110,7 @@ module tb_bw_cov;
       .round_half         (round_half),
       .round_mask         (round_mask),
       .round_exponent     (round_exponent),
+      .round_ready        (round_ready),
       .est_rd_valid       (est_rd_valid),
       .est_rd_half        (est_rd_half),
       .est_rd_pair        (est_rd_pair),
@@ -115,6 +118,7 @@ module tb_bw_cov;
       .event_started      (event_started),
       .event_completed    (event_completed),
       .event_trained      (event_trained),
+      .event_round_dropped(event_round_dropped),
       .event_aborted      (event_aborted),
       .status_open        (status_open),
       .status_complete    (status_complete)
@@ -158,6 +162,7 @@ module tb_bw_cov;
   int          mask_changes;
   int          take_percent;
   int          late_percent;
+  int          solve_late;
   int          reset_frames   [       $];
   bit          full_scale;
 
@@ -419,13 +424,11 @@ module tb_bw_cov;
     begin
       round_t round;
       round.due = end_clock + DELAY;
-      round.half = build_half;
       round.mask = mask;
       round.exponent = round_exponents;
       round.value_re = round_value_re;
       round.value_im = round_value_im;
       rounds.push_back(round);
-      build_half = 1 - build_half;
     end
     for (int b = 0; b < SUBBANDS; b++) blocks[b].state = EMPTY;
   endtask
@@ -446,6 +449,9 @@ module tb_bw_cov;
   longint         expect_clock       [     $];
   int             rounds_seen;
   int             rounds_taken;
+  int             rounds_dropped;
+  int             drops_seen;
+  bit             ready_gate;
   longint         solve_from;
 
   task automatic monitor();
@@ -500,15 +506,23 @@ module tb_bw_cov;
       end
     end
 
-    // Rounds arrive exactly at their completion
-    if (round_valid) begin
-      rounds_seen++;
-      if (rounds.size() == 0) begin
-        fail("round handed over with none expected");
+    // A round is handed over at its completion if the solver is ready, and
+    // dropped otherwise. Only a handover moves the build half.
+    if (event_round_dropped) drops_seen++;
+    if (rounds.size() != 0 && rounds[0].due == cycle) begin
+      round_t expected = rounds.pop_front();
+      if (round_ready) begin
+        if (!round_valid) fail("round not handed over to a ready solver");
+        if (event_round_dropped) fail("round dropped with the solver ready");
+        expected.half = build_half;
+        build_half = 1 - build_half;
       end else begin
-        round_t expected = rounds.pop_front();
-        if (cycle != expected.due)
-          fail($sformatf("round at %0d, expected %0d", cycle, expected.due));
+        if (round_valid) fail("round handed over to a solver that is not ready");
+        if (!event_round_dropped) fail("round not dropped with the solver not ready");
+        rounds_dropped++;
+      end
+      if (round_valid) begin
+        rounds_seen++;
         if (round_half !== expected.half[0]) fail("round half");
         if (round_mask !== expected.mask) fail("round mask");
         for (int band = 0; band < SUBBANDS; band++) begin
@@ -520,17 +534,21 @@ module tb_bw_cov;
                  expected.exponent[band]
                  ));
         end
-        if ($urandom_range(1, 100) <= take_percent) begin
-          solving = 1;
-          solve_round = expected;
-          read_pair = 0;
-          rounds_taken++;
+        solving = 1;
+        solve_round = expected;
+        read_pair = 0;
+        rounds_taken++;
 
-          // A late solver still reads while the next block is written
-          solve_from = cycle +
-              (($urandom_range(1, 100) > late_percent) ? 0 : $urandom_range(600, 700));
-        end
+        // A late solver still reads while the next block is written, and a
+        // very late one while the next round completes
+        solve_from = cycle + (($urandom_range(1, 100) > late_percent) ?
+                              0 : (solve_late > 0) ? solve_late : $urandom_range(600, 700));
       end
+      ready_gate = $urandom_range(1, 100) <= take_percent;
+    end else if (round_valid) begin
+      fail("round handed over with none expected");
+    end else if (event_round_dropped) begin
+      fail("round dropped with none expected");
     end
 
     // Pairs of every subband return two clocks after their read
@@ -560,8 +578,13 @@ module tb_bw_cov;
     end
   endtask
 
+  // The solver is ready while it reads nothing and its gate is open. Like
+  // the registered port of bw_null, the level is set just after the edge,
+  // before the round outputs are checked.
   always @(posedge clk) begin
-    #0.2;
+    #0.1;
+    round_ready = ready_gate && !solving;
+    #0.1;
     if (!rst) monitor();
   end
 
@@ -574,6 +597,8 @@ module tb_bw_cov;
     beat_count = 0;
     solving = 0;
     est_rd_valid = 1'b0;
+    ready_gate = 1'b1;
+    round_ready = 1'b1;
     expect_clock.delete();
     expect_pair.delete();
   endtask
@@ -611,6 +636,7 @@ module tb_bw_cov;
     mask_changes = 0;
     take_percent = 100;
     late_percent = 50;
+    solve_late = 0;
     full_scale = 0;
     case (test)
       "basic": begin
@@ -639,6 +665,12 @@ module tb_bw_cov;
         take_percent = 50;
         late_percent = 100;
         full_scale = 1;
+        m_max = 0;
+        frames = 48;
+      end
+      "drops": begin
+        late_percent = 100;
+        solve_late = 9800;
         m_max = 0;
         frames = 48;
       end
@@ -698,6 +730,8 @@ module tb_bw_cov;
     table_cov_abort = '0;
     est_rd_valid = 1'b0;
     est_rd_half = 1'b0;
+    ready_gate = 1'b1;
+    round_ready = 1'b1;
     est_rd_pair = 8'd0;
     cycle = 0;
     $display("test %s, seed %0d, %0d lanes, N = %0d", test, seed, LANES, bin_count);
@@ -792,9 +826,14 @@ module tb_bw_cov;
     check_counts("end");
     if (records.size() != 0) fail($sformatf("%0d records never sent", records.size()));
     if (rounds.size() != 0) fail($sformatf("%0d rounds never handed over", rounds.size()));
-    $display("%0d records, %0d rounds (%0d read back by the solver, %0d reads)", records_seen,
-             rounds_seen, rounds_taken, reads_done);
+    if (drops_seen != rounds_dropped)
+      fail($sformatf("%0d rounds dropped, expected %0d", drops_seen, rounds_dropped));
+    $display(
+        "%0d records, %0d rounds handed over (%0d read back by the solver, %0d reads), %0d dropped",
+        records_seen, rounds_seen, rounds_taken, reads_done, rounds_dropped);
     if (model_blocks == 0) fail("no block completed, so the case checked nothing");
+    if (solve_late > 0 && (rounds_dropped == 0 || rounds_taken < 2))
+      fail("no round was dropped beside a solve, so the case checked nothing");
     if (errors == 0) begin
       $display("PASS");
     end else begin

@@ -5,7 +5,7 @@ COV_UNIT_CHECKERS := -f rtl/common_sva.f -f rtl/cov_sva.f
 COV_UNIT_TB := dv/unit/cov/tb_bw_cov.sv --top tb_bw_cov
 COV_UNIT_SIM = $(SIM_RUN) $(COV_UNIT_SOURCES) $(COV_UNIT_CHECKERS) $(COV_UNIT_TB)
 
-COV_CASES := basic masked faults quiet aborts records reset random long
+COV_CASES := basic masked faults quiet aborts records drops reset random long
 COV_UNIT_TESTS := $(foreach case,$(COV_CASES),test-cov-$(case)) test-cov-full-basic test-cov-full-random \
 	test-cov-full-4096 test-cov-full-long
 

@@ -41,7 +41,7 @@ module tb_bw_csr #(
   localparam int COV_STARTED = 'h1D0, COV_BLOCKS = 'h1D4, COV_ABORTED = 'h1D8, COV_WRITTEN = 'h1DC;
   localparam int COV_TRAINED = 'h1E0, COV_QUIET_PERIODS = 'h1E4, COV_SETS_APPLIED = 'h1E8;
   localparam int COV_SETS_DISCARDED = 'h1EC, COV_FALLBACK = 'h1F0, COV_SATURATED = 'h1F4;
-  localparam int COV_ADAPTED = 'h1F8, COV_SETS = 'h1FC;
+  localparam int COV_ADAPTED = 'h1F8, COV_SETS = 'h1FC, COV_ROUNDS_DROPPED = 'h2C0;
   localparam int RING_COH = 'h280, RING_COV = 'h2A0;
   localparam int COUNTERS = 'h300, LANE_STATS = 'h400, SLOT_FLOOR = 'h500, WINDOW = 'h8000;
 
@@ -120,8 +120,8 @@ module tb_bw_csr #(
   logic [3:0] event_saturated, cov_open, cov_complete;
   logic set_done, set_discard;
   logic [159:0] framer_cov_counters;
-  logic cov_event_started, cov_event_completed, cov_event_trained;
-  logic [3:0] cov_event_aborted;
+  logic cov_event_started, cov_event_completed, cov_event_trained, cov_event_round_dropped;
+  logic [ 3:0] cov_event_aborted;
   logic [31:0] cov_written;
 
   bw_csr #(
@@ -247,6 +247,7 @@ module tb_bw_csr #(
       .cov_event_completed(cov_event_completed),
       .cov_event_trained(cov_event_trained),
       .cov_event_aborted(cov_event_aborted),
+      .cov_event_round_dropped(cov_event_round_dropped),
       .cov_written(cov_written)
   );
 
@@ -277,6 +278,7 @@ module tb_bw_csr #(
   bit          [     31:0] fallback_val;
   bit          [     31:0] saturated_val;
   bit          [     31:0] cov_count_val     [4];
+  bit          [     31:0] round_drop_val;
   int unsigned             pending_fallback;
   int unsigned             pending_saturated;
   int unsigned             ring_val          [int];
@@ -360,6 +362,7 @@ module tb_bw_csr #(
     fallback_val = 0;
     saturated_val = 0;
     cov_count_val = '{0, 0, 0, 0};
+    round_drop_val = 0;
     pending_fallback = 0;
     pending_saturated = 0;
     for (int c = 0; c < CH; c++) for (int f = 0; f < 4; f++) ring_val[ring_addr(c)+4*f] = 0;
@@ -491,6 +494,7 @@ module tb_bw_csr #(
       COV_ADAPTED: value = framer_cov_counters[128+:32];
       COV_FALLBACK: value = fallback_val;
       COV_SATURATED: value = saturated_val;
+      COV_ROUNDS_DROPPED: value = round_drop_val;
       default: return 0;
     endcase
     return 1;
@@ -866,13 +870,14 @@ module tb_bw_csr #(
       saturated_val += pending_saturated;
     end
     if (set_done || set_discard) begin
-      pending_fallback = 0;
+      pending_fallback  = 0;
       pending_saturated = 0;
     end
     cov_count_val[0] += cov_event_started;
     cov_count_val[1] += cov_event_completed;
     cov_count_val[2] += cov_event_aborted;
     cov_count_val[3] += cov_event_trained;
+    round_drop_val += cov_event_round_dropped;
     if (recip_start_at + RECIP_BUSY_CLOCKS == now) recip_now = reciprocal(shadow_val[ZC_PRIME]);
   endtask
 
@@ -891,6 +896,7 @@ module tb_bw_csr #(
 
   // Drive the unit side with fresh values
   int event_rate;
+  int drop_rate;
 
   task automatic drive_units();
     event_slip = $urandom_range(999) < event_rate;
@@ -911,6 +917,7 @@ module tb_bw_csr #(
     cov_event_completed = $urandom_range(99) < 10;
     cov_event_trained = $urandom_range(99) < 10;
     cov_event_aborted = $urandom_range(99) < 10 ? $urandom_range(8) : 0;
+    cov_event_round_dropped = $urandom_range(99) < drop_rate;
     excise_stat_zeroed = $urandom;
     excise_stat_over = $urandom_range(99) < 50 ? 0 : $urandom;
     if ($urandom_range(99) < 5) begin
@@ -1046,6 +1053,7 @@ module tb_bw_csr #(
     mapped.push_back(DMA_ERROR_ADDR_HI);
     for (int a = COH_FREQ; a <= COH_WRITTEN; a += 4) mapped.push_back(a);
     for (int a = COV_SET; a <= COV_SETS; a += 4) mapped.push_back(a);
+    mapped.push_back(COV_ROUNDS_DROPPED);
     for (int c = 0; c < 5; c++) for (int f = 0; f < 8; f++) mapped.push_back(ring_addr(c) + 4 * f);
     for (int w = 0; w < 8; w++) mapped.push_back(COUNTERS + 4 * w);
     for (int l = 0; l < 16; l++)
@@ -1313,6 +1321,24 @@ module tb_bw_csr #(
     $display("[%0d] commit rules", now);
   endtask
 
+  // Dropped rounds are counted one per pulse
+  task automatic scenario_round_drops();
+    bit [31:0] drops_before;
+    settle();
+    drop_rate = 0;
+    run(2);
+    drops_before = round_drop_val;
+    drop_rate = 100;
+    run(7);
+    drop_rate = 0;
+    run(2);
+    if (round_drop_val != drops_before + 7) fail("dropped rounds not counted once each");
+    axi_read(COV_ROUNDS_DROPPED);
+    settle();
+    drop_rate = 5;
+    $display("[%0d] dropped rounds counted", now);
+  endtask
+
   // Codebook window: forwarding, answers, refusals
   task automatic scenario_codebook();
     cb_error_rate  = 0;
@@ -1432,6 +1458,7 @@ module tb_bw_csr #(
     cb_error_rate = 0;
     cb_forwarded = 0;
     event_rate = 0;
+    drop_rate = 5;
     opening_rate = 0;
     opening_next = 0;
     writes_done = 0;
@@ -1483,6 +1510,7 @@ module tb_bw_csr #(
     cov_event_completed = 0;
     cov_event_trained = 0;
     cov_event_aborted = 0;
+    cov_event_round_dropped = 0;
     cov_written = 0;
     event_set_applied = 0;
     event_fallback = 0;
@@ -1504,6 +1532,7 @@ module tb_bw_csr #(
     scenario_slverr();
     scenario_w1c();
     scenario_commit();
+    scenario_round_drops();
     scenario_codebook();
     scenario_full_rate();
     scenario_random(RANDOM_ACCESSES / 2);
