@@ -97,6 +97,7 @@ module bw_top #(
   wire [       SCHED_W-1:0] cfg_sched;
   wire [               2:0] cfg_sched_len;
   wire                      cfg_commit_apply;
+  wire                      cfg_commit_break;
   wire [               3:0] cfg_dc_shift;
   wire [              15:0] cfg_sat_limit;
   wire [              15:0] cfg_drop_limit;
@@ -376,6 +377,7 @@ module bw_top #(
       .cfg_sched               (cfg_sched),
       .cfg_sched_len           (cfg_sched_len),
       .cfg_commit_apply        (cfg_commit_apply),
+      .cfg_commit_break        (cfg_commit_break),
       .cfg_dc_shift            (cfg_dc_shift),
       .cfg_sat_limit           (cfg_sat_limit),
       .cfg_drop_limit          (cfg_drop_limit),
@@ -486,6 +488,7 @@ module bw_top #(
       .cfg_sched            (cfg_sched),
       .cfg_sched_len        (cfg_sched_len),
       .cfg_commit_apply     (cfg_commit_apply),
+      .cfg_commit_break     (cfg_commit_break),
       .period_open          (period_open),
       .locked               (framer_locked),
       .table_empty          (table_empty),

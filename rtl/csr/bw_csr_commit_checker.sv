@@ -1,12 +1,14 @@
 // Commit checker
 
 module bw_csr_commit_checker #(
-    parameter WIDTH = 32
+    parameter             WIDTH        = 32,
+    parameter [WIDTH-1:0] BREAK_FIELDS = '0
 ) (
     input logic             clk,
     input logic             rst,
     input logic             apply,
     input logic             commit_apply,
+    input logic             commit_break,
     input logic             recip_busy,
     input logic [WIDTH-1:0] active,
     input logic             enable,
@@ -22,6 +24,16 @@ module bw_csr_commit_checker #(
   apply_pulses_after :
   assert property (@(posedge clk) disable iff (rst) apply |=> commit_apply);
 
+  break_only_with_apply :
+  assert property (@(posedge clk) disable iff (rst) commit_break |-> commit_apply);
+
+  // A commit breaks exactly when it changes a break setting
+  break_with_change :
+  assert property (@(posedge clk) disable iff (rst)
+      commit_apply |-> commit_break == (((active ^ $past(
+      active
+  )) & BREAK_FIELDS) != '0));
+
   apply_waits_for_recip :
   assert property (@(posedge clk) disable iff (rst) apply |-> !recip_busy);
 
@@ -35,12 +47,14 @@ module bw_csr_commit_checker #(
 endmodule
 
 bind bw_csr_regs bw_csr_commit_checker #(
-    .WIDTH(SHADOW_W)
+    .WIDTH       (SHADOW_W),
+    .BREAK_FIELDS(BREAK_FIELDS)
 ) u_commit_checker (
     .clk         (clk),
     .rst         (rst),
     .apply       (apply),
     .commit_apply(commit_apply),
+    .commit_break(commit_break),
     .recip_busy  (recip_busy),
     .active      (active_reg),
     .enable      (enable_reg),

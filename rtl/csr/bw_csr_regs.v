@@ -30,6 +30,7 @@ module bw_csr_regs #(
     output wire [                   12:0] irq_enable,
     output wire                           commit_pending,
     output wire                           commit_apply,
+    output wire                           commit_break,
     output wire                           apply,
     output wire                           window_ok,
     output wire [`BW_DMA_CHANNELS*64-1:0] ring_base,
@@ -99,6 +100,34 @@ module bw_csr_regs #(
 
   localparam [SHADOW_W-1:0] SHADOW_RESET = shadow_reset(SWEEP_RESET);
 
+  // Settings whose change breaks coherent blocks
+  function [SHADOW_W-1:0] break_fields;
+    input [SHADOW_W-1:0] base;
+    begin
+      break_fields = base;
+      break_fields[F_FFT_SCALE+:W_FFT_SCALE] = {W_FFT_SCALE{1'b1}};
+      break_fields[F_EXCISE_ENABLE] = 1'b1;
+      break_fields[F_EXCISE_RATIO+:W_EXCISE_RATIO] = {W_EXCISE_RATIO{1'b1}};
+      break_fields[F_BEAM_BANK] = 1'b1;
+      break_fields[F_BEAM_SHIFT+:W_BEAM_SHIFT] = {W_BEAM_SHIFT{1'b1}};
+      break_fields[F_SCHED_LEN+:W_SCHED_LEN] = {W_SCHED_LEN{1'b1}};
+      break_fields[F_SCHED+:SCHED_W] = {SCHED_W{1'b1}};
+      break_fields[F_ZC_ROOT+:W_ZC] = {W_ZC{1'b1}};
+      break_fields[F_ZC_PRIME+:W_ZC] = {W_ZC{1'b1}};
+      break_fields[F_ZC_K0+:W_ZC] = {W_ZC{1'b1}};
+      break_fields[F_ZC_LEN+:W_ZC_LEN] = {W_ZC_LEN{1'b1}};
+      break_fields[F_ZC_SHIFT+:W_ZC] = {W_ZC{1'b1}};
+      break_fields[F_ZC_AMP+:W_ZC_AMP] = {W_ZC_AMP{1'b1}};
+      break_fields[F_WIN_START+:W_WIN_START] = {W_WIN_START{1'b1}};
+      break_fields[F_COH_ENABLE] = 1'b1;
+      break_fields[F_COH_K+:W_COH_K] = {W_COH_K{1'b1}};
+      break_fields[F_COH_MODE+:W_COH_MODE] = {W_COH_MODE{1'b1}};
+      break_fields[F_COH_SEED+:W_COH_SEED] = {W_COH_SEED{1'b1}};
+    end
+  endfunction
+
+  localparam [SHADOW_W-1:0] BREAK_FIELDS = break_fields({SHADOW_W{1'b0}});
+
 
   // Storage
   reg  [   SHADOW_W-1:0] shadow_reg;
@@ -108,6 +137,7 @@ module bw_csr_regs #(
   reg                    enable_out_reg;
   reg                    commit_pending_reg;
   reg                    commit_apply_reg;
+  reg                    commit_break_reg;
   reg  [`BW_LOG2N_W-1:0] log2n_reg;
   reg  [`BW_LOG2N_W-1:0] log2n_out_reg;
   reg                    host_bank_reg;
@@ -260,6 +290,11 @@ module bw_csr_regs #(
   wire [SHADOW_W-1:0] window_keep_mask = {
     {(SHADOW_W - F_WIN_START - W_WIN_START) {1'b0}}, {W_WIN_START{~window_ok}}, {F_WIN_START{1'b0}}
   };
+  wire [SHADOW_W-1:0] active_next = (shadow_reg & ~window_keep_mask) |
+                                    (active_reg & window_keep_mask);
+
+  // Compare what the commit would apply with what is applied
+  wire breaking = |((active_next ^ active_reg) & BREAK_FIELDS);
 
   always @(posedge clk) begin
     if (rst) begin
@@ -267,13 +302,15 @@ module bw_csr_regs #(
       recip_active_reg <= 32'd0;
       commit_pending_reg <= 1'b0;
       commit_apply_reg <= 1'b0;
+      commit_break_reg <= 1'b0;
     end else begin
       if (apply) begin
-        active_reg <= (shadow_reg & ~window_keep_mask) | (active_reg & window_keep_mask);
+        active_reg <= active_next;
         recip_active_reg <= recip_value;
       end
       commit_pending_reg <= commit_request | (commit_pending_reg & ~apply);
       commit_apply_reg   <= apply;
+      commit_break_reg   <= apply & breaking;
     end
   end
 
@@ -545,5 +582,6 @@ module bw_csr_regs #(
   assign irq_enable = irq_enable_reg;
   assign commit_pending = commit_pending_reg;
   assign commit_apply = commit_apply_reg;
+  assign commit_break = commit_break_reg;
 
 endmodule

@@ -18,6 +18,7 @@ module bw_framer #(
     input  wire [`BW_SCHED_STEPS*SLOTS*`BW_SWEEP_ENTRY_W-1:0] cfg_sched,
     input  wire [                                        2:0] cfg_sched_len,
     input  wire                                               cfg_commit_apply,
+    input  wire                                               cfg_commit_break,
     output wire                                               period_open,
     output wire                                               locked,
     output wire                                               table_empty,
@@ -382,7 +383,7 @@ module bw_framer #(
 
           // A commit is seen in the clock after the opening that it applied
           // in, so its break is written with the period settings
-          if (cfg_hit[i] & cfg_commit_apply) begin
+          if (cfg_hit[i] & cfg_commit_break) begin
             break_reg[i] <= 1'b1;
           end
           if (cfg_hit[i]) begin

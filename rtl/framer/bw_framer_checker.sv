@@ -46,7 +46,7 @@ module bw_framer_checker #(
     input logic               dma_release_valid,
     input logic [  TAG_W-1:0] dma_release_tag,
     input logic               trig_open,
-    input logic               commit_apply,
+    input logic               commit_break,
     input logic [  DEPTH-1:0] breaks
 );
 
@@ -161,14 +161,14 @@ module bw_framer_checker #(
       open[dma_release_tag] && !released[dma_release_tag*3+2] && done_seen[dma_release_tag]);
 
   // A lock or a slip opens a break, and a plain wrap opens none unless a
-  // commit applies with it
+  // commit that breaks applies with it
   break_at_lock :
   assert property (@(posedge clk) disable iff (rst) period_open && trig_open |=> breaks[$past(
       next_tag
   )]);
 
   no_break_at_wrap :
-  assert property (@(posedge clk) disable iff (rst) period_open && !trig_open ##1 !commit_apply
+  assert property (@(posedge clk) disable iff (rst) period_open && !trig_open ##1 !commit_break
                    |=> !breaks[$past(
       next_tag, 2
   )]);
@@ -230,6 +230,6 @@ bind bw_framer bw_framer_checker #(
     .dma_release_valid   (dma_release_valid),
     .dma_release_tag     (dma_release_tag),
     .trig_open           (trig_open),
-    .commit_apply        (cfg_commit_apply),
+    .commit_break        (cfg_commit_break),
     .breaks              (break_reg)
 );

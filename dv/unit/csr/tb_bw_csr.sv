@@ -65,6 +65,7 @@ module tb_bw_csr #(
   logic [SCHED_W-1:0] cfg_sched;
   logic [2:0] cfg_sched_len;
   logic cfg_commit_apply;
+  logic cfg_commit_break;
   logic [3:0] cfg_dc_shift;
   logic [15:0] cfg_sat_limit, cfg_drop_limit;
   logic [31:0] cfg_var_floor;
@@ -158,6 +159,7 @@ module tb_bw_csr #(
       .cfg_sched(cfg_sched),
       .cfg_sched_len(cfg_sched_len),
       .cfg_commit_apply(cfg_commit_apply),
+      .cfg_commit_break(cfg_commit_break),
       .cfg_dc_shift(cfg_dc_shift),
       .cfg_sat_limit(cfg_sat_limit),
       .cfg_drop_limit(cfg_drop_limit),
@@ -289,6 +291,7 @@ module tb_bw_csr #(
   bit          [     11:0] excise_over_val;
   // Pulses expected in the next clock
   bit                      expect_apply;
+  bit                      expect_break;
   bit                      expect_epoch_end;
   bit          [   CH-1:0] expect_restart;
   bit          [LANES-1:0] expect_unmask;
@@ -372,6 +375,7 @@ module tb_bw_csr #(
     excise_zeroed_val = 0;
     excise_over_val = 0;
     expect_apply = 0;
+    expect_break = 0;
     expect_epoch_end = 0;
     expect_restart = 0;
     expect_unmask = 0;
@@ -549,12 +553,30 @@ module tb_bw_csr #(
     return OKAY;
   endfunction
 
+  // Registers whose change breaks coherent blocks, from the Aborts list
+  function automatic bit breaks_blocks(input int addr);
+    if (addr >= SCHED_STEP && addr < SCHED_STEP + 32) return 1;
+    case (addr)
+      FFT_SCALE, EXCISE_CTRL, EXCISE_RATIO, BEAM_BANK, BEAM_SHIFT, SCHED_LEN: return 1;
+      ZC_ROOT, ZC_PRIME, ZC_K0, ZC_LEN, ZC_SHIFT, ZC_AMP, WIN_START: return 1;
+      COH_CTRL, COH_SEED: return 1;
+      default: return 0;
+    endcase
+  endfunction
+
   // Commit application in this clock, returning its interrupt events
   function automatic bit [12:0] model_apply(input bit opening);
     bit [12:0] events = 0;
     if (pending && recip_ready() && (opening || !enable)) begin
       bit keep_window = !window_ok(shadow_val[WIN_START]);
       int unsigned window = active_val[WIN_START];
+      expect_break = 0;
+      foreach (shadow_mask[addr]) begin
+        if (breaks_blocks(
+                addr
+            ) && !(addr == WIN_START && keep_window) && shadow_val[addr] != active_val[addr])
+          expect_break = 1;
+      end
       foreach (shadow_mask[addr]) active_val[addr] = shadow_val[addr];
       if (keep_window) active_val[WIN_START] = window;
       recip_active = recip_now;
@@ -885,6 +907,11 @@ module tb_bw_csr #(
   task automatic check_pulses();
     if (cfg_commit_apply !== expect_apply)
       fail($sformatf("cfg_commit_apply %b, expected %b", cfg_commit_apply, expect_apply));
+    if (cfg_commit_break !== (expect_apply && expect_break))
+      fail($sformatf(
+           "cfg_commit_break %b, expected %b", cfg_commit_break, expect_apply && expect_break));
+    if (cfg_commit_apply) commits_seen++;
+    if (cfg_commit_break) breaks_seen++;
     if (cmd_epoch_end !== expect_epoch_end) fail("cmd_epoch_end");
     if (cmd_ring_restart !== expect_restart) fail("cmd_ring_restart");
     if (cmd_unmask !== expect_unmask) fail("cmd_unmask");
@@ -897,6 +924,8 @@ module tb_bw_csr #(
   // Drive the unit side with fresh values
   int event_rate;
   int drop_rate;
+  int commits_seen;
+  int breaks_seen;
 
   task automatic drive_units();
     event_slip = $urandom_range(999) < event_rate;
@@ -1321,6 +1350,54 @@ module tb_bw_csr #(
     $display("[%0d] commit rules", now);
   endtask
 
+  // Commit at the next opening and count its break
+  task automatic commit_at_opening(input string what, input bit want_break);
+    int commits = commits_seen;
+    int breaks = breaks_seen;
+    axi_write(CTRL, 3);
+    settle();
+    opening_next = 1;
+    run(3);
+    if (commits_seen != commits + 1) fail($sformatf("%s: commit did not apply", what));
+    if ((breaks_seen != breaks) != want_break)
+      fail($sformatf("%s: break %0d, expected %0d", what, breaks_seen - breaks, want_break));
+  endtask
+
+  // Commits of the quiet bit and other settings that leave coherent blocks alone
+  task automatic scenario_commit_break();
+    axi_write(CTRL, 1);
+    settle();
+    axi_write(COV_QUIET, 1);
+    commit_at_opening("quiet bit set", 0);
+    axi_write(COV_QUIET, 0);
+    commit_at_opening("quiet bit cleared", 0);
+    axi_write(COV_QUIET, 1);
+    axi_write(COV_CTRL, 'h617);
+    axi_write(TOLERANCE, 11);
+    axi_write(DET_THRESH, 'h300);
+    axi_write(COH_LOOP, 'h405);
+    axi_write(COH_LOCK, 'h40100);
+    commit_at_opening("quiet bit with settings outside the list", 0);
+    axi_write(BEAM_SHIFT, active_val[BEAM_SHIFT]);
+    axi_write(COV_QUIET, 0);
+    commit_at_opening("beam shift rewritten unchanged", 0);
+    axi_write(WIN_START, 4000);
+    commit_at_opening("window start refused", 0);
+    axi_write(WIN_START, 0);
+    axi_write(BEAM_SHIFT, active_val[BEAM_SHIFT] ^ 1);
+    axi_write(COV_QUIET, 1);
+    commit_at_opening("beam shift changed with the quiet bit", 1);
+    axi_write(COH_SEED, active_val[COH_SEED] + 1);
+    commit_at_opening("seed changed", 1);
+    axi_write(SCHED_STEP + 8, active_val[SCHED_STEP+8] ^ 'h4);
+    commit_at_opening("sweep step changed", 1);
+    axi_write(COV_QUIET, 0);
+    axi_write(CTRL, 0);
+    settle();
+    run(4);
+    $display("[%0d] commit breaks: %0d of %0d commits", now, breaks_seen, commits_seen);
+  endtask
+
   // Dropped rounds are counted one per pulse
   task automatic scenario_round_drops();
     bit [31:0] drops_before;
@@ -1459,6 +1536,8 @@ module tb_bw_csr #(
     cb_forwarded = 0;
     event_rate = 0;
     drop_rate = 5;
+    commits_seen = 0;
+    breaks_seen = 0;
     opening_rate = 0;
     opening_next = 0;
     writes_done = 0;
@@ -1532,6 +1611,7 @@ module tb_bw_csr #(
     scenario_slverr();
     scenario_w1c();
     scenario_commit();
+    scenario_commit_break();
     scenario_round_drops();
     scenario_codebook();
     scenario_full_rate();

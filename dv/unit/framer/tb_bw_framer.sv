@@ -73,6 +73,7 @@ module tb_bw_framer #(
   logic [    SCHED_W-1:0] cfg_sched;
   logic [            2:0] cfg_sched_len;
   logic                   cfg_commit_apply;
+  logic                   cfg_commit_break;
   logic                   period_open;
   logic                   locked;
   logic                   table_empty;
@@ -137,6 +138,7 @@ module tb_bw_framer #(
       .cfg_sched           (cfg_sched),
       .cfg_sched_len       (cfg_sched_len),
       .cfg_commit_apply    (cfg_commit_apply),
+      .cfg_commit_break    (cfg_commit_break),
       .period_open         (period_open),
       .locked              (locked),
       .table_empty         (table_empty),
@@ -764,10 +766,12 @@ module tb_bw_framer #(
       cfg_sched_len = $urandom_range(7);
       cfg_tolerance = $urandom_range(12);
       cfg_commit_apply = 1;
+      cfg_commit_break = 1'($urandom_range(1));
       commits_applied++;
       commit_next = 0;
     end else begin
       cfg_commit_apply = 0;
+      cfg_commit_break = 0;
     end
     drive_posts();
     @(negedge clk);
@@ -1285,6 +1289,7 @@ module tb_bw_framer #(
     cfg_sched = '0;
     cfg_sched_len = 1;
     cfg_commit_apply = 0;
+    cfg_commit_break = 0;
     commit_rate = 0;
     commit_next = 0;
     commits_applied = 0;
