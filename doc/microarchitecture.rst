@@ -314,6 +314,11 @@ first bin while the previous period's sums are added.
      - in
      - 1, 1, LANES, 8 x 5
      - round handover from bw_cov
+   * - ``round_ready``
+     - out
+     - 1
+     - registered. High in a clock in which a round handed over would be
+       solved (see Nulling solver, Round offer)
    * - ``est_rd_valid``, ``est_rd_half``, ``est_rd_pair``, ``est_rd_data``
      - out, out, out, in
      - 1, 1, 8, 8 x 64
@@ -359,6 +364,12 @@ first bin while the previous period's sums are added.
        holds them and adds them to its counters only at ``set_done``, and
        clears them at ``set_discard`` and reset, so an abandoned solve counts
        nothing.
+   * - ``event_clamped``, ``event_nonpositive``
+     - out
+     - 4, 10
+     - the clamped subbands (0 to 8) and the nonpositive directions (0 to
+       512) of a set, in the clock of ``set_done`` and zero in every other
+       clock
    * - ``status_solving``
      - out
      - 1

@@ -744,7 +744,10 @@ module bw_top #(
       .status_complete    (cov_complete)
   );
 
-  // Adapted weights from each round of estimates
+  // Adapted weights from each round of estimates. The round offer and the
+  // clamp and nonpositive counts stay open until bw_cov and bw_csr take them.
+`pragma diagnostic push
+`pragma diagnostic ignore="-Wempty-output-connection"
   bw_null #(
       .LANES(LANES)
   ) u_null (
@@ -753,6 +756,7 @@ module bw_top #(
       .cfg_null          (cfg_cov_null),
       .cfg_load          (cfg_cov_load),
       .cfg_bank          (cfg_period[`BW_CFG_BEAM_BANK]),
+      .round_ready       (),
       .round_valid       (round_valid),
       .round_half        (round_half),
       .round_mask        (round_mask),
@@ -783,8 +787,11 @@ module bw_top #(
       .set_done_mask     (set_done_mask),
       .event_fallback    (event_fallback),
       .event_saturated   (event_saturated),
+      .event_clamped     (),
+      .event_nonpositive (),
       .status_solving    (null_solving)
   );
+`pragma diagnostic pop
 
   // Zadoff-Chu reference multiply. Its reference runs from the sideband at
   // the excision input, which leads the beams by the latencies of excision

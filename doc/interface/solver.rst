@@ -223,11 +223,26 @@ rises by one for the subband, and no weight of that subband is counted as
 saturated.
 
 A weight is counted as saturated when the ``sat`` of the output clamps its I
-part, its Q part or both, and it counts once. The ``sat`` steps inside
-``SCALE`` and the normalization clamp without a count. They can act only when
-the estimate is not positive semidefinite or when ``y`` or ``u`` exceeds the
-range that the guard bits leave, which happens only when the smallest
-eigenvalue of ``A`` is far below its smallest pivot.
+part, its Q part or both, and it counts once.
+
+A subband of a set is counted as clamped when any other ``sat`` of its solve
+limits a value: the normalization of an entry, the loading of a diagonal
+entry, or either ``sat`` of a ``SCALE`` in the factorization or the
+substitutions, in the real or the imaginary part. The imaginary part of a
+diagonal entry is ignored and is not checked. A subband counts once however
+many values it clamps. These clamps can act only when the estimate is not
+positive semidefinite or when ``y`` or ``u`` exceeds the range that the guard
+bits leave, which happens only when the smallest eigenvalue of ``A`` is far
+below its smallest pivot.
+
+A direction is counted as nonpositive in a subband when ``p <= 0`` while
+``q > 0``, that is, when it keeps quiescent weights that are not all zero.
+A subband that falls back counts neither a clamp nor a nonpositive direction.
+
+The solver reports the two counts of a set in the clock of its ``set_done``,
+on ``event_clamped`` (subbands, 0 to 8) and ``event_nonpositive``
+(directions summed over the subbands, 0 to 512). Both are zero in every other
+clock, so a set that is discarded before ``set_done`` reports nothing.
 
 Accuracy
 ~~~~~~~~
@@ -269,6 +284,27 @@ every other element zero:
        ``M_q = 10,485,760``, ``c = 4,351,993``, ``s = 26``
    * - output
      - ``w'_0 = 16384 - 8192j``, every other element zero
+
+Round offer
+~~~~~~~~~~~
+
+The solver offers to take a round on ``round_ready``, a register output. It
+is high in a clock in which a round handed over would be solved, and low in
+these clocks:
+
+- the clock after a reset clock,
+- every clock in which ``status_solving`` is high,
+- the two clocks after the last step of a solve, the first of which carries
+  ``set_done`` unless a discard pulse falls in it,
+- the clock after one in which nulling was disabled or ``set_waiting`` was
+  high.
+
+A round that is handed over while ``round_ready`` is high is solved, unless
+nulling is disabled or a set starts to wait in that very clock, which
+bw_framer's timing of ``set_waiting`` rules out. A round handed over while
+nulling is enabled and no set waits, in a clock in which the solver is idle or
+receives a discard pulse, is solved too. Every other round is dropped without
+a count.
 
 Order and timing
 ~~~~~~~~~~~~~~~~

@@ -13,6 +13,7 @@ module bw_null #(
     input  wire [                        3:0] cfg_load,
     input  wire                               cfg_bank,
     // Round handover from bw_cov
+    output wire                               round_ready,
     input  wire                               round_valid,
     input  wire                               round_half,
     input  wire [                  LANES-1:0] round_mask,
@@ -48,6 +49,8 @@ module bw_null #(
     // Counters and status
     output wire                               event_fallback,
     output wire [                        3:0] event_saturated,
+    output wire [                        3:0] event_clamped,
+    output wire [                        9:0] event_nonpositive,
     output wire                               status_solving
 );
 
@@ -126,6 +129,7 @@ module bw_null #(
       .set_applied_bank  (set_applied_bank),
       .set_waiting       (set_waiting),
       .set_discard       (set_discard),
+      .round_ready       (round_ready),
       .set_done          (set_done_pulse),
       .set_done_bank     (set_done_bank),
       .set_done_host_bank(set_done_host_bank),
@@ -175,6 +179,8 @@ module bw_null #(
   wire [`BW_SUBBANDS-1:0] engine_saturated;
   wire [`BW_SUBBANDS*`BW_CPLX_W-1:0] engine_weight;
   wire [`BW_SUBBANDS-1:0] engine_fallback;
+  wire [`BW_SUBBANDS-1:0] engine_clamped;
+  wire [`BW_SUBBANDS*7-1:0] engine_nonpositive;
 
   // One engine per subband, all on the same schedule
   genvar subband;
@@ -228,6 +234,8 @@ module bw_null #(
           .recip_start     (recip_start),
           .recip_mac       (recip_mac),
           .fallback        (engine_fallback[subband]),
+          .clamped         (engine_clamped[subband]),
+          .nonpositive     (engine_nonpositive[subband*7+:7]),
           .weight          (engine_weight[subband*`BW_CPLX_W+:`BW_CPLX_W]),
           .weight_saturated(engine_saturated[subband])
       );
@@ -242,6 +250,28 @@ module bw_null #(
     for (index = 0; index < `BW_SUBBANDS; index = index + 1) begin
       saturated_count = saturated_count + {3'd0, engine_saturated[index]};
     end
+  end
+
+  // Count the clamped subbands and nonpositive directions. The engines hold
+  // them from their last scale until the next handover, so the registered
+  // sums are complete well before set_done.
+  reg [3:0] clamped_count;
+  reg [9:0] nonpositive_count;
+  reg [3:0] clamped_count_reg;
+  reg [9:0] nonpositive_count_reg;
+
+  always @(*) begin
+    clamped_count = 4'd0;
+    nonpositive_count = 10'd0;
+    for (index = 0; index < `BW_SUBBANDS; index = index + 1) begin
+      clamped_count = clamped_count + {3'd0, engine_clamped[index]};
+      nonpositive_count = nonpositive_count + {3'd0, engine_nonpositive[index*7+:7]};
+    end
+  end
+
+  always @(posedge clk) begin
+    clamped_count_reg     <= clamped_count;
+    nonpositive_count_reg <= nonpositive_count;
   end
 
   // Hold the weights while the set bank is busy
@@ -282,8 +312,10 @@ module bw_null #(
     end
   end
 
-  assign set_done       = set_done_pulse;
-  assign set_wr_enable  = {`BW_SUBBANDS{write_pop}};
-  assign event_fallback = |fallback_reg;
+  assign set_done          = set_done_pulse;
+  assign set_wr_enable     = {`BW_SUBBANDS{write_pop}};
+  assign event_fallback    = |fallback_reg;
+  assign event_clamped     = set_done_pulse ? clamped_count_reg : 4'd0;
+  assign event_nonpositive = set_done_pulse ? nonpositive_count_reg : 10'd0;
 
 endmodule

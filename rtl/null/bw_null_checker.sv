@@ -5,6 +5,7 @@ module bw_null_checker (
     input logic       rst,
     input logic       cfg_null,
     input logic       round_valid,
+    input logic       round_ready,
     input logic       est_rd_valid,
     input logic       null_cb_valid,
     input logic       null_cb_ready,
@@ -15,6 +16,8 @@ module bw_null_checker (
     input logic       set_wr_bank,
     input logic [5:0] set_wr_direction,
     input logic [3:0] event_saturated,
+    input logic [3:0] event_clamped,
+    input logic [9:0] event_nonpositive,
     input logic [1:0] set_bank_busy,
     input logic       set_applied_valid,
     input logic       set_applied_bank,
@@ -118,6 +121,37 @@ module bw_null_checker (
   assert property (@(posedge clk) disable iff (rst)
       set_done |-> wrote && last_direction == 6'd63 && !set_wr_valid);
 
+  // A round is offered only to an idle solver with nulling on and no set
+  // complete, and a round handed over while offered is solved
+  ready_after_reset :
+  assert property (@(posedge clk) $past(rst) |-> !round_ready);
+
+  ready_when_idle :
+  assert property (@(posedge clk) disable iff (rst)
+      round_ready |-> !status_solving && !set_done && $past(
+      cfg_null && !set_waiting
+  ));
+
+  ready_round_solved :
+  assert property (@(posedge clk) disable iff (rst)
+      round_valid && round_ready && cfg_null && !set_waiting |=> status_solving);
+
+  ready_offered_when_free :
+  assert property (@(posedge clk) disable iff (rst) $past(
+      !rst && cfg_null && !set_waiting && !set_done && !set_discard && !status_solving
+  ) && !status_solving |-> round_ready);
+
+  // Clamp and nonpositive counts go with a completed set
+  events_with_done :
+  assert property (@(posedge clk) disable iff (rst)
+      !set_done |-> event_clamped == 4'd0 && event_nonpositive == 10'd0);
+
+  clamped_at_most_eight :
+  assert property (@(posedge clk) disable iff (rst) event_clamped <= 4'd8);
+
+  nonpositive_bound :
+  assert property (@(posedge clk) disable iff (rst) event_nonpositive <= 10'd512);
+
   // Set bank ownership
   write_bank_not_busy :
   assert property (@(posedge clk) disable iff (rst) set_wr_valid |-> !set_bank_busy[set_wr_bank]);
@@ -192,6 +226,7 @@ bind bw_null bw_null_checker u_null_checker (
     .rst              (rst),
     .cfg_null         (cfg_null),
     .round_valid      (round_valid),
+    .round_ready      (round_ready),
     .est_rd_valid     (est_rd_valid),
     .null_cb_valid    (null_cb_valid),
     .null_cb_ready    (null_cb_ready),
@@ -202,6 +237,8 @@ bind bw_null bw_null_checker u_null_checker (
     .set_wr_bank      (set_wr_bank),
     .set_wr_direction (set_wr_addr[9:4]),
     .event_saturated  (event_saturated),
+    .event_clamped    (event_clamped),
+    .event_nonpositive(event_nonpositive),
     .set_bank_busy    (set_bank_busy),
     .set_applied_valid(set_applied_valid),
     .set_applied_bank (set_applied_bank),

@@ -34,6 +34,7 @@ module bw_null_control #(
     input  wire                       set_applied_bank,
     input  wire                       set_waiting,
     input  wire                       set_discard,
+    output wire                       round_ready,
     output wire                       set_done,
     output wire                       set_done_bank,
     output wire                       set_done_host_bank,
@@ -668,6 +669,24 @@ module bw_null_control #(
   wire [SCALED_LINE_W-1:0] scaled_out = scaled_line_reg[SCALED_DELAY-1];
   wire [WRITE_LINE_W-1:0] write_out = write_line_reg[WRITE_DELAY-1];
 
+  // Offer the next clock to a round while nulling is on, the solver idle
+  // and no set complete. The two clocks after the last step count as
+  // complete, because set_done comes in the first and bw_framer raises
+  // set_waiting one clock after it.
+  reg round_ready_reg;
+  reg done_due_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      round_ready_reg <= 1'b0;
+      done_due_reg    <= 1'b0;
+    end else begin
+      round_ready_reg <= cfg_null && !set_waiting && (phase_next == PHASE_IDLE) && !finish &&
+          !done_due_reg;
+      done_due_reg <= finish;
+    end
+  end
+
   assign status_solving = !idle;
   assign load_shift = load_reg;
   assign factored = (back_reg == BACK_IDLE) && (finished_reg == {(GROUP_W + 1) {1'b0}}) &&
@@ -685,6 +704,7 @@ module bw_null_control #(
   assign write_push = write_out[WRITE_LINE_W-1];
   assign write_addr = write_out[9:0];
   assign set_wr_bank = set_bank_reg;
+  assign round_ready = round_ready_reg;
   assign set_done = finish_reg && !set_discard;
   assign set_done_bank = set_bank_reg;
   assign set_done_host_bank = host_bank_reg;

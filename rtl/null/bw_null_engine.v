@@ -54,6 +54,8 @@ module bw_null_engine #(
     input  wire                       recip_start,
     input  wire [   $clog2(MACS)-1:0] recip_mac,
     output wire                       fallback,
+    output wire                       clamped,
+    output wire [                6:0] nonpositive,
     output wire [               31:0] weight,
     output wire                       weight_saturated
 );
@@ -109,8 +111,9 @@ module bw_null_engine #(
 
   // Round by a signed shift, halves up, then saturate to 24 bits. A right
   // shift adds the last bit shifted out after the shifter, which keeps the
-  // rounding carry within the 24 bits that survive the saturation.
-  function [VALUE_W-1:0] rescale;
+  // rounding carry within the 24 bits that survive the saturation. The clamp
+  // flag is returned above the value.
+  function [VALUE_W:0] rescale;
     input [31:0] value;
     input signed [6:0] shift;
     reg signed [63:0] wide;
@@ -128,11 +131,11 @@ module bw_null_engine #(
         kept = wide <<< (-shift);
       end
       if (kept > 64'sd8388607 || (kept == 64'sd8388607 && half)) begin
-        rescale = 24'h7fffff;
+        rescale = 25'h17fffff;
       end else if (kept < -64'sd8388608) begin
-        rescale = 24'h800000;
+        rescale = 25'h1800000;
       end else begin
-        rescale = kept[VALUE_W-1:0] + {{(VALUE_W - 1) {1'b0}}, half};
+        rescale = {1'b0, kept[VALUE_W-1:0] + {{(VALUE_W - 1) {1'b0}}, half}};
       end
     end
   endfunction
@@ -170,8 +173,10 @@ module bw_null_engine #(
     end
   endfunction
 
-  wire [VALUE_W-1:0] entry_re = rescale(entry_data_reg[31:0], exponent_reg);
-  wire [VALUE_W-1:0] entry_im = rescale(entry_data_reg[63:32], exponent_im_reg);
+  wire [VALUE_W:0] entry_re_limited = rescale(entry_data_reg[31:0], exponent_reg);
+  wire [VALUE_W:0] entry_im_limited = rescale(entry_data_reg[63:32], exponent_im_reg);
+  wire [VALUE_W-1:0] entry_re = entry_re_limited[VALUE_W-1:0];
+  wire [VALUE_W-1:0] entry_im = entry_im_limited[VALUE_W-1:0];
   wire [4:0] load_shift = 5'd4 + {1'b0, cfg_loading};
   wire signed [27:0] delta_value = (trace_loaded_reg + (28'sd1 <<< (load_shift - 5'd1))) >>> load_shift;
   reg signed [27:0] delta_reg;
@@ -190,6 +195,14 @@ module bw_null_engine #(
     end else begin
       scaled_entry_valid_reg <= entry_valid_reg;
     end
+  end
+
+  // Flag a clamp of the normalization, on the real part alone for the diagonal
+  reg scaled_entry_clamped_reg;
+
+  always @(posedge clk) begin
+    scaled_entry_clamped_reg <= entry_re_limited[VALUE_W] ||
+        (entry_im_limited[VALUE_W] && entry_row_reg != entry_col_reg);
   end
 
   always @(posedge clk) begin
@@ -247,6 +260,7 @@ module bw_null_engine #(
   wire [7:0] pivot_shift;
   wire [SUM_W-1:0] lane_sum_re[0:MACS-1];
   wire [MACS-1:0] lane_scaled_valid;
+  wire [MACS-1:0] lane_scaled_clamped;
   wire [VALUE_W-1:0] lane_scaled_re[0:MACS-1];
   wire [VALUE_W-1:0] lane_scaled_im[0:MACS-1];
   wire start_rsqrt = sum_event && (sum_kind == `BW_NULL_PIVOT);
@@ -259,6 +273,7 @@ module bw_null_engine #(
   bw_null_pivot u_pivot (
       .clk        (clk),
       .rst        (rst),
+      .cancel     (round_clear || set_discard),
       .start_rsqrt(start_rsqrt),
       .start_recip(recip_start),
       .pivot_sum  (lane_sum_re[0]),
@@ -271,13 +286,16 @@ module bw_null_engine #(
       .scale_shift(pivot_shift)
   );
 
+  reg pivot_weighted_reg;
+
   always @(posedge clk) begin
     if (start_rsqrt) begin
       pivot_column_reg <= sum_row;
       pivot_recip_reg  <= 1'b0;
     end else if (recip_start) begin
-      pivot_mac_reg   <= recip_mac;
-      pivot_recip_reg <= 1'b1;
+      pivot_mac_reg      <= recip_mac;
+      pivot_recip_reg    <= 1'b1;
+      pivot_weighted_reg <= form_q != 36'd0;
     end
   end
 
@@ -419,24 +437,25 @@ module bw_null_engine #(
       end
 
       bw_null_mac u_mac (
-          .clk         (clk),
-          .rst         (rst),
-          .op_valid    (lane_valid),
-          .op_first    (op_first),
-          .op_last     (op_last),
-          .op_conj     (lane_conj),
-          .init_re     (init_re),
-          .init_im     (init_im),
-          .a_re        (a_re),
-          .a_im        (a_im),
-          .b_re        (b_re),
-          .b_im        (b_im),
-          .pivot_r     (lane_r),
-          .pivot_k     (lane_k),
-          .sum_re      (lane_sum_re[mac]),
-          .scaled_valid(lane_scaled_valid[mac]),
-          .scaled_re   (lane_scaled_re[mac]),
-          .scaled_im   (lane_scaled_im[mac])
+          .clk           (clk),
+          .rst           (rst),
+          .op_valid      (lane_valid),
+          .op_first      (op_first),
+          .op_last       (op_last),
+          .op_conj       (lane_conj),
+          .init_re       (init_re),
+          .init_im       (init_im),
+          .a_re          (a_re),
+          .a_im          (a_im),
+          .b_re          (b_re),
+          .b_im          (b_im),
+          .pivot_r       (lane_r),
+          .pivot_k       (lane_k),
+          .sum_re        (lane_sum_re[mac]),
+          .scaled_valid  (lane_scaled_valid[mac]),
+          .scaled_re     (lane_scaled_re[mac]),
+          .scaled_im     (lane_scaled_im[mac]),
+          .scaled_clamped(lane_scaled_clamped[mac])
       );
 
     end
@@ -451,6 +470,20 @@ module bw_null_engine #(
     end
   end
 
+  reg [VALUE_W:0] loaded[0:15];
+  reg load_clamped;
+
+  always @(*) begin
+    load_clamped = 1'b0;
+    for (index = 0; index < 16; index = index + 1) begin
+      loaded[index] = rescale(
+        {{8{diagonal_reg[index][VALUE_W-1]}}, diagonal_reg[index]} + {{4{delta_reg[27]}}, delta_reg},
+        7'sd0
+      );
+      load_clamped = load_clamped || loaded[index][VALUE_W];
+    end
+  end
+
   integer writer;
   always @(posedge clk) begin
     if (diagonal_valid) begin
@@ -458,10 +491,7 @@ module bw_null_engine #(
     end
     if (load_valid_reg) begin
       for (index = 0; index < 16; index = index + 1) begin
-        diagonal_reg[index] <= rescale(
-            {{8{diagonal_reg[index][VALUE_W-1]}}, diagonal_reg[index]} + {{4{delta_reg[27]}}, delta_reg},
-            7'sd0
-        );
+        diagonal_reg[index] <= loaded[index][VALUE_W-1:0];
       end
     end
     for (writer = 0; writer < MACS; writer = writer + 1) begin
@@ -539,6 +569,28 @@ module bw_null_engine #(
     end
   endgenerate
 
+  // Clamps of the scaling and directions with no positive w^H u
+  wire lane_clamped = scaled_event && |(lane_scaled_valid & lane_scaled_clamped) &&
+      (scaled_kind == `BW_NULL_COLUMN || scaled_kind == `BW_NULL_FORWARD ||
+       scaled_kind == `BW_NULL_BACKWARD);
+  reg clamped_reg;
+  reg [6:0] nonpositive_reg;
+
+  always @(posedge clk) begin
+    if (rst || round_clear) begin
+      clamped_reg     <= 1'b0;
+      nonpositive_reg <= 7'd0;
+    end else begin
+      if ((scaled_entry_valid_reg && scaled_entry_clamped_reg) || (load_valid_reg && load_clamped) ||
+          lane_clamped) begin
+        clamped_reg <= 1'b1;
+      end
+      if (pivot_done && pivot_recip_reg && pivot_fail && pivot_weighted_reg) begin
+        nonpositive_reg <= nonpositive_reg + 7'd1;
+      end
+    end
+  end
+
   // Forms and output scale of the directions on the lanes
   wire [31:0] back_weight = element_active[back_element] ?
       quiescent_reg[{back_bank, back_mac, back_element}] : 32'd0;
@@ -570,5 +622,7 @@ module bw_null_engine #(
   );
 
   assign fallback = fallback_reg;
+  assign clamped = clamped_reg && !fallback_reg;
+  assign nonpositive = fallback_reg ? 7'd0 : nonpositive_reg;
 
 endmodule

@@ -18,7 +18,8 @@ module bw_null_mac (
     output wire [53:0] sum_re,
     output wire        scaled_valid,
     output wire [23:0] scaled_re,
-    output wire [23:0] scaled_im
+    output wire [23:0] scaled_im,
+    output wire        scaled_clamped
 );
 
   localparam VALUE_W = 24;
@@ -252,8 +253,10 @@ module bw_null_mac (
   reg signed [VALUE_W-1:0] round_im_reg;
   reg        [VALUE_W-1:0] round_r_re_reg;
   reg        [VALUE_W-1:0] round_r_im_reg;
+  reg                      round_clamped_reg;
 
-  function [VALUE_W-1:0] round_saturate;
+  // Return the clamp flag above the value
+  function [VALUE_W:0] round_saturate;
     input [SHIFT_W-1:0] value;
     reg [SHIFT_W-1:0] rounded;
     begin
@@ -262,11 +265,11 @@ module bw_null_mac (
         rounded = {2'b00, {(SHIFT_W - 2) {1'b1}}};
       end
       if (&rounded[SHIFT_W-1:VALUE_W-1] || ~|rounded[SHIFT_W-1:VALUE_W-1]) begin
-        round_saturate = rounded[VALUE_W-1:0];
+        round_saturate = {1'b0, rounded[VALUE_W-1:0]};
       end else if (rounded[SHIFT_W-1]) begin
-        round_saturate = {1'b1, {(VALUE_W - 1) {1'b0}}};
+        round_saturate = {2'b11, {(VALUE_W - 1) {1'b0}}};
       end else begin
-        round_saturate = {1'b0, {(VALUE_W - 1) {1'b1}}};
+        round_saturate = {2'b10, {(VALUE_W - 1) {1'b1}}};
       end
     end
   endfunction
@@ -279,11 +282,15 @@ module bw_null_mac (
     end
   end
 
+  wire [VALUE_W:0] round_re = round_saturate($unsigned(shift_re_reg));
+  wire [VALUE_W:0] round_im = round_saturate($unsigned(shift_im_reg));
+
   always @(posedge clk) begin
-    round_re_reg   <= $signed(round_saturate($unsigned(shift_re_reg)));
-    round_im_reg   <= $signed(round_saturate($unsigned(shift_im_reg)));
-    round_r_re_reg <= shift_r_reg;
-    round_r_im_reg <= shift_r_reg;
+    round_re_reg      <= $signed(round_re[VALUE_W-1:0]);
+    round_im_reg      <= $signed(round_im[VALUE_W-1:0]);
+    round_r_re_reg    <= shift_r_reg;
+    round_r_im_reg    <= shift_r_reg;
+    round_clamped_reg <= round_re[VALUE_W] || round_im[VALUE_W];
   end
 
   // Multiply by the reciprocal square root, with a copy of it for each of
@@ -291,6 +298,7 @@ module bw_null_mac (
   reg                       pivot_valid_reg;
   reg signed  [PRODUCT_W:0] pivot_re_reg;
   reg signed  [PRODUCT_W:0] pivot_im_reg;
+  reg                       pivot_clamped_reg;
 
   wire signed [  VALUE_W:0] r_re_signed = $signed({1'b0, round_r_re_reg});
   wire signed [  VALUE_W:0] r_im_signed = $signed({1'b0, round_r_im_reg});
@@ -306,24 +314,26 @@ module bw_null_mac (
   always @(posedge clk) begin
     pivot_re_reg <= $signed({round_re_reg[VALUE_W-1], round_re_reg}) * r_re_signed;
     pivot_im_reg <= $signed({round_im_reg[VALUE_W-1], round_im_reg}) * r_im_signed;
+    pivot_clamped_reg <= round_clamped_reg;
   end
 
   // Round by 22 bits and saturate
   reg               scaled_valid_reg;
   reg [VALUE_W-1:0] scaled_re_reg;
   reg [VALUE_W-1:0] scaled_im_reg;
+  reg               scaled_clamped_reg;
 
-  function [VALUE_W-1:0] round_pivot;
+  function [VALUE_W:0] round_pivot;
     input [PRODUCT_W:0] value;
     reg [PRODUCT_W:0] rounded;
     begin
       rounded = $unsigned($signed(value + {{(PRODUCT_W - 21) {1'b0}}, 1'b1, 21'd0}) >>> 22);
       if (&rounded[PRODUCT_W:VALUE_W-1] || ~|rounded[PRODUCT_W:VALUE_W-1]) begin
-        round_pivot = rounded[VALUE_W-1:0];
+        round_pivot = {1'b0, rounded[VALUE_W-1:0]};
       end else if (rounded[PRODUCT_W]) begin
-        round_pivot = {1'b1, {(VALUE_W - 1) {1'b0}}};
+        round_pivot = {2'b11, {(VALUE_W - 1) {1'b0}}};
       end else begin
-        round_pivot = {1'b0, {(VALUE_W - 1) {1'b1}}};
+        round_pivot = {2'b10, {(VALUE_W - 1) {1'b1}}};
       end
     end
   endfunction
@@ -336,14 +346,19 @@ module bw_null_mac (
     end
   end
 
+  wire [VALUE_W:0] limited_re = round_pivot($unsigned(pivot_re_reg));
+  wire [VALUE_W:0] limited_im = round_pivot($unsigned(pivot_im_reg));
+
   always @(posedge clk) begin
-    scaled_re_reg <= round_pivot($unsigned(pivot_re_reg));
-    scaled_im_reg <= round_pivot($unsigned(pivot_im_reg));
+    scaled_re_reg      <= limited_re[VALUE_W-1:0];
+    scaled_im_reg      <= limited_im[VALUE_W-1:0];
+    scaled_clamped_reg <= pivot_clamped_reg || limited_re[VALUE_W] || limited_im[VALUE_W];
   end
 
-  assign sum_re       = $unsigned(acc_re_reg);
-  assign scaled_valid = scaled_valid_reg;
-  assign scaled_re    = scaled_re_reg;
-  assign scaled_im    = scaled_im_reg;
+  assign sum_re         = $unsigned(acc_re_reg);
+  assign scaled_valid   = scaled_valid_reg;
+  assign scaled_re      = scaled_re_reg;
+  assign scaled_im      = scaled_im_reg;
+  assign scaled_clamped = scaled_clamped_reg;
 
 endmodule

@@ -3,6 +3,7 @@
 module bw_null_pivot (
     input  wire        clk,
     input  wire        rst,
+    input  wire        cancel,
     input  wire        start_rsqrt,
     input  wire        start_recip,
     input  wire [53:0] pivot_sum,
@@ -138,7 +139,7 @@ module bw_null_pivot (
 
   // Step counter
   always @(posedge clk) begin
-    if (rst) begin
+    if (rst || cancel) begin
       step_reg <= STEP_IDLE;
       done_reg <= 1'b0;
     end else begin
