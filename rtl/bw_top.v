@@ -216,6 +216,9 @@ module bw_top #(
   wire                      cov_event_completed;
   wire                      cov_event_trained;
   wire                      cov_event_round_dropped;
+  wire                      round_ready;
+  wire [               3:0] event_clamped;
+  wire [               9:0] event_nonpositive;
   wire [               3:0] cov_event_aborted;
   wire [              31:0] cov_written;
   wire                      cov_valid;
@@ -467,6 +470,8 @@ module bw_top #(
       .cov_event_completed     (cov_event_completed),
       .cov_event_trained       (cov_event_trained),
       .cov_event_round_dropped (cov_event_round_dropped),
+      .event_clamped           (event_clamped),
+      .event_nonpositive       (event_nonpositive),
       .cov_event_aborted       (cov_event_aborted),
       .cov_written             (cov_written)
   );
@@ -737,7 +742,7 @@ module bw_top #(
       .round_half         (round_half),
       .round_mask         (round_mask),
       .round_exponent     (round_exponent),
-      .round_ready        (1'b1),
+      .round_ready        (round_ready),
       .est_rd_valid       (est_rd_valid),
       .est_rd_half        (est_rd_half),
       .est_rd_pair        (est_rd_pair),
@@ -751,10 +756,7 @@ module bw_top #(
       .status_complete    (cov_complete)
   );
 
-  // Adapted weights from each round of estimates. The round offer and the
-  // clamp and nonpositive counts stay open until bw_cov and bw_csr take them.
-`pragma diagnostic push
-`pragma diagnostic ignore="-Wempty-output-connection"
+  // Adapted weights from each round of estimates
   bw_null #(
       .LANES(LANES)
   ) u_null (
@@ -763,7 +765,7 @@ module bw_top #(
       .cfg_null          (cfg_cov_null),
       .cfg_load          (cfg_cov_load),
       .cfg_bank          (cfg_period[`BW_CFG_BEAM_BANK]),
-      .round_ready       (),
+      .round_ready       (round_ready),
       .round_valid       (round_valid),
       .round_half        (round_half),
       .round_mask        (round_mask),
@@ -794,11 +796,10 @@ module bw_top #(
       .set_done_mask     (set_done_mask),
       .event_fallback    (event_fallback),
       .event_saturated   (event_saturated),
-      .event_clamped     (),
-      .event_nonpositive (),
+      .event_clamped     (event_clamped),
+      .event_nonpositive (event_nonpositive),
       .status_solving    (null_solving)
   );
-`pragma diagnostic pop
 
   // Zadoff-Chu reference multiply. Its reference runs from the sideband at
   // the excision input, which leads the beams by the latencies of excision

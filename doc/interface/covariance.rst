@@ -202,9 +202,10 @@ Solving a round
 The estimate memory holds two rounds. bw_cov builds a round in one half
 while bw_null may solve the round in the other. bw_null reports on its
 registered output ``round_ready`` whether a round handed over in that clock
-would be solved (see Nulling solver). It is low while nulling is disabled in
-the applied ``COV_CTRL``, while a set waits (see Sets) and while the solver
-still works on the previous round.
+would be solved. It is low after nulling has been disabled in the applied
+``COV_CTRL``, while a set waits (see Sets), while the solver still works on
+the previous round and in the two clocks after it finishes, in the clocks
+that Nulling solver, Round offer gives.
 
 In the clock in which a round completes, bw_cov looks at ``round_ready``:
 

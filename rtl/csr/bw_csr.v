@@ -126,6 +126,8 @@ module bw_csr #(
     input  wire                                               cov_event_completed,
     input  wire                                               cov_event_trained,
     input  wire                                               cov_event_round_dropped,
+    input  wire [                                        3:0] event_clamped,
+    input  wire [                                        9:0] event_nonpositive,
     input  wire [                                        3:0] cov_event_aborted,
     input  wire [                                       31:0] cov_written
 );
@@ -175,6 +177,8 @@ module bw_csr #(
   wire [           31:0] saturated_count;
   wire [       32*4-1:0] cov_counts;
   wire [           31:0] round_drop_count;
+  wire [           31:0] clamped_count;
+  wire [           31:0] nonpositive_count;
 
   // Front end
   wire                   window_open = host_bank != active[F_BEAM_BANK];
@@ -283,6 +287,8 @@ module bw_csr #(
       .event_set_applied    (event_set_applied),
       .event_fallback       (event_fallback),
       .event_saturated      (event_saturated),
+      .event_clamped        (event_clamped),
+      .event_nonpositive    (event_nonpositive),
       .set_done             (set_done),
       .set_discard          (set_discard),
       .cov_event_started    (cov_event_started),
@@ -298,6 +304,8 @@ module bw_csr #(
       .saturated_count      (saturated_count),
       .cov_counts           (cov_counts),
       .round_drop_count     (round_drop_count),
+      .clamped_count        (clamped_count),
+      .nonpositive_count    (nonpositive_count),
       .excise_zeroed        (excise_zeroed),
       .excise_over          (excise_over),
       .irq                  (irq),
@@ -370,6 +378,8 @@ module bw_csr #(
       .cov_complete         (cov_complete),
       .cov_counts           (cov_counts),
       .round_drop_count     (round_drop_count),
+      .clamped_count        (clamped_count),
+      .nonpositive_count    (nonpositive_count),
       .cov_written          (cov_written),
       .framer_cov_counters  (framer_cov_counters),
       .fallback_count       (fallback_count),

@@ -25,6 +25,8 @@ module bw_csr_events #(
     input  wire                        event_set_applied,
     input  wire                        event_fallback,
     input  wire [                 3:0] event_saturated,
+    input  wire [                 3:0] event_clamped,
+    input  wire [                 9:0] event_nonpositive,
     input  wire                        set_done,
     input  wire                        set_discard,
     input  wire                        cov_event_started,
@@ -40,6 +42,8 @@ module bw_csr_events #(
     output wire [                31:0] saturated_count,
     output wire [            32*4-1:0] cov_counts,
     output wire [                31:0] round_drop_count,
+    output wire [                31:0] clamped_count,
+    output wire [                31:0] nonpositive_count,
     output wire [                 4:0] excise_zeroed,
     output wire [     `BW_INDEX_W-1:0] excise_over,
     output wire                        irq,
@@ -85,6 +89,8 @@ module bw_csr_events #(
   reg [31:0] aborted_count_reg;
   reg [31:0] trained_count_reg;
   reg [31:0] dropped_count_reg;
+  reg [31:0] clamped_count_reg;
+  reg [31:0] nonpositive_count_reg;
   reg [3:0] pending_fallback_reg;
   reg [13:0] pending_saturated_reg;
 
@@ -181,6 +187,18 @@ module bw_csr_events #(
     end
   end
 
+  // Count the solver's clamps and nonpositive directions, which it reports
+  // only in the clock of a completed set
+  always @(posedge clk) begin
+    if (rst) begin
+      clamped_count_reg     <= 32'd0;
+      nonpositive_count_reg <= 32'd0;
+    end else begin
+      clamped_count_reg     <= clamped_count_reg + {28'd0, event_clamped};
+      nonpositive_count_reg <= nonpositive_count_reg + {22'd0, event_nonpositive};
+    end
+  end
+
   assign irq_status = irq_status_reg;
   assign fallback_count = fallback_count_reg;
   assign saturated_count = saturated_count_reg;
@@ -188,6 +206,8 @@ module bw_csr_events #(
     trained_count_reg, aborted_count_reg, completed_count_reg, started_count_reg
   };
   assign round_drop_count = dropped_count_reg;
+  assign clamped_count = clamped_count_reg;
+  assign nonpositive_count = nonpositive_count_reg;
   assign excise_zeroed = excise_zeroed_reg;
   assign excise_over = excise_over_reg;
   assign irq = |(irq_status_reg & irq_enable);

@@ -65,6 +65,8 @@ module bw_csr_read #(
     input  wire [                    3:0] cov_complete,
     input  wire [               32*4-1:0] cov_counts,
     input  wire [                   31:0] round_drop_count,
+    input  wire [                   31:0] clamped_count,
+    input  wire [                   31:0] nonpositive_count,
     input  wire [                   31:0] cov_written,
     input  wire [               32*5-1:0] framer_cov_counters,
     input  wire [                   31:0] fallback_count,
@@ -123,6 +125,8 @@ module bw_csr_read #(
   localparam [15:0] A_COV_ADAPTED = 16'h1F8;
   localparam [15:0] A_COV_SETS = 16'h1FC;
   localparam [15:0] A_COV_ROUNDS_DROPPED = 16'h2C0;
+  localparam [15:0] A_COV_CLAMPED = 16'h2C4;
+  localparam [15:0] A_COV_NONPOSITIVE = 16'h2C8;
   localparam [15:0] A_DMA_ERROR = 16'h260;
   localparam [15:0] A_DMA_ERROR_ADDR_LO = 16'h264;
   localparam [15:0] A_DMA_ERROR_ADDR_HI = 16'h268;
@@ -389,6 +393,8 @@ module bw_csr_read #(
         A_COV_ADAPTED: reg_read_data = framer_cov_counters[128+:32];
         A_COV_SETS: reg_read_data = framer_cov_counters[96+:32];
         A_COV_ROUNDS_DROPPED: reg_read_data = round_drop_count;
+        A_COV_CLAMPED: reg_read_data = clamped_count;
+        A_COV_NONPOSITIVE: reg_read_data = nonpositive_count;
         default: reg_read_error = 1'b1;
       endcase
     end

@@ -15,9 +15,3 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/null/bw_null_pivot.v" -match "*'k_wide'*
 // sets its carry in and is dropped from the sum.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/null/bw_null_mac.v" -match "*'high_plain'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/null/bw_null_mac.v" -match "*'high_carried'*"
-
-// The round offer and the clamp and nonpositive counts are new outputs that
-// the top level leaves open until bw_cov and bw_csr take them.
-lint_off -rule PINCONNECTEMPTY -file "*rtl/bw_top.v" -match "*'round_ready'*"
-lint_off -rule PINCONNECTEMPTY -file "*rtl/bw_top.v" -match "*'event_clamped'*"
-lint_off -rule PINCONNECTEMPTY -file "*rtl/bw_top.v" -match "*'event_nonpositive'*"

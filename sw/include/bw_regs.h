@@ -93,6 +93,8 @@
 #define BW_COV_ADAPTED           0x01F8u
 #define BW_COV_SETS              0x01FCu
 #define BW_COV_ROUNDS_DROPPED    0x02C0u
+#define BW_COV_CLAMPED           0x02C4u
+#define BW_COV_NONPOSITIVE       0x02C8u
 
 /* Record rings, channel 0 path, 1 drain, 2 snapshot, 3 coherent, 4 covariance.
    Channels 3 and 4 sit one row higher because DMA_ERROR takes 0x0260. */

@@ -42,6 +42,7 @@ module tb_bw_csr #(
   localparam int COV_TRAINED = 'h1E0, COV_QUIET_PERIODS = 'h1E4, COV_SETS_APPLIED = 'h1E8;
   localparam int COV_SETS_DISCARDED = 'h1EC, COV_FALLBACK = 'h1F0, COV_SATURATED = 'h1F4;
   localparam int COV_ADAPTED = 'h1F8, COV_SETS = 'h1FC, COV_ROUNDS_DROPPED = 'h2C0;
+  localparam int COV_CLAMPED = 'h2C4, COV_NONPOSITIVE = 'h2C8;
   localparam int RING_COH = 'h280, RING_COV = 'h2A0;
   localparam int COUNTERS = 'h300, LANE_STATS = 'h400, SLOT_FLOOR = 'h500, WINDOW = 'h8000;
 
@@ -120,6 +121,8 @@ module tb_bw_csr #(
   logic set_waiting, event_set_applied, null_solving, event_fallback;
   logic [3:0] event_saturated, cov_open, cov_complete;
   logic set_done, set_discard;
+  logic [  3:0] event_clamped;
+  logic [  9:0] event_nonpositive;
   logic [159:0] framer_cov_counters;
   logic cov_event_started, cov_event_completed, cov_event_trained, cov_event_round_dropped;
   logic [ 3:0] cov_event_aborted;
@@ -250,6 +253,8 @@ module tb_bw_csr #(
       .cov_event_trained(cov_event_trained),
       .cov_event_aborted(cov_event_aborted),
       .cov_event_round_dropped(cov_event_round_dropped),
+      .event_clamped(event_clamped),
+      .event_nonpositive(event_nonpositive),
       .cov_written(cov_written)
   );
 
@@ -281,6 +286,8 @@ module tb_bw_csr #(
   bit          [     31:0] saturated_val;
   bit          [     31:0] cov_count_val     [4];
   bit          [     31:0] round_drop_val;
+  bit          [     31:0] clamped_val;
+  bit          [     31:0] nonpositive_val;
   int unsigned             pending_fallback;
   int unsigned             pending_saturated;
   int unsigned             ring_val          [int];
@@ -366,6 +373,8 @@ module tb_bw_csr #(
     saturated_val = 0;
     cov_count_val = '{0, 0, 0, 0};
     round_drop_val = 0;
+    clamped_val = 0;
+    nonpositive_val = 0;
     pending_fallback = 0;
     pending_saturated = 0;
     for (int c = 0; c < CH; c++) for (int f = 0; f < 4; f++) ring_val[ring_addr(c)+4*f] = 0;
@@ -499,6 +508,8 @@ module tb_bw_csr #(
       COV_FALLBACK: value = fallback_val;
       COV_SATURATED: value = saturated_val;
       COV_ROUNDS_DROPPED: value = round_drop_val;
+      COV_CLAMPED: value = clamped_val;
+      COV_NONPOSITIVE: value = nonpositive_val;
       default: return 0;
     endcase
     return 1;
@@ -900,6 +911,8 @@ module tb_bw_csr #(
     cov_count_val[2] += cov_event_aborted;
     cov_count_val[3] += cov_event_trained;
     round_drop_val += cov_event_round_dropped;
+    clamped_val += event_clamped;
+    nonpositive_val += event_nonpositive;
     if (recip_start_at + RECIP_BUSY_CLOCKS == now) recip_now = reciprocal(shadow_val[ZC_PRIME]);
   endtask
 
@@ -924,6 +937,8 @@ module tb_bw_csr #(
   // Drive the unit side with fresh values
   int event_rate;
   int drop_rate;
+  bit solver_counts;
+  bit solver_pulse;
   int commits_seen;
   int breaks_seen;
 
@@ -947,8 +962,15 @@ module tb_bw_csr #(
     cov_event_trained = $urandom_range(99) < 10;
     cov_event_aborted = $urandom_range(99) < 10 ? $urandom_range(8) : 0;
     cov_event_round_dropped = $urandom_range(99) < drop_rate;
+    event_clamped = set_done && solver_counts ? 4'($urandom_range(8)) : 4'd0;
+    event_nonpositive = set_done && solver_counts ? 10'($urandom_range(512)) : 10'd0;
+    if (solver_pulse) begin
+      event_clamped = 4'd8;
+      event_nonpositive = 10'd512;
+      solver_pulse = 0;
+    end
     excise_stat_zeroed = $urandom;
-    excise_stat_over = $urandom_range(99) < 50 ? 0 : $urandom;
+    excise_stat_over   = $urandom_range(99) < 50 ? 0 : $urandom;
     if ($urandom_range(99) < 5) begin
       for (int w = 0; w < 8; w++) framer_counters[w*32+:32] = $urandom;
       for (int l = 0; l < LANES; l++) begin
@@ -1083,6 +1105,8 @@ module tb_bw_csr #(
     for (int a = COH_FREQ; a <= COH_WRITTEN; a += 4) mapped.push_back(a);
     for (int a = COV_SET; a <= COV_SETS; a += 4) mapped.push_back(a);
     mapped.push_back(COV_ROUNDS_DROPPED);
+    mapped.push_back(COV_CLAMPED);
+    mapped.push_back(COV_NONPOSITIVE);
     for (int c = 0; c < 5; c++) for (int f = 0; f < 8; f++) mapped.push_back(ring_addr(c) + 4 * f);
     for (int w = 0; w < 8; w++) mapped.push_back(COUNTERS + 4 * w);
     for (int l = 0; l < 16; l++)
@@ -1416,6 +1440,27 @@ module tb_bw_csr #(
     $display("[%0d] dropped rounds counted", now);
   endtask
 
+  // The solver's clamps and nonpositive directions are added as reported,
+  // the largest counts of a set included
+  task automatic scenario_solver_counts();
+    bit [31:0] clamped_before;
+    bit [31:0] nonpositive_before;
+    settle();
+    solver_counts = 0;
+    run(2);
+    clamped_before = clamped_val;
+    nonpositive_before = nonpositive_val;
+    solver_pulse = 1;
+    run(3);
+    if (clamped_val != clamped_before + 8 || nonpositive_val != nonpositive_before + 512)
+      fail("solver counts not added");
+    axi_read(COV_CLAMPED);
+    axi_read(COV_NONPOSITIVE);
+    settle();
+    solver_counts = 1;
+    $display("[%0d] solver clamp and nonpositive counts", now);
+  endtask
+
   // Codebook window: forwarding, answers, refusals
   task automatic scenario_codebook();
     cb_error_rate  = 0;
@@ -1590,6 +1635,10 @@ module tb_bw_csr #(
     cov_event_trained = 0;
     cov_event_aborted = 0;
     cov_event_round_dropped = 0;
+    event_clamped = 0;
+    event_nonpositive = 0;
+    solver_counts = 1;
+    solver_pulse = 0;
     cov_written = 0;
     event_set_applied = 0;
     event_fallback = 0;
@@ -1613,6 +1662,7 @@ module tb_bw_csr #(
     scenario_commit();
     scenario_commit_break();
     scenario_round_drops();
+    scenario_solver_counts();
     scenario_codebook();
     scenario_full_rate();
     scenario_random(RANDOM_ACCESSES / 2);
