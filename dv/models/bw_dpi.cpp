@@ -31,6 +31,12 @@ int bw_world_init(const char *scenario_path, int lanes, int slots, int log2n_max
     return 1;
   }
 
+  // Run the scenario on another channel seed
+  if (w.channel_seed >= 0) {
+    w.scenario.set("seed", std::to_string(w.channel_seed));
+    std::printf("[harness] channel seed %ld\n", w.channel_seed);
+  }
+
   // Draw a random scenario on top of the file, and keep it for a rerun
   if (w.random_seed != 0) {
     bw::draw_scenario(w.scenario, uint64_t(w.random_seed), lanes, slots, log2n_max);
@@ -47,6 +53,9 @@ int bw_world_init(const char *scenario_path, int lanes, int slots, int log2n_max
 
 // Seed of a drawn scenario, set before bw_world_init
 void bw_world_random(int seed) { world().random_seed = seed; }
+
+// Channel seed in place of the scenario's, set before bw_world_init
+void bw_world_channel_seed(int seed) { world().channel_seed = seed; }
 
 // Override a scenario key from the command line
 void bw_world_set(const char *key, const char *value) { world().scenario.set(key, value); }

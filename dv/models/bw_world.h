@@ -45,6 +45,7 @@ struct World {
   size_t next_trigger = 0;
   long reset_cycle = -1;   // last cycle in which the block was in reset
   long random_seed = 0;
+  long channel_seed = -1;  // replaces the scenario's seed when set
   std::vector<StreamClock> stream;
   std::vector<RegisterAccess> accesses;
   std::vector<std::pair<long, int>> irq_levels;  // irq from each clock on: 0, 1, or 2 for unknown

@@ -391,6 +391,7 @@ module bw_tb #(
     int triggers;
     int stream_end;
     int random_seed;
+    int channel_seed;
     // Give the asynchronous reset a real falling edge before the first clock
     rst_n = 1'b1;
     #0.5 rst_n = 1'b0;
@@ -398,6 +399,7 @@ module bw_tb #(
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "run";
     if (!$value$plusargs("OUT=%s", output_dir)) output_dir = ".";
     if ($value$plusargs("RANDOM=%d", random_seed)) bw_world_random(random_seed);
+    if ($value$plusargs("CHANNEL_SEED=%d", channel_seed)) bw_world_channel_seed(channel_seed);
     $display("[tb] test %s, %0d lanes, %0d slots, N up to %0d", test_name, LANES, SLOTS, 1 << LOG2N_MAX);
     if (bw_world_init(scenario, LANES, SLOTS, LOG2N_MAX, output_dir) != 0) $fatal(1, "FAIL: scenario not loaded");
     watchdog_limit = longint'(bw_scn_int("watchdog", 0, 2000000));

@@ -19,6 +19,7 @@ package bw_tb_pkg;
   );
   import "DPI-C" function void bw_world_set(input string key, input string value);
   import "DPI-C" function void bw_world_random(input int seed);
+  import "DPI-C" function void bw_world_channel_seed(input int seed);
   import "DPI-C" function int bw_scn_int(input string key, input int index, input int fallback);
   import "DPI-C" function int bw_scn_count(input string key);
   import "DPI-C" function int bw_scn_line_int(input string key, input int line, input int index, input int fallback);
