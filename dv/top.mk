@@ -216,15 +216,39 @@ test-top-coh-lock-2k-1k test-top-coh-c5-k1: test-top-coh-%:
 # far noisier than the tracker at that SNR, so the residual is the tracker phase against the carrier's.
 WINDOW_SNR := --window-snr 10 1
 
-test-top-coh-lock-window-snr10:
-	$(call run_test,top_coh_lock_window_snr10,$(TOP_STEPS) \
-		"$(call top_sim,coh_lock_window_snr10,reduced,coh_lock_window_snr10,37)" \
-		"$(call coh_chain,coh_lock_window_snr10,coh_lock_window_snr10,$(WINDOW_SNR) --lock 32 3 --residual phase)")
+# Every weak-path lock case runs on five channel seeds, each its own target, so that a failing seed shows
+# alone. The target without a seed runs the scenario's own seed, the first of its list, which the
+# -s<seed> name of that seed also reaches.
+COH_WEAK_CASES := window_snr10 window_snr10_5k_neg window_snr10_5k_pos
+COH_WEAK_SEEDS_window_snr10 := 226 301 302 303 304
+COH_WEAK_SEEDS_window_snr10_5k_neg := 241 242 244 245 246
+COH_WEAK_SEEDS_window_snr10_5k_pos := 243 244 245 246 247
+COH_WEAK_BUILD_window_snr10 := reduced 37
+COH_WEAK_BUILD_window_snr10_5k_neg := full 36
+COH_WEAK_BUILD_window_snr10_5k_pos := full 36
+coh_weak_name = test-top-coh-lock-$(subst _,-,$(1))
 
-test-top-coh-lock-window-snr10-5k-neg test-top-coh-lock-window-snr10-5k-pos: test-top-coh-lock-window-snr10-5k-%:
-	$(call run_test,top_coh_lock_window_snr10_5k_$*,$(TOP_STEPS) \
-		"$(call top_sim,coh_lock_window_snr10_5k_$*,full,coh_lock_window_snr10_5k_$*,36)" \
-		"$(call coh_chain,coh_lock_window_snr10_5k_$*,coh_lock_window_snr10_5k_$*,$(WINDOW_SNR) --lock 32 3 --residual phase)")
+# $(call coh_weak_run,run,case[,plusargs])
+coh_weak_run = $(call run_test,top_$(1),$(TOP_STEPS) \
+	"$(call top_sim,$(1),$(word 1,$(COH_WEAK_BUILD_$(2))),coh_lock_$(2),$(word 2,$(COH_WEAK_BUILD_$(2))),$(3))" \
+	"$(call coh_chain,$(1),coh_lock_$(2),$(WINDOW_SNR) --lock 32 3 --residual phase)")
+
+# $(call coh_weak_targets,case) defines the case's target and one target per further seed
+define coh_weak_targets
+$(call coh_weak_name,$(1)):
+	$$(call coh_weak_run,coh_lock_$(1),$(1))
+
+$(call coh_weak_name,$(1))-s$(firstword $(COH_WEAK_SEEDS_$(1))): $(call coh_weak_name,$(1))
+
+$(foreach seed,$(wordlist 2,$(words $(COH_WEAK_SEEDS_$(1))),$(COH_WEAK_SEEDS_$(1))),$(call coh_weak_name,$(1))-s$(seed)):
+	$$(call coh_weak_run,coh_lock_$(1)_s$$(subst $(call coh_weak_name,$(1))-s,,$$@),$(1),+CHANNEL_SEED=$$(subst $(call coh_weak_name,$(1))-s,,$$@))
+endef
+$(foreach case,$(COH_WEAK_CASES),$(eval $(call coh_weak_targets,$(case))))
+
+TOP_COH_WEAK_SEEDS := $(foreach case,$(COH_WEAK_CASES),$(foreach seed,$(wordlist 2,$(words \
+	$(COH_WEAK_SEEDS_$(case))),$(COH_WEAK_SEEDS_$(case))),$(call coh_weak_name,$(case))-s$(seed)))
+TOP_COH_WEAK_ALIASES := $(foreach case,$(COH_WEAK_CASES),$(call coh_weak_name,$(case))-s$(firstword \
+	$(COH_WEAK_SEEDS_$(case))))
 
 test-top-coh-gain-window-snr10:
 	$(call run_test,top_coh_gain_window_snr10,$(TOP_STEPS) \
@@ -301,6 +325,6 @@ top-model-run-%:
 	$(call top_out,model_$*)/model_run $(TOP_DV_CASES)/$*.scn $(or $(BUILD_SIZE),reduced) $(call top_out,model_$*)
 
 TOP_TESTS := $(TOP_SELFTESTS) $(TOP_MAIN) $(TOP_TARGETS) $(TOP_CORNERS) $(TOP_CORNERS_FULL) $(TOP_RANDOM) \
-	$(TOP_COH) $(TOP_COH_FULL) $(TOP_COH_TARGETS) $(TOP_RANDOM_COH) $(TOP_RANDOM_COVAR) $(TOP_COVAR) $(TOP_COVAR_FULL) $(TOP_COVAR_TARGETS)
-.PHONY: test-top $(TOP_TESTS)
+	$(TOP_COH) $(TOP_COH_FULL) $(TOP_COH_TARGETS) $(TOP_COH_WEAK_SEEDS) $(TOP_RANDOM_COH) $(TOP_RANDOM_COVAR) $(TOP_COVAR) $(TOP_COVAR_FULL) $(TOP_COVAR_TARGETS)
+.PHONY: test-top $(TOP_TESTS) $(TOP_COH_WEAK_ALIASES)
 test-top: $(TOP_TESTS)
