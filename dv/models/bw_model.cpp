@@ -42,6 +42,21 @@ uint64_t beat_get(const Beat &beat, int high, int low) {
   return value;
 }
 
+// A commit breaks coherent blocks only when it changes the applied value of a break setting
+static bool changes_break_setting(const PeriodConfig &before, const PeriodConfig &after) {
+  bool changed = before.fft_scale != after.fft_scale || before.excise_enable != after.excise_enable ||
+                 before.excise_ratio != after.excise_ratio || before.beam_bank != after.beam_bank ||
+                 before.beam_shift != after.beam_shift || before.sched_len != after.sched_len ||
+                 before.win_start != after.win_start || before.coh_ctrl != after.coh_ctrl ||
+                 before.coh_seed != after.coh_seed;
+  for (int step = 0; step < 4; ++step)
+    for (int half = 0; half < 2; ++half) changed = changed || before.sched[step][half] != after.sched[step][half];
+  const ZcSetting &old_zc = before.zc, &new_zc = after.zc;
+  return changed || old_zc.root != new_zc.root || old_zc.prime != new_zc.prime ||
+         old_zc.first_bin != new_zc.first_bin || old_zc.length != new_zc.length || old_zc.shift != new_zc.shift ||
+         old_zc.amplitude != new_zc.amplitude;
+}
+
 bool Period::invalid() const {
   return slip_mark || cut || cancelled || !fft_exact || ((dropout | saturation | overflow) & ~mask) != 0 ||
          beam_saturation || zc_saturation || mask == 0xffffu >> (16 - int(lanes.size())) || (cfg.cov_quiet & 1);
@@ -150,6 +165,7 @@ void Model::frame_periods() {
     period.break_flag = slip || !locked;
     period.relock = slip || !locked;
     if (commit_cycle >= 0 && commit_cycle < clock && clock >= reciprocal_ready) {
+      const PeriodConfig before = applied;
       const uint32_t old_window = applied.win_start;
       applied = shadow;
       if (applied.win_start + 1024 > (1u << log2n)) {
@@ -160,7 +176,7 @@ void Model::frame_periods() {
       step = 0;
       commit_clocks.push_back(clock);
       covariance.note_applied(clock, applied.cov_ctrl, applied.beam_bank);
-      period.break_flag = true;
+      if (changes_break_setting(before, applied)) period.break_flag = true;
       coherent_locks_.push_back({clock, applied.coh_lock});
 
       // bw_csr applies the commit and sets its bits itself, with no unit latency

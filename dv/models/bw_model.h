@@ -69,7 +69,7 @@ struct Period {
   bool triggered = false;
   uint64_t timestamp = 0;
   bool slip_mark = false;
-  bool break_flag = false;    // opened with a lock, a slip or a commit
+  bool break_flag = false;    // opened with a lock, a slip or a commit of a break setting
   bool relock = false;        // opened with a lock or a slip
   bool cut = false;
   bool cancelled = false;
