@@ -160,14 +160,14 @@ coh_chain = $(COH_CHAIN) $(call top_out,$(1)) --scenario $(TOP_DV_CASES)/$(2).sc
 
 # Bit-exact records in every tracker mode and the corner cases, reduced build
 TOP_COH_NAMES := exact_off exact_fixed exact_tracking slip_commit_mask invalid ring_full restart reset \
-	mode_change c1_k256 c4_slverr unlock
+	mode_change c1_k256 c4_slverr unlock quiet
 TOP_COH := $(addprefix test-top-coh-,$(TOP_COH_NAMES))
 
 $(TOP_COH): test-top-coh-%:
 	$(call run_test,top_coh_$*,sh -c "$(call top_sim,coh_$*,reduced,coh_$*,31)")
 
-# Coverage leaves out the block of 256 observations, which adds only run time
-$(foreach name,$(filter-out c1_k256,$(TOP_COH_NAMES)),$(eval $(call top_cov,coh_$(name),reduced,coh_$(name),31)))
+# Coverage leaves out the block of 256 observations and the quiet periods, which add only run time
+$(foreach name,$(filter-out c1_k256 quiet,$(TOP_COH_NAMES)),$(eval $(call top_cov,coh_$(name),reduced,coh_$(name),31)))
 
 # Bit-exact records and corner cases that need 16 beams or N = 4,096, full build
 TOP_COH_FULL_NAMES := exact_full c2_commit_k
