@@ -144,13 +144,17 @@ struct Pivot {
   int shift = 0;
 };
 
-int64_t scale_part(wide sum, const Pivot &pivot) {
-  const int64_t narrow = sat(rnd(sum, 23 - pivot.shift), 24);
-  return sat(rnd(wide(narrow) * pivot.root, 22), 24);
+int64_t scale_part(wide sum, const Pivot &pivot, bool *clamped) {
+  const int64_t narrow = sat(rnd(sum, 23 - pivot.shift), 24, clamped);
+  return sat(rnd(wide(narrow) * pivot.root, 22), 24, clamped);
 }
 
-Pair scale(wide real, wide imag, const Pivot &pivot) {
-  return Pair{scale_part(real, pivot), scale_part(imag, pivot)};
+// SCALE of a complex sum, counting once where either part or step clamps
+Pair scale(wide real, wide imag, const Pivot &pivot, int *clamps) {
+  bool clamped = false;
+  const Pair result{scale_part(real, pivot, &clamped), scale_part(imag, pivot, &clamped)};
+  if (clamped && clamps) ++*clamps;
+  return result;
 }
 
 constexpr int kGuardForward = 4;
@@ -161,6 +165,8 @@ struct Factor {
   std::array<std::array<Pair, kSolverElements>, kSolverElements> lower{};
   std::array<Pivot, kSolverElements> pivots{};
   int exponent = 0;
+  int normalize_clamps = 0;
+  int factor_clamps = 0;
 };
 
 // Normalize, load and factor one subband
@@ -182,17 +188,25 @@ Factor factor_subband(const SolverEstimate &estimate, int loading, uint32_t excl
   for (int j = 0; j < size; ++j) {
     for (int i = j + 1; i < size; ++i) {
       const int entry = solver_entry(j, i);
-      a[i][j].real = sat(rnd(estimate.real[entry], exponent), 24);
-      a[i][j].imag = sat(rnd(estimate.imag[entry], exponent), 24);
+      bool clamped = false;
+      a[i][j].real = sat(rnd(estimate.real[entry], exponent), 24, &clamped);
+      a[i][j].imag = sat(rnd(estimate.imag[entry], exponent), 24, &clamped);
+      factor.normalize_clamps += clamped;
     }
-    a[j][j].real = sat(rnd(estimate.real[solver_entry(j, j)], exponent), 24);
+    bool clamped = false;
+    a[j][j].real = sat(rnd(estimate.real[solver_entry(j, j)], exponent), 24, &clamped);
+    factor.normalize_clamps += clamped;
   }
 
   // Diagonal loading
   int64_t trace_normalized = 0;
   for (int j = 0; j < size; ++j) trace_normalized += a[j][j].real;
   const int64_t delta = rnd(trace_normalized, 4 + loading);
-  for (int j = 0; j < size; ++j) a[j][j].real = sat(a[j][j].real + delta, 24);
+  for (int j = 0; j < size; ++j) {
+    bool clamped = false;
+    a[j][j].real = sat(a[j][j].real + delta, 24, &clamped);
+    factor.normalize_clamps += clamped;
+  }
 
   // Columns of L
   auto &l = factor.lower;
@@ -219,7 +233,7 @@ Factor factor_subband(const SolverEstimate &estimate, int loading, uint32_t excl
         real -= wide(l[i][k].real) * l[j][k].real + wide(l[i][k].imag) * l[j][k].imag;
         imag -= wide(l[i][k].imag) * l[j][k].real - wide(l[i][k].real) * l[j][k].imag;
       }
-      l[i][j] = scale(real, imag, pivot);
+      l[i][j] = scale(real, imag, pivot, &factor.factor_clamps);
     }
   }
   return factor;
@@ -228,7 +242,7 @@ Factor factor_subband(const SolverEstimate &estimate, int loading, uint32_t excl
 // Adapt one direction's weights, true where a weight saturates
 void adapt_direction(const Factor &factor, const std::array<Pair, kSolverElements> &weights,
                      std::array<Pair, kSolverElements> &adapted, std::array<bool, kSolverElements> &clamped,
-                     SolverTrace *trace) {
+                     SolverSet &set, SolverTrace *trace) {
   const int size = kSolverElements;
   const auto &l = factor.lower;
   const int block = factor.exponent;
@@ -245,7 +259,7 @@ void adapt_direction(const Factor &factor, const std::array<Pair, kSolverElement
       real -= wide(l[i][k].real) * y[k].real - wide(l[i][k].imag) * y[k].imag;
       imag -= wide(l[i][k].real) * y[k].imag + wide(l[i][k].imag) * y[k].real;
     }
-    y[i] = scale(real, imag, factor.pivots[i]);
+    y[i] = scale(real, imag, factor.pivots[i], &set.clamps[2]);
     if (trace && i == 0) {
       trace->forward_sum[0] = int64_t(real);
       trace->forward_sum[1] = int64_t(imag);
@@ -264,7 +278,7 @@ void adapt_direction(const Factor &factor, const std::array<Pair, kSolverElement
       real -= wide(l[k][i].real) * u[k].real + wide(l[k][i].imag) * u[k].imag;
       imag -= wide(l[k][i].real) * u[k].imag - wide(l[k][i].imag) * u[k].real;
     }
-    u[i] = scale(real, imag, factor.pivots[i]);
+    u[i] = scale(real, imag, factor.pivots[i], &set.clamps[3]);
     if (trace && i == 0) {
       trace->backward_sum[0] = int64_t(real);
       trace->backward_sum[1] = int64_t(imag);
@@ -279,7 +293,10 @@ void adapt_direction(const Factor &factor, const std::array<Pair, kSolverElement
     power += wide(weights[e].real) * weights[e].real + wide(weights[e].imag) * weights[e].imag;
     cross += wide(weights[e].real) * u[e].real + wide(weights[e].imag) * u[e].imag;
   }
-  if (cross <= 0) return;
+  if (cross <= 0) {
+    if (power > 0) ++set.nonpositive;
+    return;
+  }
 
   // Distortionless scale
   const int cross_msb = msb(cross);
@@ -360,6 +377,10 @@ void solver_round(const SolverRound &round, SolverSet &set, int elements_built, 
       set.fallback[subband] = true;
       ++set.fallbacks;
     }
+    const std::array<int, 4> before = set.clamps;
+    const int nonpositive_before = set.nonpositive;
+    set.clamps[0] += factor.normalize_clamps;
+    set.clamps[1] += factor.factor_clamps;
     for (int direction = 0; direction < kSolverDirections; ++direction) {
       // Quiescent weights, masked and missing elements zero
       std::array<Pair, kSolverElements> weights{};
@@ -373,7 +394,7 @@ void solver_round(const SolverRound &round, SolverSet &set, int elements_built, 
       std::array<Pair, kSolverElements> adapted = weights;
       std::array<bool, kSolverElements> clamped{};
       const bool traced = trace && point && point->subband == subband && point->direction == direction;
-      if (!factor.fallback) adapt_direction(factor, weights, adapted, clamped, traced ? trace : nullptr);
+      if (!factor.fallback) adapt_direction(factor, weights, adapted, clamped, set, traced ? trace : nullptr);
       for (int e = 0; e < kSolverElements; ++e) {
         const int index = (direction * kSolverElements + e) * kSolverSubbands + subband;
         set.weights[index] = solver_pack(int(adapted[e].real), int(adapted[e].imag));
@@ -381,6 +402,8 @@ void solver_round(const SolverRound &round, SolverSet &set, int elements_built, 
         if (clamped[e]) ++set.saturated;
       }
     }
+    for (int step = 0; step < 4; ++step) set.subband_clamps[subband][step] = set.clamps[step] - before[step];
+    set.subband_nonpositive[subband] = set.nonpositive - nonpositive_before;
   }
 }
 

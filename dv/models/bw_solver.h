@@ -47,6 +47,13 @@ struct SolverSet {
   int fallbacks = 0;
   int saturated = 0;
 
+  // Clamps inside the arithmetic by step (normalization, factor, forward, back), and directions
+  // with nonzero weights whose w^H u is not positive
+  std::array<int, 4> clamps{};
+  int nonpositive = 0;
+  std::array<std::array<int, 4>, kSolverSubbands> subband_clamps{};
+  std::array<int, kSolverSubbands> subband_nonpositive{};
+
   SolverSet()
       : weights(kSolverDirections * kSolverElements * kSolverSubbands, 0),
         limited(kSolverDirections * kSolverElements * kSolverSubbands, 0) {}

@@ -31,6 +31,7 @@ enum Kind {
   kIndefinite = 8,
   kLimits = 9,
   kPair = 10,
+  kBanded = 11,
 };
 
 constexpr double kCarrierRatio = 16.0;
@@ -96,6 +97,33 @@ void steered_codebook(bw::SolverRound &round, double amplitude) {
         round.weight(direction, element, subband) =
             bw::solver_pack(round_to_int(weight.real(), 32767), round_to_int(weight.imag(), 32767));
       }
+    }
+  }
+}
+
+// Real sine patterns, harmonic 1 to 4 over the elements, which lie near the
+// weakest eigenvectors of the banded estimates
+void sine_codebook(bw::SolverRound &round, double amplitude) {
+  for (int direction = 0; direction < kSolverDirections; ++direction) {
+    const int harmonic = 1 + direction % 4;
+    for (int element = 0; element < kSolverElements; ++element) {
+      const double weight = amplitude * std::sin(M_PI * (element + 1) * harmonic / (kSolverElements + 1.0));
+      for (int subband = 0; subband < kSolverSubbands; ++subband) {
+        round.weight(direction, element, subband) = bw::solver_pack(round_to_int(weight, 32767), 0);
+      }
+    }
+  }
+}
+
+// Powers of the second difference along the array, (D^T D)^order, whose
+// smallest eigenvalue lies far below every Cholesky pivot
+void banded_estimate(int order, double level, bw::SolverEstimate &estimate) {
+  static const double kBands[5][5] = {
+      {1, 0, 0, 0, 0}, {2, -1, 0, 0, 0}, {6, -4, 1, 0, 0}, {20, -15, 6, -1, 0}, {70, -56, 28, -8, 1}};
+  estimate = bw::SolverEstimate();
+  for (int row = 0; row < kSolverElements; ++row) {
+    for (int column = row; column < kSolverElements && column - row < 5; ++column) {
+      estimate.real[bw::solver_entry(row, column)] = int32_t(std::lround(kBands[order][column - row] * level));
     }
   }
 }
@@ -232,6 +260,8 @@ void null_case(int seed, int kind, int loading, int lane_mask, int interferers, 
   // weight is close to its quiescent one and element 0 sits on full scale
   if (kind == kRandom) {
     random_codebook(current.round, rng);
+  } else if (kind == kBanded) {
+    sine_codebook(current.round, 16000.0);
   } else {
     steered_codebook(current.round, kind == kSaturate ? 32767.0 : 16384.0);
   }
@@ -345,6 +375,12 @@ void null_case(int seed, int kind, int loading, int lane_mask, int interferers, 
         }
       }
       break;
+    case kBanded:
+      // The order is passed as the interferer count, and subband b is scaled by 2^-b
+      for (int subband = 0; subband < kSolverSubbands; ++subband) {
+        banded_estimate(std::min(interferers, 4), std::ldexp(1.0e7, -subband), current.round.estimates[subband]);
+      }
+      break;
     default:
       add_interferers(rng, interferers, 0.0, 40.0);
       for (int subband = 0; subband < kSolverSubbands; ++subband) {
@@ -374,7 +410,16 @@ void null_case(int seed, int kind, int loading, int lane_mask, int interferers, 
   for (const auto &source : current.interferers) std::printf(" (sin %.3f, %.1f dB)", source.sine, source.power_db);
   std::printf(", exponents");
   for (const auto &estimate : current.round.estimates) std::printf(" %d", estimate.exponent);
-  std::printf(", %d fallbacks, %d saturated\n", current.expected.fallbacks, current.expected.saturated);
+  std::printf(", %d fallbacks, %d saturated, clamps %d %d %d %d, %d not positive\n", current.expected.fallbacks,
+              current.expected.saturated, current.expected.clamps[0], current.expected.clamps[1],
+              current.expected.clamps[2], current.expected.clamps[3], current.expected.nonpositive);
+  for (int subband = 0; subband < kSolverSubbands; ++subband) {
+    const auto &clamps = current.expected.subband_clamps[subband];
+    if (clamps[0] + clamps[1] + clamps[2] + clamps[3] + current.expected.subband_nonpositive[subband] == 0) continue;
+    std::printf("null_case: subband %d, fallback %d, clamps %d %d %d %d, %d not positive\n", subband,
+                int(current.expected.fallback[subband]), clamps[0], clamps[1], clamps[2], clamps[3],
+                current.expected.subband_nonpositive[subband]);
+  }
 }
 
 // Change one estimate entry or quiescent word of the round. null_resolve
@@ -414,6 +459,8 @@ int null_expected_limited(int direction, int element) {
 }
 int null_expected_saturated() { return current.expected.saturated; }
 int null_expected_fallback(int subband) { return current.expected.fallback[subband] ? 1 : 0; }
+int null_expected_clamps(int step) { return current.expected.clamps[step]; }
+int null_expected_nonpositive() { return current.expected.nonpositive; }
 
 int null_estimate_real(int subband, int entry) { return current.round.estimates[subband].real[entry]; }
 int null_estimate_imag(int subband, int entry) { return current.round.estimates[subband].imag[entry]; }
