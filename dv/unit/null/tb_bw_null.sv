@@ -27,6 +27,7 @@ module tb_bw_null;
   localparam KIND_INDEFINITE = 8;
   localparam KIND_LIMITS = 9;
   localparam KIND_PAIR = 10;
+  localparam KIND_BANDED = 11;
 
   import "DPI-C" function void null_case(
     int seed,
@@ -291,6 +292,12 @@ module tb_bw_null;
     int direction;
     int element;
     int limited;
+
+    // A clock with both a discard pulse and a handover still belongs to the abandoned round
+    if (cycle == discard_cycle && cycle == handover_cycle) begin
+      if (set_done) fail("set_done in the clock of a discard pulse");
+      return;
+    end
 
     // Codebook reads
     if (null_cb_valid && null_cb_ready) begin

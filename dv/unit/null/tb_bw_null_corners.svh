@@ -13,6 +13,8 @@
     int word
   );
   import "DPI-C" function void null_resolve();
+  import "DPI-C" function int null_expected_clamps(int step);
+  import "DPI-C" function int null_expected_nonpositive();
 
   // Events that a case waits for, seen at the falling edge inside their clock
   localparam EVENT_HANDOVER = 0;
@@ -370,6 +372,105 @@
     finish_round($sformatf("first clock after the reset in the clock of %s", event_name(event_kind)));
   endtask
 
+  // A discard pulse and the next handover in one clock while a solve runs.
+  // Round B goes to the other half and bank, so reads of round A that are
+  // still on their way get A's data.
+  task automatic discard_handover_solving(input string name, input int case_seed, input int after);
+    int half;
+    int bank;
+    corner_load($sformatf("abandoned %0d clocks after its handover", after), case_seed, KIND_WELL, 6, 0, 2, 256);
+    half = 1 - corner_half;
+    bank = 1 - corner_bank;
+    hand_over(6, 0, corner_half, corner_bank);
+    repeat (after - 1) @(negedge clk);
+    if (!status_solving) fail("no solve running before the discard pulse");
+
+    // Pulse and handover in this clock
+    null_case(case_seed + 1, KIND_WELL, 8, 'h0020, 2, 256, 0, LANES);
+    fill_one_round(half, bank);
+    $display("tb_bw_null: discard pulse and handover in clock %0d, %0d clocks after the handover of the solve",
+             cycle, cycle - handover_cycle);
+    set_discard = 1'b1;
+    round_abandoned = 1'b1;
+    discard_cycle = cycle;
+    hand_over(8, 'h0020, half, bank, 1'b1);
+    set_discard = 1'b0;
+    finish_or_fail(name);
+  endtask
+
+  // Round A with pivot p of every subband started, a discard pulse some
+  // clocks after that start, and round B in the clock after the pulse or in
+  // the clock of the pulse. The pivot monitor shows whether the pulse came
+  // while the pivot was in flight.
+  task automatic discard_in_pivot(input string name, input int case_seed, input int kind, input int loading,
+                                  input int pivot, input int offset, input bit same_clock);
+    int half;
+    int bank;
+    int base;
+    int age;
+    bit in_flight;
+    corner_load(name, case_seed, kind, loading, 0, 1, 1);
+
+    // Pivot 7 of every subband negative in round A
+    if (kind == KIND_PAIR) begin
+      for (int subband = 0; subband < SUBBANDS; subband++) null_edit_estimate(subband, pair_entry(6, 7), 2500, 0);
+      null_resolve();
+      if (null_expected_fallbacks() != SUBBANDS) fail("stimulus: pivot 7 does not fail in every subband");
+      fill_memories(corner_half, corner_bank);
+    end
+    half = 1 - corner_half;
+    bank = 1 - corner_bank;
+    base = tb_bw_null_pivot_pkg::start_clocks;
+    hand_over(loading, 0, corner_half, corner_bank);
+
+    // Wait for the start of pivot p, then for the pulse's clock
+    while (tb_bw_null_pivot_pkg::start_clocks - base < pivot + 1) begin
+      if (cycle - handover_cycle > EVENT_LIMIT) $fatal(1, "tb_bw_null: pivot %0d never started", pivot);
+      @(negedge clk);
+    end
+    repeat (offset - 1) @(negedge clk);
+    age = int'(cycle - tb_bw_null_pivot_pkg::last_start);
+    in_flight = tb_bw_null_pivot_pkg::pending > 0 && age < tb_bw_null_pivot_pkg::latency;
+    $display("tb_bw_null: discard pulse %0d clocks after the start of pivot %0d (latency %0d), %0d engines in flight",
+             age, pivot, tb_bw_null_pivot_pkg::latency, in_flight ? tb_bw_null_pivot_pkg::pending : 0);
+    if (tb_bw_null_pivot_pkg::latency == 0) fail("pivot latency not yet seen");
+    if (offset < tb_bw_null_pivot_pkg::latency && !in_flight) fail("pivot not in flight at the discard pulse");
+    if (offset >= tb_bw_null_pivot_pkg::latency && in_flight) fail("pivot still in flight at its result clock");
+
+    // Round B from the other half and bank, with no fallback and small pivots
+    null_case(case_seed + 1, KIND_WELL, 6, 0, 2, 256, 0, LANES);
+    fill_one_round(half, bank);
+    set_discard = 1'b1;
+    round_abandoned = 1'b1;
+    discard_cycle = cycle;
+    if (same_clock) begin
+      hand_over(6, 0, half, bank, 1'b1);
+      set_discard = 1'b0;
+    end else begin
+      @(negedge clk);
+      set_discard = 1'b0;
+      hand_over(6, 0, half, bank, 1'b1);
+    end
+    finish_or_fail($sformatf("after a discard %0d clocks after the start of pivot %0d", offset, pivot));
+  endtask
+
+  // Round with the clamps, fallbacks and directions that the stimulus was
+  // built to reach, each checked against the reference before it runs
+  task automatic clamp_round(input string name, input int case_seed, input int kind, input int loading,
+                             input int interferers, input int snapshots, input int forward, input int backward,
+                             input int nonpositive, input int fallbacks);
+    corner_load(name, case_seed, kind, loading, 0, interferers, snapshots);
+    if ((null_expected_clamps(2) > 0) != (forward != 0)) fail("stimulus: forward clamps not as intended");
+    if ((null_expected_clamps(3) > 0) != (backward != 0)) fail("stimulus: backward clamps not as intended");
+    if ((null_expected_nonpositive() > 0) != (nonpositive != 0)) fail("stimulus: w^H u not as intended");
+    if (null_expected_fallbacks() != fallbacks) fail("stimulus: fallbacks not as intended");
+    hand_over(loading, 0, corner_half, corner_bank);
+    finish_round(name);
+    $display("tb_bw_null: round %s: reference clamps %0d normalization, %0d factor, %0d forward, %0d backward, %0d directions not positive",
+             name, null_expected_clamps(0), null_expected_clamps(1), null_expected_clamps(2), null_expected_clamps(3),
+             null_expected_nonpositive());
+  endtask
+
   // Cases of this file
   task automatic run_corner_test(output bit found);
     found = 1'b1;
@@ -481,6 +582,41 @@
         run_round("first read, elements 0 to 2 masked", seed + 2, KIND_WELL, 6, 'h0007, 2, 256, 0);
         run_round("first read, elements 0 to 7 and 12 masked", seed + 3, KIND_WELL, 6, 'h10ff, 2, 256, 0);
       end
+      "discard_handover_solving": begin
+        // During the estimate reads, the factorization, the substitutions and the writes
+        int points[4] = '{40, 700, 3000, 6300};
+        foreach (points[index]) begin
+          discard_handover_solving($sformatf("handed over with a discard pulse %0d clocks into a solve", points[index]),
+                                   seed + 2 * index, points[index]);
+        end
+      end
+      "discard_pivot": begin
+        int latency;
+        run_round("pivot latency", seed, KIND_WELL, 6, 0, 2, 256, 0);
+        latency = tb_bw_null_pivot_pkg::latency;
+
+        // A failing pivot 7 abandoned in flight, then the next round after the pulse or with it
+        discard_in_pivot("pivot 7 fails", seed + 10, KIND_PAIR, 4, 7, 1, 1'b0);
+        discard_in_pivot("pivot 7 fails", seed + 12, KIND_PAIR, 4, 7, latency / 2, 1'b0);
+        discard_in_pivot("pivot 7 fails", seed + 14, KIND_PAIR, 4, 7, latency - 1, 1'b0);
+        discard_in_pivot("pivot 7 fails", seed + 16, KIND_PAIR, 4, 7, latency, 1'b0);
+        discard_in_pivot("pivot 7 fails", seed + 18, KIND_PAIR, 4, 7, latency - 1, 1'b1);
+
+        // Large pivot exponents of a rank-1 estimate at L = 15, abandoned in flight
+        discard_in_pivot("rank 1, L=15", seed + 20, KIND_ILL, 15, 1, latency - 1, 1'b0);
+        discard_in_pivot("rank 1, L=15", seed + 22, KIND_ILL, 15, 15, latency - 1, 1'b0);
+        discard_in_pivot("rank 1, L=15", seed + 24, KIND_ILL, 15, 15, latency / 2, 1'b1);
+      end
+      "clamps": begin
+        // Powers of the second difference along the array, with sine-pattern weights
+        clamp_round("banded, order 2, L=12", seed, KIND_BANDED, 12, 2, 0, 0, 1, 0, 0);
+        clamp_round("banded, order 3, L=15", seed, KIND_BANDED, 15, 3, 0, 1, 1, 0, 0);
+        clamp_round("banded, order 4, L=15", seed, KIND_BANDED, 15, 4, 0, 1, 1, 1, 0);
+        clamp_round("banded, order 4, L=12", seed, KIND_BANDED, 12, 4, 0, 0, 1, 1, 0);
+
+        // A random round that clamps in the back substitution
+        clamp_round("random, L=15", 15, KIND_RANDOM, 15, 2, 256, 0, 1, 0, 0);
+      end
       "masks_low", "masks_high": begin
         for (int pattern = test == "masks_low" ? 0 : 8; pattern < (test == "masks_low" ? 8 : 16); pattern++) begin
           run_round($sformatf("lane mask %b", pattern[3:0]), seed * 100 + pattern, KIND_WELL, (5 * pattern) % 16,
@@ -507,7 +643,7 @@
   endfunction
 
   always @(posedge clk) begin
-    if (!in_reset && round_open && !round_abandoned) begin
+    if (!in_reset && round_open && !round_abandoned && !(cycle == discard_cycle && cycle == handover_cycle)) begin
       if (order_handover != handover_cycle) begin
         order_handover = handover_cycle;
         next_diagonal = 0;
