@@ -7,7 +7,9 @@ TOP_DV_MODELS := dv/models/bw_dpi.cpp dv/models/bw_dram.cpp dv/models/bw_channel
 	dv/models/bw_check.cpp dv/models/bw_coherent_dump.cpp dv/models/bw_interferer.cpp dv/models/bw_cov_model.cpp \
 	dv/models/bw_solver.cpp
 TOP_DV_CASES := dv/tests/cases
-TOP_SOURCES := -f $(TOP_LIST) -f $(MACRO_LIST) -f $(SVA_LIST) $(TOP_DV_TB) $(TOP_DV_MODELS) \
+# Monitors bound into units by their ports, left out of the gate-level runs
+TOP_DV_MONITORS := dv/tb/bw_tb_solver_monitor.sv
+TOP_SOURCES := -f $(TOP_LIST) -f $(MACRO_LIST) -f $(SVA_LIST) $(TOP_DV_TB) $(TOP_DV_MONITORS) $(TOP_DV_MODELS) \
 	-Idv/models --top bw_tb
 TOP_PARAMS_reduced := -G LANES=4 -G SLOTS=4 -G LOG2N_MAX=10
 TOP_PARAMS_full := -G LANES=16 -G SLOTS=16 -G LOG2N_MAX=12

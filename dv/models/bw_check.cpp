@@ -152,7 +152,8 @@ const char *register_name(uint32_t address) {
       {0x154, "PATH_COUNT"}, {0x158, "EPOCH_COUNT"}, {0x15c, "PDAP_SAT_COUNT"}, {0x060, "LANE_MASK"},
       {0x088, "EXCISE_STAT"}, {0x058, "TONE_STATUS"}, {0x05c, "TONE_FREQ"}, {0x190, "COH_FREQ"},
       {0x194, "COH_PHASE"},  {0x198, "COH_ERROR"},   {0x19c, "COH_STATUS"},  {0x1a0, "COH_BLOCKS"},
-      {0x1a4, "COH_OBSERVED"}, {0x1a8, "COH_SKIPPED"}, {0x1ac, "COH_ABORTED"}, {0x1b0, "COH_WRITTEN"}};
+      {0x1a4, "COH_OBSERVED"}, {0x1a8, "COH_SKIPPED"}, {0x1ac, "COH_ABORTED"}, {0x1b0, "COH_WRITTEN"},
+      {0x2c0, "COV_ROUNDS_DROPPED"}, {0x2c4, "COV_CLAMPED"}, {0x2c8, "COV_NONPOSITIVE"}};
   const auto found = names.find(address);
   if (found != names.end()) return found->second;
   if (address >= 0x500 && address < 0x540) return "SLOT_FLOOR";
@@ -582,6 +583,25 @@ int check_covariance(const Model &model, const Walk &walk) {
     std::printf("[check] MISMATCH COV_WRITTEN %u, the OKAY responses give %zu\n", seen->second, walk.arrivals.size());
     ++mismatches;
   }
+
+  // Every round that completes is handed over or dropped, and every handover is seen on the solver's port
+  uint32_t handovers = 0;
+  for (const auto &event : world().solver_events)
+    if (event.second == 0 && event.first > world().reset_cycle) ++handovers;
+  std::printf("[check] covariance: %u rounds completed, %u handed over (%u in the model), %u dropped in the model\n",
+              model.covariance.rounds(), handovers, model.covariance.handovers(), model.covariance.rounds_dropped());
+  if (handovers != model.covariance.handovers()) {
+    std::printf("[check] MISMATCH %u rounds handed over to the solver, the model hands over %u\n", handovers,
+                model.covariance.handovers());
+    ++mismatches;
+  }
+  const auto dropped = final_registers.find(cov::kRoundsDropped);
+  if (dropped != final_registers.end() && model.covariance.rounds() != handovers + dropped->second) {
+    std::printf("[check] MISMATCH %u rounds completed, but %u handed over and COV_ROUNDS_DROPPED %u\n",
+                model.covariance.rounds(), handovers, dropped->second);
+    ++mismatches;
+  }
+  mismatches += model.covariance.solver_mismatches();
 
   // First period of each set in the path records that the block wrote
   std::map<uint32_t, uint32_t> first_use;

@@ -136,6 +136,45 @@ void CovarianceModel::solve(WeightSet &set) {
   set.words = result.weights;
   set.fallbacks = result.fallbacks;
   set.saturated = result.saturated;
+  set.clamped = result.clamps[0] + result.clamps[1] + result.clamps[2] + result.clamps[3];
+  set.nonpositive = result.nonpositive;
+}
+
+// Clock of set_done for a round handed over in a clock: 7,000 clocks later, or in the clock after the
+// last set write if that is later. The last write depends on the period loads, which the model does
+// not time, so a later set_done is taken from the solver's ports and checked against the rule.
+long CovarianceModel::solve_end(long handover) {
+  const long fixed = handover + latency::kSolve;
+  const auto &events = world_->solver_events;
+  bool taken = false;
+  long last_write = -1;
+  for (const auto &event : events) {
+    if (event.first < handover) continue;
+    if (event.first == handover && event.second == 0) {
+      taken = true;
+      continue;
+    }
+    if (!taken) {
+      notes += "cov: no handover on the solver's port in clock " + std::to_string(handover) + "\n";
+      break;
+    }
+    if (event.second == 0 || event.second == 2) break;
+    if (event.second == 1) last_write = event.first;
+    if (event.second != 3) continue;
+    const long expected = std::max(fixed, last_write + 1);
+    if (event.first != expected) {
+      notes += "cov: MISMATCH set_done of the round handed over in clock " + std::to_string(handover) + " in clock " +
+               std::to_string(event.first) + ", the last write in clock " + std::to_string(last_write) + " gives " +
+               std::to_string(expected) + "\n";
+      ++solver_mismatches_;
+    }
+    if (expected > fixed)
+      notes += "cov: the round handed over in clock " + std::to_string(handover) + " writes its last weight " +
+               std::to_string(last_write - handover) + " clocks after it, so set_done comes in clock " +
+               std::to_string(expected) + "\n";
+    return expected;
+  }
+  return fixed;
 }
 
 // A set completes: it gets its number and waits, or is discarded at once
@@ -147,6 +186,8 @@ void CovarianceModel::complete_set(size_t index, long clock) {
   ++sets_completed_;
   fallback_ += uint32_t(set.fallbacks);
   saturated_ += uint32_t(set.saturated);
+  clamped_ += uint32_t(set.clamped);
+  nonpositive_ += uint32_t(set.nonpositive);
   if (set.fallbacks) fallback_windows_.push_back({clock, clock});
   const uint32_t control = control_at(clock);
   const char *reason = nullptr;
@@ -199,16 +240,20 @@ void CovarianceModel::advance(long clock) {
       case kHandover: {
         WeightSet &set = sets_[event.set];
         const uint32_t control = control_at(at);
-        if (!cov::nulling(control) || waiting_ >= 0) {
+        if (!cov::nulling(control) || waiting_ >= 0 || solving_ >= 0) {
           set.state = WeightSet::kDropped;
-          notes += "cov: round ending with period " + std::to_string(set.last_training) + " dropped, " +
-                   (waiting_ >= 0 ? "a set waits" : "nulling is disabled") + " at its handover\n";
+          ++rounds_dropped_;
+          notes += "cov: round ending with period " + std::to_string(set.last_training) + " in clock " +
+                   std::to_string(at) + " dropped, " +
+                   (solving_ >= 0 ? "the solver is busy" : waiting_ >= 0 ? "a set waits" : "nulling is disabled") +
+                   "\n";
           break;
         }
+        ++handovers_;
         set.bank = int(bank_at(at));
         set.load = cov::loading(control);
         solve(set);
-        set.complete = at + latency::kSolve;
+        set.complete = solve_end(at);
         solving_ = int(event.set);
         events_.insert({{set.complete, kCompletion}, {0, 0, event.set}});
         break;
@@ -325,6 +370,7 @@ void CovarianceModel::complete_block(int subband, long clock) {
     blocks_[b].state = 0;
   }
   sets_.push_back(round);
+  ++rounds_;
   events_.insert({{clock, kHandover}, {0, 0, sets_.size() - 1}});
 }
 
@@ -414,6 +460,9 @@ void CovarianceModel::finish(std::map<uint32_t, uint32_t> &registers, std::vecto
   registers[cov::kSaturated] = saturated_;
   registers[cov::kAdapted] = adapted_;
   registers[cov::kSets] = sets_completed_;
+  registers[cov::kRoundsDropped] = rounds_dropped_;
+  registers[cov::kClamped] = clamped_;
+  registers[cov::kNonpositive] = nonpositive_;
 }
 
 }  // namespace bw

@@ -25,6 +25,7 @@ constexpr uint32_t kCtrl = 0x1c0, kQuiet = 0x1c4, kSet = 0x1c8, kStatus = 0x1cc,
 constexpr uint32_t kBlocks = 0x1d4, kAborted = 0x1d8, kWritten = 0x1dc, kTrained = 0x1e0, kQuietPeriods = 0x1e4;
 constexpr uint32_t kSetsApplied = 0x1e8, kSetsDiscarded = 0x1ec, kFallback = 0x1f0, kSaturated = 0x1f4;
 constexpr uint32_t kAdapted = 0x1f8, kSets = 0x1fc;
+constexpr uint32_t kRoundsDropped = 0x2c0, kClamped = 0x2c4, kNonpositive = 0x2c8;
 constexpr int kPairs = 136;
 constexpr int kSubbands = 8;
 constexpr int kRecordBeats = 35;
@@ -80,6 +81,8 @@ struct WeightSet {
   std::vector<uint32_t> words;
   int fallbacks = 0;
   int saturated = 0;
+  int clamped = 0;
+  int nonpositive = 0;
   std::array<std::array<int32_t, 2 * cov::kPairs>, cov::kSubbands> estimates{};
   std::array<int, cov::kSubbands> exponents{};
   std::array<int, cov::kSubbands> records{};  // the blocks' covariance records, by index
@@ -108,6 +111,10 @@ class CovarianceModel {
   const std::vector<std::vector<Beat>> &records() const { return records_; }
   const std::vector<long> &record_clocks() const { return record_clocks_; }
   const std::vector<WeightSet> &sets() const { return sets_; }
+  uint32_t rounds() const { return rounds_; }
+  uint32_t handovers() const { return handovers_; }
+  uint32_t rounds_dropped() const { return rounds_dropped_; }
+  int solver_mismatches() const { return solver_mismatches_; }
   std::string notes;
 
  private:
@@ -139,6 +146,7 @@ class CovarianceModel {
   uint32_t control_at(long clock) const;
   uint32_t bank_at(long clock) const;
   void solve(WeightSet &set);
+  long solve_end(long handover);
 
   const World *world_ = nullptr;
   bool active_ = false;
@@ -168,6 +176,8 @@ class CovarianceModel {
   std::vector<long> applied_clocks_;
   uint32_t started_ = 0, completed_ = 0, aborted_ = 0, trained_ = 0, sets_applied_ = 0, sets_discarded_ = 0;
   uint32_t fallback_ = 0, saturated_ = 0, adapted_ = 0, sets_completed_ = 0;
+  uint32_t clamped_ = 0, nonpositive_ = 0, rounds_ = 0, handovers_ = 0, rounds_dropped_ = 0;
+  int solver_mismatches_ = 0;
 };
 
 }  // namespace bw

@@ -117,6 +117,8 @@ void bw_note_irq(long long cycle, int level) {
   w.irq_last_cycle = long(cycle);
 }
 
+void bw_note_solver(long long cycle, int kind) { world().solver_events.push_back({long(cycle), kind}); }
+
 void bw_note_access(long long cycle, int write, int address, int data, int response) {
   world().accesses.push_back({long(cycle), write != 0, uint32_t(address), uint32_t(data), uint32_t(response)});
 }

@@ -49,6 +49,8 @@ struct World {
   std::vector<RegisterAccess> accesses;
   std::vector<std::pair<long, int>> irq_levels;  // irq from each clock on: 0, 1, or 2 for unknown
   long irq_last_cycle = -1;
+  // Ports of the solver by clock: 0 handover, 1 set write, 2 discard pulse, 3 set_done
+  std::vector<std::pair<long, int>> solver_events;
   std::string output_dir = ".";
 
   // Clock W at whose end a write takes effect. Scenarios without exact_write_clock note the
