@@ -273,7 +273,7 @@ covar_compare = $(NULL_COMPARE) $(call top_out,covar_$(1)_ref) $(call top_out,co
 	--scenario $(TOP_DV_CASES)/covar_$(1)_on.scn --adapted-only --report $(call top_out,covar_$(1)_on)/figures.txt
 
 TOP_COVAR_TARGETS := test-top-covar-null1-4k test-top-covar-null2-4k test-top-covar-n3-mainlobe \
-	test-top-covar-quiet-4k test-top-covar-accuracy-4k
+	test-top-covar-quiet-4k test-top-covar-accuracy-4k test-top-covar-accuracy-l12-4k test-top-covar-accuracy-l15-4k
 
 # Each target runs two to four full-build simulations at N = 4,096 in turn
 $(TOP_COVAR_TARGETS): TEST_TIMEOUT = 3600
@@ -291,6 +291,13 @@ test-top-covar-quiet-4k:
 test-top-covar-accuracy-4k:
 	$(call run_test,top_covar_accuracy_4k,$(TOP_STEPS) "$(call top_sim,covar_accuracy_4k,full,covar_accuracy_4k,44)" \
 		"$(FLOAT_CHAIN) $(call top_out,covar_accuracy_4k) --require-set --report $(call top_out,covar_accuracy_4k)/figures.txt")
+
+# The same scenario at the heaviest loadings
+test-top-covar-accuracy-l12-4k test-top-covar-accuracy-l15-4k: test-top-covar-accuracy-l%-4k:
+	$(call run_test,top_covar_accuracy_l$*_4k,$(TOP_STEPS) \
+		"$(call top_sim,covar_accuracy_l$*_4k,full,covar_accuracy_l$*_4k,44)" \
+		"$(FLOAT_CHAIN) $(call top_out,covar_accuracy_l$*_4k) --require-set \
+		--report $(call top_out,covar_accuracy_l$*_4k)/figures.txt")
 
 SVDPI_INCLUDE ?= $(shell verilator --getenv VERILATOR_ROOT)/include/vltstd
 
