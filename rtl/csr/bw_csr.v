@@ -36,6 +36,7 @@ module bw_csr #(
     output wire [`BW_SCHED_STEPS*SLOTS*`BW_SWEEP_ENTRY_W-1:0] cfg_sched,
     output wire [                                        2:0] cfg_sched_len,
     output wire                                               cfg_commit_apply,
+    output wire                                               cfg_commit_break,
     output wire [                                        3:0] cfg_dc_shift,
     output wire [                                       15:0] cfg_sat_limit,
     output wire [                                       15:0] cfg_drop_limit,
@@ -124,6 +125,7 @@ module bw_csr #(
     input  wire                                               cov_event_started,
     input  wire                                               cov_event_completed,
     input  wire                                               cov_event_trained,
+    input  wire                                               cov_event_round_dropped,
     input  wire [                                        3:0] cov_event_aborted,
     input  wire [                                       31:0] cov_written
 );
@@ -172,6 +174,7 @@ module bw_csr #(
   wire [           31:0] fallback_count;
   wire [           31:0] saturated_count;
   wire [       32*4-1:0] cov_counts;
+  wire [           31:0] round_drop_count;
 
   // Front end
   wire                   window_open = host_bank != active[F_BEAM_BANK];
@@ -248,6 +251,7 @@ module bw_csr #(
       .irq_enable     (irq_enable),
       .commit_pending (commit_pending),
       .commit_apply   (cfg_commit_apply),
+      .commit_break   (cfg_commit_break),
       .apply          (apply),
       .window_ok      (window_ok),
       .ring_base      (cfg_ring_base),
@@ -285,6 +289,7 @@ module bw_csr #(
       .cov_event_completed  (cov_event_completed),
       .cov_event_trained    (cov_event_trained),
       .cov_event_aborted    (cov_event_aborted),
+      .cov_event_dropped    (cov_event_round_dropped),
       .excise_stat_valid    (excise_stat_valid),
       .excise_stat_zeroed   (excise_stat_zeroed),
       .excise_stat_over     (excise_stat_over),
@@ -292,6 +297,7 @@ module bw_csr #(
       .fallback_count       (fallback_count),
       .saturated_count      (saturated_count),
       .cov_counts           (cov_counts),
+      .round_drop_count     (round_drop_count),
       .excise_zeroed        (excise_zeroed),
       .excise_over          (excise_over),
       .irq                  (irq),
@@ -363,6 +369,7 @@ module bw_csr #(
       .cov_open             (cov_open),
       .cov_complete         (cov_complete),
       .cov_counts           (cov_counts),
+      .round_drop_count     (round_drop_count),
       .cov_written          (cov_written),
       .framer_cov_counters  (framer_cov_counters),
       .fallback_count       (fallback_count),

@@ -41,7 +41,7 @@ module tb_bw_csr #(
   localparam int COV_STARTED = 'h1D0, COV_BLOCKS = 'h1D4, COV_ABORTED = 'h1D8, COV_WRITTEN = 'h1DC;
   localparam int COV_TRAINED = 'h1E0, COV_QUIET_PERIODS = 'h1E4, COV_SETS_APPLIED = 'h1E8;
   localparam int COV_SETS_DISCARDED = 'h1EC, COV_FALLBACK = 'h1F0, COV_SATURATED = 'h1F4;
-  localparam int COV_ADAPTED = 'h1F8, COV_SETS = 'h1FC;
+  localparam int COV_ADAPTED = 'h1F8, COV_SETS = 'h1FC, COV_ROUNDS_DROPPED = 'h2C0;
   localparam int RING_COH = 'h280, RING_COV = 'h2A0;
   localparam int COUNTERS = 'h300, LANE_STATS = 'h400, SLOT_FLOOR = 'h500, WINDOW = 'h8000;
 
@@ -65,6 +65,7 @@ module tb_bw_csr #(
   logic [SCHED_W-1:0] cfg_sched;
   logic [2:0] cfg_sched_len;
   logic cfg_commit_apply;
+  logic cfg_commit_break;
   logic [3:0] cfg_dc_shift;
   logic [15:0] cfg_sat_limit, cfg_drop_limit;
   logic [31:0] cfg_var_floor;
@@ -120,8 +121,8 @@ module tb_bw_csr #(
   logic [3:0] event_saturated, cov_open, cov_complete;
   logic set_done, set_discard;
   logic [159:0] framer_cov_counters;
-  logic cov_event_started, cov_event_completed, cov_event_trained;
-  logic [3:0] cov_event_aborted;
+  logic cov_event_started, cov_event_completed, cov_event_trained, cov_event_round_dropped;
+  logic [ 3:0] cov_event_aborted;
   logic [31:0] cov_written;
 
   bw_csr #(
@@ -158,6 +159,7 @@ module tb_bw_csr #(
       .cfg_sched(cfg_sched),
       .cfg_sched_len(cfg_sched_len),
       .cfg_commit_apply(cfg_commit_apply),
+      .cfg_commit_break(cfg_commit_break),
       .cfg_dc_shift(cfg_dc_shift),
       .cfg_sat_limit(cfg_sat_limit),
       .cfg_drop_limit(cfg_drop_limit),
@@ -247,6 +249,7 @@ module tb_bw_csr #(
       .cov_event_completed(cov_event_completed),
       .cov_event_trained(cov_event_trained),
       .cov_event_aborted(cov_event_aborted),
+      .cov_event_round_dropped(cov_event_round_dropped),
       .cov_written(cov_written)
   );
 
@@ -277,6 +280,7 @@ module tb_bw_csr #(
   bit          [     31:0] fallback_val;
   bit          [     31:0] saturated_val;
   bit          [     31:0] cov_count_val     [4];
+  bit          [     31:0] round_drop_val;
   int unsigned             pending_fallback;
   int unsigned             pending_saturated;
   int unsigned             ring_val          [int];
@@ -287,6 +291,7 @@ module tb_bw_csr #(
   bit          [     11:0] excise_over_val;
   // Pulses expected in the next clock
   bit                      expect_apply;
+  bit                      expect_break;
   bit                      expect_epoch_end;
   bit          [   CH-1:0] expect_restart;
   bit          [LANES-1:0] expect_unmask;
@@ -360,6 +365,7 @@ module tb_bw_csr #(
     fallback_val = 0;
     saturated_val = 0;
     cov_count_val = '{0, 0, 0, 0};
+    round_drop_val = 0;
     pending_fallback = 0;
     pending_saturated = 0;
     for (int c = 0; c < CH; c++) for (int f = 0; f < 4; f++) ring_val[ring_addr(c)+4*f] = 0;
@@ -369,6 +375,7 @@ module tb_bw_csr #(
     excise_zeroed_val = 0;
     excise_over_val = 0;
     expect_apply = 0;
+    expect_break = 0;
     expect_epoch_end = 0;
     expect_restart = 0;
     expect_unmask = 0;
@@ -491,6 +498,7 @@ module tb_bw_csr #(
       COV_ADAPTED: value = framer_cov_counters[128+:32];
       COV_FALLBACK: value = fallback_val;
       COV_SATURATED: value = saturated_val;
+      COV_ROUNDS_DROPPED: value = round_drop_val;
       default: return 0;
     endcase
     return 1;
@@ -545,12 +553,30 @@ module tb_bw_csr #(
     return OKAY;
   endfunction
 
+  // Registers whose change breaks coherent blocks, from the Aborts list
+  function automatic bit breaks_blocks(input int addr);
+    if (addr >= SCHED_STEP && addr < SCHED_STEP + 32) return 1;
+    case (addr)
+      FFT_SCALE, EXCISE_CTRL, EXCISE_RATIO, BEAM_BANK, BEAM_SHIFT, SCHED_LEN: return 1;
+      ZC_ROOT, ZC_PRIME, ZC_K0, ZC_LEN, ZC_SHIFT, ZC_AMP, WIN_START: return 1;
+      COH_CTRL, COH_SEED: return 1;
+      default: return 0;
+    endcase
+  endfunction
+
   // Commit application in this clock, returning its interrupt events
   function automatic bit [12:0] model_apply(input bit opening);
     bit [12:0] events = 0;
     if (pending && recip_ready() && (opening || !enable)) begin
       bit keep_window = !window_ok(shadow_val[WIN_START]);
       int unsigned window = active_val[WIN_START];
+      expect_break = 0;
+      foreach (shadow_mask[addr]) begin
+        if (breaks_blocks(
+                addr
+            ) && !(addr == WIN_START && keep_window) && shadow_val[addr] != active_val[addr])
+          expect_break = 1;
+      end
       foreach (shadow_mask[addr]) active_val[addr] = shadow_val[addr];
       if (keep_window) active_val[WIN_START] = window;
       recip_active = recip_now;
@@ -866,13 +892,14 @@ module tb_bw_csr #(
       saturated_val += pending_saturated;
     end
     if (set_done || set_discard) begin
-      pending_fallback = 0;
+      pending_fallback  = 0;
       pending_saturated = 0;
     end
     cov_count_val[0] += cov_event_started;
     cov_count_val[1] += cov_event_completed;
     cov_count_val[2] += cov_event_aborted;
     cov_count_val[3] += cov_event_trained;
+    round_drop_val += cov_event_round_dropped;
     if (recip_start_at + RECIP_BUSY_CLOCKS == now) recip_now = reciprocal(shadow_val[ZC_PRIME]);
   endtask
 
@@ -880,6 +907,11 @@ module tb_bw_csr #(
   task automatic check_pulses();
     if (cfg_commit_apply !== expect_apply)
       fail($sformatf("cfg_commit_apply %b, expected %b", cfg_commit_apply, expect_apply));
+    if (cfg_commit_break !== (expect_apply && expect_break))
+      fail($sformatf(
+           "cfg_commit_break %b, expected %b", cfg_commit_break, expect_apply && expect_break));
+    if (cfg_commit_apply) commits_seen++;
+    if (cfg_commit_break) breaks_seen++;
     if (cmd_epoch_end !== expect_epoch_end) fail("cmd_epoch_end");
     if (cmd_ring_restart !== expect_restart) fail("cmd_ring_restart");
     if (cmd_unmask !== expect_unmask) fail("cmd_unmask");
@@ -891,6 +923,9 @@ module tb_bw_csr #(
 
   // Drive the unit side with fresh values
   int event_rate;
+  int drop_rate;
+  int commits_seen;
+  int breaks_seen;
 
   task automatic drive_units();
     event_slip = $urandom_range(999) < event_rate;
@@ -911,6 +946,7 @@ module tb_bw_csr #(
     cov_event_completed = $urandom_range(99) < 10;
     cov_event_trained = $urandom_range(99) < 10;
     cov_event_aborted = $urandom_range(99) < 10 ? $urandom_range(8) : 0;
+    cov_event_round_dropped = $urandom_range(99) < drop_rate;
     excise_stat_zeroed = $urandom;
     excise_stat_over = $urandom_range(99) < 50 ? 0 : $urandom;
     if ($urandom_range(99) < 5) begin
@@ -1046,6 +1082,7 @@ module tb_bw_csr #(
     mapped.push_back(DMA_ERROR_ADDR_HI);
     for (int a = COH_FREQ; a <= COH_WRITTEN; a += 4) mapped.push_back(a);
     for (int a = COV_SET; a <= COV_SETS; a += 4) mapped.push_back(a);
+    mapped.push_back(COV_ROUNDS_DROPPED);
     for (int c = 0; c < 5; c++) for (int f = 0; f < 8; f++) mapped.push_back(ring_addr(c) + 4 * f);
     for (int w = 0; w < 8; w++) mapped.push_back(COUNTERS + 4 * w);
     for (int l = 0; l < 16; l++)
@@ -1313,6 +1350,72 @@ module tb_bw_csr #(
     $display("[%0d] commit rules", now);
   endtask
 
+  // Commit at the next opening and count its break
+  task automatic commit_at_opening(input string what, input bit want_break);
+    int commits = commits_seen;
+    int breaks = breaks_seen;
+    axi_write(CTRL, 3);
+    settle();
+    opening_next = 1;
+    run(3);
+    if (commits_seen != commits + 1) fail($sformatf("%s: commit did not apply", what));
+    if ((breaks_seen != breaks) != want_break)
+      fail($sformatf("%s: break %0d, expected %0d", what, breaks_seen - breaks, want_break));
+  endtask
+
+  // Commits of the quiet bit and other settings that leave coherent blocks alone
+  task automatic scenario_commit_break();
+    axi_write(CTRL, 1);
+    settle();
+    axi_write(COV_QUIET, 1);
+    commit_at_opening("quiet bit set", 0);
+    axi_write(COV_QUIET, 0);
+    commit_at_opening("quiet bit cleared", 0);
+    axi_write(COV_QUIET, 1);
+    axi_write(COV_CTRL, 'h617);
+    axi_write(TOLERANCE, 11);
+    axi_write(DET_THRESH, 'h300);
+    axi_write(COH_LOOP, 'h405);
+    axi_write(COH_LOCK, 'h40100);
+    commit_at_opening("quiet bit with settings outside the list", 0);
+    axi_write(BEAM_SHIFT, active_val[BEAM_SHIFT]);
+    axi_write(COV_QUIET, 0);
+    commit_at_opening("beam shift rewritten unchanged", 0);
+    axi_write(WIN_START, 4000);
+    commit_at_opening("window start refused", 0);
+    axi_write(WIN_START, 0);
+    axi_write(BEAM_SHIFT, active_val[BEAM_SHIFT] ^ 1);
+    axi_write(COV_QUIET, 1);
+    commit_at_opening("beam shift changed with the quiet bit", 1);
+    axi_write(COH_SEED, active_val[COH_SEED] + 1);
+    commit_at_opening("seed changed", 1);
+    axi_write(SCHED_STEP + 8, active_val[SCHED_STEP+8] ^ 'h4);
+    commit_at_opening("sweep step changed", 1);
+    axi_write(COV_QUIET, 0);
+    axi_write(CTRL, 0);
+    settle();
+    run(4);
+    $display("[%0d] commit breaks: %0d of %0d commits", now, breaks_seen, commits_seen);
+  endtask
+
+  // Dropped rounds are counted one per pulse
+  task automatic scenario_round_drops();
+    bit [31:0] drops_before;
+    settle();
+    drop_rate = 0;
+    run(2);
+    drops_before = round_drop_val;
+    drop_rate = 100;
+    run(7);
+    drop_rate = 0;
+    run(2);
+    if (round_drop_val != drops_before + 7) fail("dropped rounds not counted once each");
+    axi_read(COV_ROUNDS_DROPPED);
+    settle();
+    drop_rate = 5;
+    $display("[%0d] dropped rounds counted", now);
+  endtask
+
   // Codebook window: forwarding, answers, refusals
   task automatic scenario_codebook();
     cb_error_rate  = 0;
@@ -1432,6 +1535,9 @@ module tb_bw_csr #(
     cb_error_rate = 0;
     cb_forwarded = 0;
     event_rate = 0;
+    drop_rate = 5;
+    commits_seen = 0;
+    breaks_seen = 0;
     opening_rate = 0;
     opening_next = 0;
     writes_done = 0;
@@ -1483,6 +1589,7 @@ module tb_bw_csr #(
     cov_event_completed = 0;
     cov_event_trained = 0;
     cov_event_aborted = 0;
+    cov_event_round_dropped = 0;
     cov_written = 0;
     event_set_applied = 0;
     event_fallback = 0;
@@ -1504,6 +1611,8 @@ module tb_bw_csr #(
     scenario_slverr();
     scenario_w1c();
     scenario_commit();
+    scenario_commit_break();
+    scenario_round_drops();
     scenario_codebook();
     scenario_full_rate();
     scenario_random(RANDOM_ACCESSES / 2);
