@@ -111,6 +111,8 @@ void CovarianceModel::discard(long clock, const char *why, bool applied_only) {
     waiting_ = -1;
   }
   if (solving_ >= 0) {
+    // A pulse in the clock in which the set would complete holds round_ready low like set_done
+    if (sets_[solving_].complete == clock + 1) last_solve_end_ = clock + 1;
     sets_[solving_].state = WeightSet::kAbandoned;
     sets_[solving_].ended_at = clock;
     notes += "cov: solve of the round handed over in clock " + std::to_string(sets_[solving_].handover) +
@@ -136,7 +138,7 @@ void CovarianceModel::solve(WeightSet &set) {
   set.words = result.weights;
   set.fallbacks = result.fallbacks;
   set.saturated = result.saturated;
-  set.clamped = result.clamps[0] + result.clamps[1] + result.clamps[2] + result.clamps[3];
+  set.clamped = result.clamped_subbands;
   set.nonpositive = result.nonpositive;
 }
 
@@ -181,6 +183,7 @@ long CovarianceModel::solve_end(long handover) {
 void CovarianceModel::complete_set(size_t index, long clock) {
   WeightSet &set = sets_[index];
   solving_ = -1;
+  last_solve_end_ = clock;
   set.number = next_number_;
   next_number_ = next_number_ == 255 ? 1 : next_number_ + 1;
   ++sets_completed_;
@@ -239,17 +242,28 @@ void CovarianceModel::advance(long clock) {
         break;
       case kHandover: {
         WeightSet &set = sets_[event.set];
+        // round_ready is registered: low while a solve runs and in the two clocks from its set_done, and
+        // in the clock after one with nulling disabled or a set waiting
         const uint32_t control = control_at(at);
-        if (!cov::nulling(control) || waiting_ >= 0 || solving_ >= 0) {
+        const bool busy = solving_ >= 0 || at <= last_solve_end_ + 1;
+        const bool waited = waiting_ >= 0 && sets_[waiting_].complete < at;
+        const bool enabled = cov::nulling(control_at(at - 1));
+        if (busy || waited || !enabled) {
           set.state = WeightSet::kDropped;
           ++rounds_dropped_;
           notes += "cov: round ending with period " + std::to_string(set.last_training) + " in clock " +
                    std::to_string(at) + " dropped, " +
-                   (solving_ >= 0 ? "the solver is busy" : waiting_ >= 0 ? "a set waits" : "nulling is disabled") +
-                   "\n";
+                   (busy ? "the solver is busy" : waited ? "a set waits" : "nulling is disabled") + "\n";
           break;
         }
+
+        // A commit that clears nulling in the handover's own clock leaves the round unsolved and uncounted
         ++handovers_;
+        if (!cov::nulling(control)) {
+          set.state = WeightSet::kDropped;
+          notes += "cov: round handed over in clock " + std::to_string(at) + " not solved, nulling is disabled\n";
+          break;
+        }
         set.bank = int(bank_at(at));
         set.load = cov::loading(control);
         solve(set);

@@ -178,6 +178,7 @@ class CovarianceModel {
   uint32_t fallback_ = 0, saturated_ = 0, adapted_ = 0, sets_completed_ = 0;
   uint32_t clamped_ = 0, nonpositive_ = 0, rounds_ = 0, handovers_ = 0, rounds_dropped_ = 0;
   int solver_mismatches_ = 0;
+  long last_solve_end_ = -(1l << 40);  // clock of the last set_done, or of a pulse that took its place
 };
 
 }  // namespace bw

@@ -402,8 +402,13 @@ void solver_round(const SolverRound &round, SolverSet &set, int elements_built, 
         if (clamped[e]) ++set.saturated;
       }
     }
-    for (int step = 0; step < 4; ++step) set.subband_clamps[subband][step] = set.clamps[step] - before[step];
+    int subband_clamps = 0;
+    for (int step = 0; step < 4; ++step) {
+      set.subband_clamps[subband][step] = set.clamps[step] - before[step];
+      subband_clamps += set.subband_clamps[subband][step];
+    }
     set.subband_nonpositive[subband] = set.nonpositive - nonpositive_before;
+    if (!factor.fallback && subband_clamps > 0) ++set.clamped_subbands;
   }
 }
 

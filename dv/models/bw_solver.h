@@ -47,10 +47,12 @@ struct SolverSet {
   int fallbacks = 0;
   int saturated = 0;
 
-  // Clamps inside the arithmetic by step (normalization, factor, forward, back), and directions
-  // with nonzero weights whose w^H u is not positive
+  // Clamps inside the arithmetic by step (normalization and loading, factor, forward, back), and
+  // directions with nonzero weights whose w^H u is not positive. The counts of the set are the
+  // subbands that clamp and the non-positive directions, both without the subbands that fall back.
   std::array<int, 4> clamps{};
   int nonpositive = 0;
+  int clamped_subbands = 0;
   std::array<std::array<int, 4>, kSolverSubbands> subband_clamps{};
   std::array<int, kSolverSubbands> subband_nonpositive{};
 

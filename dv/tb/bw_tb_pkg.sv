@@ -717,8 +717,12 @@ package bw_tb_pkg;
       for (int slot = 0; slot < slots; slot++) addresses.push_back(SLOT_FLOOR + 16'(4 * slot));
       if (channels >= 4)
         for (bit [15:0] address = COH_FREQ; address <= COH_WRITTEN; address += 4) addresses.push_back(address);
-      if (channels == 5)
+      if (channels == 5) begin
         for (bit [15:0] address = COV_SET; address <= COV_SETS; address += 4) addresses.push_back(address);
+        for (bit [15:0] address = COV_ROUNDS_DROPPED; address <= COV_NONPOSITIVE; address += 4) begin
+          addresses.push_back(address);
+        end
+      end
       foreach (addresses[i]) begin
         read(addresses[i], data);
         bw_note_final(int'(addresses[i]), int'(data));

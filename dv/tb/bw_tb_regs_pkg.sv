@@ -89,6 +89,9 @@ package bw_tb_regs_pkg;
   localparam bit [15:0] COV_SATURATED = 16'h1F4;
   localparam bit [15:0] COV_ADAPTED = 16'h1F8;
   localparam bit [15:0] COV_SETS = 16'h1FC;
+  localparam bit [15:0] COV_ROUNDS_DROPPED = 16'h2C0;
+  localparam bit [15:0] COV_CLAMPED = 16'h2C4;
+  localparam bit [15:0] COV_NONPOSITIVE = 16'h2C8;
 
   // Record rings, one block per channel, with channel 3 past DMA_ERROR
   localparam bit [15:0] RING = 16'h200;

@@ -461,6 +461,7 @@ int null_expected_saturated() { return current.expected.saturated; }
 int null_expected_fallback(int subband) { return current.expected.fallback[subband] ? 1 : 0; }
 int null_expected_clamps(int step) { return current.expected.clamps[step]; }
 int null_expected_nonpositive() { return current.expected.nonpositive; }
+int null_expected_clamped() { return current.expected.clamped_subbands; }
 
 int null_estimate_real(int subband, int entry) { return current.round.estimates[subband].real[entry]; }
 int null_estimate_imag(int subband, int entry) { return current.round.estimates[subband].imag[entry]; }
