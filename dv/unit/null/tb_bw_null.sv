@@ -65,6 +65,8 @@ module tb_bw_null;
   import "DPI-C" function int null_expected_fallback(int subband);
   import "DPI-C" function int null_expected_fallbacks();
   import "DPI-C" function int null_expected_saturated();
+  import "DPI-C" function int null_expected_clamped();
+  import "DPI-C" function int null_expected_nonpositive();
   import "DPI-C" function void null_observe(
     int direction,
     int element,
@@ -88,6 +90,7 @@ module tb_bw_null;
   logic [                         3:0] cfg_load;
   logic                                cfg_bank;
   logic                                round_valid;
+  wire                                 round_ready;
   logic                                round_half;
   logic [                   LANES-1:0] round_mask;
   logic [              SUBBANDS*5-1:0] round_exponent;
@@ -117,6 +120,8 @@ module tb_bw_null;
   wire  [                   LANES-1:0] set_done_mask;
   wire                                 event_fallback;
   wire  [                         3:0] event_saturated;
+  wire  [                         3:0] event_clamped;
+  wire  [                         9:0] event_nonpositive;
   wire                                 status_solving;
 
   always #1 clk = ~clk;
@@ -131,6 +136,7 @@ module tb_bw_null;
       .cfg_load          (cfg_load),
       .cfg_bank          (cfg_bank),
       .round_valid       (round_valid),
+      .round_ready       (round_ready),
       .round_half        (round_half),
       .round_mask        (round_mask),
       .round_exponent    (round_exponent),
@@ -160,6 +166,8 @@ module tb_bw_null;
       .set_done_mask     (set_done_mask),
       .event_fallback    (event_fallback),
       .event_saturated   (event_saturated),
+      .event_clamped     (event_clamped),
+      .event_nonpositive (event_nonpositive),
       .status_solving    (status_solving)
   );
 
@@ -213,6 +221,19 @@ module tb_bw_null;
   int previous_host_bank;
   logic [LANES-1:0] previous_mask;
   longint previous_done_cycle;
+  int expect_clamped;
+  int expect_nonpositive;
+  int previous_clamped;
+  int previous_nonpositive;
+
+  // Round offer
+  bit previous_reset;
+  bit previous_cfg_null;
+  bit previous_set_waiting;
+  longint ready_low_until;
+  int ready_checked;
+  int clamped_seen;
+  int nonpositive_seen;
 
   function automatic void fail(input string message);
     errors++;
@@ -286,12 +307,17 @@ module tb_bw_null;
     if (cycle > 3000000) $fatal(1, "tb_bw_null: watchdog at cycle %0d", cycle);
     if (cycle > 0 && cycle % 100000 == 0) $display("tb_bw_null: cycle %0d, %0d rounds checked", cycle, rounds_checked);
     if (!in_reset) check_outputs();
+    previous_reset = rst;
+    previous_cfg_null = cfg_null;
+    previous_set_waiting = set_waiting;
   end
 
   task automatic check_outputs();
     int direction;
     int element;
     int limited;
+
+    check_offer();
 
     // A clock with both a discard pulse and a handover still belongs to the abandoned round
     if (cycle == discard_cycle && cycle == handover_cycle) begin
@@ -396,6 +422,48 @@ module tb_bw_null;
     end
   endtask
 
+  // round_ready is low in the clock after a reset clock, while solving, in the two clocks from the
+  // end of a solve (set_done, or a discard pulse in its clock), and in the clock after one with
+  // nulling disabled or a set waiting
+  task automatic check_offer();
+    bit expect_ready;
+    longint due;
+    if (set_done) ready_low_until = cycle + 1;
+    if (set_discard && round_open && round_abandoned && discard_cycle == cycle && writes_seen == set_words_built()) begin
+      due = handover_cycle + SOLVE_CLOCKS;
+      if (last_write_cycle + 1 > due) due = last_write_cycle + 1;
+      if (cycle == due) ready_low_until = cycle + 1;
+    end
+    expect_ready = !previous_reset && !status_solving && cycle > ready_low_until && previous_cfg_null &&
+        !previous_set_waiting;
+    ready_checked++;
+    if (round_ready !== expect_ready) begin
+      fail($sformatf("round_ready %b, expected %b (solving %b, reset %b, nulling %b, waiting %b before)", round_ready,
+                     expect_ready, status_solving, previous_reset, previous_cfg_null, previous_set_waiting));
+    end
+
+    // Corner counts of a set only with its set_done
+    if (set_done) begin
+      int clamped;
+      int nonpositive;
+      clamped = previous_open ? previous_clamped : expect_clamped;
+      nonpositive = previous_open ? previous_nonpositive : expect_nonpositive;
+      clamped_seen = event_clamped;
+      nonpositive_seen = event_nonpositive;
+      if (event_clamped !== clamped[3:0] || event_nonpositive !== nonpositive[9:0]) begin
+        fail($sformatf("event_clamped %0d and event_nonpositive %0d with set_done, expected %0d and %0d",
+                       event_clamped, event_nonpositive, clamped, nonpositive));
+      end
+    end else if (event_clamped !== 0 || event_nonpositive !== 0) begin
+      fail($sformatf("event_clamped %0d and event_nonpositive %0d without set_done", event_clamped,
+                     event_nonpositive));
+    end
+  endtask
+
+  function automatic int set_words_built();
+    return 64 * (LANES < 16 ? LANES : 16);
+  endfunction
+
   // Load one round of the stimulus into the estimate half and the codebook bank
   task automatic load_round(input int case_seed, input int kind, input int loading, input int mask, input int interferers,
                             input int snapshots, input int extra_shift, input int half, input int host_bank);
@@ -436,6 +504,10 @@ module tb_bw_null;
     previous_set_bank = expect_set_bank;
     previous_host_bank = expect_host_bank;
     previous_mask = expect_mask;
+    previous_clamped = expect_clamped;
+    previous_nonpositive = expect_nonpositive;
+    expect_clamped = null_expected_clamped();
+    expect_nonpositive = null_expected_nonpositive();
     cfg_null = 1'b1;
     cfg_load = loading[3:0];
     cfg_bank = host_bank[0];
@@ -493,8 +565,9 @@ module tb_bw_null;
     if (elapsed < solve_best) solve_best = elapsed;
     if (elapsed >= SOLVE_CLOCKS) solve_over_target++;
     check_round(name);
-    $display("tb_bw_null: round %s: last write %0d clocks after the handover, set_done at %0d, %0d fallbacks, %0d saturated",
-             name, elapsed, done_cycle - handover_cycle, fallbacks_seen, saturated_seen);
+    $display("tb_bw_null: round %s: last write %0d clocks after the handover, set_done at %0d, %0d fallbacks, %0d saturated, %0d subbands clamped, %0d directions not positive",
+             name, elapsed, done_cycle - handover_cycle, fallbacks_seen, saturated_seen, clamped_seen,
+             nonpositive_seen);
     round_open = 1'b0;
     rounds_checked++;
   endtask
@@ -798,6 +871,11 @@ module tb_bw_null;
     stall_busy = 0;
     stall_origin = 0;
     previous_open = 1'b0;
+    previous_reset = 1'b1;
+    previous_cfg_null = 1'b0;
+    previous_set_waiting = 1'b0;
+    ready_low_until = -1;
+    ready_checked = 0;
     busy_percent = 0;
     round_open = 1'b0;
     round_abandoned = 1'b0;
@@ -839,6 +917,7 @@ module tb_bw_null;
     if (null_identity_words() > 0) begin
       $display("tb_bw_null: identity: %0d weights, %0d not equal to w", null_identity_words(), null_identity_inexact());
     end
+    $display("tb_bw_null: round_ready checked in %0d clocks", ready_checked);
     if (check_solve_target && solve_over_target > 0) begin
       $display("tb_bw_null: %0d rounds wrote their last weight %0d clocks or more after the handover",
                solve_over_target, SOLVE_CLOCKS);

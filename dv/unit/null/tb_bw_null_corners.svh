@@ -14,7 +14,6 @@
   );
   import "DPI-C" function void null_resolve();
   import "DPI-C" function int null_expected_clamps(int step);
-  import "DPI-C" function int null_expected_nonpositive();
 
   // Events that a case waits for, seen at the falling edge inside their clock
   localparam EVENT_HANDOVER = 0;
@@ -457,9 +456,12 @@
   // Round with the clamps, fallbacks and directions that the stimulus was
   // built to reach, each checked against the reference before it runs
   task automatic clamp_round(input string name, input int case_seed, input int kind, input int loading,
-                             input int interferers, input int snapshots, input int forward, input int backward,
-                             input int nonpositive, input int fallbacks);
+                             input int interferers, input int snapshots, input int factor, input int forward,
+                             input int backward, input int nonpositive, input int fallbacks);
     corner_load(name, case_seed, kind, loading, 0, interferers, snapshots);
+    if ((null_expected_clamps(0) > 0 && null_expected_clamps(1) > 0) != (factor != 0)) begin
+      fail("stimulus: normalization and factor clamps not as intended");
+    end
     if ((null_expected_clamps(2) > 0) != (forward != 0)) fail("stimulus: forward clamps not as intended");
     if ((null_expected_clamps(3) > 0) != (backward != 0)) fail("stimulus: backward clamps not as intended");
     if ((null_expected_nonpositive() > 0) != (nonpositive != 0)) fail("stimulus: w^H u not as intended");
@@ -609,13 +611,17 @@
       end
       "clamps": begin
         // Powers of the second difference along the array, with sine-pattern weights
-        clamp_round("banded, order 2, L=12", seed, KIND_BANDED, 12, 2, 0, 0, 1, 0, 0);
-        clamp_round("banded, order 3, L=15", seed, KIND_BANDED, 15, 3, 0, 1, 1, 0, 0);
-        clamp_round("banded, order 4, L=15", seed, KIND_BANDED, 15, 4, 0, 1, 1, 1, 0);
-        clamp_round("banded, order 4, L=12", seed, KIND_BANDED, 12, 4, 0, 0, 1, 1, 0);
+        clamp_round("banded, order 2, L=12", seed, KIND_BANDED, 12, 2, 0, 0, 0, 1, 0, 0);
+        clamp_round("banded, order 3, L=15", seed, KIND_BANDED, 15, 3, 0, 0, 1, 1, 0, 0);
+        clamp_round("banded, order 4, L=15", seed, KIND_BANDED, 15, 4, 0, 0, 1, 1, 1, 0);
+        clamp_round("banded, order 4, L=12", seed, KIND_BANDED, 12, 4, 0, 0, 0, 1, 1, 0);
 
         // A random round that clamps in the back substitution
-        clamp_round("random, L=15", 15, KIND_RANDOM, 15, 2, 256, 0, 1, 0, 0);
+        clamp_round("random, L=15", 15, KIND_RANDOM, 15, 2, 256, 0, 0, 1, 0, 0);
+
+        // Normalization and factor clamps, which only an indefinite estimate reaches, in subbands that
+        // fall back and so count none
+        clamp_round("indefinite, L=15", seed, KIND_INDEFINITE, 15, 0, 0, 1, 0, 0, 0, SUBBANDS);
       end
       "masks_low", "masks_high": begin
         for (int pattern = test == "masks_low" ? 0 : 8; pattern < (test == "masks_low" ? 8 : 16); pattern++) begin
