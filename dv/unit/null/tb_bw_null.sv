@@ -235,6 +235,15 @@ module tb_bw_null;
   int clamped_seen;
   int nonpositive_seen;
 
+  // Port trace of the round, by clock from the handover, for the schedule check
+  bit check_schedule;
+  bit ready_log[$];
+  bit read_log[$];
+  int address_log[$];
+  bit busy_seen;
+  longint write_clock[WORDS];
+  int schedules_checked;
+
   function automatic void fail(input string message);
     errors++;
     if (errors <= 40) $display("tb_bw_null: ERROR at cycle %0d: %s", cycle, message);
@@ -365,6 +374,7 @@ module tb_bw_null;
         if (set_wr_enable !== {SUBBANDS{1'b1}}) fail($sformatf("set write enable %b", set_wr_enable));
         if (element >= LANES) fail($sformatf("set write of missing element %0d", element));
         written[set_wr_addr]++;
+        write_clock[set_wr_addr] = cycle;
         writes_seen++;
         last_write_cycle = cycle;
         for (int subband = 0; subband < SUBBANDS; subband++) begin
@@ -393,6 +403,9 @@ module tb_bw_null;
     if (round_open && !round_abandoned && !done_seen && !set_done && cycle > handover_cycle && !status_solving) begin
       fail("status_solving low during a solve");
     end
+
+    // SOLVING ends with the last step, before set_done
+    if (set_done && status_solving && !previous_open) fail("status_solving high in the clock of set_done");
 
     // Completion of the round before, in the clock of a new handover
     if (set_done && previous_open) begin
@@ -464,6 +477,121 @@ module tb_bw_null;
     return 64 * (LANES < 16 ? LANES : 16);
   endfunction
 
+  // Trace the codebook port and the set bank from the handover clock on
+  always @(posedge clk) begin
+    if (!in_reset && round_open && !round_abandoned && cycle >= handover_cycle && !done_seen) begin
+      ready_log.push_back(null_cb_ready);
+      read_log.push_back(null_cb_valid);
+      address_log.push_back(int'(null_cb_addr));
+      if (set_bank_busy != 0) busy_seen = 1'b1;
+    end
+  end
+
+  // Codebook reads, set writes, SOLVING and set_done against the schedule of the specification
+  // (Nulling solver, Order and timing), driven by the ready that the port gave. The durations hold
+  // for the 16-element build with four lanes per engine and no busy set bank.
+  task automatic check_schedule_round(input string name);
+    bit expect_read[$];
+    int expect_address[$];
+    int last_step[16];
+    int last_issue[16];
+    int back_last[16];
+    int weights;
+    int elements;
+    int clock;
+    int forward_start;
+    int forms_start;
+    int first_issue;
+    int last_write;
+    int expect_done;
+    int read_errors;
+    int write_errors;
+
+    if (LANES != 16 || MACS != 4 || busy_seen) begin
+      $display("tb_bw_null: round %s: schedule not checked (build or busy set bank)", name);
+      return;
+    end
+    elements = LANES < 16 ? LANES : 16;
+    weights = 4 * elements;
+    read_errors = 0;
+    write_errors = 0;
+    for (int group = 0; group < 16; group++) begin
+      // Codebook steps of the group
+      if (group == 0) clock = 2;
+      else if (group == 1) clock = last_step[0] + 2;
+      else clock = (last_step[group-1] > last_issue[group-2] ? last_step[group-1] : last_issue[group-2]) + 2;
+      for (int direction = 4 * group; direction < 4 * group + 4; direction++) begin
+        for (int element = 0; element < 16; element++) begin
+          if (masked_element(element)) begin
+            clock++;
+            continue;
+          end
+          if (clock >= ready_log.size()) break;
+          while (expect_read.size() < clock) begin
+            expect_read.push_back(1'b0);
+            expect_address.push_back(0);
+          end
+          expect_read.push_back(1'b1);
+          expect_address.push_back(16 * direction + element);
+          while (clock + 1 < ready_log.size() && !ready_log[clock]) begin
+            clock++;
+            expect_read.push_back(1'b1);
+            expect_address.push_back(16 * direction + element);
+          end
+          clock++;
+        end
+      end
+      last_step[group] = clock - 1;
+
+      // Substitutions, forms and weights of the group
+      forward_start = 926;
+      if (group >= 1 && back_last[group-1] + 2 > forward_start) forward_start = back_last[group-1] + 2;
+      if (last_step[group] + 5 > forward_start) forward_start = last_step[group] + 5;
+      if (group >= 2 && last_issue[group-2] + 2 > forward_start) forward_start = last_issue[group-2] + 2;
+      back_last[group] = forward_start + (group == 0 ? 157 : 164) - 1 + 165;
+      forms_start = back_last[group] + 11;
+      if (group >= 1 && last_issue[group-1] + 2 > forms_start) forms_start = last_issue[group-1] + 2;
+      first_issue = forms_start + 135;
+      last_issue[group] = first_issue + weights - 1;
+      for (int index = 0; index < weights; index++) begin
+        int word;
+        word = 16 * (4 * group + index / elements) + index % elements;
+        if (write_clock[word] - handover_cycle != first_issue + index + 4) begin
+          write_errors++;
+          if (write_errors <= 5) begin
+            fail($sformatf("round %s: word %0d written %0d clocks after the handover, the schedule gives %0d", name,
+                           word, write_clock[word] - handover_cycle, first_issue + index + 4));
+          end
+        end
+      end
+    end
+
+    // Every clock of the port against the expected reads
+    for (int index = 0; index < read_log.size(); index++) begin
+      bit expected;
+      expected = index < expect_read.size() ? expect_read[index] : 1'b0;
+      if (read_log[index] !== expected || (expected && address_log[index] != expect_address[index])) begin
+        read_errors++;
+        if (read_errors <= 5) begin
+          fail($sformatf("round %s: clock %0d after the handover: read %b of word %0d, the schedule gives %b of word %0d",
+                         name, index, read_log[index], address_log[index], expected,
+                         index < expect_address.size() ? expect_address[index] : 0));
+        end
+      end
+    end
+
+    // SOLVING through the last step, set_done in the clock after it
+    last_write = last_issue[15] + 4;
+    expect_done = (last_write > SOLVE_CLOCKS - 1 ? last_write : SOLVE_CLOCKS - 1) + 1;
+    if (done_cycle - handover_cycle != expect_done) begin
+      fail($sformatf("round %s: set_done %0d clocks after the handover, the schedule gives %0d", name,
+                     done_cycle - handover_cycle, expect_done));
+    end
+    schedules_checked++;
+    $display("tb_bw_null: round %s: schedule gives the last read step at %0d, the last write at %0d and set_done at %0d; %0d read and %0d write clocks differ",
+             name, last_step[15], last_write, expect_done, read_errors, write_errors);
+  endtask
+
   // Load one round of the stimulus into the estimate half and the codebook bank
   task automatic load_round(input int case_seed, input int kind, input int loading, input int mask, input int interferers,
                             input int snapshots, input int extra_shift, input int half, input int host_bank);
@@ -531,9 +659,14 @@ module tb_bw_null;
     estimate_reads = 0;
     for (int word = 0; word < WORDS; word++) begin
       reads_seen[word] = 0;
+      write_clock[word] = -1;
       written[word] = 0;
     end
     for (int subband = 0; subband < SUBBANDS; subband++) mismatches[subband] = 0;
+    ready_log.delete();
+    read_log.delete();
+    address_log.delete();
+    busy_seen = 1'b0;
     @(negedge clk);
     round_valid = 1'b0;
     cfg_load = $urandom;
@@ -565,6 +698,7 @@ module tb_bw_null;
     if (elapsed < solve_best) solve_best = elapsed;
     if (elapsed >= SOLVE_CLOCKS) solve_over_target++;
     check_round(name);
+    if (check_schedule) check_schedule_round(name);
     $display("tb_bw_null: round %s: last write %0d clocks after the handover, set_done at %0d, %0d fallbacks, %0d saturated, %0d subbands clamped, %0d directions not positive",
              name, elapsed, done_cycle - handover_cycle, fallbacks_seen, saturated_seen, clamped_seen,
              nonpositive_seen);
@@ -876,6 +1010,8 @@ module tb_bw_null;
     previous_set_waiting = 1'b0;
     ready_low_until = -1;
     ready_checked = 0;
+    check_schedule = 1'b0;
+    schedules_checked = 0;
     busy_percent = 0;
     round_open = 1'b0;
     round_abandoned = 1'b0;
@@ -918,6 +1054,8 @@ module tb_bw_null;
       $display("tb_bw_null: identity: %0d weights, %0d not equal to w", null_identity_words(), null_identity_inexact());
     end
     $display("tb_bw_null: round_ready checked in %0d clocks", ready_checked);
+    if (check_schedule) $display("tb_bw_null: schedule checked in %0d rounds", schedules_checked);
+    if (check_schedule && schedules_checked == 0) fail("no round checked against the schedule");
     if (check_solve_target && solve_over_target > 0) begin
       $display("tb_bw_null: %0d rounds wrote their last weight %0d clocks or more after the handover",
                solve_over_target, SOLVE_CLOCKS);

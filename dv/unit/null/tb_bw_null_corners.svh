@@ -507,9 +507,10 @@
         end
       end
       "port_storm": begin
-        // Loads back to back after slips. The solve time is reported, not held to 7,000 clocks. Sweeps of
-        // the start of the slips in steps of 500 clocks found the longest solves from 1,500 clocks, and
-        // from 5,500 clocks when the steady loads follow the eight.
+        // Loads back to back after slips, each round held to the schedule of the specification. Sweeps
+        // of the start of the slips in steps of 500 clocks found the longest solves from 1,500 clocks,
+        // and from 5,500 clocks when the steady loads follow the eight.
+        check_schedule = 1'b1;
         port_round("port taken 512 of 1,024 clocks", seed, 1024, 512, 0);
         port_round("port taken 768 of 1,024 clocks", seed + 1, 1024, 768, 0);
         port_round("port taken 256 of 290 clocks", seed + 2, 290, 256, 0);
@@ -622,6 +623,23 @@
         // Normalization and factor clamps, which only an indefinite estimate reaches, in subbands that
         // fall back and so count none
         clamp_round("indefinite, L=15", seed, KIND_INDEFINITE, 15, 0, 0, 1, 0, 0, 0, SUBBANDS);
+      end
+      "schedule": begin
+        // The codebook port free, taken one clock in four, at random in a quarter of the clocks and
+        // in bursts, and lane masks that skip steps
+        check_schedule = 1'b1;
+        stall_percent = 0;
+        run_round("schedule, port free", seed, KIND_WELL, 6, 0, 2, 256, 0);
+        stall_percent = 25;
+        run_round("schedule, port taken at random", seed + 1, KIND_WELL, 6, 'h0001, 2, 256, 0);
+        stall_percent = 0;
+        stall_period = 4;
+        run_round("schedule, port taken one clock in four", seed + 2, KIND_WELL, 6, 'h10ff, 2, 256, 0);
+        stall_period = 0;
+        stall_burst = 256;
+        run_round("schedule, port taken 256 clocks in every 1,024", seed + 3, KIND_WELL, 6, 'h8421, 2, 256, 0);
+        stall_burst = 0;
+        stall_percent = 25;
       end
       "masks_low", "masks_high": begin
         for (int pattern = test == "masks_low" ? 0 : 8; pattern < (test == "masks_low" ? 8 : 16); pattern++) begin
