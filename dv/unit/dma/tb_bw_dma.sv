@@ -7,10 +7,14 @@ module tb_bw_dma;
 
   parameter SLOTS = 4;
 
-  // Channel 4 is built but left closed and idle here
+  // Channel 4 stays closed unless a case opens it
   localparam CH_ALL = `BW_DMA_CHANNELS;
-  localparam CH = 4;
+  localparam CH = CH_ALL;
   localparam COH = 3;
+  localparam COV = 4;
+  localparam COV_BEATS = `BW_COV_RECORD_BEATS;
+  localparam COV_BYTES = COV_BEATS * 32;
+  localparam COV_FIFO = 2 * COV_BEATS;
   localparam FIRST_CHANNELS = 3;
   localparam DEPTH = `BW_TABLE_DEPTH;
   localparam CFG_W = `BW_CFG_W;
@@ -58,6 +62,11 @@ module tb_bw_dma;
   logic                    s_coh_last;
   beat_t                   s_coh_data;
   logic  [           31:0] coh_written;
+  logic                    s_cov_valid;
+  logic                    s_cov_first;
+  logic                    s_cov_last;
+  beat_t                   s_cov_data;
+  logic  [           31:0] cov_written;
   logic                    s_win_valid;
   logic                    s_win_sop;
   logic  [            2:0] s_win_tag;
@@ -122,10 +131,10 @@ module tb_bw_dma;
       .s_coh_first        (s_coh_first),
       .s_coh_last         (s_coh_last),
       .s_coh_data         (s_coh_data),
-      .s_cov_valid        (1'b0),
-      .s_cov_first        (1'b0),
-      .s_cov_last         (1'b0),
-      .s_cov_data         ('0),
+      .s_cov_valid        (s_cov_valid),
+      .s_cov_first        (s_cov_first),
+      .s_cov_last         (s_cov_last),
+      .s_cov_data         (s_cov_data),
       .s_win_valid        (s_win_valid),
       .s_win_sop          (s_win_sop),
       .s_win_tag          (s_win_tag),
@@ -159,15 +168,19 @@ module tb_bw_dma;
       .ring_drops         (ring_drops),
       .ring_stopped       (ring_stopped),
       .coh_written        (coh_written),
-      .cov_written        (),
+      .cov_written        (cov_written),
       .event_error        (event_error),
       .error_channel      (error_channel),
       .error_resp         (error_resp),
       .error_addr         (error_addr)
   );
 
+  // Channels in use, four unless channel 4 is open
+  int channel_count = CH - 1;
+
   // Record sizes and ring geometry
   function automatic int record_bytes(int channel);
+    if (channel == COV) return COV_BYTES;
     return (channel == 0) ? 32 : REC_BYTES;
   endfunction
 
@@ -270,26 +283,32 @@ module tb_bw_dma;
     logic [63:0] addr;
   } b_t;
 
-  int           aw_ready_percent = 100;
-  int           w_ready_percent = 100;
-  int           b_latency_min = 1;
-  int           b_latency_max = 4;
-  bit           aw_hold = 0;
-  int           aw_gap = 0;
-  int           aw_gap_count = 0;
-  aw_t          aw_queue               [$];
-  beat_t        w_queue                [$];
-  bit           w_last_queue           [$];
-  b_t           b_queue                [CH] [$];
-  int           bursts_seen            [CH];
-  int           inject_burst           [CH];
-  int           inject_resp            [CH];
-  logic  [63:0] inject_addr;
-  int           aw_order               [$];
-  int           aw_full_mask           [$];
-  int           channel_outstanding    [CH];
-  int           max_outstanding = 0;
-  int           outstanding = 0;
+  int            aw_ready_percent = 100;
+  int            w_ready_percent = 100;
+  int            b_latency_min = 1;
+  int            b_latency_max = 4;
+  bit            aw_hold = 0;
+  int            aw_gap = 0;
+  int            aw_gap_count = 0;
+  aw_t           aw_queue               [ $];
+  beat_t         w_queue                [ $];
+  bit            w_last_queue           [ $];
+  b_t            b_queue                [CH] [$];
+  int            bursts_seen            [CH];
+  int            inject_burst           [CH];
+  int            inject_resp            [CH];
+  logic   [63:0] inject_addr;
+  logic   [63:0] inject_address         [CH];
+  longint        cov_sent_beats = 0;
+
+  // Write pointer 4 as the channel 4 model has taken it, which the host
+  // reads up to, so that the two agree in the clock of a move
+  logic   [31:0] cov_seen_write = '0;
+  int            aw_order               [ $];
+  int            aw_full_mask           [ $];
+  int            channel_outstanding    [CH];
+  int            max_outstanding = 0;
+  int            outstanding = 0;
 
   task automatic slave_reset();
     aw_queue.delete();
@@ -323,6 +342,7 @@ module tb_bw_dma;
     if (inject_burst[aw.id] == bursts_seen[aw.id]) begin
       resp = inject_resp[aw.id];
       inject_addr = aw.addr;
+      inject_address[aw.id] = aw.addr;
       $display("tb_bw_dma: response %0d for burst %0d of channel %0d at %h", resp,
                bursts_seen[aw.id], aw.id, aw.addr);
     end
@@ -334,6 +354,7 @@ module tb_bw_dma;
       if (in_unread(aw.id, addr)) fail($sformatf("write to unread record at %h", addr));
       if (resp == `BW_RESP_OKAY) memory[addr>>5] = data;
     end
+    if (aw.id == COV) cov_sent_beats += aw.beats;
     entry.resp = resp;
     entry.due  = cycle + $urandom_range(b_latency_max, b_latency_min);
     entry.addr = aw.addr;
@@ -354,7 +375,7 @@ module tb_bw_dma;
         aw.id    = awid;
         aw.addr  = awaddr;
         aw.beats = awlen + 1;
-        if (awid >= CH) fail($sformatf("awid %0d", awid));
+        if (awid >= channel_count) fail($sformatf("awid %0d", awid));
         if (awlen > 15) fail($sformatf("burst of %0d beats", awlen + 1));
         if (awsize != 3'd5 || awburst != 2'b01) fail("awsize or awburst");
         if (awcache != 4'b0010 || awprot != 3'b010) fail("awcache or awprot");
@@ -406,9 +427,9 @@ module tb_bw_dma;
         end
         if (!presenting) begin
           automatic int choice = -1;
-          automatic int start = $urandom_range(CH - 1, 0);
-          for (int step = 0; step < CH; step++) begin
-            automatic int c = (start + step) % CH;
+          automatic int start = $urandom_range(channel_count - 1, 0);
+          for (int step = 0; step < channel_count; step++) begin
+            automatic int c = (start + step) % channel_count;
             if (choice < 0 && b_queue[c].size() > 0 && b_queue[c][0].due <= cycle) choice = c;
           end
           bvalid <= (choice >= 0);
@@ -545,7 +566,7 @@ module tb_bw_dma;
   // Read every complete record, clear it and move the read pointer
   task automatic host_consume(int channel);
     logic [31:0] read = cfg_ring_read[channel*32+:32];
-    logic [31:0] write = ring_write[channel*32+:32];
+    logic [31:0] write = (channel == COV) ? cov_seen_write : ring_write[channel*32+:32];
     int guard = 0;
     while (read != write && guard < 100000) begin
       logic [63:0] addr = base_of(channel) + 64'(read[30:0]);
@@ -554,6 +575,7 @@ module tb_bw_dma;
         0: check_path(memory.exists(addr >> 5) ? memory[addr>>5] : 'x);
         1: check_drain(addr);
         COH: check_coh(addr);
+        COV: check_cov(addr, read);
         default: check_snap(addr);
       endcase
       for (int beat = 0; beat < record_bytes(channel) / 32; beat++) begin
@@ -567,7 +589,7 @@ module tb_bw_dma;
 
   always @(posedge clk) begin
     if (!rst && (cycle % host_period) == 0) begin
-      for (int channel = 0; channel < CH; channel++) begin
+      for (int channel = 0; channel < channel_count; channel++) begin
         if (host_enable[channel]) host_consume(channel);
       end
     end
@@ -579,7 +601,7 @@ module tb_bw_dma;
     if (rst) begin
       last_write <= '0;
     end else begin
-      for (int channel = 1; channel < CH; channel++) begin
+      for (int channel = 1; channel < channel_count; channel++) begin
         automatic logic [31:0] previous = last_write[channel*32+:32];
         automatic logic [31:0] current = ring_write[channel*32+:32];
         if (current != previous && current != ptr_next(channel, previous)) begin
@@ -672,19 +694,19 @@ module tb_bw_dma;
   // first beat that did not move the admit pointer is one drop, and the open
   // records between the write and admit pointers are lost at a stop, or at
   // the end of a restart unless a stop counted them.
-  logic [31:0] coh_last_write;
-  logic [31:0] coh_last_admit;
-  logic [31:0] coh_last_drops;
-  logic [31:0] coh_last_written;
-  bit          coh_last_first;
-  bit          coh_last_stopped;
-  bit          coh_last_stop_rise;
-  bit          coh_counted;
-  bit          coh_monitor_live = 0;
-  int          coh_stop_open = -1;
-  longint      coh_stop_issued = 0;
-  int          coh_restart_lost = 0;
-  longint      coh_issued_beats = 0;
+  logic   [31:0] coh_last_write;
+  logic   [31:0] coh_last_admit;
+  logic   [31:0] coh_last_drops;
+  logic   [31:0] coh_last_written;
+  bit            coh_last_first;
+  bit            coh_last_stopped;
+  bit            coh_last_stop_rise;
+  bit            coh_counted;
+  bit            coh_monitor_live = 0;
+  int            coh_stop_open = -1;
+  longint        coh_stop_issued = 0;
+  int            coh_restart_lost = 0;
+  longint        coh_issued_beats = 0;
 
   always @(posedge clk) begin
     automatic logic [31:0] write = ring_write[COH*32+:32];
@@ -705,13 +727,24 @@ module tb_bw_dma;
         if (coh_last_stop_rise || (restart_end && !coh_counted)) lost = open;
         expected = coh_last_drops + 32'(coh_last_first && !admitted) + 32'(lost);
         if (drops !== expected) begin
-          fail($sformatf("coherent drops %0d, expected %0d (lost %0d, stop %0b, restart end %0b)",
-                         drops, expected, lost, coh_last_stop_rise, restart_end));
+          fail($sformatf(
+               "coherent drops %0d, expected %0d (lost %0d, stop %0b, restart end %0b)",
+               drops,
+               expected,
+               lost,
+               coh_last_stop_rise,
+               restart_end
+               ));
         end
         if (restart_end && !coh_counted) coh_restart_lost <= coh_restart_lost + lost;
         if (coh_written !== coh_last_written + 32'(write != coh_last_write)) begin
-          fail($sformatf("coh_written %0d after %0d with the write pointer at %h, was %h",
-                         coh_written, coh_last_written, write, coh_last_write));
+          fail($sformatf(
+               "coh_written %0d after %0d with the write pointer at %h, was %h",
+               coh_written,
+               coh_last_written,
+               write,
+               coh_last_write
+               ));
         end
         if (coh_last_stop_rise) begin
           coh_counted <= 1;
@@ -720,11 +753,12 @@ module tb_bw_dma;
         end
       end
       if (stopped && !coh_last_stopped) begin
-        coh_stop_open <= ring_distance(COH, write, admit) / REC_BYTES;
+        coh_stop_open   <= ring_distance(COH, write, admit) / REC_BYTES;
         coh_stop_issued <= coh_issued_beats - longint'(coh_written) * (BODY + 1);
-        $display("tb_bw_dma: channel 3 stopped with %0d open records, %0d beats issued past the write pointer",
-                 ring_distance(COH, write, admit) / REC_BYTES,
-                 coh_issued_beats - longint'(coh_written) * (BODY + 1));
+        $display(
+            "tb_bw_dma: channel 3 stopped with %0d open records, %0d beats issued past the write pointer",
+            ring_distance(COH, write, admit) / REC_BYTES,
+            coh_issued_beats - longint'(coh_written) * (BODY + 1));
       end
       if (awvalid && awready && (awid == COH)) coh_issued_beats <= coh_issued_beats + awlen + 1;
       coh_monitor_live <= 1;
@@ -737,6 +771,294 @@ module tb_bw_dma;
     coh_last_stop_rise <= !rst && stopped && !coh_last_stopped;
     coh_last_stopped   <= stopped;
   end
+
+  // Covariance records. A source never waits, so every record goes out on
+  // 35 consecutive clocks, and the valid falls only where a gap follows.
+  int cov_seq = 0;
+
+  task automatic send_cov(int count, int gap_max);
+    int gap;
+    for (int index = 0; index < count; index++) begin
+      for (int beat = 0; beat < COV_BEATS; beat++) begin
+        s_cov_valid <= 1'b1;
+        s_cov_first <= (beat == 0);
+        s_cov_last  <= (beat == COV_BEATS - 1);
+        s_cov_data  <= source_beat(COV, cov_seq, beat);
+        @(posedge clk);
+      end
+      cov_seq++;
+      sent[COV]++;
+      gap = $urandom_range(gap_max, 0);
+      if (gap > 0 || index == count - 1) begin
+        s_cov_valid <= 1'b0;
+        s_cov_first <= 1'b0;
+        s_cov_last  <= 1'b0;
+      end
+      repeat (gap) @(posedge clk);
+    end
+  endtask
+
+  // Model of channel 4, from the ports alone. Each decision is compared with
+  // the admission rule where the ports settle it, and taken from the admit
+  // pointer where they leave it open: the read pointer is registered, the
+  // FIFO is seen only through the write data, and a restart of a channel
+  // with no open record ends unseen.
+  typedef struct {
+    int          seq;
+    logic [31:0] at;
+  } cov_record_t;
+
+  typedef enum {
+    COV_RUNNING,
+    COV_RESTARTING,
+    COV_UNSURE
+  } cov_state_t;
+
+  // Beats that may leave the FIFO ahead of their write handshake. A record
+  // is only required to be refused for its FIFO when more beats are held
+  // than this allows, so two whole records behind a stalled bus.
+  localparam COV_AHEAD = COV_BEATS - 1;
+
+  // Clocks from the last response of a restart to its end, at most: the
+  // FIFO empties at one beat per clock, then admit takes write
+  localparam COV_FLUSH = COV_FIFO + 8;
+
+  cov_record_t        cov_open                [$];
+  cov_record_t        cov_done                [$];
+  cov_state_t         cov_state = COV_RUNNING;
+  int                 cov_unsure_clocks = 0;
+  bit                 cov_unsure_wait = 0;
+  longint             cov_admitted_beats = 0;
+  longint             cov_sent_before = 0;
+  int                 cov_error_clocks = 0;
+  int                 cov_decided             [3];
+  int                 cov_lost = 0;
+
+  logic        [31:0] cov_last_write;
+  logic        [31:0] cov_last_admit;
+  logic        [31:0] cov_last_drops;
+  logic        [31:0] cov_last_written;
+  logic        [31:0] cov_read_before         [2];
+  bit                 cov_last_first;
+  int                 cov_last_seq;
+  int                 cov_last_rule;
+  bit                 cov_last_stopped;
+  bit                 cov_last_stop_rise;
+  bit                 cov_last_reset = 1;
+  bit                 cov_counted = 0;
+  bit                 cov_live = 0;
+
+  // Ring room of channel 4 against one read pointer
+  function automatic bit cov_room(logic [31:0] read, logic [31:0] admit);
+    logic [31:0] size = size_of(COV) & ~32'h1F;
+    if (size[31] || size < COV_BYTES) return 0;
+    return int'(size) - ring_distance(COV, read, admit) >= COV_BYTES;
+  endfunction
+
+  // Rule for a first beat in this clock: 0 drop, 1 admit, 2 either. The
+  // write data that the slave has not matched to an address may be any
+  // channel's, so it counts as gone for the least held and stays for the most.
+  function automatic int cov_rule(logic [31:0] admit, logic [31:0] read, bit ending);
+    longint held_most = cov_admitted_beats - cov_sent_before;
+    longint held_least = cov_admitted_beats - cov_sent_beats - w_queue.size() -
+        longint'(wvalid && wready) - COV_AHEAD;
+    bit room_least = cov_room(cov_read_before[1], admit);
+    bit room_most = cov_room(read, admit);
+    if (cov_last_reset || ending || ring_stopped[COV] || (cov_state == COV_RESTARTING)) return 0;
+    if (!room_most || (held_least > COV_FIFO - COV_BEATS)) return 0;
+    if ((cov_state == COV_RUNNING) && (cov_error_clocks == 0) && room_least &&
+        (held_most <= COV_FIFO - COV_BEATS)) begin
+      return 1;
+    end
+    return 2;
+  endfunction
+
+  always @(posedge clk) begin
+    automatic logic [31:0] write = ring_write[COV*32+:32];
+    automatic logic [31:0] admit = ring_admit[COV*32+:32];
+    automatic logic [31:0] drops = ring_drops[COV*32+:32];
+    automatic logic [31:0] read = cfg_ring_read[COV*32+:32];
+    automatic bit stopped = ring_stopped[COV];
+    automatic bit first = s_cov_valid && s_cov_first;
+    automatic bit ending = 0;
+    automatic int rule = 0;
+    if (rst) begin
+      cov_live <= 0;
+      cov_counted <= 0;
+      cov_open.delete();
+      cov_done.delete();
+      cov_state = COV_RUNNING;
+      cov_error_clocks = 0;
+      cov_admitted_beats = 0;
+      cov_sent_beats = 0;
+      cov_lost = 0;
+      cov_decided = '{0, 0, 0};
+    end else begin
+      if (cov_live) begin
+        automatic bit admitted = (admit == ptr_next(COV, cov_last_admit));
+        automatic int open = ring_distance(COV, cov_last_write, cov_last_admit) / COV_BYTES;
+        automatic int lost = 0;
+        automatic logic [31:0] expected;
+        ending = ((admit == cov_last_write) && (cov_last_admit != cov_last_write)) ||
+            (cov_last_stopped && !stopped);
+
+        // Check the decision of the clock before
+        if (cov_last_first) begin
+          if (cov_last_rule == 0 && admitted) begin
+            fail($sformatf("covariance record %0d admitted against the rule", cov_last_seq));
+          end
+          if (cov_last_rule == 1 && !admitted) begin
+            fail($sformatf("covariance record %0d dropped with room for it", cov_last_seq));
+          end
+          cov_decided[cov_last_rule]++;
+        end
+
+        // Move records past the write pointer
+        if (write != cov_last_write) begin
+          if (cov_open.size() == 0) begin
+            fail("write pointer 4 moved with no open record");
+          end else begin
+            if (cov_open[0].at != cov_last_write) begin
+              fail($sformatf(
+                   "covariance record %0d admitted at %h, written at %h",
+                   cov_open[0].seq,
+                   cov_open[0].at,
+                   cov_last_write
+                   ));
+            end
+            cov_done.push_back(cov_open.pop_front());
+          end
+        end
+
+        // Count the open records lost at a stop, or at the end of a restart
+        // that no stop has counted
+        if (cov_last_stop_rise || (ending && !cov_counted)) begin
+          lost = open;
+          if (lost != cov_open.size()) begin
+            fail($sformatf(
+                 "%0d open covariance records lost, the model holds %0d", lost, cov_open.size()));
+          end
+          cov_open.delete();
+        end else if (ending && cov_open.size() != 0) begin
+          fail($sformatf("%0d covariance records left open after a counted stop", cov_open.size()));
+          cov_open.delete();
+        end
+        cov_lost += lost;
+        expected = cov_last_drops + 32'(cov_last_first && !admitted) + 32'(lost);
+        if (drops !== expected) begin
+          fail($sformatf(
+               "covariance drops %0d, expected %0d (lost %0d, stop %0b, restart end %0b)",
+               drops,
+               expected,
+               lost,
+               cov_last_stop_rise,
+               ending
+               ));
+        end
+        if (cov_written !== cov_last_written + 32'(write != cov_last_write)) begin
+          fail($sformatf(
+               "cov_written %0d after %0d with the write pointer at %h, was %h",
+               cov_written,
+               cov_last_written,
+               write,
+               cov_last_write
+               ));
+        end
+        if (cov_last_first && admitted) begin
+          cov_open.push_back('{cov_last_seq, cov_last_admit});
+          cov_admitted_beats += COV_BEATS;
+        end
+        if (cov_last_stop_rise) begin
+          cov_counted <= 1;
+        end else if (cov_last_stopped && !stopped) begin
+          cov_counted <= 0;
+        end
+
+        // A restart ends with the FIFO empty
+        if (ending) begin
+          cov_state = COV_RUNNING;
+          cov_admitted_beats = 0;
+          cov_sent_beats = 0;
+          cov_sent_before = 0;
+        end
+      end
+
+      // An error response stops the channel two clocks later
+      if (cov_error_clocks > 0) cov_error_clocks--;
+      if (bvalid && bready && (bid == COV) && bresp[1]) cov_error_clocks = 3;
+
+      // Decide the rule of this clock's first beat, in which a restart pulse
+      // still admits
+      rule = cov_rule(admit, read, ending);
+
+      // Follow a restart from the clock after its pulse until its last
+      // response, then allow for the FIFO to empty. A pulse in the clock in
+      // which a restart ends has no effect.
+      if (cov_state == COV_RESTARTING && channel_outstanding[COV] == 0 && b_queue[COV].size() == 0 &&
+          !(awvalid && awid == COV)) begin
+        cov_state = COV_UNSURE;
+        cov_unsure_wait = 0;
+        cov_unsure_clocks = COV_FLUSH;
+      end else if (cov_state == COV_UNSURE) begin
+        if (cov_unsure_wait) begin
+          if (channel_outstanding[COV] == 0 && !(awvalid && awid == COV)) cov_unsure_wait = 0;
+        end else if (cov_unsure_clocks > 0) begin
+          cov_unsure_clocks--;
+        end else begin
+          cov_state = COV_RUNNING;
+        end
+      end
+      if (cmd_ring_restart[COV] && !ending) begin
+        if (cov_state == COV_RUNNING) begin
+          cov_state = COV_RESTARTING;
+        end else if (cov_state == COV_UNSURE) begin
+          cov_unsure_wait   = 1;
+          cov_unsure_clocks = COV_FLUSH;
+        end
+      end
+
+      cov_live <= 1;
+    end
+
+    cov_last_rule = rule;
+    cov_last_seq = first ? int'(s_cov_data[232+:20]) : -1;
+    cov_last_first = !rst && first;
+    cov_last_write = write;
+    cov_seen_write = rst ? '0 : write;
+    cov_last_admit = admit;
+    cov_last_drops = drops;
+    cov_last_written = cov_written;
+    cov_last_stop_rise = !rst && stopped && !cov_last_stopped;
+    cov_last_stopped = stopped;
+    cov_last_reset = rst;
+    cov_read_before[1] = cov_read_before[0];
+    cov_read_before[0] = read;
+    cov_sent_before = cov_sent_beats;
+  end
+
+  // Check a covariance record against the next one that the write pointer passed
+  task automatic check_cov(logic [63:0] addr, logic [31:0] read);
+    cov_record_t record;
+    if (cov_done.size() == 0) begin
+      fail($sformatf("covariance record at %h read before the model wrote it", addr));
+      return;
+    end
+    record = cov_done.pop_front();
+    if (record.at != read) begin
+      fail($sformatf("covariance record %0d at %h, admitted at %h", record.seq, read, record.at));
+    end
+    for (int beat = 0; beat < COV_BEATS; beat++) begin
+      logic [63:0] beat_addr = addr + 64'(beat * 32);
+      if (!memory.exists(
+              beat_addr >> 5
+          ) || memory[beat_addr>>5] !== source_beat(
+              COV, record.seq, beat
+          )) begin
+        fail($sformatf("covariance record %0d beat %0d", record.seq, beat));
+        break;
+      end
+    end
+  endtask
 
   int period_number = 1;
   bit window_follows = 0;
@@ -795,15 +1117,15 @@ module tb_bw_dma;
                              int mode);
     window_t window;
     int tag = period_number % DEPTH;
-    window.period    = period_number;
-    window.tag       = tag;
-    window.snap      = snap;
-    window.sweep     = {$urandom, $urandom};
-    window.w0        = 12'($urandom);
-    window.timestamp = {$urandom, $urandom};
-    window.invalid   = invalid;
-    window.paused    = paused;
-    window.bin_count = bin_total;
+    window.period       = period_number;
+    window.tag          = tag;
+    window.snap         = snap;
+    window.sweep        = {$urandom, $urandom};
+    window.w0           = 12'($urandom);
+    window.timestamp    = {$urandom, $urandom};
+    window.invalid      = invalid;
+    window.paused       = paused;
+    window.bin_count    = bin_total;
     window.cut_with_bin = (mode == 3);
     period_number++;
 
@@ -848,7 +1170,7 @@ module tb_bw_dma;
     end else if (mode == 1) begin
       repeat (gap) @(posedge clk);
       window.cut_clock = cycle;
-      snap_window_end = cycle;
+      snap_window_end  = cycle;
       s_win_done_valid    <= 1'b1;
       s_win_done_tag      <= 3'(tag);
       s_win_done_complete <= 1'b0;
@@ -857,7 +1179,7 @@ module tb_bw_dma;
       expect_window(window);
     end else begin
       window.cut_clock = (mode == 2) ? cycle : cycle + 1;
-      snap_window_end = (bin_total == WIN) ? window.cut_clock - 1 : window.cut_clock;
+      snap_window_end  = (bin_total == WIN) ? window.cut_clock - 1 : window.cut_clock;
       expect_window(window);
       fork
         begin
@@ -890,9 +1212,11 @@ module tb_bw_dma;
   task automatic setup_rings(int path_records, int drain_records, int snap_records,
                              logic [63:0] path_base, logic [63:0] drain_base,
                              logic [63:0] snap_base, int coh_records = 4,
-                             logic [63:0] coh_base = 64'h0000_0004_0000_0FC0);
-    cfg_ring_base = {coh_base, snap_base, drain_base, path_base};
+                             logic [63:0] coh_base = 64'h0000_0004_0000_0FC0, int cov_records = 0,
+                             logic [63:0] cov_base = '0);
+    cfg_ring_base = {cov_base, coh_base, snap_base, drain_base, path_base};
     cfg_ring_size = {
+      32'(cov_records * COV_BYTES),
       32'(coh_records * REC_BYTES),
       32'(snap_records * REC_BYTES),
       32'(drain_records * REC_BYTES),
@@ -901,7 +1225,7 @@ module tb_bw_dma;
     cfg_ring_read = '0;
   endtask
 
-  task automatic apply_reset();
+  task automatic apply_reset(bit cov_at_release = 0);
     rst <= 1'b1;
     s_path_valid <= 1'b0;
     s_drain_valid <= 1'b0;
@@ -910,12 +1234,26 @@ module tb_bw_dma;
     s_coh_valid <= 1'b0;
     s_coh_first <= 1'b0;
     s_coh_last <= 1'b0;
+    s_cov_valid <= 1'b0;
+    s_cov_first <= 1'b0;
+    s_cov_last <= 1'b0;
     s_win_valid <= 1'b0;
     s_win_sop <= 1'b0;
     s_win_done_valid <= 1'b0;
     cmd_ring_restart <= '0;
-    repeat (4) @(posedge clk);
+
+    // Clear the read pointers once the host has stopped, so that they are 0
+    // in the first clock after reset
+    @(posedge clk);
+    cfg_ring_read = '0;
+    repeat (3) @(posedge clk);
     rst <= 1'b0;
+    if (cov_at_release) begin
+      $display("tb_bw_dma: a covariance record from the first clock after reset");
+      fork
+        send_cov(1, 0);
+      join_none
+    end
     @(posedge clk);
     memory.delete();
     path_expected.delete();
@@ -924,7 +1262,6 @@ module tb_bw_dma;
     coh_expected.delete();
     coh_restart_lost = 0;
     coh_stop_open = -1;
-    cfg_ring_read = '0;
     done_count = 0;
     release_count = 0;
     for (int channel = 0; channel < CH; channel++) begin
@@ -946,14 +1283,14 @@ module tb_bw_dma;
       end
       quiet = settled ? quiet + 1 : 0;
     end
-    for (int channel = 0; channel < CH; channel++) begin
+    for (int channel = 0; channel < channel_count; channel++) begin
       if (host_enable[channel]) host_consume(channel);
     end
   endtask
 
   // Every record was written or counted as a drop
   task automatic check_counts(string name, bit exact);
-    for (int channel = 0; channel < CH; channel++) begin
+    for (int channel = 0; channel < channel_count; channel++) begin
       int drops = ring_drops[channel*32+:32];
       $display("tb_bw_dma: %s channel %0d: sent %0d, written %0d, dropped %0d", name, channel,
                sent[channel], written[channel], drops);
@@ -1013,7 +1350,7 @@ module tb_bw_dma;
   // Host stops reading: records are dropped whole, then flow again
   task automatic test_full_ring();
     $display("tb_bw_dma: full ring");
-    host_enable = '{0, 0, 0, 1};
+    host_enable = '{0, 0, 0, 1, 1};
     fork
       send_path(40, 1);
       send_drain(4, 0);
@@ -1026,7 +1363,7 @@ module tb_bw_dma;
         fail($sformatf("ring %0d not exactly full: %h", channel, ring_write[channel*32+:32]));
       end
     end
-    host_enable = '{1, 1, 1, 1};
+    host_enable = '{1, 1, 1, 1, 1};
     wait_idle();
     fork
       send_path(20, 2);
@@ -1277,7 +1614,7 @@ module tb_bw_dma;
       wait_idle();
     end
     check_snap_hold = 0;
-    window_follows = 1;
+    window_follows  = 1;
     send_window(all_entries(), 200, 0, 0, 0, 3);
     window_follows = 0;
     send_window(all_entries(), WIN, 0, 1, 20, 0);
@@ -1389,7 +1726,7 @@ module tb_bw_dma;
   task automatic test_coh_full_ring();
     int waits;
     $display("tb_bw_dma: full coherent ring");
-    host_enable = '{1, 1, 1, 0};
+    host_enable = '{1, 1, 1, 0, 1};
     send_coh(3, 0);
     waits = coh_waits;
     send_coh(5, 0);
@@ -1398,9 +1735,10 @@ module tb_bw_dma;
     if (ring_write[COH*32+:32] != {1'b1, 31'd0}) begin
       fail($sformatf("coherent ring not exactly full: %h", ring_write[COH*32+:32]));
     end
-    if (ring_drops[COH*32+:32] != 5) fail($sformatf("%0d drops, expected 5", ring_drops[COH*32+:32]));
+    if (ring_drops[COH*32+:32] != 5)
+      fail($sformatf("%0d drops, expected 5", ring_drops[COH*32+:32]));
     if (coh_written != 3) fail($sformatf("coh_written %0d, expected 3", coh_written));
-    host_enable = '{1, 1, 1, 1};
+    host_enable = '{1, 1, 1, 1, 1};
     wait_idle();
     send_coh(2, 0);
     wait_idle();
@@ -1432,7 +1770,8 @@ module tb_bw_dma;
     wait_idle();
     if (!ring_stopped[COH]) fail("coherent channel not stopped");
     if (ring_stopped[0] || ring_stopped[1] || ring_stopped[2]) fail("other channel stopped");
-    if (failing != inject_addr) fail($sformatf("error address %h, failing burst at %h", failing, inject_addr));
+    if (failing != inject_addr)
+      fail($sformatf("error address %h, failing burst at %h", failing, inject_addr));
     if (coh_stop_open < 3) fail($sformatf("only %0d open records at the stop", coh_stop_open));
     if (coh_stop_issued == 0 || coh_stop_issued >= coh_stop_open * (BODY + 1)) begin
       fail("the stop did not find records both issued and still in the FIFO");
@@ -1483,17 +1822,18 @@ module tb_bw_dma;
     check_counts("coherent after restart", 1);
   endtask
 
-  // Burst order against the other three channels
+  // Burst order against the other channels, with channel 4 when it is open
   task automatic test_coh_priority();
     int first[CH];
-    int last[CH];
-    int rank[CH] = '{0, 1, 3, 2};
+    int last [CH];
+    int rank [CH] = '{0, 2, 4, 3, 1};
     $display("tb_bw_dma: coherent priority order");
     aw_hold = 1;
     fork
       send_drain(1, 0);
       send_coh(1, 0);
       send_window(all_entries(), WIN, 0, 0, 0, 0);
+      if (channel_count == CH) send_cov(1, 0);
     join
     send_path(60, 0);
     repeat (50) @(posedge clk);
@@ -1513,16 +1853,16 @@ module tb_bw_dma;
       last[aw_order[index]] = index;
     end
     $display("tb_bw_dma: burst order %p", aw_order);
-    for (int channel = 1; channel < CH; channel++) begin
+    for (int channel = 1; channel < channel_count; channel++) begin
       if (first[channel] < 0) fail($sformatf("no burst of channel %0d", channel));
     end
     for (int index = 1; index < aw_order.size(); index++) begin
       automatic int lower = aw_order[index];
-      for (int higher = 0; higher < CH; higher++) begin
+      for (int higher = 0; higher < channel_count; higher++) begin
         if (rank[higher] < rank[lower] && last[higher] > index &&
             !aw_full_mask[index][higher]) begin
-          fail($sformatf("burst %0d of channel %0d passed waiting channel %0d", index, lower,
-                         higher));
+          fail($sformatf("burst %0d of channel %0d passed waiting channel %0d", index, lower, higher
+               ));
         end
       end
     end
@@ -1547,6 +1887,202 @@ module tb_bw_dma;
     if (coh_written != 32'(written[COH])) fail("coh_written differs from the records read");
   endtask
 
+  // Written and dropped records of channels 3 and 4 add up exactly, also
+  // across stops and restarts, which lose uncounted records on the others
+  task automatic check_counted(string name);
+    check_counts(name, 0);
+    foreach (sent[channel]) begin
+      if ((channel == COH || channel == COV) && channel < channel_count &&
+          written[channel] + int'(ring_drops[channel*32+:32]) != sent[channel]) begin
+        fail($sformatf(
+             "%s channel %0d: %0d written + %0d dropped != %0d sent",
+             name,
+             channel,
+             written[channel],
+             ring_drops[channel*32+:32],
+             sent[channel]
+             ));
+      end
+    end
+  endtask
+
+  // The channel 4 model has nothing left over once the host has read every record
+  task automatic check_cov_model(string name);
+    $display(
+        "tb_bw_dma: %s channel 4: rule settled %0d drops and %0d admissions, left %0d to the unit, %0d lost",
+        name, cov_decided[0], cov_decided[1], cov_decided[2], cov_lost);
+    if (cov_done.size() != 0)
+      fail($sformatf("%0d covariance records written but not read", cov_done.size()));
+    if (!ring_stopped[COV] && cov_open.size() != 0) begin
+      fail($sformatf("%0d covariance records still open", cov_open.size()));
+    end
+    if (cov_written != 32'(written[COV])) begin
+      fail($sformatf("cov_written %0d, %0d covariance records read", cov_written, written[COV]));
+    end
+  endtask
+
+  // Restart one channel with a one-clock pulse
+  task automatic pulse_restart(int channel);
+    $display("tb_bw_dma: restart of channel %0d%s", channel,
+             ring_stopped[channel] ? ", stopped" : "");
+    cmd_ring_restart <= CH'(1 << channel);
+    @(posedge clk);
+    cmd_ring_restart <= '0;
+  endtask
+
+  function automatic bit error_waiting(int channel);
+    if (inject_burst[channel] > bursts_seen[channel]) return 1;
+    for (int index = 0; index < b_queue[channel].size(); index++) begin
+      if (b_queue[channel][index].resp != `BW_RESP_OKAY) return 1;
+    end
+    return 0;
+  endfunction
+
+  // Every error report names the channel, response and address of its burst
+  bit check_error_report = 0;
+  int errors_reported = 0;
+
+  always @(posedge clk) begin
+    if (!rst && check_error_report && event_error) begin
+      automatic int channel = error_channel;
+      errors_reported++;
+      if (channel >= channel_count || error_resp != 2'(inject_resp[channel]) ||
+          error_addr != inject_address[channel]) begin
+        fail($sformatf(
+             "error report of channel %0d, response %0d at %h", channel, error_resp, error_addr));
+      end
+    end
+  end
+
+  // Errors and restarts on random channels. An error is armed on one of the
+  // next bursts of a channel, and a stopped channel is restarted later.
+  task automatic random_faults(int count, int spacing);
+    int restarts = 0;
+    int injected = 0;
+    for (int index = 0; index < count; index++) begin
+      int channel = $urandom_range(channel_count - 1, 0);
+      int kind = $urandom_range(2, 0);
+      repeat ($urandom_range(spacing, spacing / 4)) @(posedge clk);
+      for (int stopped = 0; stopped < channel_count; stopped++) begin
+        if (ring_stopped[stopped] && $urandom_range(1, 0)) begin
+          pulse_restart(stopped);
+          restarts++;
+        end
+      end
+      if (kind == 0) begin
+        pulse_restart(channel);
+        restarts++;
+      end else if (!ring_stopped[channel] && !error_waiting(channel)) begin
+        inject_burst[channel] = bursts_seen[channel] + $urandom_range(4, 1);
+        inject_resp[channel]  = (kind == 1) ? `BW_RESP_SLVERR : `BW_RESP_DECERR;
+        injected++;
+      end
+    end
+    $display("tb_bw_dma: %0d errors armed, %0d restarts", injected, restarts);
+  endtask
+
+  // Restart the stopped channels once the sources are done
+  task automatic restart_all_stopped();
+    for (int channel = 0; channel < channel_count; channel++) begin
+      if (ring_stopped[channel]) pulse_restart(channel);
+    end
+  endtask
+
+  // Random traffic on all five channels with errors and restarts
+  task automatic test_cov_random(int rounds);
+    $display("tb_bw_dma: random traffic on five channels with errors and restarts, %0d rounds",
+             rounds);
+    aw_ready_percent   = 70;
+    w_ready_percent    = 75;
+    b_latency_min      = 2;
+    b_latency_max      = 40;
+    check_error_report = 1;
+    fork
+      send_path(rounds * 60, 6);
+      send_drain(rounds, 10);
+      send_coh(rounds, 10);
+      send_cov(rounds * 5, 120);
+      send_windows(rounds, 40, 1);
+      random_faults(rounds * 3, 300);
+    join
+    wait_idle();
+    restart_all_stopped();
+    wait_idle();
+    $display("tb_bw_dma: %0d errors reported", errors_reported);
+    check_counted("five channels");
+    check_cov_model("five channels");
+  endtask
+
+  // Two records fill the FIFO behind a stalled bus and the third is
+  // dropped, then a ring with no room drops records until the host reads
+  task automatic test_cov_fifo();
+    int drops;
+    $display("tb_bw_dma: covariance FIFO and ring full");
+    aw_hold = 1;
+    w_ready_percent = 0;
+    send_cov(3, 0);
+    repeat (10) @(posedge clk);
+    drops = ring_drops[COV*32+:32];
+    $display("tb_bw_dma: %0d of 3 records dropped behind the stalled bus", drops);
+    if (drops != 1) fail($sformatf("%0d covariance records dropped, 1 expected", drops));
+    aw_hold = 0;
+    w_ready_percent = 100;
+    wait_idle();
+    if (cov_written != 2) fail($sformatf("cov_written %0d, 2 expected", cov_written));
+
+    // Ring of three records that the host does not read
+    host_enable[COV] = 0;
+    send_cov(5, 60);
+    wait_idle();
+    $display("tb_bw_dma: ring of 3 without reads, %0d dropped in all", ring_drops[COV*32+:32]);
+    if (ring_drops[COV*32+:32] != 3)
+      fail($sformatf("%0d drops, 3 expected", ring_drops[COV*32+:32]));
+    host_enable[COV] = 1;
+    wait_idle();
+    send_cov(4, 40);
+    wait_idle();
+    check_counts("covariance FIFO", 1);
+    check_cov_model("covariance FIFO");
+    if (cov_decided[0] != 3) fail("the rule did not settle every drop of the case");
+  endtask
+
+  // Reset in mid-traffic on five channels. A covariance record that starts
+  // in the first clock after reset is dropped and counted, and the traffic
+  // that follows is written whole.
+  task automatic test_cov_reset();
+    $display("tb_bw_dma: reset in mid-traffic on five channels");
+    aw_ready_percent = 60;
+    fork
+      begin
+        fork
+          send_path(400, 4);
+          send_drain(3, 5);
+          send_coh(3, 5);
+          send_cov(20, 20);
+          send_windows(3, 20, 0);
+        join_none
+        repeat (1500) @(posedge clk);
+        disable fork;
+      end
+    join
+    apply_reset(1);
+    if (ring_write != '0 || ring_admit != '0 || cov_written != '0) fail("pointers after reset");
+    wait_idle();
+    if (ring_drops != {32'd1, 128'd0}) begin
+      fail($sformatf("drops after reset %h, one covariance record expected", ring_drops));
+    end
+    fork
+      send_path(50, 3);
+      send_drain(2, 5);
+      send_coh(2, 5);
+      send_cov(6, 50);
+      send_windows(2, 50, 0);
+    join
+    wait_idle();
+    check_counts("after reset", 1);
+    check_cov_model("after reset");
+  endtask
+
   // ---------------------------------------------------------------------
 
   initial begin
@@ -1557,6 +2093,9 @@ module tb_bw_dma;
     void'($urandom(seed));
     $display("tb_bw_dma: test %s, seed %0d, %0d slots", test, seed, SLOTS);
 
+    // Open channel 4 for its own cases
+    if (test.len() > 4 && test.substr(0, 3) == "cov_") channel_count = CH;
+
     table_cfg = '0;
     table_timestamp = '0;
     table_period = '0;
@@ -1565,6 +2104,7 @@ module tb_bw_dma;
     s_path_data = '0;
     s_drain_data = '0;
     s_coh_data = '0;
+    s_cov_data = '0;
     s_win_data = '0;
     s_win_tag = '0;
     s_win_index = '0;
@@ -1572,7 +2112,7 @@ module tb_bw_dma;
     s_win_done_complete = 1'b0;
     bid = '0;
     bresp = '0;
-    host_enable = '{1, 1, 1, 1};
+    host_enable = '{1, 1, 1, 1, 1};
     for (int c = 0; c < CH; c++) inject_burst[c] = -1;
 
     case (test)
@@ -1594,6 +2134,12 @@ module tb_bw_dma;
       "coh_error", "coh_restart":
       setup_rings(64, 4, 8, 64'h0000_0001_0000_0000, 64'h0000_0002_0000_0FE0,
                   64'h0000_0003_0000_0040, 8, 64'h0000_0004_0000_0FC0);
+      "cov_random", "cov_priority":
+      setup_rings(64, 4, 8, 64'h0000_0001_0000_0000, 64'h0000_0002_0000_0FE0,
+                  64'h0000_0003_0000_0040, 4, 64'h0000_0004_0000_0FC0, 4, 64'h0000_0005_0000_0F00);
+      "cov_fifo", "cov_reset":
+      setup_rings(64, 4, 8, 64'h0000_0001_0000_0000, 64'h0000_0002_0000_0FE0,
+                  64'h0000_0003_0000_0040, 4, 64'h0000_0004_0000_0FC0, 3, 64'h0000_0005_0000_0FA0);
       "late_rings": begin
         cfg_ring_base = '0;
         cfg_ring_size = '0;
@@ -1606,28 +2152,32 @@ module tb_bw_dma;
     apply_reset();
 
     case (test)
-      "random":      test_random(6);
-      "full_ring":   test_full_ring();
-      "priority":    test_priority();
-      "wrap":        test_wrap();
-      "drain_error": test_drain_error();
-      "path_error":  test_path_error();
-      "stopped_path": test_stopped_path();
-      "restart":     test_restart_in_flight();
-      "cut":         test_cut_window();
-      "short":       test_short_window();
+      "random":        test_random(6);
+      "full_ring":     test_full_ring();
+      "priority":      test_priority();
+      "wrap":          test_wrap();
+      "drain_error":   test_drain_error();
+      "path_error":    test_path_error();
+      "stopped_path":  test_stopped_path();
+      "restart":       test_restart_in_flight();
+      "cut":           test_cut_window();
+      "short":         test_short_window();
       "done_with_bin": test_done_with_bin();
-      "reset":       test_reset_mid_traffic();
-      "late_rings":  test_late_rings();
-      "path_fifo":   test_path_fifo();
-      "snap_fifo":   test_snap_fifo();
-      "coh":         test_coh();
+      "reset":         test_reset_mid_traffic();
+      "late_rings":    test_late_rings();
+      "path_fifo":     test_path_fifo();
+      "snap_fifo":     test_snap_fifo();
+      "coh":           test_coh();
       "coh_full_ring": test_coh_full_ring();
-      "coh_error":   test_coh_error();
-      "coh_restart": test_coh_restart();
-      "coh_priority": test_coh_priority();
-      "coh_random":  test_coh_random(6);
-      default:       fail($sformatf("unknown test %s", test));
+      "coh_error":     test_coh_error();
+      "coh_restart":   test_coh_restart();
+      "coh_priority":  test_coh_priority();
+      "coh_random":    test_coh_random(6);
+      "cov_random":    test_cov_random(6);
+      "cov_fifo":      test_cov_fifo();
+      "cov_reset":     test_cov_reset();
+      "cov_priority":  test_coh_priority();
+      default:         fail($sformatf("unknown test %s", test));
     endcase
 
     if (release_count != done_count) begin
