@@ -384,6 +384,8 @@ def main():
                         help="draw only from the RTL of this unit")
     parser.add_argument("--changed-since", metavar="REVISION",
                         help="draw only lines added or changed since the revision, and every line of a new file")
+    parser.add_argument("--file", action="append", default=[],
+                        help="draw only from this RTL file, given from the project root")
     options = parser.parse_args()
 
     # Keep the rows that still build and whose line is there
@@ -408,6 +410,8 @@ def main():
     pool = [entry for entry in pool if (entry[2], entry[4].strip()) not in used]
     if options.unit:
         pool = [entry for entry in pool if entry[0] in options.unit]
+    if options.file:
+        pool = [entry for entry in pool if entry[2] in options.file]
     if options.changed_since:
         changed = {path: changed_lines(options.root, path, options.changed_since) for path in {entry[2] for entry in pool}}
         pool = [entry for entry in pool if changed[entry[2]] is None or entry[3] in changed[entry[2]]]
