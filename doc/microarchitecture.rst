@@ -442,9 +442,13 @@ RAM address pin is then fed through one short multiplexer from that register,
 the loader's address or the host's address, and the set bank decode stays off
 the path from the solver's write queue. No load or host read can use that set
 bank in the clock of the delayed write, because bw_null writes only a set bank
-whose ``set_bank_busy`` bit is low, and that bit is already high in the clock
-before a period's load or an adapted host read first reads the set bank. The
-unit checker asserts this. The loader's choice between the set banks and the
+whose ``set_bank_busy`` bit is low. That bit is already high in the clock
+before a period's load first reads the set bank, because the load waits for
+it. An adapted host read reads the set bank that holds the applied set, and
+bw_null never writes that bank. The unit checker asserts this.
+``set_bank_busy`` is registered in the loader, so the path from bw_framer's
+set decisions through bw_null's write queue to the set write registers starts
+at a register. The loader's choice between the set banks and the
 codebook and the set banks' record of the bank that the load read are each
 held once per subband, so that each register drives the data select of 32 bits
 only.

@@ -116,7 +116,10 @@ of these hold:
 With the covariance settings at their reset values the set decision is
 written with the settings, so the load starts as it always did. A period
 whose ``table_set`` is not zero loads from the set bank ``table_set_bank``
-instead of the codebook, in the same order and at the same rate.
+instead of the codebook, in the same order and at the same rate. Such a load
+also waits for that set bank's ``set_bank_busy`` bit to be high (see Adapted
+weights). The bit is already high from the clock after a set in that bank is
+applied, and the wait is one clock at most.
 
 The load reads the bank ``BW_CFG_BEAM_BANK`` and the sweep field of that
 entry, which do not change while the entry is open. It reads one RAM word of
@@ -334,11 +337,11 @@ and takes effect at the end of its clock. ``set_wr_enable`` has one bit per
 subband, and the weight of subband b is in bits ``32b + 31`` to ``32b`` of
 ``set_wr_data``. The address is ``{direction[5:0], element[3:0]}``.
 
-``set_bank_busy[b]`` is high while set bank b holds the applied set
-(``set_applied_valid`` and ``set_applied_bank`` from bw_framer), while an open
-period whose load from it has not finished reads it, and while a host read of
-it is in progress. bw_null writes only a set bank whose bit is low, and the
-checker asserts it.
+``set_bank_busy[b]`` is a register. It is high in the clock after one in
+which set bank b holds the applied set (``set_applied_valid`` and
+``set_applied_bank`` from bw_framer), an open period whose load from it has
+not finished has chosen it, or a host read of it is in progress. bw_null
+writes only a set bank whose bit is low, and the checker asserts it.
 
 bw_null reads the codebook through the ``null_cb_*`` port. A read is accepted
 in a clock in which ``null_cb_valid`` and ``null_cb_ready`` are high. bw_beam

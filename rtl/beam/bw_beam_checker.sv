@@ -157,9 +157,10 @@ module bw_beam_checker #(
   set_write_to_free_bank :
   assert property (@(posedge clk) disable iff (rst) set_wr_valid |-> !set_bank_busy[set_wr_bank]);
 
+  // The busy bits are registered and follow the applied set a clock late
   applied_set_bank_busy :
   assert property (@(posedge clk) disable iff (rst)
-      set_applied_valid |-> set_bank_busy[set_applied_bank]);
+      set_applied_valid |=> set_bank_busy[$past(set_applied_bank)]);
 
   loader_reads_busy_set :
   assert property (@(posedge clk) disable iff (rst)

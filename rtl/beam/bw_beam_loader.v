@@ -118,13 +118,25 @@ module bw_beam_loader #(
   assign host_hold    = |rise;
 
   // A set bank is in use while it holds the applied set, while a period
-  // still to load has chosen it, and during a host read of it
+  // still to load has chosen it, and during a host read of it. The busy bits
+  // are registered, because they gate bw_null's write queue and through it
+  // the set write registers, and so rise and fall a clock late. A load from
+  // a set bank therefore starts only once the bank's registered bit is high.
   wire [DEPTH-1:0] reading_set = reading & entry_adapted;
+  reg  [      1:0] set_bank_busy_reg;
 
-  assign set_bank_busy[0] = (set_applied_valid && !set_applied_bank) ||
-                            (|(reading_set & ~table_set_bank)) || set_host_active[0];
-  assign set_bank_busy[1] = (set_applied_valid && set_applied_bank) ||
-                            (|(reading_set & table_set_bank)) || set_host_active[1];
+  always @(posedge clk) begin
+    if (rst) begin
+      set_bank_busy_reg <= 2'b00;
+    end else begin
+      set_bank_busy_reg[0] <= (set_applied_valid && !set_applied_bank) ||
+                              (|(reading_set & ~table_set_bank)) || set_host_active[0];
+      set_bank_busy_reg[1] <= (set_applied_valid && set_applied_bank) ||
+                              (|(reading_set & table_set_bank)) || set_host_active[1];
+    end
+  end
+
+  assign set_bank_busy = set_bank_busy_reg;
 
   // Loader state
   reg [TAG_W-1:0] target_reg;
@@ -149,8 +161,9 @@ module bw_beam_loader #(
 
   wire [CFG_W-1:0] target_cfg = entry_cfg[target_reg];
   wire in_flight = loading_reg || fetch_valid_reg || write_valid_reg;
+  wire set_claimed = !entry_adapted[target_reg] || set_bank_busy_reg[table_set_bank[target_reg]];
   wire start = !sop_take && !staged_reg && !in_flight && need_reg[target_reg] &&
-      table_set_ready[target_reg];
+      table_set_ready[target_reg] && set_claimed;
   wire [SLOT_W-1:0] slot = count_reg[COUNT_W-1:LANE_W];
   wire [ENTRY_W-1:0] sweep_entry[0:SLOTS-1];
   wire [ENTRY_W-1:0] slot_entry = sweep_entry[slot];
