@@ -260,6 +260,11 @@ and decides, period by period, which weights each period uses.
      - one-clock handover of a round, the estimate half that holds it, its
        lane mask and the exponent of each subband. The mask and exponents
        hold until the next handover.
+   * - ``round_ready``
+     - in
+     - 1
+     - registered by bw_null, high when a round handed over in the clock
+       would be solved. A round that completes while it is low is dropped.
    * - ``est_rd_valid``, ``est_rd_half``, ``est_rd_pair``
      - in
      - 1, 1, 8
@@ -274,9 +279,10 @@ and decides, period by period, which weights each period uses.
      - 1, 1, 1, 256
      - covariance records into bw_dma channel 4, 35 beats on consecutive
        clocks, no ready
-   * - ``event_started``, ``event_completed``, ``event_trained``
+   * - ``event_started``, ``event_completed``, ``event_trained``,
+       ``event_round_dropped``
      - out
-     - 1, 1, 1
+     - 1, 1, 1, 1
      - one-clock pulses for the counters
    * - ``event_aborted``
      - out
@@ -314,6 +320,11 @@ first bin while the previous period's sums are added.
      - in
      - 1, 1, LANES, 8 x 5
      - round handover from bw_cov
+   * - ``round_ready``
+     - out
+     - 1
+     - registered. High in a clock in which a round handed over would be
+       solved (see Nulling solver, Round offer)
    * - ``est_rd_valid``, ``est_rd_half``, ``est_rd_pair``, ``est_rd_data``
      - out, out, out, in
      - 1, 1, 8, 8 x 64
@@ -359,6 +370,12 @@ first bin while the previous period's sums are added.
        holds them and adds them to its counters only at ``set_done``, and
        clears them at ``set_discard`` and reset, so an abandoned solve counts
        nothing.
+   * - ``event_clamped``, ``event_nonpositive``
+     - out
+     - 4, 10
+     - the clamped subbands (0 to 8) and the nonpositive directions (0 to
+       512) of a set, in the clock of ``set_done`` and zero in every other
+       clock
    * - ``status_solving``
      - out
      - 1
