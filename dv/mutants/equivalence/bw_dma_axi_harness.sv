@@ -1,0 +1,102 @@
+// AXI master equivalence harness
+
+module bw_dma_axi_harness #(
+    parameter SOURCES = 8
+) (
+    input  logic                   clk,
+    input  logic                   rst,
+    input  logic [            4:0] cmd_restart,
+    input  logic [            4:0] cand_valid,
+    input  logic [            4:0] cand_planning,
+    input  logic [       5*59-1:0] cand_addr,
+    input  logic [        5*5-1:0] cand_len,
+    input  logic [        5*5-1:0] cand_records,
+    input  logic [        5*3-1:0] cand_source,
+    output logic [            4:0] grant,
+    input  logic [    SOURCES-1:0] src_valid,
+    input  logic [SOURCES*256-1:0] src_data,
+    output logic [    SOURCES-1:0] src_ready,
+    output logic                   m_axi_awvalid,
+    input  logic                   m_axi_awready,
+    output logic [            3:0] m_axi_awid,
+    output logic [           63:0] m_axi_awaddr,
+    output logic [            7:0] m_axi_awlen,
+    output logic [            2:0] m_axi_awsize,
+    output logic [            1:0] m_axi_awburst,
+    output logic [            3:0] m_axi_awcache,
+    output logic [            2:0] m_axi_awprot,
+    output logic                   m_axi_wvalid,
+    input  logic                   m_axi_wready,
+    output logic [          255:0] m_axi_wdata,
+    output logic [           31:0] m_axi_wstrb,
+    output logic                   m_axi_wlast,
+    input  logic                   m_axi_bvalid,
+    output logic                   m_axi_bready,
+    input  logic [            2:0] free_bid,
+    input  logic [            1:0] m_axi_bresp,
+    output logic [            4:0] commit_valid,
+    output logic [        5*5-1:0] commit_records,
+    output logic [            4:0] running,
+    output logic [            4:0] stopped,
+    input  logic [            4:0] channel_empty,
+    output logic [            4:0] discard,
+    output logic [            4:0] flush,
+    output logic                   event_error,
+    output logic [            2:0] error_channel,
+    output logic [            1:0] error_resp,
+    output logic [           63:0] error_addr
+);
+
+  // Answer only with the IDs that the master issues, the channels 0 to 4,
+  // as an AXI4 slave must
+  logic [3:0] m_axi_bid;
+  assign m_axi_bid = (free_bid > 3'd4) ? 4'd4 : {1'b0, free_bid};
+
+  bw_dma_axi #(
+      .SOURCES(SOURCES)
+  ) u_axi (
+      .clk           (clk),
+      .rst           (rst),
+      .cmd_restart   (cmd_restart),
+      .cand_valid    (cand_valid),
+      .cand_planning (cand_planning),
+      .cand_addr     (cand_addr),
+      .cand_len      (cand_len),
+      .cand_records  (cand_records),
+      .cand_source   (cand_source),
+      .grant         (grant),
+      .src_valid     (src_valid),
+      .src_data      (src_data),
+      .src_ready     (src_ready),
+      .m_axi_awvalid (m_axi_awvalid),
+      .m_axi_awready (m_axi_awready),
+      .m_axi_awid    (m_axi_awid),
+      .m_axi_awaddr  (m_axi_awaddr),
+      .m_axi_awlen   (m_axi_awlen),
+      .m_axi_awsize  (m_axi_awsize),
+      .m_axi_awburst (m_axi_awburst),
+      .m_axi_awcache (m_axi_awcache),
+      .m_axi_awprot  (m_axi_awprot),
+      .m_axi_wvalid  (m_axi_wvalid),
+      .m_axi_wready  (m_axi_wready),
+      .m_axi_wdata   (m_axi_wdata),
+      .m_axi_wstrb   (m_axi_wstrb),
+      .m_axi_wlast   (m_axi_wlast),
+      .m_axi_bvalid  (m_axi_bvalid),
+      .m_axi_bready  (m_axi_bready),
+      .m_axi_bid     (m_axi_bid),
+      .m_axi_bresp   (m_axi_bresp),
+      .commit_valid  (commit_valid),
+      .commit_records(commit_records),
+      .running       (running),
+      .stopped       (stopped),
+      .channel_empty (channel_empty),
+      .discard       (discard),
+      .flush         (flush),
+      .event_error   (event_error),
+      .error_channel (error_channel),
+      .error_resp    (error_resp),
+      .error_addr    (error_addr)
+  );
+
+endmodule
