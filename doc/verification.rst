@@ -129,11 +129,17 @@ come with a bin of their own window, ``reset``, ``late_rings``, the FIFO
 cases and the coherent cases), and ``random`` also runs on the 16-slot
 build. The expected snapshot of a cut window keeps the body beats that
 entered the FIFO by the clock after the cut and holds zeros in the rest.
-These cases keep channel 4 closed. A second testbench of the unit,
-``tb_bw_dma_cov`` (``test-dma-cov``), sends covariance records on channel 4
-alone, with gaps, a slow host, back-to-back records, a write error and a
-restart, and checks every record beat for beat and that written and dropped
-records add up to the records sent. ``test-dma-cov-after-reset`` runs the
+The cases named ``cov_`` also open channel 4 beside the other four and
+check its records, drops and lost records against a model of its admission
+rule: ``cov_random`` (on three more seeds and on the 16-slot build as well)
+sends all five channels at once with random backpressure, error responses
+and restarts, ``cov_fifo`` fills the covariance FIFO and ring,
+``cov_reset`` resets the unit in mid-traffic and ``cov_priority`` checks
+the burst priority. The other cases keep channel 4 closed. A second
+testbench of the unit, ``tb_bw_dma_cov`` (``test-dma-cov``), sends
+covariance records on channel 4 alone, with gaps, a slow host, back-to-back
+records, a write error and a restart, and checks every record beat for
+beat and that written and dropped records add up to the records sent. ``test-dma-cov-after-reset`` runs the
 same testbench with one record whose first beat comes in the first clock
 after reset, which the unit must drop and count.
 
@@ -521,8 +527,9 @@ A mutant that survives must be proved or waived:
 Any other survivor fails the target. The README of
 ``dv/mutants/equivalence`` describes each proof and its run time.
 
-Three mutants of bw_cov and bw_null survived every test of their unit at
-first. Two of them are now caught by the solver's checker:
+Four mutants of bw_cov, bw_null and bw_dma survived every test of their
+unit at first. Two of them are now caught by the solver's checker, and two
+are proved equivalent:
 
 .. list-table::
    :header-rows: 1
@@ -541,6 +548,10 @@ first. Two of them are now caught by the solver's checker:
      - The start value of a constant function that its loop overwrites
      - proved equivalent by eqy on ``bw_cov_mac`` at the reduced build
        (``make mutant-prove-M67``)
+   * - M76
+     - A write response whose ID is not a channel number is no longer marked
+     - proved equivalent by eqy on ``bw_dma_axi`` with a slave that answers
+       only with the IDs 0 to 4 (``make mutant-prove-M76``)
 
 As far as a reading of the RTL shows, neither M59 nor M60 can be seen at
 the unit's ports. The trace is not read

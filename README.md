@@ -387,14 +387,11 @@ corrupts data or hangs the block.
   against the run-to-run spread of synthesis. The full build is not laid out as a whole, and no build uses
   the 2,048 x 39 RAM macro, because the RAM wrapper picks it only for words
   of about 39 bits or fewer.
-- No mutant has been drawn on the lines of record channel 4 in bw_dma, and
-  the unit's main testbench keeps channel 4 closed, so channel 4 beside the
-  other channels is simulated only at the top level. A covariance record
-  whose first beat comes in the first clock after reset is dropped and
-  counted, as the specification now says, because the FIFOs take no beat in
-  that clock. The elaboration check warns that eight reads of per-channel
-  arrays in `bw_dma_axi` could pass their fifth entry, which the channel
-  numbers 0 to 4 never do.
+- A covariance record whose first beat comes in the first clock after reset
+  is dropped and counted, as the specification now says, because the FIFOs
+  take no beat in that clock. The elaboration check warns that eight reads
+  of per-channel arrays in `bw_dma_axi` could pass their fifth entry, which
+  the channel numbers 0 to 4 never do.
 - The bw_dma proof (`formal-dma`) proves unbounded, on all five channels,
   record atomicity, pointers that move by whole records, exact drop and
   lost-record counts, admission of covariance records at their first beat,
