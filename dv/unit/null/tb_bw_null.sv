@@ -184,6 +184,8 @@ module tb_bw_null;
 
   // Scenario settings
   int late_handover;
+  int next_round_clocks;
+  int rounds_dropped;
   int stall_percent;
   int stall_period;
   int stall_burst;
@@ -500,6 +502,7 @@ module tb_bw_null;
     int elements;
     int clock;
     int forward_start;
+    int first_row;
     int forms_start;
     int first_issue;
     int last_write;
@@ -548,7 +551,12 @@ module tb_bw_null;
       if (group >= 1 && back_last[group-1] + 2 > forward_start) forward_start = back_last[group-1] + 2;
       if (last_step[group] + 5 > forward_start) forward_start = last_step[group] + 5;
       if (group >= 2 && last_issue[group-2] + 2 > forward_start) forward_start = last_issue[group-2] + 2;
-      back_last[group] = forward_start + (group == 0 ? 157 : 164) - 1 + 165;
+      // The first row of a later group waits for the last row of the group before. Its forward
+      // substitution runs 157 clocks from 9 clocks after that row or from its own start, whichever
+      // is later, which gives the 164 clocks of a group that starts two clocks after the one before.
+      first_row = forward_start;
+      if (group >= 1 && back_last[group-1] + 9 > first_row) first_row = back_last[group-1] + 9;
+      back_last[group] = first_row + 157 - 1 + 165;
       forms_start = back_last[group] + 11;
       if (group >= 1 && last_issue[group-1] + 2 > forms_start) forms_start = last_issue[group-1] + 2;
       first_issue = forms_start + 135;

@@ -242,6 +242,31 @@
     run_round("after the handovers", seed + 2, KIND_WELL, 6, 0, 2, 256, 0);
   endtask
 
+  // A round of N = 1,024 with m = 0 completes eight periods after the one handed over. Take the
+  // round_ready that bw_cov would see in that clock, count the round as dropped when it is low,
+  // and hand it over all the same, so that the busy solver must ignore it.
+  task automatic offer_next_round();
+    if (next_round_clocks == 0) return;
+    fork
+      begin
+        while (cycle < handover_cycle + next_round_clocks) @(negedge clk);
+        if (round_ready) begin
+          fail($sformatf("round_ready high %0d clocks after the handover, so the next round is not dropped",
+                         next_round_clocks));
+        end else begin
+          rounds_dropped++;
+          $display("tb_bw_null: next round completes %0d clocks after the handover with the solver busy, dropped",
+                   next_round_clocks);
+        end
+        round_valid = 1'b1;
+        round_half = !corner_half[0];
+        round_mask = 0;
+        @(negedge clk);
+        round_valid = 1'b0;
+      end
+    join_none
+  endtask
+
   // Codebook port taken in a window of every period, at a phase from the handover
   task automatic port_round(input string name, input int case_seed, input int window, input int busy,
                             input int phase);
@@ -251,6 +276,7 @@
     stall_busy = busy;
     stall_origin = cycle + phase;
     hand_over(6, 0, corner_half, corner_bank, 1'b1);
+    offer_next_round();
     finish_round(name);
     stall_window = 0;
   endtask
@@ -265,6 +291,7 @@
     stall_busy = 256;
     stall_origin = cycle + 497;
     hand_over(6, 0, corner_half, corner_bank, 1'b1);
+    offer_next_round();
     fork
       begin
         repeat (start) @(negedge clk);
@@ -509,14 +536,22 @@
       "port_storm": begin
         // Loads back to back after slips, each round held to the schedule of the specification. Sweeps
         // of the start of the slips in steps of 500 clocks found the longest solves from 1,500 clocks,
-        // and from 5,500 clocks when the steady loads follow the eight.
+        // and from 5,500 clocks when the steady loads follow the eight. Every one of these solves
+        // outlasts a round at N = 1,024 with m = 0, so the round that completes meanwhile is dropped.
         check_schedule = 1'b1;
+        next_round_clocks = 8192;
         port_round("port taken 512 of 1,024 clocks", seed, 1024, 512, 0);
         port_round("port taken 768 of 1,024 clocks", seed + 1, 1024, 768, 0);
         port_round("port taken 256 of 290 clocks", seed + 2, 290, 256, 0);
         storm_round("slips from the handover", seed + 3, 0);
         storm_round("slips from 1,500 clocks after the handover", seed + 4, 1500);
         storm_round("eight slips from 5,500 clocks after the handover", seed + 5, 5500, 1'b1);
+        next_round_clocks = 0;
+        $display("tb_bw_null: %0d rounds dropped while the solver was busy", rounds_dropped);
+        if (rounds_dropped != 6) fail($sformatf("%0d rounds dropped, expected 6", rounds_dropped));
+
+        // The next round after the storm is taken and solved
+        run_round("after the storm", seed + 6, KIND_WELL, 6, 0, 2, 256, 0);
       end
       "accuracy_strong": begin
         // The same three interferers at every L, so that only the loading changes
