@@ -251,7 +251,7 @@ $(TOP_RANDOM_COVAR): test-top-random-covar-%:
 NULL_COMPARE := python3 dv/models/bw_null_compare.py
 
 # Records, sets, counters and the corner cases, reduced build
-TOP_COVAR_NAMES := exact commit-m m7 n1-swap mask invalid zero saturate hold-coh ring reset
+TOP_COVAR_NAMES := exact commit-m m7 n1-swap mask invalid zero saturate hold-coh ring reset drop-1k
 TOP_COVAR := $(addprefix test-top-covar-,$(TOP_COVAR_NAMES))
 
 $(TOP_COVAR): test-top-covar-%:
