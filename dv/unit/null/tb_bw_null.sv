@@ -406,6 +406,11 @@ module tb_bw_null;
       fail("status_solving low during a solve");
     end
 
+    // SOLVING low in every clock without a solve, and from the clock after a discard
+    if (status_solving && (!round_open || done_seen || (round_abandoned && cycle > discard_cycle))) begin
+      fail("status_solving high with no solve in progress");
+    end
+
     // SOLVING ends with the last step, before set_done
     if (set_done && status_solving && !previous_open) fail("status_solving high in the clock of set_done");
 
