@@ -290,7 +290,9 @@ same way before its design work.
        each codebook word once per round in the clocks that the loads leave
        free, and reports the set 7,000 clocks after the handover. The target
        is a set used from period p + 5 at N = 4,096.
-     - ``test-top-covar-latency-4k`` (set used by p + 5), ``test-top-covar-solve-1k`` (solve time at m = 0)
+     - ``test-top-covar-latency-4k`` (set used by p + 5), ``test-top-covar-solve-1k`` (solve time at m = 0),
+       ``test-null-schedule`` and ``test-null-port_storm`` (every codebook read and set write against
+       the schedule, with the port taken by the loads)
    * - N3
      - MVDR keeps the response of the quiescent beam, so a beam whose main
        lobe holds the interferer passes it, and a path two codebook steps

@@ -324,11 +324,10 @@ corrupts data or hangs the block.
   less margin after a slip, and its codebook bank stays busy for periods
   that load from a set bank, so the host can see more refused writes than
   needed.
-- The solver clamps some intermediate values in its scaling without a count,
-  and a direction whose w^H u is not positive keeps its quiescent weights
-  without a count. Neither case has a unit test, nor has a handover in the
-  clock of a discard pulse while a solve runs, nor a build with `MACS` other
-  than 4. The specification gives no exact clock for the `SOLVING` and
+- No build with `MACS` other than 4 is tested. The clamps of the solver's
+  scaling, the directions whose w^H u is not positive and a handover in the
+  clock of a discard pulse while a solve runs have unit tests
+  (`test-null-clamps`, `test-null-discard_handover_solving`). The specification gives no exact clock for the `SOLVING` and
   `WAITING` status bits, and gives the first codebook read's clock but not
   those of later directions, which the solver delays by one clock for every
   masked element. The solver's control module holds about 640 lines of
@@ -337,14 +336,14 @@ corrupts data or hangs the block.
   of the codebook port. After a burst of slips at N = 1,024 they can take
   more, and in the unit testbench the last write then comes 8,612, 8,868 and
   9,808 clocks after the handover with the port taken 50%, 75% and 88% of
-  the time, and 11,608 in a storm of slips (`test-null-port_storm`, reported
-  only). The slips abort the round being built, so the next round does not
-  arrive before the late solve ends.
-- By reading, a pivot still in flight in an engine at a discard pulse could
-  change that engine's exponent or fallback after the next round's clear.
-  Discards 165 to 300 clocks after a handover, each followed at once by a
-  round, left every round exact, but whether a pivot was in flight at those
-  clocks was not checked.
+  the time, and 11,608 in a storm of slips (`test-null-port_storm`). That
+  test holds each of these solves to the solver's schedule and checks that
+  `round_ready` is low 8,192 clocks after the handover, where the next round
+  of N = 1,024 with m = 0 completes, so that round is dropped and counted. At
+  the top level the slips that lengthen a solve also abort the round being
+  built, so no top-level test reaches a round that meets a busy solver or a
+  waiting set, and `test-top-covar-drop-1k` drops rounds with nulling
+  disabled only.
 - An epoch drain of 64 directions pauses 9 periods at N = 1,024 and 4 at
   N = 2,048, against the target of two periods, because 264 KB can't cross a
   256-bit port in two periods at those sizes (`test-top-drain-1k`,
