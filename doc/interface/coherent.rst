@@ -275,7 +275,9 @@ The sums ``S_I`` and ``S_Q`` of ``P`` over every passing bin of every
 contributing observation of one window are exact (48-bit). A window has an
 error when at least one bin of a contributing observation passes the gate,
 even if the sums are zero. A window in which no bin passes has no error, and
-the tracker coasts for it as for a window without a contribution.
+the tracker coasts for it as for a window without a contribution. With the
+long-term reference enabled, the passing bins are the bins compared with a
+reference entry instead (see Long-term reference).
 
 To choose ``G``, take the noise floor of the beam (``SLOT_FLOOR``, the mean
 power of the window's tail bins, see Detection) as ``sigma^2``. For a path
@@ -284,6 +286,99 @@ point. A noise bin then passes only when its reference holds a single
 observation (a block's second) and the noise exceeds about 2.2 ``sigma``,
 which is rare, while the path's reference of about 0.8 ``sigma`` passes in
 most observations.
+
+Long-term reference
+~~~~~~~~~~~~~~~~~~~
+
+The running sum restarts at every block, so a detector that compares with it
+measures how the phase moved over the last few observations rather than the
+phase itself. On a weak path that lets the tracker phase wander after lock.
+The long-term reference keeps, for a few strong bins of each direction, an
+average of the rotated values that outlives the blocks. It is enabled by
+``COH_GATE.REF_ENABLE`` in the period's entry, which is clear after reset.
+
+Each direction has four reference entries, numbered 0 to 3.
+
+.. list-table:: Reference entry
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``V``
+     - 1
+     - the entry is in use
+   * - ``J``
+     - 10
+     - window bin of the entry
+   * - ``U_I``, ``U_Q``
+     - 24 each
+     - two's-complement reference value, in units of 2^-8 of ``a``
+   * - ``n``
+     - 3
+     - updates since the entry was taken, saturating at 7
+
+Reset and every abort clear ``V`` of every entry of every direction, at the
+same window starts that clear the reference bits. A commit therefore clears
+the entries too, because it can change the codebook, the schedule or the
+sequence, and with them the response that the entries hold. Nothing else
+clears an entry: block ends, skips, a change of k, windows of invalid periods
+and windows whose ``REF_ENABLE`` is clear leave the entries as they are.
+
+In a window whose entry has ``REF_ENABLE`` clear, the entries are neither read
+nor changed, and the detector works as above. In a window with ``REF_ENABLE``
+set, every contributing observation (an added observation of a direction whose
+reference bit is set at its window start) takes its bins in index order, and
+each bin ``j`` is handled by the first rule that applies, with the entries as
+the bins before ``j`` have left them:
+
+1. A bin with an entry of the direction that has ``V`` set and ``J = j`` is
+   compared with that entry and always passes:
+
+   .. code-block:: text
+
+      b_I = U_I >> 8          b_Q = U_Q >> 8          (16-bit)
+      P_I = a_I * b_I + a_Q * b_Q
+      P_Q = a_Q * b_I - a_I * b_Q
+
+   with ``a = r >> 1`` as above. The entry is then updated from the same bin,
+   with ``L`` the field ``COH_GATE.REF_SHIFT`` of the period's entry:
+
+   .. code-block:: text
+
+      s = min(n + 1, L)
+      D = a * 2^8 - U          (25-bit, for I and Q)
+      U = U + (D >> s)         (arithmetic shift)
+      n = min(n + 1, 7)
+
+   If the gate estimate ``g`` of the updated ``(U_I >> 8, U_Q >> 8)`` is then
+   below ``G``, the entry is freed (``V = 0``).
+
+2. A bin without such an entry whose ``b = w >> (q + 2)`` passes the gate
+   (``g >= G``) takes the lowest-numbered entry of the direction with ``V``
+   clear, if there is one: ``V = 1``, ``J = j``, ``U = a * 2^8``, ``n = 0``.
+   The bin does not pass in this observation.
+
+3. Any other bin does not pass.
+
+So the first update of an entry averages two observations, the next ones
+weigh the newest observation by 1/4, 1/8 and so on down to 2^-L, and ``L = 0``
+keeps only the latest observation. ``U`` stays in the range of ``a * 2^8``
+and ``D`` in 25 bits. An entry is taken when ``b``, which lies between a
+quarter and half of the path's window value ``A``, reaches ``G``, and freed
+when its own value, about ``A / 2``, falls below ``G``, so a path that was
+taken keeps its entry unless it loses half its level. A noise bin that passes
+the gate by chance is usually freed at its first update.
+
+The entries hold the phase of the de-rotated response, so the detector then
+compares each window with an average over the last 2^L windows or so, across
+block ends, and ``COH_ERROR`` is close to the tracker's phase error itself
+rather than to its change. Set ``G`` as described above before you enable the
+reference, because with ``G = 0`` every bin passes and the entries hold the
+first four bins of the window. For a path 10 dB above the mean noise of one
+period's window, ``REF_SHIFT = 3``, ``COH_LOOP`` of 2 and 4,
+``COH_LOOP_LOCKED`` of 4 and 6, and a lock threshold of 4,551 (25 degrees)
+with a count of 10 are a starting point.
 
 The angle of ``S`` is found by a vectoring CORDIC in exact integer
 arithmetic. The sums are first scaled by a power of two, up or down, so that
@@ -387,8 +482,8 @@ An error stop of channel 3
 Reset
 ~~~~~
 
-Reset empties every direction, clears every reference bit and the lane mask
-of the previous window start, sets ``theta``, ``f`` and the last error to 0,
+Reset empties every direction, clears every reference bit, every reference
+entry and the lane mask of the previous window start, sets ``theta``, ``f`` and the last error to 0,
 unlocks the tracker, discards pending errors and clears the counters.
 ``m_coh_valid`` is low from the first clock of reset, and a record that was
 being handed over is cut, which bw_dma, reset with it, discards. The

@@ -769,11 +769,12 @@ as zero.
      - 0
    * - 0x1B4
      - ``COH_GATE``
-     - 15:0
+     - 15:0, 16, 19:17
      - ``THRESHOLD`` of the phase detector's gate, compared with the
-       reference magnitude ``g`` (0 lets every bin pass)
+       reference magnitude ``g`` (0 lets every bin pass), ``REF_ENABLE`` of
+       the long-term reference, and its ``REF_SHIFT`` ``L``
      - RW S
-     - 0
+     - 0, 0, 3
    * - 0x1B8
      - ``COH_LOOP_LOCKED``
      - 4:0, 12:8, 16

@@ -224,6 +224,8 @@
 #define BW_COH_LOCK_COUNT(c)     (((uint32_t)(c) & 0xFFu) << 16)
 #define BW_COH_STATUS_LOCKED     (1u << 0)
 #define BW_COH_GATE_THRESHOLD(t) ((uint32_t)(t) & 0xFFFFu)
+#define BW_COH_GATE_REF_ENABLE   (1u << 16)
+#define BW_COH_GATE_REF_SHIFT(l) (((uint32_t)(l) & 0x7u) << 17)
 #define BW_COH_LOOP_LOCKED_KP(shift) ((uint32_t)(shift) & 0x1Fu)
 #define BW_COH_LOOP_LOCKED_KI(shift) (((uint32_t)(shift) & 0x1Fu) << 8)
 #define BW_COH_LOOP_LOCKED_ENABLE (1u << 16)
