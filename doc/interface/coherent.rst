@@ -319,10 +319,9 @@ Each direction has four reference entries, numbered 0 to 3.
      - updates since the entry was taken, saturating at 7
 
 Reset and every abort clear ``V`` of every entry of every direction, at the
-same window starts that clear the reference bits. A commit therefore clears
-the entries too, because it can change the codebook, the schedule or the
-sequence, and with them the response that the entries hold. Nothing else
-clears an entry: block ends, skips, a change of k, windows of invalid periods
+same window starts that clear the reference bits. A commit that breaks the
+blocks (see Aborts) therefore clears the entries too, because the response
+that they hold may have changed with it. Nothing else clears an entry: block ends, skips, a change of k, windows of invalid periods
 and windows whose ``REF_ENABLE`` is clear leave the entries as they are.
 
 In a window whose entry has ``REF_ENABLE`` clear, the entries are neither read

@@ -65,7 +65,9 @@
 `define BW_CFG_COV_MODE      320
 `define BW_CFG_COV_QUIET     321
 `define BW_CFG_COV_M         324:322
-`define BW_CFG_W             325
+`define BW_CFG_COH_REF_EN    325
+`define BW_CFG_COH_REF_SHIFT 328:326
+`define BW_CFG_W             329
 
 // Coherent tracker modes
 `define BW_COH_MODE_OFF      2'd0
