@@ -774,7 +774,7 @@ as zero.
        reference magnitude ``g`` (0 lets every bin pass), ``REF_ENABLE`` of
        the long-term reference, and its ``REF_SHIFT`` ``L``
      - RW S
-     - 0, 0, 3
+     - 0, 0, 0
    * - 0x1B8
      - ``COH_LOOP_LOCKED``
      - 4:0, 12:8, 16
