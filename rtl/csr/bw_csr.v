@@ -394,7 +394,9 @@ module bw_csr #(
   assign cfg_period[`BW_CFG_COH_KP] = active[F_COH_KP+:W_COH_SHIFT];
   assign cfg_period[`BW_CFG_COH_KI] = active[F_COH_KI+:W_COH_SHIFT];
   assign cfg_period[`BW_CFG_COH_SEED] = active[F_COH_SEED+:W_COH_SEED];
-  assign cfg_period[`BW_CFG_COH_GATE] = active[F_COH_GATE+:W_COH_GATE];
+  assign cfg_period[`BW_CFG_COH_GATE] = active[F_COH_GATE+:16];
+  assign cfg_period[`BW_CFG_COH_REF_EN] = active[F_COH_GATE+16];
+  assign cfg_period[`BW_CFG_COH_REF_SHIFT] = active[F_COH_GATE+17+:3];
   assign cfg_period[`BW_CFG_COH_LOCKED_EN] = active[F_COH_LOCKED_ENABLE];
   assign cfg_period[`BW_CFG_COH_LOCKED_KP] = active[F_COH_LOCKED_KP+:W_COH_SHIFT];
   assign cfg_period[`BW_CFG_COH_LOCKED_KI] = active[F_COH_LOCKED_KI+:W_COH_SHIFT];

@@ -368,7 +368,7 @@ module bw_csr_read #(
         A_COH_SKIPPED: reg_read_data = coh_skipped;
         A_COH_ABORTED: reg_read_data = coh_aborted;
         A_COH_WRITTEN: reg_read_data = coh_written;
-        A_COH_GATE: reg_read_data = {16'd0, shadow[F_COH_GATE+:W_COH_GATE]};
+        A_COH_GATE: reg_read_data = {12'd0, shadow[F_COH_GATE+:W_COH_GATE]};
         A_COH_LOOP_LOCKED: reg_read_data = word_coh_loop_locked;
         A_COV_CTRL: reg_read_data = word_cov_ctrl;
         A_COV_QUIET: reg_read_data = {31'd0, shadow[F_COV_QUIET]};

@@ -429,7 +429,7 @@ module bw_csr_regs #(
           end
           A_COH_GATE: begin
             shadow_reg[F_COH_GATE+:W_COH_GATE] <=
-                blend({16'd0, shadow_reg[F_COH_GATE+:W_COH_GATE]}, reg_write_data,
+                blend({12'd0, shadow_reg[F_COH_GATE+:W_COH_GATE]}, reg_write_data,
                       write_mask) [W_COH_GATE-1:0];
           end
           A_COH_LOOP_LOCKED: begin

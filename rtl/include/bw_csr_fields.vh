@@ -30,7 +30,7 @@ localparam W_COH_SEED = 32;
 localparam W_COH_SHIFT = 5;
 localparam W_COH_THRESHOLD = 16;
 localparam W_COH_COUNT = 8;
-localparam W_COH_GATE = 16;
+localparam W_COH_GATE = 20;
 localparam W_COV_M = 3;
 localparam W_COV_LOAD = 4;
 

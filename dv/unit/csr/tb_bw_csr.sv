@@ -339,7 +339,7 @@ module tb_bw_csr #(
     define_shadow(COH_SEED, 'hFFFF_FFFF, 0);
     define_shadow(COH_LOOP, 'h1F1F, 'h0302);
     define_shadow(COH_LOCK, 'hFF_FFFF, (8 << 16) | 546);
-    define_shadow(COH_GATE, 'hFFFF, 0);
+    define_shadow(COH_GATE, 'hF_FFFF, 0);
     define_shadow(COH_LOOP_LOCKED, 'h1_1F1F, 'h0302);
     define_shadow(COV_CTRL, 'hF7F, 0);
     define_shadow(COV_QUIET, 'h1, 0);
@@ -590,6 +590,8 @@ module tb_bw_csr #(
     cfg[`BW_CFG_COH_KI] = active_val[COH_LOOP] >> 8;
     cfg[`BW_CFG_COH_SEED] = active_val[COH_SEED];
     cfg[`BW_CFG_COH_GATE] = active_val[COH_GATE];
+    cfg[`BW_CFG_COH_REF_EN] = active_val[COH_GATE] >> 16;
+    cfg[`BW_CFG_COH_REF_SHIFT] = active_val[COH_GATE] >> 17;
     cfg[`BW_CFG_COH_LOCKED_EN] = active_val[COH_LOOP_LOCKED] >> 16;
     cfg[`BW_CFG_COH_LOCKED_KP] = active_val[COH_LOOP_LOCKED];
     cfg[`BW_CFG_COH_LOCKED_KI] = active_val[COH_LOOP_LOCKED] >> 8;
