@@ -97,6 +97,7 @@ module bw_top #(
   wire [       SCHED_W-1:0] cfg_sched;
   wire [               2:0] cfg_sched_len;
   wire                      cfg_commit_apply;
+  wire                      cfg_commit_break;
   wire [               3:0] cfg_dc_shift;
   wire [              15:0] cfg_sat_limit;
   wire [              15:0] cfg_drop_limit;
@@ -214,6 +215,10 @@ module bw_top #(
   wire                      cov_event_started;
   wire                      cov_event_completed;
   wire                      cov_event_trained;
+  wire                      cov_event_round_dropped;
+  wire                      round_ready;
+  wire [               3:0] event_clamped;
+  wire [               9:0] event_nonpositive;
   wire [               3:0] cov_event_aborted;
   wire [              31:0] cov_written;
   wire                      cov_valid;
@@ -375,6 +380,7 @@ module bw_top #(
       .cfg_sched               (cfg_sched),
       .cfg_sched_len           (cfg_sched_len),
       .cfg_commit_apply        (cfg_commit_apply),
+      .cfg_commit_break        (cfg_commit_break),
       .cfg_dc_shift            (cfg_dc_shift),
       .cfg_sat_limit           (cfg_sat_limit),
       .cfg_drop_limit          (cfg_drop_limit),
@@ -463,6 +469,9 @@ module bw_top #(
       .cov_event_started       (cov_event_started),
       .cov_event_completed     (cov_event_completed),
       .cov_event_trained       (cov_event_trained),
+      .cov_event_round_dropped (cov_event_round_dropped),
+      .event_clamped           (event_clamped),
+      .event_nonpositive       (event_nonpositive),
       .cov_event_aborted       (cov_event_aborted),
       .cov_written             (cov_written)
   );
@@ -484,6 +493,7 @@ module bw_top #(
       .cfg_sched            (cfg_sched),
       .cfg_sched_len        (cfg_sched_len),
       .cfg_commit_apply     (cfg_commit_apply),
+      .cfg_commit_break     (cfg_commit_break),
       .period_open          (period_open),
       .locked               (framer_locked),
       .table_empty          (table_empty),
@@ -732,6 +742,7 @@ module bw_top #(
       .round_half         (round_half),
       .round_mask         (round_mask),
       .round_exponent     (round_exponent),
+      .round_ready        (round_ready),
       .est_rd_valid       (est_rd_valid),
       .est_rd_half        (est_rd_half),
       .est_rd_pair        (est_rd_pair),
@@ -739,6 +750,7 @@ module bw_top #(
       .event_started      (cov_event_started),
       .event_completed    (cov_event_completed),
       .event_trained      (cov_event_trained),
+      .event_round_dropped(cov_event_round_dropped),
       .event_aborted      (cov_event_aborted),
       .status_open        (cov_open),
       .status_complete    (cov_complete)
@@ -753,6 +765,7 @@ module bw_top #(
       .cfg_null          (cfg_cov_null),
       .cfg_load          (cfg_cov_load),
       .cfg_bank          (cfg_period[`BW_CFG_BEAM_BANK]),
+      .round_ready       (round_ready),
       .round_valid       (round_valid),
       .round_half        (round_half),
       .round_mask        (round_mask),
@@ -783,6 +796,8 @@ module bw_top #(
       .set_done_mask     (set_done_mask),
       .event_fallback    (event_fallback),
       .event_saturated   (event_saturated),
+      .event_clamped     (event_clamped),
+      .event_nonpositive (event_nonpositive),
       .status_solving    (null_solving)
   );
 
