@@ -3,4 +3,5 @@ rtl/coherent/bw_coherent_slot_checker.sv
 rtl/coherent/bw_coherent_checker.sv
 rtl/coherent/bw_coherent_slot_proof_checker.sv
 rtl/coherent/bw_coherent_detector_checker.sv
+rtl/coherent/bw_coherent_reference_checker.sv
 rtl/coherent/bw_coherent_cordic_checker.sv

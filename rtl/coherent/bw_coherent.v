@@ -129,6 +129,8 @@ module bw_coherent #(
   reg     [             3:0] k1_reg;
   reg     [             1:0] mode1_reg;
   reg     [            15:0] gate1_reg;
+  reg                        ref_enable1_reg;
+  reg     [             2:0] ref_shift1_reg;
   reg     [    PERIOD_W-1:0] period1_reg;
   reg     [        TS_W-1:0] ts1_reg;
   reg     [     INDEX_W-1:0] index1_reg;
@@ -154,13 +156,15 @@ module bw_coherent #(
   end
 
   always @(posedge clk) begin
-    k1_reg      <= (k_in > K_MAX) ? K_MAX : k_in;
-    mode1_reg   <= (mode_in == 2'd3) ? `BW_COH_MODE_OFF : mode_in;
-    gate1_reg   <= cfg_in[`BW_CFG_COH_GATE];
-    period1_reg <= period_of[s_tag];
-    ts1_reg     <= ts_of[s_tag];
-    index1_reg  <= s_index;
-    data1_reg   <= s_data;
+    k1_reg          <= (k_in > K_MAX) ? K_MAX : k_in;
+    mode1_reg       <= (mode_in == 2'd3) ? `BW_COH_MODE_OFF : mode_in;
+    gate1_reg       <= cfg_in[`BW_CFG_COH_GATE];
+    ref_enable1_reg <= cfg_in[`BW_CFG_COH_REF_EN];
+    ref_shift1_reg  <= cfg_in[`BW_CFG_COH_REF_SHIFT];
+    period1_reg     <= period_of[s_tag];
+    ts1_reg         <= ts_of[s_tag];
+    index1_reg      <= s_index;
+    data1_reg       <= s_data;
     for (slot_index = 0; slot_index < SLOTS; slot_index = slot_index + 1) begin
       dir1_reg[slot_index*DIR_W+:DIR_W] <= sweep_in[slot_index*SWEEP_ENTRY_W+:DIR_W];
     end
@@ -210,8 +214,8 @@ module bw_coherent #(
   // Copy the phasor once per slot, because each copy drives the Booth
   // encoders of two multipliers, and the tracker state once per group of
   // four slots
-  reg     [15:0] cos_copy_reg      [0:SLOTS-1];
-  reg     [15:0] sin_copy_reg      [0:SLOTS-1];
+  reg     [15:0] cos_copy_reg      [ 0:SLOTS-1];
+  reg     [15:0] sin_copy_reg      [ 0:SLOTS-1];
   reg     [31:0] frequency_copy_reg[0:GROUPS-1];
   reg            locked_copy_reg   [0:GROUPS-1];
 
@@ -267,6 +271,8 @@ module bw_coherent #(
           .period     (period1_reg),
           .timestamp  (ts1_reg),
           .gate       (gate1_reg),
+          .ref_enable (ref_enable1_reg),
+          .ref_shift  (ref_shift1_reg),
           .phasor_cos (cos_copy_reg[slot]),
           .phasor_sin (sin_copy_reg[slot]),
           .frequency  (frequency_copy_reg[slot/GROUP_SLOTS]),

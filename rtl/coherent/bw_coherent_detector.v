@@ -1,7 +1,10 @@
 // Phase detector of one slot
 
 module bw_coherent_detector #(
-    parameter PD_W = 43
+    parameter PD_W    = 43,
+    parameter DIRS    = 4,
+    parameter DIR_W   = 2,
+    parameter INDEX_W = 10
 ) (
     input wire clk,
     input wire rst,
@@ -11,16 +14,26 @@ module bw_coherent_detector #(
     input wire [15:0] threshold,
 
     // Bins of a contributing observation, at the accumulate stage
-    input wire              in_valid,
-    input wire              in_sop,
-    input wire              in_last,
-    input wire       [ 3:0] in_q,
+    input wire               in_valid,
+    input wire               in_sop,
+    input wire               in_last,
+    input wire        [ 3:0] in_q,
     // verilator lint_off UNUSEDSIGNAL
     input wire signed [16:0] rot_i,
     input wire signed [16:0] rot_q,
     // verilator lint_on UNUSEDSIGNAL
     input wire signed [24:0] old_i,
     input wire signed [24:0] old_q,
+
+    // Long-term reference: the bin one clock ahead, then the bin and its
+    // window's settings beside the inputs above
+    input wire [  DIR_W-1:0] look_dir,
+    input wire [INDEX_W-1:0] look_index,
+    input wire               in_clear,
+    input wire               in_ref,
+    input wire [        2:0] in_shift,
+    input wire [  DIR_W-1:0] in_dir,
+    input wire [INDEX_W-1:0] in_index,
 
     // Window sums
     output wire            pd_valid,
@@ -35,19 +48,29 @@ module bw_coherent_detector #(
   localparam HIGH_W = PD_W - LOW_W;
 
   // Scale a = r >> 1 and b = w >> (q + 2), w the sum before the add
-  wire [4:0] pd_shift = {1'b0, in_q} + 5'd2;
+  wire        [      4:0] pd_shift = {1'b0, in_q} + 5'd2;
   // verilator lint_off UNUSEDSIGNAL
   wire signed [ACC_W-1:0] b_i_full = old_i >>> pd_shift;
   wire signed [ACC_W-1:0] b_q_full = old_q >>> pd_shift;
   // verilator lint_on UNUSEDSIGNAL
 
-  reg pd1_valid_reg;
-  reg pd1_sop_reg;
-  reg pd1_last_reg;
-  reg signed [15:0] a_i_reg;
-  reg signed [15:0] a_q_reg;
-  reg signed [15:0] b_i_reg;
-  reg signed [15:0] b_q_reg;
+  // Compare with the entry that holds the bin when the reference is on
+  wire                    entry_hit;
+  wire        [     15:0] entry_b_i;
+  wire        [     15:0] entry_b_q;
+  wire                    gate_pass;
+
+  reg                     pd1_valid_reg;
+  reg                     pd1_sop_reg;
+  reg                     pd1_last_reg;
+  reg                     pd1_ref_reg;
+  reg                     pd1_hit_reg;
+  reg signed  [     15:0] a_i_reg;
+  reg signed  [     15:0] a_q_reg;
+  reg signed  [     15:0] b_i_reg;
+  reg signed  [     15:0] b_q_reg;
+  reg signed  [     15:0] gate_i_reg;
+  reg signed  [     15:0] gate_q_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -60,10 +83,14 @@ module bw_coherent_detector #(
   always @(posedge clk) begin
     pd1_sop_reg  <= in_sop;
     pd1_last_reg <= in_last;
+    pd1_ref_reg  <= in_ref;
+    pd1_hit_reg  <= entry_hit;
     a_i_reg      <= $signed(rot_i[16:1]);
     a_q_reg      <= $signed(rot_q[16:1]);
-    b_i_reg      <= $signed(b_i_full[15:0]);
-    b_q_reg      <= $signed(b_q_full[15:0]);
+    b_i_reg      <= in_ref ? $signed(entry_b_i) : $signed(b_i_full[15:0]);
+    b_q_reg      <= in_ref ? $signed(entry_b_q) : $signed(b_q_full[15:0]);
+    gate_i_reg   <= $signed(b_i_full[15:0]);
+    gate_q_reg   <= $signed(b_q_full[15:0]);
   end
 
   // Hold the threshold from the window start until the window's first bin
@@ -82,15 +109,17 @@ module bw_coherent_detector #(
   end
 
   // Form the products of a x conj(b) and the magnitudes of b
-  reg               pd2_valid_reg;
-  reg               pd2_sop_reg;
-  reg               pd2_last_reg;
-  reg signed [31:0] pd_ii_reg;
-  reg signed [31:0] pd_qq_reg;
-  reg signed [31:0] pd_qi_reg;
-  reg signed [31:0] pd_iq_reg;
-  reg [MAG_W-1:0] mag_i_reg;
-  reg [MAG_W-1:0] mag_q_reg;
+  reg                    pd2_valid_reg;
+  reg                    pd2_sop_reg;
+  reg                    pd2_last_reg;
+  reg                    pd2_ref_reg;
+  reg                    pd2_hit_reg;
+  reg signed [     31:0] pd_ii_reg;
+  reg signed [     31:0] pd_qq_reg;
+  reg signed [     31:0] pd_qi_reg;
+  reg signed [     31:0] pd_iq_reg;
+  reg        [MAG_W-1:0] mag_i_reg;
+  reg        [MAG_W-1:0] mag_q_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -103,18 +132,25 @@ module bw_coherent_detector #(
   always @(posedge clk) begin
     pd2_sop_reg  <= pd1_sop_reg;
     pd2_last_reg <= pd1_last_reg;
+    pd2_ref_reg  <= pd1_ref_reg;
+    pd2_hit_reg  <= pd1_hit_reg;
     pd_ii_reg    <= a_i_reg * b_i_reg;
     pd_qq_reg    <= a_q_reg * b_q_reg;
     pd_qi_reg    <= a_q_reg * b_i_reg;
     pd_iq_reg    <= a_i_reg * b_q_reg;
-    mag_i_reg    <= b_i_reg[15] ? 17'd0 - {b_i_reg[15], b_i_reg} : {1'b0, b_i_reg};
-    mag_q_reg    <= b_q_reg[15] ? 17'd0 - {b_q_reg[15], b_q_reg} : {1'b0, b_q_reg};
+    mag_i_reg    <= gate_i_reg[15] ? 17'd0 - {gate_i_reg[15], gate_i_reg} : {1'b0, gate_i_reg};
+    mag_q_reg    <= gate_q_reg[15] ? 17'd0 - {gate_q_reg[15], gate_q_reg} : {1'b0, gate_q_reg};
   end
 
   // Compare max + min / 2 of the magnitudes with the threshold
   wire [MAG_W:0] estimate_i = {1'b0, mag_i_reg} + {2'b0, mag_q_reg[MAG_W-1:1]};
   wire [MAG_W:0] estimate_q = {1'b0, mag_q_reg} + {2'b0, mag_i_reg[MAG_W-1:1]};
   wire pass = (estimate_i >= {2'b0, threshold_reg}) || (estimate_q >= {2'b0, threshold_reg});
+
+  assign gate_pass = pass;
+
+  // With the reference on, only the bins held by an entry pass
+  wire                    bin_pass = pd2_ref_reg ? pd2_hit_reg : pass;
 
   // Add up the bin terms P_I and P_Q
   reg                     pd3_valid_reg;
@@ -126,12 +162,12 @@ module bw_coherent_detector #(
 
   // Add and subtract the products with prefix adders, because synthesis
   // builds a carry chain here that misses the clock once wires are counted
-  wire [PROD_W-1:0] ii_wide = {{(PROD_W - 32) {pd_ii_reg[31]}}, pd_ii_reg};
-  wire [PROD_W-1:0] qq_wide = {{(PROD_W - 32) {pd_qq_reg[31]}}, pd_qq_reg};
-  wire [PROD_W-1:0] qi_wide = {{(PROD_W - 32) {pd_qi_reg[31]}}, pd_qi_reg};
-  wire [PROD_W-1:0] iq_wide = {{(PROD_W - 32) {pd_iq_reg[31]}}, pd_iq_reg};
-  wire [PROD_W-1:0] term_i;
-  wire [PROD_W-1:0] term_q;
+  wire       [PROD_W-1:0] ii_wide = {{(PROD_W - 32) {pd_ii_reg[31]}}, pd_ii_reg};
+  wire       [PROD_W-1:0] qq_wide = {{(PROD_W - 32) {pd_qq_reg[31]}}, pd_qq_reg};
+  wire       [PROD_W-1:0] qi_wide = {{(PROD_W - 32) {pd_qi_reg[31]}}, pd_qi_reg};
+  wire       [PROD_W-1:0] iq_wide = {{(PROD_W - 32) {pd_iq_reg[31]}}, pd_iq_reg};
+  wire       [PROD_W-1:0] term_i;
+  wire       [PROD_W-1:0] term_q;
 
   bw_sum #(
       .WIDTH(PROD_W),
@@ -160,7 +196,7 @@ module bw_coherent_detector #(
   always @(posedge clk) begin
     pd3_sop_reg  <= pd2_sop_reg;
     pd3_last_reg <= pd2_last_reg;
-    pd3_pass_reg <= pass;
+    pd3_pass_reg <= bin_pass;
     term_i_reg   <= $signed(term_i);
     term_q_reg   <= $signed(term_q);
   end
@@ -234,6 +270,29 @@ module bw_coherent_detector #(
       pd_sum_q_reg <= {PD_W{1'b0}};
     end
   end
+
+  bw_coherent_reference #(
+      .DIRS   (DIRS),
+      .DIR_W  (DIR_W),
+      .INDEX_W(INDEX_W)
+  ) u_reference (
+      .clk       (clk),
+      .rst       (rst),
+      .look_dir  (look_dir),
+      .look_index(look_index),
+      .in_valid  (in_valid && in_ref),
+      .in_clear  (in_clear),
+      .in_dir    (in_dir),
+      .in_index  (in_index),
+      .in_shift  (in_shift),
+      .in_a_i    ($signed(rot_i[16:1])),
+      .in_a_q    ($signed(rot_q[16:1])),
+      .hit       (entry_hit),
+      .hit_b_i   (entry_b_i),
+      .hit_b_q   (entry_b_q),
+      .threshold (threshold_reg),
+      .gate_pass (gate_pass)
+  );
 
   assign pd_valid = pd_valid_reg;
   assign pd_sum_i = pd_sum_i_reg;

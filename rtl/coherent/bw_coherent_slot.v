@@ -31,6 +31,8 @@ module bw_coherent_slot #(
     input wire [`BW_PERIOD_W-1:0] period,
     input wire [    `BW_TS_W-1:0] timestamp,
     input wire [            15:0] gate,
+    input wire                    ref_enable,
+    input wire [             2:0] ref_shift,
 
     // Tracker state of the window start, at the multiply stage
     input wire [15:0] phasor_cos,
@@ -80,15 +82,19 @@ module bw_coherent_slot #(
   localparam [1:0] STATE_ACC = 2'd1;
   localparam [1:0] STATE_READY = 2'd2;
 
-  // Window setup: add, direction, first, contributes, q, final, k
-  localparam SETUP_W = 1 + DIR_W + 1 + 1 + Q_W + 1 + 4;
+  // Window setup: add, direction, first, contributes, q, final, k, abort,
+  // reference enable and shift
+  localparam SETUP_W = 1 + DIR_W + 1 + 1 + Q_W + 1 + 4 + 1 + 1 + 3;
   localparam SETUP_ADD = SETUP_W - 1;
   localparam SETUP_DIR = SETUP_ADD - DIR_W;
   localparam SETUP_FIRST = SETUP_DIR - 1;
   localparam SETUP_CONTRIB = SETUP_FIRST - 1;
   localparam SETUP_Q = SETUP_CONTRIB - Q_W;
   localparam SETUP_FINAL = SETUP_Q - 1;
-  localparam SETUP_K = 0;
+  localparam SETUP_K = SETUP_FINAL - 4;
+  localparam SETUP_ABORT = SETUP_K - 1;
+  localparam SETUP_REF = SETUP_ABORT - 1;
+  localparam SETUP_SHIFT = 0;
 
   function [Q_W-1:0] floor_log2;
     input [COUNT_W-1:0] value;
@@ -168,7 +174,18 @@ module bw_coherent_slot #(
       aborted_reg <= 3'd0;
     end else begin
       if (start_now) begin
-        setup_reg <= {add_now, dir, first_now, contrib_now, q_now, final_now, k_now};
+        setup_reg <= {
+          add_now,
+          dir,
+          first_now,
+          contrib_now,
+          q_now,
+          final_now,
+          k_now,
+          abort,
+          ref_enable,
+          ref_shift
+        };
       end
       started_reg <= add_now && first_now;
       added_reg <= add_now;
@@ -298,6 +315,7 @@ module bw_coherent_slot #(
   wire [   Q_W-1:0] acc_q = acc_setup_reg[SETUP_Q+:Q_W];
   wire              acc_final = acc_setup_reg[SETUP_FINAL];
   wire [       3:0] acc_k = acc_setup_reg[SETUP_K+:4];
+  wire              acc_clear = acc_valid_reg && acc_sop_reg && acc_setup_reg[SETUP_ABORT];
   wire [       2:0] acc_lane = acc_index_reg[2:0];
   wire              acc_last = acc_index_reg == INDEX_LAST;
   wire [ADDR_W-1:0] acc_addr = {acc_dir, acc_index_reg[INDEX_W-1:3]};
@@ -423,23 +441,33 @@ module bw_coherent_slot #(
 
   // Compare each bin with its old sum
   bw_coherent_detector #(
-      .PD_W(PD_W)
+      .PD_W   (PD_W),
+      .DIRS   (DIRS),
+      .DIR_W  (DIR_W),
+      .INDEX_W(INDEX_W)
   ) u_detector (
-      .clk      (clk),
-      .rst      (rst),
-      .start    (start_now),
-      .threshold(gate),
-      .in_valid (acc_add && acc_contrib),
-      .in_sop   (acc_sop_reg),
-      .in_last  (acc_last),
-      .in_q     (acc_q),
-      .rot_i    (rot_i_reg),
-      .rot_q    (rot_q_reg),
-      .old_i    (old_i),
-      .old_q    (old_q),
-      .pd_valid (pd_valid),
-      .pd_sum_i (pd_sum_i),
-      .pd_sum_q (pd_sum_q)
+      .clk       (clk),
+      .rst       (rst),
+      .start     (start_now),
+      .threshold (gate),
+      .in_valid  (acc_add && acc_contrib),
+      .in_sop    (acc_sop_reg),
+      .in_last   (acc_last),
+      .in_q      (acc_q),
+      .rot_i     (rot_i_reg),
+      .rot_q     (rot_q_reg),
+      .old_i     (old_i),
+      .old_q     (old_q),
+      .look_dir  (rnd_setup_reg[SETUP_DIR+:DIR_W]),
+      .look_index(rnd_index_reg),
+      .in_clear  (acc_clear),
+      .in_ref    (acc_setup_reg[SETUP_REF]),
+      .in_shift  (acc_setup_reg[SETUP_SHIFT+:3]),
+      .in_dir    (acc_dir),
+      .in_index  (acc_index_reg),
+      .pd_valid  (pd_valid),
+      .pd_sum_i  (pd_sum_i),
+      .pd_sum_q  (pd_sum_q)
   );
 
   // Directions

@@ -110,6 +110,8 @@ module bw_coherent_formal #(
       .period     (32'd0),
       .timestamp  (64'd0),
       .gate       (16'd0),
+      .ref_enable (1'b0),
+      .ref_shift  (3'd0),
       .phasor_cos (phasor_cos),
       .phasor_sin (phasor_sin),
       .frequency  (32'd0),
@@ -164,7 +166,7 @@ module bw_coherent_formal #(
   // The bank's window setup and delay line carry the checker's decision for
   // every watched bin. The setup field order is the bank's: add, direction,
   // first observation, then the fields that the proof does not use.
-  localparam SETUP_W = 14;
+  localparam SETUP_W = 19;
   localparam FIRST_BIT = SETUP_W - 2 - DIR_W;
 
   logic                     ctx_first;
