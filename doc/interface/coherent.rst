@@ -145,7 +145,8 @@ lane mask differs from the lane mask of the previous window start, every
 accumulating direction is aborted before the period's observations are
 decided. An aborted direction becomes empty, its observations are discarded,
 and ``COH_ABORTED`` rises by one for each aborted block. The abort also clears
-the reference bit of every direction (see Phase detector). Ready directions
+the reference bit and the reference entries of every direction (see Phase
+detector). Ready directions
 keep their blocks and are drained as usual.
 
 bw_framer sets ``table_break`` of a period that opens with a lock or a slip,
@@ -358,10 +359,12 @@ Each direction has four reference entries, numbered 0 to 3.
      - updates since the entry was taken, saturating at 7
 
 Reset and every abort clear ``V`` of every entry of every direction, at the
-same window starts that clear the reference bits. A commit that breaks the
-blocks (see Aborts) therefore clears the entries too, because the response
-that they hold may have changed with it. Nothing else clears an entry: block ends, skips, a change of k, windows of invalid periods
-and windows whose ``REF_ENABLE`` is clear leave the entries as they are.
+same window starts that clear the reference bits, whatever the class of the
+period and its ``REF_ENABLE``. A commit that breaks the blocks (see Aborts)
+therefore clears the entries too, because the response that they hold may
+have changed with it. Nothing else clears an entry. Block ends, skips, a
+change of k, windows of invalid periods and windows whose ``REF_ENABLE`` is
+clear leave the entries as they are.
 
 In a window whose entry has ``REF_ENABLE`` clear, the entries are neither read
 nor changed, and the detector works as above. In a window with ``REF_ENABLE``
@@ -416,7 +419,7 @@ reference, because with ``G = 0`` every bin passes and the entries hold the
 first four bins of the window. For a path 10 dB above the mean noise of one
 period's window, ``REF_SHIFT = 3``, ``COH_LOOP`` of 2 and 4,
 ``COH_LOOP_LOCKED`` of 4 and 6, and a lock threshold of 4,551 (25 degrees)
-with a count of 10 are a starting point.
+with a count of 12 are a starting point.
 
 The angle of ``S`` is found by a vectoring CORDIC in exact integer
 arithmetic. The sums are first scaled by a power of two, up or down, so that
@@ -521,8 +524,9 @@ Reset
 ~~~~~
 
 Reset empties every direction, clears every reference bit, every reference
-entry and the lane mask of the previous window start, sets ``theta``, ``f`` and the last error to 0,
-unlocks the tracker, discards pending errors and clears the counters.
+entry and the lane mask of the previous window start, sets ``theta``, ``f``
+and the last error to 0, unlocks the tracker, discards pending errors and
+clears the counters.
 ``m_coh_valid`` is low from the first clock of reset, and a record that was
 being handed over is cut, which bw_dma, reset with it, discards. The
 accumulators are not cleared, and the empty states make them unused. The
