@@ -8,6 +8,8 @@ package bw_coherent_model_pkg;
   localparam int BODY_BEATS = 128;
   localparam int K_MAX = 8;
   localparam int CORDIC_STEPS = 16;
+  localparam int REF_ENTRIES = 4;
+  localparam int REF_FRACTION = 8;
 
   localparam int EMPTY = 0;
   localparam int ACCUMULATING = 1;
@@ -35,6 +37,8 @@ package bw_coherent_model_pkg;
     bit              locked_enable;
     int              locked_kp;
     int              locked_ki;
+    bit              ref_enable;
+    int              ref_shift;
     bit              slot_enable[TABLE_SLOTS];
     int              slot_hi[TABLE_SLOTS];
     bit              invalid;
@@ -145,6 +149,13 @@ package bw_coherent_model_pkg;
     int                     accumulator_i       [DIRECTIONS] [BINS];
     int                     accumulator_q       [DIRECTIONS] [BINS];
 
+    // Long-term reference entries
+    bit                     ref_valid           [DIRECTIONS] [REF_ENTRIES];
+    int                     ref_bin             [DIRECTIONS] [REF_ENTRIES];
+    longint                 ref_value_i         [DIRECTIONS] [REF_ENTRIES];
+    longint                 ref_value_q         [DIRECTIONS] [REF_ENTRIES];
+    int                     ref_count           [DIRECTIONS] [REF_ENTRIES];
+
     // Tracker
     bit              [31:0] theta;
     bit              [31:0] frequency;
@@ -167,6 +178,9 @@ package bw_coherent_model_pkg;
     longint unsigned        gate_compared;
     longint unsigned        gate_passed;
     int unsigned            small_sums;
+    longint unsigned        ref_compared;
+    int unsigned            ref_taken;
+    int unsigned            ref_freed;
 
     // Results of the latest window start
     bit                     window_has_error;
@@ -200,6 +214,7 @@ package bw_coherent_model_pkg;
         previous_k[d] = 0;
         reference[d] = 0;
       end
+      clear_entries();
       theta = 0;
       frequency = 0;
       tracking_before = 0;
@@ -212,6 +227,28 @@ package bw_coherent_model_pkg;
       observed = 0;
       skipped = 0;
       aborted = 0;
+    endfunction
+
+    function void clear_entries();
+      for (int d = 0; d < DIRECTIONS; d++) begin
+        for (int e = 0; e < REF_ENTRIES; e++) ref_valid[d][e] = 0;
+      end
+    endfunction
+
+    // Entry of a direction that holds a bin, or -1
+    function int find_entry(int d, int j);
+      for (int e = 0; e < REF_ENTRIES; e++) begin
+        if (ref_valid[d][e] && ref_bin[d][e] == j) return e;
+      end
+      return -1;
+    endfunction
+
+    // Lowest free entry of a direction, or -1
+    function int free_entry(int d);
+      for (int e = 0; e < REF_ENTRIES; e++) begin
+        if (!ref_valid[d][e]) return e;
+      end
+      return -1;
     endfunction
 
     // Cosine and sine of a phase index, from the quarter table
@@ -291,6 +328,7 @@ package bw_coherent_model_pkg;
           end
           reference[d] = 0;
         end
+        clear_entries();
       end
       previous_mask = entry.mask;
 
@@ -371,7 +409,42 @@ package bw_coherent_model_pkg;
           longint x_q = data_q[s][j];
           int r_i = int'((x_i * c + x_q * sn + 16384) >>> 15);
           int r_q = int'((x_q * c - x_i * sn + 16384) >>> 15);
-          if (contributes) begin
+          if (contributes && entry.ref_enable) begin
+            longint a_i = r_i >>> 1;
+            longint a_q = r_q >>> 1;
+            int e = find_entry(d, j);
+            if (e >= 0) begin
+              // Compare with the entry, then move it towards this bin
+              longint c_i = ref_value_i[d][e] >>> REF_FRACTION;
+              longint c_q = ref_value_q[d][e] >>> REF_FRACTION;
+              int step_shift = (ref_count[d][e] + 1 < entry.ref_shift) ?
+                  ref_count[d][e] + 1 : entry.ref_shift;
+              sum_i += a_i * c_i + a_q * c_q;
+              sum_q += a_q * c_i - a_i * c_q;
+              passed = 1;
+              ref_compared++;
+              ref_value_i[d][e] += ((a_i <<< REF_FRACTION) - ref_value_i[d][e]) >>> step_shift;
+              ref_value_q[d][e] += ((a_q <<< REF_FRACTION) - ref_value_q[d][e]) >>> step_shift;
+              if (ref_count[d][e] < 7) ref_count[d][e]++;
+              if (gate_estimate(ref_value_i[d][e] >>> REF_FRACTION,
+                                ref_value_q[d][e] >>> REF_FRACTION) < entry.gate) begin
+                ref_valid[d][e] = 0;
+                ref_freed++;
+              end
+            end else begin
+              longint b_i = accumulator_i[d][j] >>> shift;
+              longint b_q = accumulator_q[d][j] >>> shift;
+              e = free_entry(d);
+              if (e >= 0 && gate_estimate(b_i, b_q) >= entry.gate) begin
+                ref_valid[d][e] = 1;
+                ref_bin[d][e] = j;
+                ref_value_i[d][e] = a_i <<< REF_FRACTION;
+                ref_value_q[d][e] = a_q <<< REF_FRACTION;
+                ref_count[d][e] = 0;
+                ref_taken++;
+              end
+            end
+          end else if (contributes) begin
             longint a_i = r_i >>> 1;
             longint a_q = r_q >>> 1;
             longint b_i = accumulator_i[d][j] >>> shift;

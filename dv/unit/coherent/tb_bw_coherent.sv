@@ -37,6 +37,8 @@ module tb_bw_coherent;
     bit        locked_enable;
     int        locked_kp;
     int        locked_ki;
+    bit        ref_enable;
+    int        ref_shift;
     int        steps;
     bit        sweep_enable[STEPS][TABLE_SLOTS];
     int        sweep_hi[STEPS][TABLE_SLOTS];
@@ -243,6 +245,8 @@ module tb_bw_coherent;
     cfg[`BW_CFG_COH_LOCKED_EN] = entry.locked_enable;
     cfg[`BW_CFG_COH_LOCKED_KP] = 5'(entry.locked_kp);
     cfg[`BW_CFG_COH_LOCKED_KI] = 5'(entry.locked_ki);
+    cfg[`BW_CFG_COH_REF_EN] = entry.ref_enable;
+    cfg[`BW_CFG_COH_REF_SHIFT] = 3'(entry.ref_shift);
     for (int s = 0; s < TABLE_SLOTS; s++) begin
       cfg[`BW_CFG_SWEEP_LSB+3*s+`BW_SWEEP_EN] = entry.slot_enable[s];
       cfg[`BW_CFG_SWEEP_LSB+3*s+:2] = 2'(entry.slot_hi[s]);
@@ -274,6 +278,8 @@ module tb_bw_coherent;
     entries[tag].locked_enable = $urandom;
     entries[tag].locked_kp = $urandom_range(0, 31);
     entries[tag].locked_ki = $urandom_range(0, 31);
+    entries[tag].ref_enable = cfg_base[tag][`BW_CFG_COH_REF_EN];
+    entries[tag].ref_shift = cfg_base[tag][`BW_CFG_COH_REF_SHIFT];
     for (int s = 0; s < TABLE_SLOTS; s++) begin
       entries[tag].slot_enable[s] = $urandom;
       entries[tag].slot_hi[s] = $urandom_range(0, 3);
@@ -301,6 +307,8 @@ module tb_bw_coherent;
     entries[tag].locked_enable = settings.locked_enable;
     entries[tag].locked_kp = settings.locked_kp;
     entries[tag].locked_ki = settings.locked_ki;
+    entries[tag].ref_enable = settings.ref_enable;
+    entries[tag].ref_shift = settings.ref_shift;
     for (int s = 0; s < TABLE_SLOTS; s++) begin
       entries[tag].slot_enable[s] = settings.sweep_enable[step][s];
       entries[tag].slot_hi[s] = settings.sweep_hi[step][s];
@@ -340,6 +348,8 @@ module tb_bw_coherent;
     settings.locked_enable = 0;
     settings.locked_kp = 2;
     settings.locked_ki = 3;
+    settings.ref_enable = 0;
+    settings.ref_shift = 0;
     settings.steps = 1;
     for (int i = 0; i < STEPS; i++) set_step(i, i);
   endfunction
@@ -1085,6 +1095,8 @@ module tb_bw_coherent;
     $display("tb_bw_coherent: %0d windows, %0d records, %0d clocks", windows, records_total, cycle);
     $display("tb_bw_coherent: %0d errors of sums below 2^21, %0d of %0d reference bins passed the gate",
              model.small_sums, model.gate_passed, model.gate_compared);
+    $display("tb_bw_coherent: %0d bins compared with reference entries, %0d entries taken, %0d freed",
+             model.ref_compared, model.ref_taken, model.ref_freed);
     if (errors == 0) begin
       $display("PASS");
       $finish;

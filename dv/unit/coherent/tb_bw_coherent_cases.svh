@@ -457,7 +457,7 @@
   endtask
 
   // Random settings, windows, backpressure and resets on a fixed seed
-  task automatic random_settings();
+  task automatic random_settings(bit reference = 0);
     settings.enable = ($urandom_range(0, 9) != 0);
     settings.k_field = ($urandom_range(0, 5) == 0) ? $urandom_range(0, 15) : $urandom_range(0, 2);
     settings.mode = $urandom_range(0, 3);
@@ -475,15 +475,24 @@
         settings.sweep_hi[i][s] = $urandom_range(0, 3);
       end
     end
+    if (reference) begin
+      settings.ref_enable = ($urandom_range(0, 3) != 0);
+      settings.ref_shift = $urandom_range(0, 7);
+      if ($urandom_range(0, 1) == 0) settings.gate = $urandom_range(200, 1500);
+    end
   endtask
 
   task automatic case_random();
+    random_episodes(0);
+  endtask
+
+  task automatic random_episodes(bit reference);
     int episodes = 40;
     void'($value$plusargs("episodes=%d", episodes));
     new_channel(9000.0);
     noise = 300;
     channel_step = 0.005;
-    random_settings();
+    random_settings(reference);
     commit();
     for (int e = 0; e < episodes; e++) begin
       int periods = $urandom_range(1, 8);
@@ -503,7 +512,7 @@
           default: gap = $urandom_range(0, 300);
         endcase
         if (event_kind < 4) begin
-          random_settings();
+          random_settings(reference);
           commit();
         end else if (event_kind < 7) begin
           lane_mask = 16'($urandom) & ((17'd1 << LANES) - 1);
@@ -513,6 +522,10 @@
           settings.k_field = $urandom_range(0, 3);
           settings.mode = $urandom_range(0, 3);
           settings.seed = $urandom;
+        end else if (reference && event_kind < 16) begin
+          settings.ref_enable = !settings.ref_enable;
+          settings.ref_shift = $urandom_range(0, 7);
+          settings.gate = $urandom_range(0, 1500);
         end
         if (event_kind >= 94) begin
           run_window(open_period(1), $urandom_range(1, BINS - 1), $urandom_range(0, 40));
@@ -634,7 +647,8 @@
   // Lock from a zero seed on one weak path per slot, and the residual phase
   // error of the tracker against the channel after lock
   task automatic weak_lock(string label, real step, int gap, int periods, int kp, int ki,
-                           int locked_kp, int locked_ki, output int lock_at, output real residual);
+                           int locked_kp, int locked_ki, int ref_shift, output int lock_at,
+                           output real residual);
     real offsets[$];
     real mean_cos = 0.0;
     real mean_sin = 0.0;
@@ -643,8 +657,8 @@
     int  deviation = 200;
     bit  trace_lock = $test$plusargs("trace_lock");
 
-    int  threshold = 5461;
-    int  count = 8;
+    int  threshold = 4551;
+    int  count = 12;
     void'($value$plusargs("lock_threshold=%d", threshold));
     void'($value$plusargs("lock_count=%d", count));
 
@@ -665,6 +679,8 @@
     settings.locked_enable = 1;
     settings.locked_kp = locked_kp;
     settings.locked_ki = locked_ki;
+    settings.ref_enable = (ref_shift >= 0);
+    settings.ref_shift = (ref_shift >= 0) ? ref_shift : 0;
 
     // Start unlocked from a window out of tracking mode
     settings.mode = MODE_OFF;
@@ -728,34 +744,132 @@
     check_invariants("locked pair, strong paths");
   endtask
 
-  // Lock targets on one path per slot 10 dB above the window's noise
+  // Lock targets on one path per slot 10 dB above the window's noise, each
+  // offset on every named seed
   task automatic case_weak_lock();
     int  lock_at;
     real residual;
-    int  kp = 3;
+    int  kp = 2;
     int  ki = 4;
-    int  locked_kp = 8;
-    int  locked_ki = 5;
+    int  locked_kp = 4;
+    int  locked_ki = 6;
+    int  ref_shift = 3;
+    int  first_seed = 1;
+    int  seeds = 5;
+    string offsets[3] = '{"2 kHz at N = 1,024", "+5 kHz at N = 4,096", "-5 kHz at N = 4,096"};
+    real steps[3] = '{0.004818823421373963, 0.04818823537789285, -0.04818823537789285};
+    int gaps[3] = '{0, GAP_4096, GAP_4096};
     void'($value$plusargs("kp=%d", kp));
     void'($value$plusargs("ki=%d", ki));
     void'($value$plusargs("locked_kp=%d", locked_kp));
     void'($value$plusargs("locked_ki=%d", locked_ki));
+    void'($value$plusargs("ref_shift=%d", ref_shift));
+    void'($value$plusargs("first_seed=%d", first_seed));
+    void'($value$plusargs("seeds=%d", seeds));
 
-    $display("scenario: zero seed, COH_LOOP %0d/%0d, COH_LOOP_LOCKED %0d/%0d", kp, ki, locked_kp,
-             locked_ki);
-    weak_lock("2 kHz at N = 1,024", 0.004818823421373963, 0, 44, kp, ki, locked_kp, locked_ki,
-              lock_at, residual);
-    expect_true(lock_at > 0 && lock_at <= 32, "locked within 32 periods at 2 kHz, N = 1,024");
-    expect_true(residual < 3.0, "residual below 3 degrees rms at 2 kHz, N = 1,024");
-    weak_lock("+5 kHz at N = 4,096", 0.04818823537789285, GAP_4096, 44, kp, ki, locked_kp,
-              locked_ki, lock_at, residual);
-    expect_true(lock_at > 0 && lock_at <= 32, "locked within 32 periods at +5 kHz");
-    expect_true(residual < 3.0, "residual below 3 degrees rms at +5 kHz");
-    weak_lock("-5 kHz at N = 4,096", -0.04818823537789285, GAP_4096, 44, kp, ki, locked_kp,
-              locked_ki, lock_at, residual);
-    expect_true(lock_at > 0 && lock_at <= 32, "locked within 32 periods at -5 kHz");
-    expect_true(residual < 3.0, "residual below 3 degrees rms at -5 kHz");
+    $display("scenario: zero seed, COH_LOOP %0d/%0d, COH_LOOP_LOCKED %0d/%0d, REF_SHIFT %0d", kp, ki,
+             locked_kp, locked_ki, ref_shift);
+    for (int offset = 0; offset < 3; offset++) begin
+      for (int channel_seed = first_seed; channel_seed < first_seed + seeds; channel_seed++) begin
+        string label = $sformatf("%s, seed %0d", offsets[offset], channel_seed);
+
+        // Draw the channel and the noise from the named seed
+        void'($urandom(channel_seed));
+        weak_lock(label, steps[offset], gaps[offset], 44, kp, ki, locked_kp, locked_ki, ref_shift,
+                  lock_at, residual);
+        expect_true(lock_at > 0 && lock_at <= 32, $sformatf("locked within 32 periods, %s", label));
+        expect_true(residual < 3.0, $sformatf("residual below 3 degrees rms, %s", label));
+      end
+    end
     check_invariants("weak paths");
+  endtask
+
+  // Long-term reference: entries taken on the path bins, kept, freed, held
+  // while the reference is off and cleared by a break
+  task automatic case_reference();
+    int unsigned     taken;
+    int unsigned     freed;
+    int unsigned     contributed;
+    longint unsigned compared;
+    set_lock(546, 4);
+    new_channel(12000.0);
+    generator = GEN_CHANNEL;
+    noise = 100;
+    channel_step = 0.004;
+
+    $display("scenario: threshold between the noise and the paths, N = 4,096");
+    default_settings();
+    settings.mode = MODE_TRACK;
+    settings.k_field = 2;
+    settings.seed = turns(0.0045);
+    settings.gate = 300;
+    settings.ref_enable = 1;
+    settings.ref_shift = 3;
+    commit();
+    taken = model.ref_taken;
+    contributed = model.contributions;
+    run_periods(24, GAP_4096);
+    $display("  %0d entries taken, %0d freed, %0d bins compared", model.ref_taken - taken,
+             model.ref_freed, model.ref_compared);
+    expect_true(model.ref_taken - taken >= 3 * SLOTS && model.ref_taken - taken <= 4 * SLOTS,
+                "the path bins of each slot took entries");
+    expect_true(model.ref_freed == 0, "no path entry freed");
+    expect_true(model.contributions - contributed == 22,
+                "every window from the third after the break has an error");
+    expect_true(model.lock.locked, "tracker locked on the entries");
+
+    $display("scenario: threshold 0 without a break, no entry free for the other bins");
+    settings.gate = 0;
+    taken = model.ref_taken;
+    run_periods(3, GAP_4096);
+    expect_true(model.ref_taken == taken && model.ref_freed == 0, "the path entries stay");
+
+    $display("scenario: a break clears the entries, then the first four bins take them");
+    lane_mask = lane_mask ^ 16'h1;
+    taken = model.ref_taken;
+    run_periods(3);
+    expect_true(model.ref_taken - taken == 4 * SLOTS, "four entries taken per slot");
+    for (int s = 0; s < SLOTS; s++) begin
+      for (int e = 0; e < 4; e++) begin
+        expect_true(model.ref_valid[s][e] && model.ref_bin[s][e] == e,
+                    $sformatf("slot %0d entry %0d holds bin %0d", s, e, e));
+      end
+    end
+
+    $display("scenario: threshold above every entry, each freed at its next update");
+    settings.gate = 20000;
+    freed = model.ref_freed;
+    contributed = model.contributions;
+    run_periods(4, 700);
+    expect_true(model.ref_freed - freed == 4 * SLOTS, "every entry freed");
+    expect_true(model.contributions - contributed == 1, "only the window of the frees has an error");
+
+    $display("scenario: reference off and on again without a break");
+    settings.gate = 300;
+    run_periods(4);
+    settings.ref_enable = 0;
+    taken = model.ref_taken;
+    freed = model.ref_freed;
+    run_periods(5, GAP_4096);
+    expect_true(model.ref_taken == taken && model.ref_freed == freed,
+                "the entries stay while the reference is off");
+    settings.ref_enable = 1;
+    compared = model.ref_compared;
+    run_periods(1);
+    expect_true(model.ref_compared > compared, "the kept entries compared at once");
+
+    $display("scenario: K = 1, a four-step sweep and REF_SHIFT 0 and 7");
+    settings.k_field = 0;
+    settings.steps = 4;
+    settings.ref_shift = 0;
+    commit();
+    run_periods(12);
+    settings.ref_shift = 7;
+    run_periods(12, 300);
+    check_invariants("reference");
+
+    $display("scenario: random episodes with the reference");
+    random_episodes(1);
   endtask
 
   task automatic run_case(string name);
@@ -774,6 +888,7 @@
       "cordic_small": case_cordic_small();
       "locked_shifts": case_locked_shifts();
       "weak_lock": case_weak_lock();
+      "reference": case_reference();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask

@@ -6,7 +6,8 @@ COH_TB := +incdir+dv/unit/coherent dv/unit/coherent/bw_coherent_model_pkg.sv dv/
 	--top tb_bw_coherent
 COH_SIM = $(SIM_RUN) $(COH_SOURCES) $(COH_CHECKERS) $(COH_TB)
 
-COH_CASES := blocks saturation modes track_k1 commit_k aborts skips reset random gate cordic_small locked_shifts weak_lock
+COH_CASES := blocks saturation modes track_k1 commit_k aborts skips reset random gate cordic_small locked_shifts weak_lock \
+	reference
 COH_TESTS := $(foreach case,$(COH_CASES),test-coherent-$(case)) test-coherent-full-throughput \
 	test-coherent-full-commit_k test-coherent-full-random
 
@@ -37,7 +38,7 @@ test-coherent-full-random:
 		$(call SIM_RANDOM_INIT,bw_coherent,7))
 
 # Coverage of every case on the reduced build, which shares one build. The
-# weak-path case is a known failure, so it stays out.
+# weak-path case stays out, because it is fifteen runs of 45 periods.
 COH_COV_CASES := $(filter-out weak_lock,$(COH_CASES))
 COV_TESTS += $(foreach case,$(COH_COV_CASES),coherent_$(case))
 define coherent_coverage
