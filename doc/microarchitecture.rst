@@ -211,6 +211,23 @@ previous one are still in the detector. The CORDIC scales the sums up or
 down by one bit per clock in its 25 normalizing clocks, so its schedule of 43
 clocks is unchanged.
 
+The long-term reference entries of a slot (``bw_coherent_reference``, 16
+entries of 62 bits in registers, four per direction) sit beside the
+detector. A bin is looked up among the entries of its direction one clock
+before it reaches the detector, so that the entry's value can replace the
+shifted old sum as the product operand in the detector's first stage. The
+update then takes four stages: the difference to the rotated bin, the
+shifted step and its add, the magnitudes of the moved value, and the gate
+that frees the entry. Every write (update, free, take and the abort's clear)
+is made from the stage after the gate, one bin per clock, so the choice of
+the lowest free entry sees the write of the bin before. The only loop is
+from the entries' in-use bits through that choice. The lookup can run ahead of the writes, because the bins
+still in flight never change an entry that holds the looked-up bin: an entry
+that holds bin j at the start of an observation changes only at bin j, and an
+entry taken during the observation holds a bin that has already passed. The
+abort's clear travels down the line with the window's first bin, so the last
+bins of the previous window still update their entries first.
+
 Covariance estimation and nulling
 ---------------------------------
 

@@ -104,10 +104,11 @@ counters, with the timing bounds of the specification checked as bounds. Its
 cases are named after what they stress (``blocks``, ``saturation`` for the
 25-bit range at K = 256, ``modes``, ``track_k1``, ``commit_k``, ``aborts``,
 ``skips``, ``reset``, ``random``, ``gate``, ``cordic_small`` for sums that
-the CORDIC scales up, ``locked_shifts`` and ``weak_lock``), and three run the
-16-slot build. ``weak_lock`` runs the lock targets on one path per slot 10 dB
-above the window's noise and is a known failure, because the residual phase
-error after lock is 4.7 to 8.1 degrees rms against the 3 degree target. The
+the CORDIC scales up, ``locked_shifts``, ``weak_lock`` and ``reference`` for
+the long-term reference entries), and three run the 16-slot build.
+``weak_lock`` runs the lock targets on one path per slot 10 dB above the
+window's noise with the long-term reference, on five named channel seeds at
+each offset, and every run must meet both targets. The
 proof of one coherent bank in ``dv/formal/coherent`` shows that a ready
 direction is never written by an observation and that every word of an added
 observation is read once and written once, with the read never meeting a

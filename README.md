@@ -93,7 +93,8 @@ issues.
 - A carrier-offset tracker shared by the whole array, off, fixed or
   tracking, with a phase detector that compares each window with the
   running sum and can gate out the bins whose reference is below a
-  threshold, a serial CORDIC that scales small and large sums alike, an
+  threshold, or compares it with a long-term reference of up to four strong
+  bins per direction that is kept across block ends, a serial CORDIC that scales small and large sums alike, an
   error applied two window starts later, a second pair of loop shifts for
   the locked tracker, lock detection and a lock-loss interrupt.
 - Covariance estimation of the element bins per subband: one subband per
@@ -274,23 +275,22 @@ Each line is a known issue of this version and its reason. None of them
 corrupts data or hangs the block.
 
 - With the path only 10 dB above the noise of one period's window, the
-  carrier-offset tracker locks from a zero seed within 32 periods once the
-  phase detector's gate (`COH_GATE`) is set, but its phase error after lock
-  misses the 3 degree target. The unit testbench measures 4.7 to 8.1 degrees
-  rms at 2 kHz (N = 1,024) and at -5 and +5 kHz (N = 4,096)
-  (`test-coherent-weak_lock`, a known failure). The detector compares each
+  top-level weak-path tests still run the tracker without the long-term
+  reference (`COH_GATE.REF_ENABLE` clear). Their detector compares each
   observation with the running sum of its block, so it mostly measures the
-  phase change of the last few periods, and the frequency is still about a
-  degree per period off when lock is declared. At the top level, with the
-  gate at 0.6 times the square root of `SLOT_FLOOR`, a lock threshold of
-  30 degrees and the unit sweep's best shifts, the tracker phase is 23.9
+  phase change of the last few periods. With the gate at 0.6 times the
+  square root of `SLOT_FLOOR`, a lock threshold of 30 degrees and the best
+  shifts of an earlier unit sweep, the tracker phase after lock is 23.9
   degrees rms at -5 kHz and 3.41 at 2 kHz
   (`test-top-coh-lock-window-snr10-5k-neg`, `test-top-coh-lock-window-snr10`,
   known failures). The +5 kHz test passes on its own seed with 1.40 degrees,
   but run on two other seeds it did not lock once and left 6.55 degrees once.
   The worst of all the seeds tried is 31.3 degrees at 2 kHz, and the tracker
   did not lock in 44 periods on one seed each at -5 and +5 kHz (the table is
-  in the verification document).
+  in the verification document). With the reference enabled, the unit
+  testbench locks within 28 periods and leaves at most 2.64 degrees rms on
+  channel seeds 1 to 15 at all three offsets (`test-coherent-weak_lock`, five
+  named seeds). No top-level test enables the reference yet.
 - bw_null is built from registers rather than RAM macros for its factors and
   vectors, so the full build's solver takes about 1.5 million cells. Its worst
   slack alone in synthesis is +20.3 ps with the layout estimate and +52.5 ps
