@@ -146,8 +146,8 @@ package bw_coherent_model_pkg;
     bit              [31:0] last_frequency      [DIRECTIONS];
     int                     last_mode           [DIRECTIONS];
     bit                     last_locked         [DIRECTIONS];
-    int                     accumulator_i       [DIRECTIONS] [BINS];
-    int                     accumulator_q       [DIRECTIONS] [BINS];
+    int                     accumulator_i       [DIRECTIONS] [       BINS];
+    int                     accumulator_q       [DIRECTIONS] [       BINS];
 
     // Long-term reference entries
     bit                     ref_valid           [DIRECTIONS] [REF_ENTRIES];
@@ -426,8 +426,9 @@ package bw_coherent_model_pkg;
               ref_value_i[d][e] += ((a_i <<< REF_FRACTION) - ref_value_i[d][e]) >>> step_shift;
               ref_value_q[d][e] += ((a_q <<< REF_FRACTION) - ref_value_q[d][e]) >>> step_shift;
               if (ref_count[d][e] < 7) ref_count[d][e]++;
-              if (gate_estimate(ref_value_i[d][e] >>> REF_FRACTION,
-                                ref_value_q[d][e] >>> REF_FRACTION) < entry.gate) begin
+              if (gate_estimate(
+                      ref_value_i[d][e] >>> REF_FRACTION, ref_value_q[d][e] >>> REF_FRACTION
+                  ) < entry.gate) begin
                 ref_valid[d][e] = 0;
                 ref_freed++;
               end

@@ -1093,10 +1093,12 @@ module tb_bw_coherent;
 
     check_invariants("end");
     $display("tb_bw_coherent: %0d windows, %0d records, %0d clocks", windows, records_total, cycle);
-    $display("tb_bw_coherent: %0d errors of sums below 2^21, %0d of %0d reference bins passed the gate",
-             model.small_sums, model.gate_passed, model.gate_compared);
-    $display("tb_bw_coherent: %0d bins compared with reference entries, %0d entries taken, %0d freed",
-             model.ref_compared, model.ref_taken, model.ref_freed);
+    $display(
+        "tb_bw_coherent: %0d errors of sums below 2^21, %0d of %0d reference bins passed the gate",
+        model.small_sums, model.gate_passed, model.gate_compared);
+    $display(
+        "tb_bw_coherent: %0d bins compared with reference entries, %0d entries taken, %0d freed",
+        model.ref_compared, model.ref_taken, model.ref_freed);
     if (errors == 0) begin
       $display("PASS");
       $finish;
