@@ -214,12 +214,59 @@ bool coherent_detect(const Sample &r, int32_t w_i, int32_t w_q, uint32_t m, uint
   const int64_t b_i = w_i >> (q + 2), b_q = w_q >> (q + 2);
 
   // Pass the bin when max + min / 2 of the reference reaches the gate
-  const int64_t mag_i = b_i < 0 ? -b_i : b_i, mag_q = b_q < 0 ? -b_q : b_q;
-  const int64_t estimate = std::max(mag_i + (mag_q >> 1), mag_q + (mag_i >> 1));
-  if (estimate < int64_t(gate)) return false;
+  if (coherent_gate_estimate(b_i, b_q) < int64_t(gate)) return false;
   sum_i += a_i * b_i + a_q * b_q;
   sum_q += a_q * b_i - a_i * b_q;
   return true;
+}
+
+// Two's-complement value of the low bits of a result
+static int64_t wrap_signed(uint64_t value, int bits) {
+  const uint64_t sign = uint64_t(1) << (bits - 1);
+  return int64_t(((value & ((sign << 1) - 1)) ^ sign) - sign);
+}
+
+int64_t coherent_gate_estimate(int64_t b_i, int64_t b_q) {
+  const int64_t mag_i = b_i < 0 ? -b_i : b_i, mag_q = b_q < 0 ? -b_q : b_q;
+  return std::max(mag_i + (mag_q >> 1), mag_q + (mag_i >> 1));
+}
+
+bool coherent_reference_bin(const Sample &r, int j, int32_t w_i, int32_t w_q, uint32_t m, uint32_t gate, int shift,
+                            CoherentEntry (&entries)[4], int64_t &sum_i, int64_t &sum_q) {
+  const int64_t a_i = r.i >> 1, a_q = r.q >> 1;
+
+  // Compare with the entry of this bin, then move the entry toward the bin
+  for (auto &entry : entries) {
+    if (!entry.used || entry.bin != j) continue;
+    const int64_t b_i = entry.value_i >> 8, b_q = entry.value_q >> 8;
+    sum_i += a_i * b_i + a_q * b_q;
+    sum_q += a_q * b_i - a_i * b_q;
+    const int step = std::min(entry.updates + 1, shift);
+    const int64_t d_i = wrap_signed(uint64_t(a_i * 256 - entry.value_i), 25);
+    const int64_t d_q = wrap_signed(uint64_t(a_q * 256 - entry.value_q), 25);
+    entry.value_i = int32_t(wrap_signed(uint64_t(entry.value_i + (d_i >> step)), 24));
+    entry.value_q = int32_t(wrap_signed(uint64_t(entry.value_q + (d_q >> step)), 24));
+    entry.updates = std::min(entry.updates + 1, 7);
+
+    // Free an entry whose own value fell below the gate
+    if (coherent_gate_estimate(entry.value_i >> 8, entry.value_q >> 8) < int64_t(gate)) entry.used = false;
+    return true;
+  }
+
+  // Take the lowest free entry for a bin whose accumulator passes the gate
+  int q = 0;
+  while ((m >> (q + 1)) != 0) ++q;
+  if (coherent_gate_estimate(w_i >> (q + 2), w_q >> (q + 2)) < int64_t(gate)) return false;
+  for (auto &entry : entries) {
+    if (entry.used) continue;
+    entry.used = true;
+    entry.bin = j;
+    entry.value_i = int32_t(a_i * 256);
+    entry.value_q = int32_t(a_q * 256);
+    entry.updates = 0;
+    break;
+  }
+  return false;
 }
 
 int16_t coherent_cordic(int64_t sum_i, int64_t sum_q) {

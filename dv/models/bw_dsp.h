@@ -67,6 +67,22 @@ Sample coherent_rotate(const Sample &x, int32_t c, int32_t sn);
 bool coherent_detect(const Sample &r, int32_t w_i, int32_t w_q, uint32_t m, uint32_t gate, int64_t &sum_i,
                      int64_t &sum_q);
 
+// Gate estimate of a reference, max + min / 2 of its magnitudes
+int64_t coherent_gate_estimate(int64_t b_i, int64_t b_q);
+
+// Long-term reference entry of one direction, its value in 2^-8 of a rotated bin's half
+struct CoherentEntry {
+  bool used = false;
+  int bin = 0;
+  int32_t value_i = 0, value_q = 0;
+  int updates = 0;
+};
+
+// Bin j of a contributing observation against the direction's four entries, which it compares, updates,
+// frees or takes. True when the bin was compared and its product added to the sums.
+bool coherent_reference_bin(const Sample &r, int j, int32_t w_i, int32_t w_q, uint32_t m, uint32_t gate, int shift,
+                            CoherentEntry (&entries)[4], int64_t &sum_i, int64_t &sum_q);
+
 // Angle of the detector sums by the vectoring CORDIC, in 2^-16 turn
 int16_t coherent_cordic(int64_t sum_i, int64_t sum_q);
 

@@ -326,7 +326,7 @@ void Model::frame_periods() {
         case reg::kCohLock: shadow.coh_lock = d & 0xffffff; break;
         case cov::kCtrl: shadow.cov_ctrl = d & 0xf7f; break;
         case cov::kQuiet: shadow.cov_quiet = d & 1; break;
-        case reg::kCohGate: shadow.coh_gate = d & 0xffff; break;
+        case reg::kCohGate: shadow.coh_gate = d & 0xfffff; break;
         case reg::kCohLoopLocked: shadow.coh_loop_locked = d & 0x11f1f; break;
         default:
           if (a >= reg::kSched && a < reg::kSched + 32) {
@@ -1159,6 +1159,7 @@ void Model::coherent() {
     int k = 0;
     int sum_k = 0;  // k of the block whose sums the accumulators hold
     bool reference = false;
+    CoherentEntry entries[4];
     uint32_t first_number = 0, last_number = 0;
     uint64_t first_stamp = 0, last_stamp = 0;
     uint32_t frequency = 0;
@@ -1363,6 +1364,7 @@ void Model::coherent() {
     if (period.break_flag || period.mask != previous_mask) {
       for (auto &direction : directions) {
         direction.reference = false;
+        for (auto &entry : direction.entries) entry.used = false;
         if (direction.state != 1) continue;
         direction.state = 0;
         ++counts.aborted;
@@ -1374,6 +1376,8 @@ void Model::coherent() {
     int64_t detect_i = 0, detect_q = 0;
     bool contribution = false;
     const uint32_t gate = period.cfg.coh_gate & 0xffff;
+    const bool long_term = (period.cfg.coh_gate >> 16) & 1;
+    const int ref_shift = int((period.cfg.coh_gate >> 17) & 7);
     if ((ctrl & 1) && !invalid && !period.window.empty()) {
       for (int slot = 0; slot < world_.slots; ++slot) {
         const uint8_t entry = period.sweep[slot];
@@ -1431,8 +1435,14 @@ void Model::coherent() {
         const bool first = direction.count == 0;
         for (int j = 0; j < 1024; ++j) {
           const Sample r = coherent_rotate(period.window[slot][j], c, sn);
-          if (reference && coherent_detect(r, direction.sum_i[j], direction.sum_q[j], held, gate, detect_i, detect_q))
+          if (reference && long_term) {
+            if (coherent_reference_bin(r, j, direction.sum_i[j], direction.sum_q[j], held, gate, ref_shift,
+                                       direction.entries, detect_i, detect_q))
+              contribution = true;
+          } else if (reference &&
+                     coherent_detect(r, direction.sum_i[j], direction.sum_q[j], held, gate, detect_i, detect_q)) {
             contribution = true;
+          }
           direction.sum_i[j] = int32_t(sign_extend(uint64_t(int64_t(first ? 0 : direction.sum_i[j]) + r.i), 25));
           direction.sum_q[j] = int32_t(sign_extend(uint64_t(int64_t(first ? 0 : direction.sum_q[j]) + r.q), 25));
         }

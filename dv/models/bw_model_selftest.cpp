@@ -252,6 +252,59 @@ static void test_coherent() {
   expect(coherent_detect({5, 5}, -12, 8, 1, 4, detect_i, detect_q), true, "gate of a small reference");
   expect(coherent_detect({5, 5}, -12, 8, 1, 5, detect_i, detect_q), false, "gate just above a small reference");
 
+  // Long-term reference: take an entry where the accumulator passes the gate, with b = (500, 1000) of 1,250
+  CoherentEntry entries[4];
+  detect_i = detect_q = 0;
+  expect(coherent_reference_bin({1000, -2000}, 7, 4000, 8000, 3, 1250, 3, entries, detect_i, detect_q), false,
+         "reference take passes no bin");
+  expect(entries[0].used && entries[0].bin == 7 && !entries[1].used, true, "reference take of entry 0");
+  expect(entries[0].value_i, 128000, "reference taken, I");
+  expect(entries[0].value_q, -256000, "reference taken, Q");
+  expect(detect_i | detect_q, 0, "reference take adds nothing");
+
+  // Compare with the entry and move it halfway toward a = (600, -900), which leaves g = 1,225
+  expect(coherent_reference_bin({1200, -1800}, 7, 0, 0, 1, 1200, 3, entries, detect_i, detect_q), true,
+         "reference compare");
+  expect(detect_i, 1200000, "reference product I");
+  expect(detect_q, 150000, "reference product Q");
+  expect(entries[0].value_i, 140800, "reference first update, I");
+  expect(entries[0].value_q, -243200, "reference first update, Q");
+  expect(entries[0].updates, 1, "reference update count");
+  expect(entries[0].used, true, "reference kept at g = 1,225");
+
+  // A second update by a quarter toward a = (0, -1) leaves (412, -713) after the shift, so g = 919 frees it
+  expect(coherent_reference_bin({1, -1}, 7, 0, 0, 1, 1200, 3, entries, detect_i, detect_q), true,
+         "reference compare of a small bin");
+  expect(entries[0].value_i, 105600, "reference second update, I");
+  expect(entries[0].value_q, -182464, "reference second update, Q");
+  expect(entries[0].used, false, "reference freed below the gate");
+  expect(detect_i, 1200000 + 950, "reference product I of a small bin");
+  expect(detect_q, 150000 - 550, "reference product Q of a small bin");
+
+  // Take the lowest free entry, and with all four in use take none
+  entries[0].used = true;
+  entries[0].bin = 3;
+  expect(coherent_reference_bin({-3, 5}, 9, 4000, 8000, 3, 0, 0, entries, detect_i, detect_q), false,
+         "reference take beside a used entry");
+  expect(entries[1].used && entries[1].bin == 9, true, "reference take of entry 1");
+  expect(entries[1].value_i, -512, "reference taken from an odd bin, I");
+  expect(entries[1].value_q, 512, "reference taken from an odd bin, Q");
+  entries[2].used = entries[3].used = true;
+  entries[2].bin = 1;
+  entries[3].bin = 2;
+  expect(coherent_reference_bin({100, 100}, 11, 4000, 8000, 3, 0, 0, entries, detect_i, detect_q), false,
+         "reference with every entry in use");
+  expect(entries[0].bin == 3 && entries[1].bin == 9 && entries[2].bin == 1 && entries[3].bin == 2, true,
+         "reference entries kept when all are in use");
+
+  // At L = 0 the entry takes the latest bin, and its count saturates at 7
+  entries[1].updates = 7;
+  expect(coherent_reference_bin({-401, 250}, 9, 0, 0, 1, 0, 0, entries, detect_i, detect_q), true,
+         "reference compare at L = 0");
+  expect(entries[1].value_i, -201 * 256, "reference at L = 0, I");
+  expect(entries[1].value_q, 125 * 256, "reference at L = 0, Q");
+  expect(entries[1].updates, 7, "reference count saturated");
+
   // CORDIC, including the half-turn start and the normalization of small sums up and large sums down
   const struct {
     int64_t sum_i, sum_q;
