@@ -94,6 +94,10 @@ void configure() {
   write(0x150, uint32_t(key("epoch_len", 0)));
   if (w.scenario.has("coh_ctrl")) {
     write(0x184, uint32_t(key("coh_seed", 0)));
+    write(0x188, uint32_t(key("coh_loop", 2 | (3 << 8))));
+    write(0x18c, uint32_t(key("coh_lock", 546 | (8 << 16))));
+    write(0x1b4, uint32_t(key("coh_gate", 0)));
+    write(0x1b8, uint32_t(key("coh_loop_locked", 2 | (3 << 8))));
     write(0x180, uint32_t(key("coh_ctrl", 0)));
   }
   write(0x1c0, uint32_t(key("cov_ctrl", 0)));
