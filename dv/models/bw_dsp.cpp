@@ -232,7 +232,8 @@ int64_t coherent_gate_estimate(int64_t b_i, int64_t b_q) {
 }
 
 bool coherent_reference_bin(const Sample &r, int j, int32_t w_i, int32_t w_q, uint32_t m, uint32_t gate, int shift,
-                            CoherentEntry (&entries)[4], int64_t &sum_i, int64_t &sum_q) {
+                            CoherentEntry (&entries)[4], int64_t &sum_i, int64_t &sum_q,
+                            CoherentEntryEvents *events) {
   const int64_t a_i = r.i >> 1, a_q = r.q >> 1;
 
   // Compare with the entry of this bin, then move the entry toward the bin
@@ -249,7 +250,10 @@ bool coherent_reference_bin(const Sample &r, int j, int32_t w_i, int32_t w_q, ui
     entry.updates = std::min(entry.updates + 1, 7);
 
     // Free an entry whose own value fell below the gate
-    if (coherent_gate_estimate(entry.value_i >> 8, entry.value_q >> 8) < int64_t(gate)) entry.used = false;
+    if (coherent_gate_estimate(entry.value_i >> 8, entry.value_q >> 8) < int64_t(gate)) {
+      entry.used = false;
+      if (events) ++events->freed;
+    }
     return true;
   }
 
@@ -264,6 +268,7 @@ bool coherent_reference_bin(const Sample &r, int j, int32_t w_i, int32_t w_q, ui
     entry.value_i = int32_t(a_i * 256);
     entry.value_q = int32_t(a_q * 256);
     entry.updates = 0;
+    if (events) ++events->taken;
     break;
   }
   return false;

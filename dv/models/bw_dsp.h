@@ -78,10 +78,17 @@ struct CoherentEntry {
   int updates = 0;
 };
 
+// Entries taken and freed, for the model's notes
+struct CoherentEntryEvents {
+  int taken = 0;
+  int freed = 0;
+};
+
 // Bin j of a contributing observation against the direction's four entries, which it compares, updates,
 // frees or takes. True when the bin was compared and its product added to the sums.
 bool coherent_reference_bin(const Sample &r, int j, int32_t w_i, int32_t w_q, uint32_t m, uint32_t gate, int shift,
-                            CoherentEntry (&entries)[4], int64_t &sum_i, int64_t &sum_q);
+                            CoherentEntry (&entries)[4], int64_t &sum_i, int64_t &sum_q,
+                            CoherentEntryEvents *events = nullptr);
 
 // Angle of the detector sums by the vectoring CORDIC, in 2^-16 turn
 int16_t coherent_cordic(int64_t sum_i, int64_t sum_q);

@@ -1375,6 +1375,8 @@ void Model::coherent() {
     const bool invalid = period.invalid() || !period.triggered;
     int64_t detect_i = 0, detect_q = 0;
     bool contribution = false;
+    CoherentEntryEvents entry_events;
+    int compared = 0;
     const uint32_t gate = period.cfg.coh_gate & 0xffff;
     const bool long_term = (period.cfg.coh_gate >> 16) & 1;
     const int ref_shift = int((period.cfg.coh_gate >> 17) & 7);
@@ -1437,8 +1439,10 @@ void Model::coherent() {
           const Sample r = coherent_rotate(period.window[slot][j], c, sn);
           if (reference && long_term) {
             if (coherent_reference_bin(r, j, direction.sum_i[j], direction.sum_q[j], held, gate, ref_shift,
-                                       direction.entries, detect_i, detect_q))
+                                       direction.entries, detect_i, detect_q, &entry_events)) {
               contribution = true;
+              ++compared;
+            }
           } else if (reference &&
                      coherent_detect(r, direction.sum_i[j], direction.sum_q[j], held, gate, detect_i, detect_q)) {
             contribution = true;
@@ -1468,9 +1472,12 @@ void Model::coherent() {
     }
     if (show)
       notes += "coherent: period " + std::to_string(period.number) + " window start " + std::to_string(start) +
-               ", mode " + std::to_string(mode) + ", theta 0x" + std::to_string(tracker.theta) + ", f " +
+               ", mode " + std::to_string(mode) + ", theta " + std::to_string(tracker.theta) + ", f " +
                std::to_string(int32_t(tracker.frequency)) + (contribution ? ", error " +
-               std::to_string(errors.back().value) : std::string()) + (locked ? ", locked" : "") + "\n";
+               std::to_string(errors.back().value) : std::string()) + (locked ? ", locked" : "") +
+               (long_term ? ", reference bins " + std::to_string(compared) + " compared, " +
+                                std::to_string(entry_events.taken) + " taken, " + std::to_string(entry_events.freed) +
+                                " freed" : std::string()) + "\n";
     ++window_index;
   }
 
