@@ -160,7 +160,7 @@ coh_chain = $(COH_CHAIN) $(call top_out,$(1)) --scenario $(TOP_DV_CASES)/$(2).sc
 
 # Bit-exact records in every tracker mode and the corner cases, reduced build
 TOP_COH_NAMES := exact_off exact_fixed exact_tracking slip_commit_mask invalid ring_full restart reset \
-	mode_change c1_k256 c4_slverr unlock quiet exact_reference
+	mode_change c1_k256 c4_slverr unlock quiet exact_reference reset_reference
 TOP_COH := $(addprefix test-top-coh-,$(TOP_COH_NAMES))
 
 $(TOP_COH): test-top-coh-%:
