@@ -634,19 +634,20 @@ it stands. A target that is not met leaves its test failing.
    * - Path over the mean noise of one period's window in the weak-path
        scenarios
      - 10 dB, checked to +/- 1 dB
-     - 9.41, 10.10, 9.47 and 9.88 dB
+     - 9.41 to 10.14 dB in the 15 lock runs, 9.88 dB in the gain run
      - ``test-top-coh-lock-window-snr10-5k-neg``, ``-5k-pos``,
-       ``test-top-coh-lock-window-snr10``, ``test-top-coh-gain-window-snr10``
-   * - Lock from a zero seed at a window SNR of 10 dB, -5 and +5 kHz at
-       N = 4,096, 2 kHz at N = 1,024
-     - within 32 periods
-     - periods 19, 22 and 28
+       ``test-top-coh-lock-window-snr10``, their ``-s<seed>`` targets,
+       ``test-top-coh-gain-window-snr10``
+   * - Lock from a zero seed at a window SNR of 10 dB with the long-term
+       reference, -5 and +5 kHz at N = 4,096, 2 kHz at N = 1,024, five
+       channel seeds each
+     - within 32 periods on every seed
+     - missed on 4 of 15 seeds (see below)
      - ``test-top-coh-lock-window-snr10-5k-neg``, ``-5k-pos``,
-       ``test-top-coh-lock-window-snr10``
+       ``test-top-coh-lock-window-snr10`` and their ``-s<seed>`` targets
    * - Tracker phase against the carrier after lock, same runs
-     - below 3 degrees rms
-     - 23.9, 1.40 and 3.41 degrees (missed at -5 kHz and 2 kHz, see below),
-       with ``COH_ERROR`` at 41.8, 21.5 and 24.6 degrees rms
+     - below 3 degrees rms on every seed
+     - missed on 3 of the 14 seeds that lock (see below)
      - same
    * - Coherent gain at a window SNR of 10 dB, tracking at 2 kHz, K = 16,
        blocks after lock
@@ -865,12 +866,12 @@ so their ``irq`` stays high and shows no clock. Only
 ``test-top-corner-irq_clocks`` clears the bits after each cause, so that the
 rise of ``irq`` shows the clock of each of the six bits.
 
-The lock targets at a window SNR of 10 dB are missed. On the seeds of the
-suite the tracker locks within 32 periods in every case, but its phase
-against the carrier after lock is 23.9 degrees rms at -5 kHz and 3.41 at
-2 kHz, and only the +5 kHz test meets both targets (period 22, 1.40
-degrees). The same scenarios were run once more on other seeds outside the
-suite, with the settings given after the table.
+The lock targets at a window SNR of 10 dB are missed on 7 of the 15 runs.
+Each case runs on five channel seeds with the long-term reference enabled,
+and every run agrees with the model bit for bit. The table gives each seed's
+lock period, the tracker phase against the carrier after lock, the number of
+periods that it was measured over, and the rms of ``COH_ERROR`` after lock.
+The first seed of each case is the scenario's own.
 
 .. list-table::
    :header-rows: 1
@@ -879,33 +880,41 @@ suite, with the settings given after the table.
      - Seed
      - Lock period
      - Tracker phase after lock
+     - ``COH_ERROR``
    * - 2 kHz, N = 1,024
-     - 226 (suite), 301, 302, 303
-     - 28, 16, 17, 12
-     - 3.41, 5.70, 31.3, 10.8 degrees rms
+     - 226, 301, 302, 303, 304
+     - 13, 26, 16, 14, 16
+     - 1.97 (31), 2.92 (18), 4.21 (28), 2.77 (30), 2.29 (28) degrees rms
+     - 17.2, 20.9, 17.4, 13.3, 13.5 degrees rms
    * - -5 kHz, N = 4,096
-     - 241 (suite), 242, 244
-     - 19, none in 44 periods, 23
-     - 23.9, none, 16.1 degrees rms
+     - 241, 242, 244, 245, 246
+     - 24, none in 44 periods, 19, 19, 34
+     - 11.42 (20), none, 4.19 (25), 2.44 (25), 1.26 (10) degrees rms
+     - 29.5, none, 16.9, 14.2, 19.2 degrees rms
    * - +5 kHz, N = 4,096
-     - 243 (suite), 244, 245
-     - 22, none in 44 periods, 22
-     - 1.40, none, 6.55 degrees rms
+     - 243, 244, 245, 246, 247
+     - 42, 23, 22, 37, 24
+     - 0.62 (2), 2.99 (21), 2.35 (22), 1.83 (7), 1.77 (20) degrees rms
+     - 7.8, 14.5, 14.6, 19.8, 15.4 degrees rms
+
+A run fails its phase target also when fewer than 8 periods follow the lock,
+as on seeds 243 and 246 at +5 kHz, which lock too late anyway.
 
 The coherent gain at that SNR holds on every seed tried: 11.72, 11.41 and
-11.65 dB on seeds 227 (suite), 228 and 229.
+11.65 dB on seeds 227 (suite), 228 and 229, with the reference disabled.
 
-The detector compares each observation with the running sum, so it measures
-the phase change over the last few periods rather than an absolute phase, and
-the tracker's phase wanders from block to block. The specification suggests
-the gate (0.6 times the square root of ``SLOT_FLOOR``, 77 at N = 1,024 and 38
-at N = 4,096 here) but no loop shifts or lock threshold for weak paths. The
-tests use a lock threshold of 30 degrees over 8 errors, because the reset
-threshold of 3 degrees never locks with 13 degrees of noise on each error,
-and ``COH_LOOP`` 3/4 with ``COH_LOOP_LOCKED`` 5/5, the best pair of the unit
-testbench's sweep. The scenario that the earlier version ran at this SNR
-drove the noise to +14 dBFS, so every sample clipped and every period was
-invalid, and its failure to lock said nothing about the detector.
+The lock tests set the gate to 0.6 times the square root of ``SLOT_FLOOR``
+(77 at N = 1,024 and 38 at N = 4,096), and ``REF_SHIFT`` = 3, ``COH_LOOP``
+of 2 and 4 and ``COH_LOOP_LOCKED`` of 4 and 6 as the specification suggests
+for this SNR. They keep the lock threshold of 30 degrees over 8 errors that
+they had before the reference, where the specification now suggests 25
+degrees over 12, which was not run at the top level. Before the reference, the same
+scenarios ran the running-sum detector with ``COH_LOOP`` 3/4 and
+``COH_LOOP_LOCKED`` 5/5, and left 23.9 degrees rms at -5 kHz on seed 241 and
+3.41 at 2 kHz on seed 226, while seed 243 passed at +5 kHz with 1.40
+degrees. The scenario that the earlier version ran at this SNR drove the
+noise to +14 dBFS, so every sample clipped and every period was invalid, and
+its failure to lock said nothing about the detector.
 
 Before a valid period's window can pass about 31,000 in magnitude the beams
 saturate, which makes the period invalid. ``test-top-coh-c1_k256`` therefore

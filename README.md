@@ -218,14 +218,14 @@ otherwise.
 | Strongest path change with that tone | at most 0.5 dB | 0.01 dB | `test-top-tone` |
 | Power in the other delay bins, single noise-free path | quantization floor (at most 2) | at most 2 | `test-top-floor` |
 | Valid + invalid + paused periods against triggers | equal | equal in every top-level test | `test` |
-| Coherent records against the transaction model, tracker off, fixed and tracking | bit for bit | bit for bit in every coherent test, full and reduced build | `test-top-coh-exact_off`, `-exact_fixed`, `-exact_tracking`, `-exact_full` |
+| Coherent records against the transaction model, tracker off, fixed and tracking | bit for bit | bit for bit in every coherent test, full and reduced build, and with the long-term reference in its take, update, release and clearing | `test-top-coh-exact_off`, `-exact_fixed`, `-exact_tracking`, `-exact_full`, `-exact_reference` |
 | Coherent record error energy below record energy, fixed mode at a 2 kHz offset, K = 16, input 12 dB below full scale, N = 4,096, against a float64 average with exact phases | at least 45 dB | 48.8 dB, worst of 16 records | `test-top-coh-accuracy-4k` |
 | Coherent gain of the strongest path over the record's tail noise, tracking at 2 kHz, K = 16, after lock | at least 11 dB above one period (12.0 ideal) | 11.82 dB (float64 average of the same observations 11.83 dB) | `test-top-coh-gain` |
 | Lock from a zero seed, -5 and +5 kHz at N = 4,096 and 2 kHz at N = 1,024, with 10 dB SNR per element | within 32 periods | periods 22, 22 and 15 | `test-top-coh-lock-5k-neg`, `-lock-5k-pos`, `-lock-2k-1k` |
 | Residual phase error after lock, same runs | below 3 degrees rms | 0.14, 0.11 and 0.28 degrees | same |
 | Lock and residual phase error at K = 1, 2 kHz, N = 1,024 | within 32 periods, below 3 degrees | period 21, 0.32 degrees | `test-top-coh-c5-k1` |
-| Lock from a zero seed with the path 10 dB above the mean noise of one period's window, -5 and +5 kHz at N = 4,096 and 2 kHz at N = 1,024 | within 32 periods | periods 19, 22 and 28 | `test-top-coh-lock-window-snr10-5k-neg`, `-5k-pos`, `test-top-coh-lock-window-snr10` |
-| Tracker phase against the carrier after lock, same runs | below 3 degrees rms | 23.9, 1.40 and 3.41 degrees (missed at -5 kHz and 2 kHz, see known issues) | same |
+| Lock from a zero seed with the path 10 dB above the mean noise of one period's window and the long-term reference on, 2 kHz at N = 1,024 and -5 and +5 kHz at N = 4,096, five channel seeds each | within 32 periods on every seed | 2 kHz: periods 13, 26, 16, 14, 16; -5 kHz: 24, none in 44, 19, 19, 34; +5 kHz: 42, 23, 22, 37, 24 (missed on 4 of 15 seeds, see known issues) | `test-top-coh-lock-window-snr10`, `-5k-neg`, `-5k-pos` and their `-s<seed>` targets |
+| Tracker phase against the carrier after lock, same runs | below 3 degrees rms on every seed | 2 kHz: 1.97, 2.92, 4.21, 2.77, 2.29; -5 kHz: 11.42, none, 4.19, 2.44, 1.26; +5 kHz: 0.62, 2.99, 2.35, 1.83, 1.77 degrees (missed on 3 seeds, and the late locks at +5 kHz leave 2 and 7 periods to measure, see known issues) | same |
 | Coherent gain with the path 10 dB above the mean noise of one period's window, tracking at 2 kHz, K = 16, after lock | at least 11 dB above one period | 11.72 dB (float64 average of the same observations 11.75 dB) | `test-top-coh-gain-window-snr10` |
 | Clock from each interrupt cause at the ports to its bit and `irq` | as specified | equal for `SLIP`, `CANCEL`, `TABLE_FULL`, `DMA_ERROR`, `COMMIT_APPLIED` and `WINDOW_REFUSED` | `test-top-corner-irq_clocks` |
 | Observations skipped over 32 clean periods, N = 4,096, 16 beams, one-step schedule, K = 4, path records | none, every block written | none, 128 of 128 blocks written | `test-top-coh-throughput-4k` |
@@ -275,22 +275,23 @@ Each line is a known issue of this version and its reason. None of them
 corrupts data or hangs the block.
 
 - With the path only 10 dB above the noise of one period's window, the
-  top-level weak-path tests still run the tracker without the long-term
-  reference (`COH_GATE.REF_ENABLE` clear). Their detector compares each
-  observation with the running sum of its block, so it mostly measures the
-  phase change of the last few periods. With the gate at 0.6 times the
-  square root of `SLOT_FLOOR`, a lock threshold of 30 degrees and the best
-  shifts of an earlier unit sweep, the tracker phase after lock is 23.9
-  degrees rms at -5 kHz and 3.41 at 2 kHz
-  (`test-top-coh-lock-window-snr10-5k-neg`, `test-top-coh-lock-window-snr10`,
-  known failures). The +5 kHz test passes on its own seed with 1.40 degrees,
-  but run on two other seeds it did not lock once and left 6.55 degrees once.
-  The worst of all the seeds tried is 31.3 degrees at 2 kHz, and the tracker
-  did not lock in 44 periods on one seed each at -5 and +5 kHz (the table is
-  in the verification document). With the reference enabled, the unit
-  testbench locks within 28 periods and leaves at most 2.64 degrees rms on
-  channel seeds 1 to 15 at all three offsets (`test-coherent-weak_lock`, five
-  named seeds). No top-level test enables the reference yet.
+  carrier-offset tracker misses its lock targets at the top level on 7 of
+  its 15 weak-path runs, even with the long-term reference on. The tests
+  use the gate at 0.6 times the square root of `SLOT_FLOOR`, the
+  specification's `REF_SHIFT` = 3, `COH_LOOP` of 2 and 4 and
+  `COH_LOOP_LOCKED` of 4 and 6, and the lock threshold of 30 degrees over 8
+  errors that they used before the reference. At 2 kHz (N = 1,024) seed 302
+  leaves 4.21 degrees rms after lock. At -5 kHz (N = 4,096) seed 241 leaves
+  11.42 degrees and seed 244 4.19, seed 242 never locks in 44 periods, and
+  seed 246 locks in period 34. At +5 kHz seeds 243 and 246 lock in periods
+  42 and 37 (`test-top-coh-lock-window-snr10-s302`, `-5k-neg`,
+  `-5k-neg-s242`, `-s244`, `-s246`, `-5k-pos` and `-5k-pos-s246`, known
+  failures). `test-top-coh-lock-window-snr10-5k-pos` passed on seed 243
+  before the reference was enabled, with the running-sum detector, and now
+  fails. Every run agrees with the transaction model bit for bit. The
+  unit testbench, which drives windows directly, locks within 28 periods
+  and leaves at most 2.64 degrees rms on channel seeds 1 to 15
+  (`test-coherent-weak_lock`).
 - bw_null is built from registers rather than RAM macros for its factors and
   vectors, so the full build's solver takes about 1.5 million cells. Its worst
   slack alone in synthesis is +20.3 ps with the layout estimate and +52.5 ps
