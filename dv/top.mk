@@ -184,6 +184,7 @@ test-top-coh-c3_epoch_drain:
 # Targets measured by the coherent float chain and the tracker reads
 TOP_COH_TARGETS := test-top-coh-throughput-4k test-top-coh-accuracy-4k test-top-coh-latency-4k test-top-coh-gain \
 	test-top-coh-lock-5k-neg test-top-coh-lock-5k-pos test-top-coh-lock-2k-1k test-top-coh-c5-k1 \
+	test-top-coh-c5-k1-reference \
 	test-top-coh-lock-window-snr10 test-top-coh-lock-window-snr10-5k-neg test-top-coh-lock-window-snr10-5k-pos \
 	test-top-coh-gain-window-snr10
 
@@ -207,7 +208,7 @@ test-top-coh-lock-5k-neg test-top-coh-lock-5k-pos: test-top-coh-lock-5k-%:
 	$(call run_test,top_coh_lock_5k_$*,$(TOP_STEPS) "$(call top_sim,coh_lock_5k_$*,full,coh_lock_5k_$*,36)" \
 		"$(call coh_chain,coh_lock_5k_$*,coh_lock_5k_$*,--lock 32 3)")
 
-test-top-coh-lock-2k-1k test-top-coh-c5-k1: test-top-coh-%:
+test-top-coh-lock-2k-1k test-top-coh-c5-k1 test-top-coh-c5-k1-reference: test-top-coh-%:
 	$(call run_test,top_coh_$(subst -,_,$*),$(TOP_STEPS) \
 		"$(call top_sim,coh_$(subst -,_,$*),reduced,coh_$(subst -,_,$*),37)" \
 		"$(call coh_chain,coh_$(subst -,_,$*),coh_$(subst -,_,$*),--lock 32 3)")
