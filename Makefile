@@ -149,9 +149,8 @@ PNR_PARAMS_reduced := $(PARAMS_reduced)
 PNR_RESET_reduced := rst_n
 PNR_UTILIZATION_reduced := 40
 
-# A run may set PNR_HOLD_MARGIN_<run> in ps for its hold repair. The reduced
-# build keeps the flow's own margin, because a repair to 20 ps above zero
-# inserted 43,348 hold buffers and global routing then failed on congestion
+# A run may set PNR_HOLD_MARGIN_<run> in ps for its hold repair, which
+# overrides the margin that syn/config.mk gives the reduced build
 
 # The covariance unit of the reduced build, and one subband engine of the
 # solver, whose eight copies hold most of the solver's cells in either build

@@ -39,3 +39,11 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Floorplan and placement
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55
+
+# Hold repair of the reduced build aims 12 ps above zero at every corner.
+# With the flow's margin of zero, detailed routing took back up to 10.8 ps of
+# hold slack at BC on 83 endpoints, and a margin of 20 ps added 43,348 hold
+# buffers that global routing could not fit.
+ifeq ($(FLOW_VARIANT),reduced)
+export HOLD_SLACK_MARGIN = 12
+endif
