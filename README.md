@@ -265,8 +265,8 @@ otherwise.
 | Layout of bw_cov of the reduced build, LANES=4 LOG2N_MAX=10, at 425 MHz | as above | 84,217 cells and 1 macro, 12,825 um², all 86,378 signal nets routed, 0 DRC; WC setup +420.5 / hold +47.2 ps, BC setup +1,150.6 / hold +13.2 ps, total negative slack 0; proved equal; 10 min | `pnr-cov` |
 | Layout of one solver engine, bw_null_engine with MACS=4, at 425 MHz | as above | 222,697 cells, 28,297 um², all 226,091 signal nets routed, 0 DRC; WC setup +225.6 / hold +44.8 ps, BC setup +1,111.5 / hold +17.8 ps, total negative slack 0; proved equal; 22 min | `pnr-engine` |
 | Layout of the full bw_fft, LANES=16 LOG2N_MAX=12, at 425 MHz | as above | 489,227 cells and 60 macros, 202,533 um², all 502,745 signal nets routed, 0 DRC; WC setup +427.3 / hold +36.0 ps, BC setup +1,323.1 / hold +3.1 ps, total negative slack 0; proved equal; 42 min. Run on the RTL of version 1.0, before bw_fft took one twiddle copy per four lanes | `pnr-fft` |
-| Smoke test on the synthesized netlist of the reduced build, from X | passes | passes, 0 mismatches, on the netlist of version 1.1; not run for this version | `pnr-gate-smoke` |
-| Control outputs known after reset, netlist started from X | every one | every one, in all 256 clocks after reset, on the netlist of version 1.1; not run for this version | `pnr-gate-reset` |
+| Smoke test on the synthesized netlist of the reduced build, from X | passes | passes on the netlist of 2,290,334 cells, 0 mismatches over 128 path records and 4 snapshots; 9 min, peak 4.3 GB | `pnr-gate-smoke` |
+| Control outputs known after reset, netlist started from X | every one | every one, in all 256 clocks after reset, on the same netlist; 2 min, peak 3.6 GB | `pnr-gate-reset` |
 
 ## Known issues
 
