@@ -80,6 +80,13 @@ TEST_DIR := $(BUILD)/test
 TEST_TIMEOUT ?= 900
 UNIT_TESTS :=
 
+# $(call job_cpu,file) writes the processor seconds that the commands of the
+# recipe's shell have used so far, from the shell's times
+job_cpu = times > $(1).times; \
+	awk 'NR == 2 { for (i = 1; i <= 2; i++) { split($$i, part, /[ms]/); total += part[1] * 60 + part[2] } \
+	printf "%d\n", total + 0.5 }' $(1).times > $(1); \
+	rm -f $(1).times
+
 # The simulator builds the C and C++ models of a test once into this folder,
 # and every test and mutant tree with the same models loads that build
 export SIM_LIB_DIR ?= $(CURDIR)/$(BUILD)/sim-models
@@ -93,6 +100,7 @@ define run_test
 	status=$$?; \
 	took=$$(( $$(date +%s) - start )); \
 	echo $$took > $(TEST_DIR)/$(1).time; \
+	$(call job_cpu,$(TEST_DIR)/$(1).cpu); \
 	if [ $$status -eq 0 ]; then \
 	  echo pass > $(TEST_DIR)/$(1).result; \
 	  echo "test: $(1) passed in $$took s"; \
@@ -115,7 +123,9 @@ test:
 	@start=$$(date +%s); status=0; \
 	$(MAKE) --no-print-directory -k $(SUB_JOBS) $(call longest_first,$(TEST_LEAVES)) test-jobs || status=$$?; \
 	scripts/test_summary.sh $(TEST_DIR) dv/known_failures.txt $$status; status=$$?; \
-	echo "test: took $$(( $$(date +%s) - start )) s"; \
+	$(call costliest_jobs,test,$(TEST_DIR)); \
+	$(call job_cpu,$(BUILD)/test.cpu); \
+	echo "test: took $$(( $$(date +%s) - start )) s and $$(cat $(BUILD)/test.cpu) s of processor time"; \
 	exit $$status
 
 # Synthesis, by default of the full design. A unit alone takes
@@ -359,6 +369,7 @@ $(COV_DIR)/build-%.done:
 	  --Mdir $(COV_DIR)/build-$* -o sim > $(COV_DIR)/build-$*.log 2>&1 || touch $(COV_DIR)/build-$*.failed; \
 	took=$$(( $$(date +%s) - start )); \
 	echo $$took > $(COV_DIR)/build-$*.time; \
+	$(call job_cpu,$(COV_DIR)/build-$*.cpu); \
 	echo "coverage: build $* took $$took s"; \
 	touch $@
 
@@ -379,6 +390,7 @@ $(COV_RUNS): coverage-run-%: $$(COV_DIR)/build-$$(COV_KEY_$$*).done
 	  status=$$?; \
 	  took=$$(( $$(date +%s) - start )); \
 	  echo $$took > $(COV_DIR)/$*.time; \
+	  $(call job_cpu,$(COV_DIR)/$*.cpu); \
 	  if [ $$status -eq 0 ] && [ -s $(COV_DIR)/$*/coverage.dat ]; then \
 	    echo pass > $(COV_DIR)/$*.result; \
 	    echo "coverage: $* passed in $$took s"; \
@@ -428,6 +440,7 @@ formal-run-$(call formal_name,$(1)):
 	status=$$$$?; \
 	took=$$$$(( $$$$(date +%s) - start )); \
 	echo $$$$took > $(FORMAL_DIR)/$$$$name.time; \
+	$$(call job_cpu,$(FORMAL_DIR)/$$$$name.cpu); \
 	mode=$$$$(sed -n -E "s/^($$$${task:-none}:)? *mode +([a-z]+).*/\2/p" $$$$file | tail -1); \
 	depth=$$$$(sed -n -E "s/^($$$${task:-none}:)? *depth +([0-9]+).*/\2/p" $$$$file | tail -1); \
 	case $$$$mode in \
@@ -516,17 +529,38 @@ mutants:
 	exit $$status
 
 $(MUTANT_BASELINES): mutant-baseline-%:
-	@MAKE="$(MAKE)" scripts/mutants/run.sh baseline $(MUTANT_OPTIONS) $*
+	@MAKE="$(MAKE)" scripts/mutants/run.sh baseline $(MUTANT_OPTIONS) $*; \
+	status=$$?; \
+	$(call job_cpu,$(MUTANT_DIR)/baseline-$*.cpu); \
+	exit $$status
 
 $(MUTANT_RUNS): mutant-run-%:
-	@MAKE="$(MAKE)" SIM_CHECK="$(SIM_CHECK)" scripts/mutants/run.sh mutant $(MUTANT_OPTIONS) $*
+	@MAKE="$(MAKE)" SIM_CHECK="$(SIM_CHECK)" scripts/mutants/run.sh mutant $(MUTANT_OPTIONS) $*; \
+	status=$$?; \
+	$(call job_cpu,$(MUTANT_DIR)/$*.cpu); \
+	exit $$status
 
 $(MUTANT_PROOFS): mutant-prove-%:
-	@scripts/mutants/run.sh prove $(MUTANT_OPTIONS) $*
+	@scripts/mutants/run.sh prove $(MUTANT_OPTIONS) $*; \
+	status=$$?; \
+	$(call job_cpu,$(MUTANT_DIR)/$*.prove.cpu); \
+	exit $$status
 
-# $(call job_time,check,folder) adds up the seconds of the jobs' .time files
+# $(call job_time,check,folder) adds up the seconds of the jobs' .time files,
+# and the processor seconds of their .cpu files
 job_time = cat $(2)/*.time 2> /dev/null | awk '{ total += $$1 } \
-	END { printf "$(1): %d s of job time in %d jobs\n", total, NR }'
+	END { printf "$(1): %d s of job time in %d jobs\n", total, NR }'; \
+	$(call cpu_time,$(1),$(2))
+cpu_seconds = cat $(1)/*.cpu 2> /dev/null | awk '{ total += $$1 } END { printf "%d\n", total }'
+cpu_time = echo "$(1): $$($(call cpu_seconds,$(2))) s of processor time"
+
+# $(call costliest_jobs,check,folders) names the ten jobs that took the most
+# processor time
+costliest_jobs = echo "$(1): the ten costliest jobs in processor time"; \
+	for file in $(addsuffix /*.cpu,$(2)); do \
+	  if [ -e $$file ]; then echo "$$(cat $$file) $$file"; fi; \
+	done | sort -rn | head -10 | \
+	awk '{ name = $$2; sub(/^$(BUILD)\//, "", name); sub(/\.cpu$$/, "", name); printf "$(1): %7d s  %s\n", $$1, name }'
 
 # Every check in one job queue
 #
@@ -570,5 +604,14 @@ ci:
 	  echo "ci: a job stopped with an error (make status $$make_status)"; \
 	  status=1; \
 	fi; \
-	echo "ci: took $$(( $$(date +%s) - start )) s"; \
+	$(call job_cpu,$(BUILD)/ci.cpu); \
+	total=$$(cat $(BUILD)/ci.cpu); \
+	test=$$($(call cpu_seconds,$(TEST_DIR))); \
+	coverage=$$($(call cpu_seconds,$(COV_DIR))); \
+	formal=$$($(call cpu_seconds,$(FORMAL_DIR))); \
+	mutants=$$($(call cpu_seconds,$(MUTANT_DIR))); \
+	echo "ci: $$total s of processor time: test $$test s, coverage $$coverage s, formal $$formal s," \
+	  "mutants $$mutants s, lint, elab and reports $$(( total - test - coverage - formal - mutants )) s"; \
+	$(call costliest_jobs,ci,$(TEST_DIR) $(COV_DIR) $(FORMAL_DIR) $(MUTANT_DIR)); \
+	echo "ci: took $$(( $$(date +%s) - start )) s and $$total s of processor time"; \
 	exit $$status

@@ -58,5 +58,11 @@ if [ -e "${times[0]}" ]; then
     { total += $1; if (NR <= 3) longest = longest (NR > 1 ? ", " : "") $2 " " $1 " s" }
     END { printf "summary: %d s of job time in %d jobs, longest %s\n", total, NR, longest }'
 fi
+
+# Add up the processor time of the jobs that recorded it
+cpus=("$results"/*.cpu)
+if [ -e "${cpus[0]}" ]; then
+  cat "${cpus[@]}" | awk '{ total += $1 } END { printf "summary: %d s of processor time\n", total }'
+fi
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]
