@@ -92,7 +92,9 @@ job_cpu = times > $(1).times; \
 export SIM_LIB_DIR ?= $(CURDIR)/$(BUILD)/sim-models
 
 # $(call run_test,name,command)
-define run_test
+run_test = $(if $(call cov_shared,$(1),$(2)),$(call run_test_from_coverage,$(1)),$(call run_test_simulator,$(1),$(2)))
+
+define run_test_simulator
 	@mkdir -p $(TEST_DIR)/$(1)
 	@echo "test: $(1) started"
 	@start=$$(date +%s); \
@@ -108,6 +110,22 @@ define run_test
 	  echo fail > $(TEST_DIR)/$(1).result; \
 	  if [ $$status -eq 124 ]; then echo "timed out" >> $(TEST_DIR)/$(1).log; fi; \
 	  echo "test: $(1) FAILED (status $$status) in $$took s, log in $(TEST_DIR)/$(1).log"; \
+	fi
+endef
+
+# A unit test whose own run is also a coverage run takes the result of that
+# run, which the test's target waits for (see COV_SHARE_RUNS below)
+define run_test_from_coverage
+	@mkdir -p $(TEST_DIR)
+	@result=$$(cat $(COV_DIR)/$(1).result 2> /dev/null); \
+	took=$$(cat $(COV_DIR)/$(1).time 2> /dev/null); \
+	cp $(COV_DIR)/$(1)/run.log $(TEST_DIR)/$(1).log 2> /dev/null; \
+	if [ "$$result" = pass ]; then \
+	  echo pass > $(TEST_DIR)/$(1).result; \
+	  echo "test: $(1) passed in its coverage run in $$took s"; \
+	else \
+	  echo fail > $(TEST_DIR)/$(1).result; \
+	  echo "test: $(1) FAILED in its coverage run: $${result:-no result}"; \
 	fi
 endef
 
@@ -351,7 +369,7 @@ cov_sources = $(foreach word,$(subst -I ,-I,$(subst -G ,-G,$(strip $(COV_SOURCES
 
 # One build for every set of sources, named by a hash of them. The hashes are
 # only worked out when a coverage target runs.
-ifneq ($(filter ci coverage coverage-%,$(MAKECMDGOALS)),)
+ifneq ($(filter ci coverage coverage-%,$(MAKECMDGOALS))$(COV_SHARE_RUNS),)
 $(foreach test,$(COV_TESTS),$(eval COV_KEY_$(test) := $(shell echo '$(call cov_sources,$(test))' | md5sum | cut -c1-12)))
 COV_KEYS := $(sort $(foreach test,$(COV_TESTS),$(COV_KEY_$(test))))
 $(foreach test,$(COV_ORDERED),$(if $(COV_FIRST_$(COV_KEY_$(test))),,$(eval COV_FIRST_$(COV_KEY_$(test)) := $(test))))
@@ -580,6 +598,48 @@ longest_first = $(foreach pattern,$(CI_FIRST),$(filter $(pattern),$(1))) \
 	$(filter-out $(CI_FIRST),$(1))
 TEST_LEAVES = $(sort $(foreach variable,$(filter %_TESTS,$(.VARIABLES)),$(filter test-%,$($(variable)))))
 
+# Tests that run once
+#
+# make ci sets COV_SHARE_RUNS=1 for its jobs. A unit test whose command is
+# then exactly its coverage run is not run in the simulator again: its target
+# waits for the coverage run and takes that run's result. Exactly means the
+# same simulator words, sources, parameters, plusargs and seed, apart from the
+# simulator's random start, and for a top-level test also apart from the
+# folder that it writes (made with mkdir inside sh -c). A top-level test runs
+# once only where COV_SHARED_TOP (dv/cover.mk) names it. Every other test runs
+# in the simulator as before. The variable counts only on the command line,
+# so that the make of a mutant's tree, which gets the environment, runs its
+# tests in the simulator.
+ifneq ($(origin COV_SHARE_RUNS),command line)
+COV_SHARE_RUNS :=
+endif
+
+# $(call same_words,words,words) is not empty when both hold the same words
+same_words = $(if $(strip $(filter-out $(1),$(2)) $(filter-out $(2),$(1))),,same)
+
+# $(call cov_shared,name,command) is not empty when the test's run is shared.
+# Each random start of the simulator in the command is taken out first, and
+# so are the words that make the test's own folder.
+empty :=
+space := $(empty) $(empty)
+quote := "
+cov_expected = $(SIM_RUN) $(COV_SOURCES_$(1)) --seed $(or $(COV_SEED_$(1)),1) $(COV_PLUSARGS_$(1))
+cov_without_starts = $(if $(1),$(call cov_without_starts,$(wordlist 2,$(words $(1)),$(1)),$(subst \
+	$(space)$(strip $(call SIM_RANDOM_INIT,$(firstword $(1)),$(3)))$(space),$(space),$(space)$(2)$(space)),$(3)),$(2))
+cov_command = $(subst $(TEST_DIR)/$(1),$(COV_DIR)/$(1),$(filter-out sh -c mkdir -p && $(TEST_DIR)/$(1),$(subst \
+	$(quote),,$(2))))
+cov_shared = $(if $(filter $(1),$(COV_SHARED_NAMES)),$(call same_words,$(call cov_expected,$(1)),$(call \
+	cov_without_starts,$(call cov_command,$(1),$(2)),$(call cov_command,$(1),$(2)),$(or $(COV_SEED_$(1)),1))))
+
+# Find each shared coverage run's test target, whose name differs from the
+# run's only in dashes for underscores, and make the target wait for the run
+ifneq ($(COV_SHARE_RUNS),)
+$(foreach leaf,$(TEST_LEAVES),$(eval TEST_LEAF_$(subst -,_,$(patsubst test-%,%,$(leaf))) += $(leaf)))
+COV_SHARED_NAMES := $(foreach test,$(filter-out $(filter-out $(COV_SHARED_TOP),$(filter top_%,$(COV_TESTS))),$(COV_TESTS)),$(if \
+	$(filter 1,$(words $(TEST_LEAF_$(subst -,_,$(test))))),$(test)))
+$(foreach test,$(COV_SHARED_NAMES),$(eval $(TEST_LEAF_$(subst -,_,$(test))): coverage-run-$(test)))
+endif
+
 .PHONY: ci
 ci:
 	@start=$$(date +%s); status=0; \
@@ -588,7 +648,7 @@ ci:
 	$(mutants_prepare); \
 	rm -rf $(TEST_DIR); \
 	mkdir -p $(TEST_DIR); \
-	$(MAKE) --no-print-directory -k $(SUB_JOBS) $(call longest_first,$(COV_RUNS) $(FORMAL_RUNS) \
+	$(MAKE) --no-print-directory -k $(SUB_JOBS) COV_SHARE_RUNS=1 $(call longest_first,$(COV_RUNS) $(FORMAL_RUNS) \
 	  $(MUTANT_PROOFS) $(MUTANT_RUNS) $(TEST_LEAVES) $(LINT_VERILATOR) $(LINT_SLANG) $(ELAB_TARGETS)) test-jobs; \
 	make_status=$$?; \
 	echo "ci: all jobs ended after $$(( $$(date +%s) - start )) s"; \

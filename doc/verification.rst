@@ -487,6 +487,17 @@ suits a constant function that only sets parameters. Verilator places line
 points in such a function although no run calls it, and the target fails if
 a run ever reaches one of them.
 
+``make ci`` runs a test only once when its coverage run has the same
+sources, parameters, plusargs and seed, apart from the random start and the
+data folder. The test's target then waits for the coverage run and takes its
+result, so a failure under Verilator fails the test. This holds for the unit
+tests and for the reduced build's top-level tests without a float chain or
+comparison step, which ``COV_SHARED_TOP`` in ``dv/cover.mk`` names. The
+full build's tests and the tests with such a step run in the simulator as
+before. Verilator runs two states, so a check for unknown values (``!==``,
+``$isunknown`` or the testbench's unknown ``irq``) can't fail there. Run
+``make test`` or the test's own target to run a test in the simulator.
+
 Mutants
 -------
 

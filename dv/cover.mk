@@ -46,3 +46,10 @@ COV_DROPPED += top_exact_full_1k ingress_full
 # of fft_sizes and ifft_sizes grew from 85 and 95 s to 433 and 377 s.
 COV_OPTIMIZE_fft_sizes := 1
 COV_OPTIMIZE_ifft_sizes := 1
+
+# Top-level tests that make ci runs once, under Verilator with coverage, in
+# place of the simulator of record (see COV_SHARE_RUNS in the Makefile). They
+# are the reduced build's logic cases. The simulator of record still runs the
+# full build's tests, the tests with a float chain or a comparison step, the
+# smoke and bit-exact reduced tests, and make test runs every test in it.
+COV_SHARED_TOP := top_corner_% top_random_% top_coh_% top_covar_% top_cov_%

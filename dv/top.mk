@@ -126,7 +126,7 @@ TOP_CORNER_NAMES := dropout_last trigger_early trigger_early_slip swap_root tone
 TOP_CORNERS := $(addprefix test-top-corner-,$(TOP_CORNER_NAMES))
 
 $(TOP_CORNERS): test-top-corner-%:
-	$(call run_test,top_corner_$*,sh -c "$(call top_sim,$*,reduced,$*,11)")
+	$(call run_test,top_corner_$*,sh -c "$(call top_sim,corner_$*,reduced,$*,11)")
 
 $(foreach name,$(TOP_CORNER_NAMES),$(eval $(call top_cov,corner_$(name),reduced,$(name),11)))
 
@@ -135,7 +135,7 @@ TOP_CORNER_FULL_NAMES := window_2k
 TOP_CORNERS_FULL := $(addprefix test-top-corner-,$(TOP_CORNER_FULL_NAMES))
 
 $(TOP_CORNERS_FULL): test-top-corner-%:
-	$(call run_test,top_corner_$*,sh -c "$(call top_sim,$*,full,$*,11)")
+	$(call run_test,top_corner_$*,sh -c "$(call top_sim,corner_$*,full,$*,11)")
 
 # Drawn scenarios on fixed seeds, six in the reduced build and one in the full build
 TOP_RANDOM_SEEDS := 3 16 21 24 30 33 51 64

@@ -161,6 +161,16 @@ or on a cover point of the test plan that no run reaches, unless
 `dv/coverage/exclusions` gives its reason. `.ci/run` installs what the flow
 needs and runs the test command.
 
+In `make ci` a test whose coverage run has exactly its sources, parameters,
+plusargs and seed runs only once, under Verilator with coverage, and that
+run's result is the test's result. These are the unit tests and the reduced
+build's top-level tests that have no float chain or comparison step. The
+other tests run in the simulator, and `make test` runs every test in the
+simulator. Note that a run under Verilator is two-state, so the checks of the
+testbenches for unknown values act only in the simulator.
+`make ci` ends with its wall time and processor time, the processor time of
+each check, and the ten jobs that took the most processor time.
+
 Coherent averaging is off after reset. To use it, set up the ring of record
 channel 3, write `COH_CTRL` with the enable bit, k and the tracker mode, and
 `COH_SEED` with your estimate of the carrier offset in turns per period
