@@ -337,6 +337,14 @@ COV_VERILATOR = verilator --binary --timing --assert \
 	--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
 	--build-jobs $(COV_BUILD_JOBS) -CFLAGS -I$(CURDIR)/dv/models
 
+# Every build compiles the same runtime of the simulator, about 27 s of
+# processor time. Where ccache is installed, the builds share one compile of
+# it through a cache inside the coverage folder, which starts empty with the
+# folder.
+COV_CCACHE := $(shell command -v ccache 2> /dev/null)
+COV_CACHE_ENV = $(if $(COV_CCACHE),CCACHE_DIR=$(CURDIR)/$(COV_DIR)/ccache)
+COV_CACHE_OPTIONS = $(if $(COV_CCACHE),-MAKEFLAGS OBJCACHE=ccache)
+
 # Clear the folder, run every build and run, then merge and report
 define coverage_prepare
 	rm -rf $(COV_DIR); \
@@ -382,8 +390,8 @@ $(COV_DIR)/build-%.done:
 	@test=$(COV_FIRST_$*); \
 	echo "coverage: building $* for $$test and the tests that share its sources"; \
 	start=$$(date +%s); \
-	timeout $(COV_TIMEOUT) $(COV_VERILATOR) $(call cov_sources,$(COV_FIRST_$*)) \
-	  $(if $(COV_OPTIMIZE_$(COV_FIRST_$*)),,-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0") \
+	$(COV_CACHE_ENV) timeout $(COV_TIMEOUT) $(COV_VERILATOR) $(call cov_sources,$(COV_FIRST_$*)) \
+	  $(if $(COV_OPTIMIZE_$(COV_FIRST_$*)),,-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0") $(COV_CACHE_OPTIONS) \
 	  --Mdir $(COV_DIR)/build-$* -o sim > $(COV_DIR)/build-$*.log 2>&1 || touch $(COV_DIR)/build-$*.failed; \
 	took=$$(( $$(date +%s) - start )); \
 	echo $$took > $(COV_DIR)/build-$*.time; \
