@@ -27,6 +27,7 @@ module tb_bw_null;
   localparam KIND_INDEFINITE = 8;
   localparam KIND_LIMITS = 9;
   localparam KIND_PAIR = 10;
+  localparam KIND_BANDED = 11;
 
   import "DPI-C" function void null_case(
     int seed,
@@ -64,6 +65,8 @@ module tb_bw_null;
   import "DPI-C" function int null_expected_fallback(int subband);
   import "DPI-C" function int null_expected_fallbacks();
   import "DPI-C" function int null_expected_saturated();
+  import "DPI-C" function int null_expected_clamped();
+  import "DPI-C" function int null_expected_nonpositive();
   import "DPI-C" function void null_observe(
     int direction,
     int element,
@@ -87,6 +90,7 @@ module tb_bw_null;
   logic [                         3:0] cfg_load;
   logic                                cfg_bank;
   logic                                round_valid;
+  wire                                 round_ready;
   logic                                round_half;
   logic [                   LANES-1:0] round_mask;
   logic [              SUBBANDS*5-1:0] round_exponent;
@@ -116,6 +120,8 @@ module tb_bw_null;
   wire  [                   LANES-1:0] set_done_mask;
   wire                                 event_fallback;
   wire  [                         3:0] event_saturated;
+  wire  [                         3:0] event_clamped;
+  wire  [                         9:0] event_nonpositive;
   wire                                 status_solving;
 
   always #1 clk = ~clk;
@@ -130,6 +136,7 @@ module tb_bw_null;
       .cfg_load          (cfg_load),
       .cfg_bank          (cfg_bank),
       .round_valid       (round_valid),
+      .round_ready       (round_ready),
       .round_half        (round_half),
       .round_mask        (round_mask),
       .round_exponent    (round_exponent),
@@ -159,6 +166,8 @@ module tb_bw_null;
       .set_done_mask     (set_done_mask),
       .event_fallback    (event_fallback),
       .event_saturated   (event_saturated),
+      .event_clamped     (event_clamped),
+      .event_nonpositive (event_nonpositive),
       .status_solving    (status_solving)
   );
 
@@ -212,6 +221,28 @@ module tb_bw_null;
   int previous_host_bank;
   logic [LANES-1:0] previous_mask;
   longint previous_done_cycle;
+  int expect_clamped;
+  int expect_nonpositive;
+  int previous_clamped;
+  int previous_nonpositive;
+
+  // Round offer
+  bit previous_reset;
+  bit previous_cfg_null;
+  bit previous_set_waiting;
+  longint ready_low_until;
+  int ready_checked;
+  int clamped_seen;
+  int nonpositive_seen;
+
+  // Port trace of the round, by clock from the handover, for the schedule check
+  bit check_schedule;
+  bit ready_log[$];
+  bit read_log[$];
+  int address_log[$];
+  bit busy_seen;
+  longint write_clock[WORDS];
+  int schedules_checked;
 
   function automatic void fail(input string message);
     errors++;
@@ -285,12 +316,23 @@ module tb_bw_null;
     if (cycle > 3000000) $fatal(1, "tb_bw_null: watchdog at cycle %0d", cycle);
     if (cycle > 0 && cycle % 100000 == 0) $display("tb_bw_null: cycle %0d, %0d rounds checked", cycle, rounds_checked);
     if (!in_reset) check_outputs();
+    previous_reset = rst;
+    previous_cfg_null = cfg_null;
+    previous_set_waiting = set_waiting;
   end
 
   task automatic check_outputs();
     int direction;
     int element;
     int limited;
+
+    check_offer();
+
+    // A clock with both a discard pulse and a handover still belongs to the abandoned round
+    if (cycle == discard_cycle && cycle == handover_cycle) begin
+      if (set_done) fail("set_done in the clock of a discard pulse");
+      return;
+    end
 
     // Codebook reads
     if (null_cb_valid && null_cb_ready) begin
@@ -332,6 +374,7 @@ module tb_bw_null;
         if (set_wr_enable !== {SUBBANDS{1'b1}}) fail($sformatf("set write enable %b", set_wr_enable));
         if (element >= LANES) fail($sformatf("set write of missing element %0d", element));
         written[set_wr_addr]++;
+        write_clock[set_wr_addr] = cycle;
         writes_seen++;
         last_write_cycle = cycle;
         for (int subband = 0; subband < SUBBANDS; subband++) begin
@@ -361,6 +404,9 @@ module tb_bw_null;
       fail("status_solving low during a solve");
     end
 
+    // SOLVING ends with the last step, before set_done
+    if (set_done && status_solving && !previous_open) fail("status_solving high in the clock of set_done");
+
     // Completion of the round before, in the clock of a new handover
     if (set_done && previous_open) begin
       previous_open = 1'b0;
@@ -387,6 +433,163 @@ module tb_bw_null;
         fallbacks_seen++;
       end
     end
+  endtask
+
+  // round_ready is low in the clock after a reset clock, while solving, in the two clocks from the
+  // end of a solve (set_done, or a discard pulse in its clock), and in the clock after one with
+  // nulling disabled or a set waiting
+  task automatic check_offer();
+    bit expect_ready;
+    longint due;
+    if (set_done) ready_low_until = cycle + 1;
+    if (set_discard && round_open && round_abandoned && discard_cycle == cycle && writes_seen == set_words_built()) begin
+      due = handover_cycle + SOLVE_CLOCKS;
+      if (last_write_cycle + 1 > due) due = last_write_cycle + 1;
+      if (cycle == due) ready_low_until = cycle + 1;
+    end
+    expect_ready = !previous_reset && !status_solving && cycle > ready_low_until && previous_cfg_null &&
+        !previous_set_waiting;
+    ready_checked++;
+    if (round_ready !== expect_ready) begin
+      fail($sformatf("round_ready %b, expected %b (solving %b, reset %b, nulling %b, waiting %b before)", round_ready,
+                     expect_ready, status_solving, previous_reset, previous_cfg_null, previous_set_waiting));
+    end
+
+    // Corner counts of a set only with its set_done
+    if (set_done) begin
+      int clamped;
+      int nonpositive;
+      clamped = previous_open ? previous_clamped : expect_clamped;
+      nonpositive = previous_open ? previous_nonpositive : expect_nonpositive;
+      clamped_seen = event_clamped;
+      nonpositive_seen = event_nonpositive;
+      if (event_clamped !== clamped[3:0] || event_nonpositive !== nonpositive[9:0]) begin
+        fail($sformatf("event_clamped %0d and event_nonpositive %0d with set_done, expected %0d and %0d",
+                       event_clamped, event_nonpositive, clamped, nonpositive));
+      end
+    end else if (event_clamped !== 0 || event_nonpositive !== 0) begin
+      fail($sformatf("event_clamped %0d and event_nonpositive %0d without set_done", event_clamped,
+                     event_nonpositive));
+    end
+  endtask
+
+  function automatic int set_words_built();
+    return 64 * (LANES < 16 ? LANES : 16);
+  endfunction
+
+  // Trace the codebook port and the set bank from the handover clock on
+  always @(posedge clk) begin
+    if (!in_reset && round_open && !round_abandoned && cycle >= handover_cycle && !done_seen) begin
+      ready_log.push_back(null_cb_ready);
+      read_log.push_back(null_cb_valid);
+      address_log.push_back(int'(null_cb_addr));
+      if (set_bank_busy != 0) busy_seen = 1'b1;
+    end
+  end
+
+  // Codebook reads, set writes, SOLVING and set_done against the schedule of the specification
+  // (Nulling solver, Order and timing), driven by the ready that the port gave. The durations hold
+  // for the 16-element build with four lanes per engine and no busy set bank.
+  task automatic check_schedule_round(input string name);
+    bit expect_read[$];
+    int expect_address[$];
+    int last_step[16];
+    int last_issue[16];
+    int back_last[16];
+    int weights;
+    int elements;
+    int clock;
+    int forward_start;
+    int forms_start;
+    int first_issue;
+    int last_write;
+    int expect_done;
+    int read_errors;
+    int write_errors;
+
+    if (LANES != 16 || MACS != 4 || busy_seen) begin
+      $display("tb_bw_null: round %s: schedule not checked (build or busy set bank)", name);
+      return;
+    end
+    elements = LANES < 16 ? LANES : 16;
+    weights = 4 * elements;
+    read_errors = 0;
+    write_errors = 0;
+    for (int group = 0; group < 16; group++) begin
+      // Codebook steps of the group
+      if (group == 0) clock = 2;
+      else if (group == 1) clock = last_step[0] + 2;
+      else clock = (last_step[group-1] > last_issue[group-2] ? last_step[group-1] : last_issue[group-2]) + 2;
+      for (int direction = 4 * group; direction < 4 * group + 4; direction++) begin
+        for (int element = 0; element < 16; element++) begin
+          if (masked_element(element)) begin
+            clock++;
+            continue;
+          end
+          if (clock >= ready_log.size()) break;
+          while (expect_read.size() < clock) begin
+            expect_read.push_back(1'b0);
+            expect_address.push_back(0);
+          end
+          expect_read.push_back(1'b1);
+          expect_address.push_back(16 * direction + element);
+          while (clock + 1 < ready_log.size() && !ready_log[clock]) begin
+            clock++;
+            expect_read.push_back(1'b1);
+            expect_address.push_back(16 * direction + element);
+          end
+          clock++;
+        end
+      end
+      last_step[group] = clock - 1;
+
+      // Substitutions, forms and weights of the group
+      forward_start = 926;
+      if (group >= 1 && back_last[group-1] + 2 > forward_start) forward_start = back_last[group-1] + 2;
+      if (last_step[group] + 5 > forward_start) forward_start = last_step[group] + 5;
+      if (group >= 2 && last_issue[group-2] + 2 > forward_start) forward_start = last_issue[group-2] + 2;
+      back_last[group] = forward_start + (group == 0 ? 157 : 164) - 1 + 165;
+      forms_start = back_last[group] + 11;
+      if (group >= 1 && last_issue[group-1] + 2 > forms_start) forms_start = last_issue[group-1] + 2;
+      first_issue = forms_start + 135;
+      last_issue[group] = first_issue + weights - 1;
+      for (int index = 0; index < weights; index++) begin
+        int word;
+        word = 16 * (4 * group + index / elements) + index % elements;
+        if (write_clock[word] - handover_cycle != first_issue + index + 4) begin
+          write_errors++;
+          if (write_errors <= 5) begin
+            fail($sformatf("round %s: word %0d written %0d clocks after the handover, the schedule gives %0d", name,
+                           word, write_clock[word] - handover_cycle, first_issue + index + 4));
+          end
+        end
+      end
+    end
+
+    // Every clock of the port against the expected reads
+    for (int index = 0; index < read_log.size(); index++) begin
+      bit expected;
+      expected = index < expect_read.size() ? expect_read[index] : 1'b0;
+      if (read_log[index] !== expected || (expected && address_log[index] != expect_address[index])) begin
+        read_errors++;
+        if (read_errors <= 5) begin
+          fail($sformatf("round %s: clock %0d after the handover: read %b of word %0d, the schedule gives %b of word %0d",
+                         name, index, read_log[index], address_log[index], expected,
+                         index < expect_address.size() ? expect_address[index] : 0));
+        end
+      end
+    end
+
+    // SOLVING through the last step, set_done in the clock after it
+    last_write = last_issue[15] + 4;
+    expect_done = (last_write > SOLVE_CLOCKS - 1 ? last_write : SOLVE_CLOCKS - 1) + 1;
+    if (done_cycle - handover_cycle != expect_done) begin
+      fail($sformatf("round %s: set_done %0d clocks after the handover, the schedule gives %0d", name,
+                     done_cycle - handover_cycle, expect_done));
+    end
+    schedules_checked++;
+    $display("tb_bw_null: round %s: schedule gives the last read step at %0d, the last write at %0d and set_done at %0d; %0d read and %0d write clocks differ",
+             name, last_step[15], last_write, expect_done, read_errors, write_errors);
   endtask
 
   // Load one round of the stimulus into the estimate half and the codebook bank
@@ -429,6 +632,10 @@ module tb_bw_null;
     previous_set_bank = expect_set_bank;
     previous_host_bank = expect_host_bank;
     previous_mask = expect_mask;
+    previous_clamped = expect_clamped;
+    previous_nonpositive = expect_nonpositive;
+    expect_clamped = null_expected_clamped();
+    expect_nonpositive = null_expected_nonpositive();
     cfg_null = 1'b1;
     cfg_load = loading[3:0];
     cfg_bank = host_bank[0];
@@ -452,9 +659,14 @@ module tb_bw_null;
     estimate_reads = 0;
     for (int word = 0; word < WORDS; word++) begin
       reads_seen[word] = 0;
+      write_clock[word] = -1;
       written[word] = 0;
     end
     for (int subband = 0; subband < SUBBANDS; subband++) mismatches[subband] = 0;
+    ready_log.delete();
+    read_log.delete();
+    address_log.delete();
+    busy_seen = 1'b0;
     @(negedge clk);
     round_valid = 1'b0;
     cfg_load = $urandom;
@@ -486,8 +698,10 @@ module tb_bw_null;
     if (elapsed < solve_best) solve_best = elapsed;
     if (elapsed >= SOLVE_CLOCKS) solve_over_target++;
     check_round(name);
-    $display("tb_bw_null: round %s: last write %0d clocks after the handover, set_done at %0d, %0d fallbacks, %0d saturated",
-             name, elapsed, done_cycle - handover_cycle, fallbacks_seen, saturated_seen);
+    if (check_schedule) check_schedule_round(name);
+    $display("tb_bw_null: round %s: last write %0d clocks after the handover, set_done at %0d, %0d fallbacks, %0d saturated, %0d subbands clamped, %0d directions not positive",
+             name, elapsed, done_cycle - handover_cycle, fallbacks_seen, saturated_seen, clamped_seen,
+             nonpositive_seen);
     round_open = 1'b0;
     rounds_checked++;
   endtask
@@ -791,6 +1005,13 @@ module tb_bw_null;
     stall_busy = 0;
     stall_origin = 0;
     previous_open = 1'b0;
+    previous_reset = 1'b1;
+    previous_cfg_null = 1'b0;
+    previous_set_waiting = 1'b0;
+    ready_low_until = -1;
+    ready_checked = 0;
+    check_schedule = 1'b0;
+    schedules_checked = 0;
     busy_percent = 0;
     round_open = 1'b0;
     round_abandoned = 1'b0;
@@ -832,6 +1053,9 @@ module tb_bw_null;
     if (null_identity_words() > 0) begin
       $display("tb_bw_null: identity: %0d weights, %0d not equal to w", null_identity_words(), null_identity_inexact());
     end
+    $display("tb_bw_null: round_ready checked in %0d clocks", ready_checked);
+    if (check_schedule) $display("tb_bw_null: schedule checked in %0d rounds", schedules_checked);
+    if (check_schedule && schedules_checked == 0) fail("no round checked against the schedule");
     if (check_solve_target && solve_over_target > 0) begin
       $display("tb_bw_null: %0d rounds wrote their last weight %0d clocks or more after the handover",
                solve_over_target, SOLVE_CLOCKS);
