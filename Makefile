@@ -614,7 +614,8 @@ TEST_LEAVES = $(sort $(foreach variable,$(filter %_TESTS,$(.VARIABLES)),$(filter
 # same simulator words, sources, parameters, plusargs and seed, apart from the
 # simulator's random start, and for a top-level test also apart from the
 # folder that it writes (made with mkdir inside sh -c). A top-level test runs
-# once only where COV_SHARED_TOP (dv/cover.mk) names it. Every other test runs
+# once only where COV_SHARED_TOP (dv/cover.mk) names it, and no test that
+# COV_FOUR_STATE names runs once. Every other test runs
 # in the simulator as before. The variable counts only on the command line,
 # so that the make of a mutant's tree, which gets the environment, runs its
 # tests in the simulator.
@@ -643,7 +644,7 @@ cov_shared = $(if $(filter $(1),$(COV_SHARED_NAMES)),$(call same_words,$(call co
 # run's only in dashes for underscores, and make the target wait for the run
 ifneq ($(COV_SHARE_RUNS),)
 $(foreach leaf,$(TEST_LEAVES),$(eval TEST_LEAF_$(subst -,_,$(patsubst test-%,%,$(leaf))) += $(leaf)))
-COV_SHARED_NAMES := $(foreach test,$(filter-out $(filter-out $(COV_SHARED_TOP),$(filter top_%,$(COV_TESTS))),$(COV_TESTS)),$(if \
+COV_SHARED_NAMES := $(foreach test,$(filter-out $(COV_FOUR_STATE) $(filter-out $(COV_SHARED_TOP),$(filter top_%,$(COV_TESTS))),$(COV_TESTS)),$(if \
 	$(filter 1,$(words $(TEST_LEAF_$(subst -,_,$(test))))),$(test)))
 $(foreach test,$(COV_SHARED_NAMES),$(eval $(TEST_LEAF_$(subst -,_,$(test))): coverage-run-$(test)))
 endif

@@ -495,7 +495,11 @@ tests and for the reduced build's top-level tests without a float chain or
 comparison step, which ``COV_SHARED_TOP`` in ``dv/cover.mk`` names. The
 full build's tests and the tests with such a step run in the simulator as
 before. Verilator runs two states, so a check for unknown values (``!==``,
-``$isunknown`` or the testbench's unknown ``irq``) can't fail there. Run
+``$isunknown`` or the testbench's unknown ``irq``) can't fail there. The
+tests whose checks need four states (resets in mid-traffic, reset values and
+the clocks of ``irq``) keep their run in the simulator, and
+``COV_FOUR_STATE`` in ``dv/cover.mk`` names them. The Running section of
+Top-level verification lists which tests run where. Run
 ``make test`` or the test's own target to run a test in the simulator.
 
 Mutants

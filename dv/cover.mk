@@ -53,3 +53,10 @@ COV_OPTIMIZE_ifft_sizes := 1
 # full build's tests, the tests with a float chain or a comparison step, the
 # smoke and bit-exact reduced tests, and make test runs every test in it.
 COV_SHARED_TOP := top_corner_% top_random_% top_coh_% top_covar_% top_cov_%
+
+# Tests that keep their run in the simulator in make ci, because their checks
+# need four states: a reset in mid-traffic with accesses in the first clocks
+# after it, reset values, and the clocks of irq. Drawn covariance seeds 4 and
+# 5 draw a reset.
+COV_FOUR_STATE := $(foreach test,$(COV_TESTS),$(if $(findstring reset,$(test)),$(test))) \
+	top_corner_irq_clear top_corner_irq_clocks top_random_covar_4 top_random_covar_5

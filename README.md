@@ -164,10 +164,12 @@ needs and runs the test command.
 In `make ci` a test whose coverage run has exactly its sources, parameters,
 plusargs and seed runs only once, under Verilator with coverage, and that
 run's result is the test's result. These are the unit tests and the reduced
-build's top-level tests that have no float chain or comparison step. The
-other tests run in the simulator, and `make test` runs every test in the
+build's top-level tests that have no float chain or comparison step, except
+the reset and interrupt tests, whose checks need four states. The other
+tests run in the simulator, and `make test` runs every test in the
 simulator. Note that a run under Verilator is two-state, so the checks of the
-testbenches for unknown values act only in the simulator. Where ccache is
+testbenches for unknown values act only in the simulator
+([dv/README.rst](dv/README.rst) lists which tests run where). Where ccache is
 installed, the coverage builds share one compile of Verilator's runtime.
 `make ci` ends with its wall time and processor time, the processor time of
 each check, and the ten jobs that took the most processor time.
