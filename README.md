@@ -272,6 +272,7 @@ otherwise.
 | Mutants killed by the smallest test of their unit that catches them | every row, at most 2 waived | 57 killed, 1 proved equivalent by eqy in the run (M67, at the reduced build), 2 waived with eqy proofs run by hand (M05 and M25), of the 60 rows | `mutants` |
 | Line and branch coverage of `rtl/`, cover points of the test plan | 90%, every point | 100.0% of 5,432 lines (5,430) and 6,389 of 6,397 branches (99.9%); 171 of 210 cover points hit, the rest excluded in `dv/coverage/exclusions` with their reasons | `coverage` |
 | Time of the test command, 8 cores | within 30 minutes | 24 min 57 s in all: every job done after 24 min 38 s, with 81 min of test jobs, 29 min of proofs, 8 min of mutant jobs and 68 min of coverage jobs sharing the 8 cores | `.ci/run` |
+| Processor time of the test command, from the kernel's accounting of its jobs | under 120 minutes | 227 min (tests 103, coverage 81, proofs 33, mutants 11) beside 30 min 12 s of wall time on 8 cores, measured before tests ran once in their coverage runs and before the coverage builds shared one runtime compile; not measured since (missed, see known issues) | `ci` |
 | Layout of the reduced build at 425 MHz | every net routed, no DRC, no negative slack at WC and BC, proved equal to the RTL | not run to the end for this version (see known issues); its synthesis gives 2,288,807 cells and 462,954 um² with a peak of 11.1 GB. Version 1.1, without bw_cov and bw_null: 739,503 cells and 90 macros, 237,115 um², all 768,507 signal nets routed, 0 DRC; WC setup +192.8 / hold +5.5 ps, BC setup +901.2 ps, BC hold -10.8 ps on 83 endpoints, total negative hold slack -268.6 ps at BC; proved equal; 87 min | `pnr-reduced` |
 | Layout of bw_framer alone at 425 MHz | as above | 26,211 cells, 2,928 um², all 24,981 signal nets routed, 0 DRC; WC setup +396.1 / hold +57.7 ps, BC setup +923.9 / hold +26.6 ps, total negative slack 0; proved equal; 5 min | `pnr-framer` |
 | Layout of bw_ifft with SLOTS=2 LOG2N_MAX=12 at 425 MHz | as above | 82,915 cells and 10 macros, 36,073 um², all 88,897 signal nets routed, 0 DRC; WC setup +287.1 / hold +46.2 ps, BC setup +1,352.7 / hold +13.3 ps, total negative slack 0; proved equal; 9 min | `pnr-ifft` |
@@ -285,6 +286,17 @@ otherwise.
 
 Each line is a known issue of this version and its reason. None of them
 corrupts data or hangs the block.
+
+- The test command took 227 minutes of processor time before the unit tests
+  and the reduced build's logic tests ran only once, in their coverage runs,
+  and before the coverage builds shared one compile of Verilator's runtime.
+  On a machine with two cores that is near CI's limit of two hours. Those two
+  changes are estimated to save 35 to 50 minutes, but the new full-build runs
+  of the weak-path seeds and the accuracy targets at L = 12 and 15 add about
+  28, so the processor time is still above the 120-minute target. The
+  full-build runs in the simulator (about 75 minutes), the coverage builds
+  and runs and the proofs (33 minutes) take most of it. `make ci` now prints
+  its processor time, split by check, and its ten costliest jobs.
 
 - With the path only 10 dB above the noise of one period's window, the
   carrier-offset tracker locks from a zero seed within 32 periods once the
