@@ -80,12 +80,21 @@ TEST_DIR := $(BUILD)/test
 TEST_TIMEOUT ?= 900
 UNIT_TESTS :=
 
+# $(call job_cpu,file) writes the processor seconds that the commands of the
+# recipe's shell have used so far, from the shell's times
+job_cpu = times > $(1).times; \
+	awk 'NR == 2 { for (i = 1; i <= 2; i++) { split($$i, part, /[ms]/); total += part[1] * 60 + part[2] } \
+	printf "%d\n", total + 0.5 }' $(1).times > $(1); \
+	rm -f $(1).times
+
 # The simulator builds the C and C++ models of a test once into this folder,
 # and every test and mutant tree with the same models loads that build
 export SIM_LIB_DIR ?= $(CURDIR)/$(BUILD)/sim-models
 
 # $(call run_test,name,command)
-define run_test
+run_test = $(if $(call cov_shared,$(1),$(2)),$(call run_test_from_coverage,$(1)),$(call run_test_simulator,$(1),$(2)))
+
+define run_test_simulator
 	@mkdir -p $(TEST_DIR)/$(1)
 	@echo "test: $(1) started"
 	@start=$$(date +%s); \
@@ -93,6 +102,7 @@ define run_test
 	status=$$?; \
 	took=$$(( $$(date +%s) - start )); \
 	echo $$took > $(TEST_DIR)/$(1).time; \
+	$(call job_cpu,$(TEST_DIR)/$(1).cpu); \
 	if [ $$status -eq 0 ]; then \
 	  echo pass > $(TEST_DIR)/$(1).result; \
 	  echo "test: $(1) passed in $$took s"; \
@@ -100,6 +110,22 @@ define run_test
 	  echo fail > $(TEST_DIR)/$(1).result; \
 	  if [ $$status -eq 124 ]; then echo "timed out" >> $(TEST_DIR)/$(1).log; fi; \
 	  echo "test: $(1) FAILED (status $$status) in $$took s, log in $(TEST_DIR)/$(1).log"; \
+	fi
+endef
+
+# A unit test whose own run is also a coverage run takes the result of that
+# run, which the test's target waits for (see COV_SHARE_RUNS below)
+define run_test_from_coverage
+	@mkdir -p $(TEST_DIR)
+	@result=$$(cat $(COV_DIR)/$(1).result 2> /dev/null); \
+	took=$$(cat $(COV_DIR)/$(1).time 2> /dev/null); \
+	cp $(COV_DIR)/$(1)/run.log $(TEST_DIR)/$(1).log 2> /dev/null; \
+	if [ "$$result" = pass ]; then \
+	  echo pass > $(TEST_DIR)/$(1).result; \
+	  echo "test: $(1) passed in its coverage run in $$took s"; \
+	else \
+	  echo fail > $(TEST_DIR)/$(1).result; \
+	  echo "test: $(1) FAILED in its coverage run: $${result:-no result}"; \
 	fi
 endef
 
@@ -115,7 +141,9 @@ test:
 	@start=$$(date +%s); status=0; \
 	$(MAKE) --no-print-directory -k $(SUB_JOBS) $(call longest_first,$(TEST_LEAVES)) test-jobs || status=$$?; \
 	scripts/test_summary.sh $(TEST_DIR) dv/known_failures.txt $$status; status=$$?; \
-	echo "test: took $$(( $$(date +%s) - start )) s"; \
+	$(call costliest_jobs,test,$(TEST_DIR)); \
+	$(call job_cpu,$(BUILD)/test.cpu); \
+	echo "test: took $$(( $$(date +%s) - start )) s and $$(cat $(BUILD)/test.cpu) s of processor time"; \
 	exit $$status
 
 # Synthesis, by default of the full design. A unit alone takes
@@ -308,6 +336,14 @@ COV_VERILATOR = verilator --binary --timing --assert \
 	--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
 	--build-jobs $(COV_BUILD_JOBS) -CFLAGS -I$(CURDIR)/dv/models
 
+# Every build compiles the same runtime of the simulator, about 27 s of
+# processor time. Where ccache is installed, the builds share one compile of
+# it through a cache inside the coverage folder, which starts empty with the
+# folder.
+COV_CCACHE := $(shell command -v ccache 2> /dev/null)
+COV_CACHE_ENV = $(if $(COV_CCACHE),CCACHE_DIR=$(CURDIR)/$(COV_DIR)/ccache)
+COV_CACHE_OPTIONS = $(if $(COV_CCACHE),-MAKEFLAGS OBJCACHE=ccache)
+
 # Clear the folder, run every build and run, then merge and report
 define coverage_prepare
 	rm -rf $(COV_DIR); \
@@ -340,7 +376,7 @@ cov_sources = $(foreach word,$(subst -I ,-I,$(subst -G ,-G,$(strip $(COV_SOURCES
 
 # One build for every set of sources, named by a hash of them. The hashes are
 # only worked out when a coverage target runs.
-ifneq ($(filter ci coverage coverage-%,$(MAKECMDGOALS)),)
+ifneq ($(filter ci coverage coverage-%,$(MAKECMDGOALS))$(COV_SHARE_RUNS),)
 $(foreach test,$(COV_TESTS),$(eval COV_KEY_$(test) := $(shell echo '$(call cov_sources,$(test))' | md5sum | cut -c1-12)))
 COV_KEYS := $(sort $(foreach test,$(COV_TESTS),$(COV_KEY_$(test))))
 $(foreach test,$(COV_ORDERED),$(if $(COV_FIRST_$(COV_KEY_$(test))),,$(eval COV_FIRST_$(COV_KEY_$(test)) := $(test))))
@@ -353,11 +389,12 @@ $(COV_DIR)/build-%.done:
 	@test=$(COV_FIRST_$*); \
 	echo "coverage: building $* for $$test and the tests that share its sources"; \
 	start=$$(date +%s); \
-	timeout $(COV_TIMEOUT) $(COV_VERILATOR) $(call cov_sources,$(COV_FIRST_$*)) \
-	  $(if $(COV_OPTIMIZE_$(COV_FIRST_$*)),,-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0") \
+	$(COV_CACHE_ENV) timeout $(COV_TIMEOUT) $(COV_VERILATOR) $(call cov_sources,$(COV_FIRST_$*)) \
+	  $(if $(COV_OPTIMIZE_$(COV_FIRST_$*)),,-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0") $(COV_CACHE_OPTIONS) \
 	  --Mdir $(COV_DIR)/build-$* -o sim > $(COV_DIR)/build-$*.log 2>&1 || touch $(COV_DIR)/build-$*.failed; \
 	took=$$(( $$(date +%s) - start )); \
 	echo $$took > $(COV_DIR)/build-$*.time; \
+	$(call job_cpu,$(COV_DIR)/build-$*.cpu); \
 	echo "coverage: build $* took $$took s"; \
 	touch $@
 
@@ -378,6 +415,7 @@ $(COV_RUNS): coverage-run-%: $$(COV_DIR)/build-$$(COV_KEY_$$*).done
 	  status=$$?; \
 	  took=$$(( $$(date +%s) - start )); \
 	  echo $$took > $(COV_DIR)/$*.time; \
+	  $(call job_cpu,$(COV_DIR)/$*.cpu); \
 	  if [ $$status -eq 0 ] && [ -s $(COV_DIR)/$*/coverage.dat ]; then \
 	    echo pass > $(COV_DIR)/$*.result; \
 	    echo "coverage: $* passed in $$took s"; \
@@ -427,6 +465,7 @@ formal-run-$(call formal_name,$(1)):
 	status=$$$$?; \
 	took=$$$$(( $$$$(date +%s) - start )); \
 	echo $$$$took > $(FORMAL_DIR)/$$$$name.time; \
+	$$(call job_cpu,$(FORMAL_DIR)/$$$$name.cpu); \
 	mode=$$$$(sed -n -E "s/^($$$${task:-none}:)? *mode +([a-z]+).*/\2/p" $$$$file | tail -1); \
 	depth=$$$$(sed -n -E "s/^($$$${task:-none}:)? *depth +([0-9]+).*/\2/p" $$$$file | tail -1); \
 	case $$$$mode in \
@@ -515,17 +554,38 @@ mutants:
 	exit $$status
 
 $(MUTANT_BASELINES): mutant-baseline-%:
-	@MAKE="$(MAKE)" scripts/mutants/run.sh baseline $(MUTANT_OPTIONS) $*
+	@MAKE="$(MAKE)" scripts/mutants/run.sh baseline $(MUTANT_OPTIONS) $*; \
+	status=$$?; \
+	$(call job_cpu,$(MUTANT_DIR)/baseline-$*.cpu); \
+	exit $$status
 
 $(MUTANT_RUNS): mutant-run-%:
-	@MAKE="$(MAKE)" SIM_CHECK="$(SIM_CHECK)" scripts/mutants/run.sh mutant $(MUTANT_OPTIONS) $*
+	@MAKE="$(MAKE)" SIM_CHECK="$(SIM_CHECK)" scripts/mutants/run.sh mutant $(MUTANT_OPTIONS) $*; \
+	status=$$?; \
+	$(call job_cpu,$(MUTANT_DIR)/$*.cpu); \
+	exit $$status
 
 $(MUTANT_PROOFS): mutant-prove-%:
-	@scripts/mutants/run.sh prove $(MUTANT_OPTIONS) $*
+	@scripts/mutants/run.sh prove $(MUTANT_OPTIONS) $*; \
+	status=$$?; \
+	$(call job_cpu,$(MUTANT_DIR)/$*.prove.cpu); \
+	exit $$status
 
-# $(call job_time,check,folder) adds up the seconds of the jobs' .time files
+# $(call job_time,check,folder) adds up the seconds of the jobs' .time files,
+# and the processor seconds of their .cpu files
 job_time = cat $(2)/*.time 2> /dev/null | awk '{ total += $$1 } \
-	END { printf "$(1): %d s of job time in %d jobs\n", total, NR }'
+	END { printf "$(1): %d s of job time in %d jobs\n", total, NR }'; \
+	$(call cpu_time,$(1),$(2))
+cpu_seconds = cat $(1)/*.cpu 2> /dev/null | awk '{ total += $$1 } END { printf "%d\n", total }'
+cpu_time = echo "$(1): $$($(call cpu_seconds,$(2))) s of processor time"
+
+# $(call costliest_jobs,check,folders) names the ten jobs that took the most
+# processor time
+costliest_jobs = echo "$(1): the ten costliest jobs in processor time"; \
+	for file in $(addsuffix /*.cpu,$(2)); do \
+	  if [ -e $$file ]; then echo "$$(cat $$file) $$file"; fi; \
+	done | sort -rn | head -10 | \
+	awk '{ name = $$2; sub(/^$(BUILD)\//, "", name); sub(/\.cpu$$/, "", name); printf "$(1): %7d s  %s\n", $$1, name }'
 
 # Every check in one job queue
 #
@@ -545,6 +605,49 @@ longest_first = $(foreach pattern,$(CI_FIRST),$(filter $(pattern),$(1))) \
 	$(filter-out $(CI_FIRST),$(1))
 TEST_LEAVES = $(sort $(foreach variable,$(filter %_TESTS,$(.VARIABLES)),$(filter test-%,$($(variable)))))
 
+# Tests that run once
+#
+# make ci sets COV_SHARE_RUNS=1 for its jobs. A unit test whose command is
+# then exactly its coverage run is not run in the simulator again: its target
+# waits for the coverage run and takes that run's result. Exactly means the
+# same simulator words, sources, parameters, plusargs and seed, apart from the
+# simulator's random start, and for a top-level test also apart from the
+# folder that it writes (made with mkdir inside sh -c). A top-level test runs
+# once only where COV_SHARED_TOP (dv/cover.mk) names it, and no test that
+# COV_FOUR_STATE names runs once. Every other test runs
+# in the simulator as before. The variable counts only on the command line,
+# so that the make of a mutant's tree, which gets the environment, runs its
+# tests in the simulator.
+ifneq ($(origin COV_SHARE_RUNS),command line)
+COV_SHARE_RUNS :=
+endif
+
+# $(call same_words,words,words) is not empty when both hold the same words
+same_words = $(if $(strip $(filter-out $(1),$(2)) $(filter-out $(2),$(1))),,same)
+
+# $(call cov_shared,name,command) is not empty when the test's run is shared.
+# Each random start of the simulator in the command is taken out first, and
+# so are the words that make the test's own folder.
+empty :=
+space := $(empty) $(empty)
+quote := "
+cov_expected = $(SIM_RUN) $(COV_SOURCES_$(1)) --seed $(or $(COV_SEED_$(1)),1) $(COV_PLUSARGS_$(1))
+cov_without_starts = $(if $(1),$(call cov_without_starts,$(wordlist 2,$(words $(1)),$(1)),$(subst \
+	$(space)$(strip $(call SIM_RANDOM_INIT,$(firstword $(1)),$(3)))$(space),$(space),$(space)$(2)$(space)),$(3)),$(2))
+cov_command = $(subst $(TEST_DIR)/$(1),$(COV_DIR)/$(1),$(filter-out sh -c mkdir -p && $(TEST_DIR)/$(1),$(subst \
+	$(quote),,$(2))))
+cov_shared = $(if $(filter $(1),$(COV_SHARED_NAMES)),$(call same_words,$(call cov_expected,$(1)),$(call \
+	cov_without_starts,$(call cov_command,$(1),$(2)),$(call cov_command,$(1),$(2)),$(or $(COV_SEED_$(1)),1))))
+
+# Find each shared coverage run's test target, whose name differs from the
+# run's only in dashes for underscores, and make the target wait for the run
+ifneq ($(COV_SHARE_RUNS),)
+$(foreach leaf,$(TEST_LEAVES),$(eval TEST_LEAF_$(subst -,_,$(patsubst test-%,%,$(leaf))) += $(leaf)))
+COV_SHARED_NAMES := $(foreach test,$(filter-out $(COV_FOUR_STATE) $(filter-out $(COV_SHARED_TOP),$(filter top_%,$(COV_TESTS))),$(COV_TESTS)),$(if \
+	$(filter 1,$(words $(TEST_LEAF_$(subst -,_,$(test))))),$(test)))
+$(foreach test,$(COV_SHARED_NAMES),$(eval $(TEST_LEAF_$(subst -,_,$(test))): coverage-run-$(test)))
+endif
+
 .PHONY: ci
 ci:
 	@start=$$(date +%s); status=0; \
@@ -553,7 +656,7 @@ ci:
 	$(mutants_prepare); \
 	rm -rf $(TEST_DIR); \
 	mkdir -p $(TEST_DIR); \
-	$(MAKE) --no-print-directory -k $(SUB_JOBS) $(call longest_first,$(COV_RUNS) $(FORMAL_RUNS) \
+	$(MAKE) --no-print-directory -k $(SUB_JOBS) COV_SHARE_RUNS=1 $(call longest_first,$(COV_RUNS) $(FORMAL_RUNS) \
 	  $(MUTANT_PROOFS) $(MUTANT_RUNS) $(TEST_LEAVES) $(LINT_VERILATOR) $(LINT_SLANG) $(ELAB_TARGETS)) test-jobs; \
 	make_status=$$?; \
 	echo "ci: all jobs ended after $$(( $$(date +%s) - start )) s"; \
@@ -569,5 +672,14 @@ ci:
 	  echo "ci: a job stopped with an error (make status $$make_status)"; \
 	  status=1; \
 	fi; \
-	echo "ci: took $$(( $$(date +%s) - start )) s"; \
+	$(call job_cpu,$(BUILD)/ci.cpu); \
+	total=$$(cat $(BUILD)/ci.cpu); \
+	test=$$($(call cpu_seconds,$(TEST_DIR))); \
+	coverage=$$($(call cpu_seconds,$(COV_DIR))); \
+	formal=$$($(call cpu_seconds,$(FORMAL_DIR))); \
+	mutants=$$($(call cpu_seconds,$(MUTANT_DIR))); \
+	echo "ci: $$total s of processor time: test $$test s, coverage $$coverage s, formal $$formal s," \
+	  "mutants $$mutants s, lint, elab and reports $$(( total - test - coverage - formal - mutants )) s"; \
+	$(call costliest_jobs,ci,$(TEST_DIR) $(COV_DIR) $(FORMAL_DIR) $(MUTANT_DIR)); \
+	echo "ci: took $$(( $$(date +%s) - start )) s and $$total s of processor time"; \
 	exit $$status
