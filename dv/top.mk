@@ -263,6 +263,13 @@ TOP_RANDOM_COH := $(addprefix test-top-random-coh-,$(TOP_RANDOM_COH_SEEDS))
 $(TOP_RANDOM_COH): test-top-random-coh-%:
 	$(call run_test,top_random_coh_$*,sh -c "$(call top_sim,random_coh_$*,reduced,random_coh,$*,+RANDOM=$*)")
 
+# Drawn scenarios with coherent averaging and the long-term reference on top, reduced build
+TOP_RANDOM_COH_REF_SEEDS := 1 2 3 4
+TOP_RANDOM_COH_REF := $(addprefix test-top-random-coh-ref-,$(TOP_RANDOM_COH_REF_SEEDS))
+
+$(TOP_RANDOM_COH_REF): test-top-random-coh-ref-%:
+	$(call run_test,top_random_coh_ref_$*,sh -c "$(call top_sim,random_coh_ref_$*,reduced,random_coh_reference,$*,+RANDOM=$*)")
+
 # Drawn scenarios with covariance estimation and nulling on top, reduced build
 TOP_RANDOM_COVAR_SEEDS := 1 2 4 5 13 24 39
 TOP_RANDOM_COVAR := $(addprefix test-top-random-covar-,$(TOP_RANDOM_COVAR_SEEDS))
@@ -326,6 +333,6 @@ top-model-run-%:
 	$(call top_out,model_$*)/model_run $(TOP_DV_CASES)/$*.scn $(or $(BUILD_SIZE),reduced) $(call top_out,model_$*)
 
 TOP_TESTS := $(TOP_SELFTESTS) $(TOP_MAIN) $(TOP_TARGETS) $(TOP_CORNERS) $(TOP_CORNERS_FULL) $(TOP_RANDOM) \
-	$(TOP_COH) $(TOP_COH_FULL) $(TOP_COH_TARGETS) $(TOP_COH_WEAK_SEEDS) $(TOP_RANDOM_COH) $(TOP_RANDOM_COVAR) $(TOP_COVAR) $(TOP_COVAR_FULL) $(TOP_COVAR_TARGETS)
+	$(TOP_COH) $(TOP_COH_FULL) $(TOP_COH_TARGETS) $(TOP_COH_WEAK_SEEDS) $(TOP_RANDOM_COH) $(TOP_RANDOM_COH_REF) $(TOP_RANDOM_COVAR) $(TOP_COVAR) $(TOP_COVAR_FULL) $(TOP_COVAR_TARGETS)
 .PHONY: test-top $(TOP_TESTS) $(TOP_COH_WEAK_ALIASES)
 test-top: $(TOP_TESTS)

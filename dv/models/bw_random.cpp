@@ -392,6 +392,24 @@ class Drawer {
     if (chance(0.3)) set("coh_gate", number(between(1, 3000)));
     if (chance(0.3))
       set("coh_loop_locked", hex(0x10000u | uint32_t(between(2, 6)) | uint32_t(between(3, 9)) << 8));
+
+    // Enable the long-term reference where the base scenario asks for it, drawn after everything else so
+    // that the scenarios without it draw as before. A commit of COH_GATE alone may clear or change it.
+    if (scn_.integer("random_reference", 0)) {
+      auto gate = [&](bool enable) {
+        const uint32_t threshold = chance(0.2) ? 0u : uint32_t(between(1, 3000));
+        const uint32_t shift = uint32_t(between(0, 7));
+        return threshold | (enable ? 1u << 16 : 0u) | shift << 17;
+      };
+      set("coh_gate", hex(gate(true)));
+      if (chance(0.5)) {
+        const long period = between(2, periods_ - 1);
+        const long offset_in_period = between(0, size_ - 400);
+        const bool enable = chance(0.5);
+        write(period, offset_in_period, 0x1b4, gate(enable));
+        event(period, offset_in_period + 10, "commit");
+      }
+    }
   }
 
   // Draw covariance estimation and nulling on top, after every other key, as the coherent draw does.
