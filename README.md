@@ -224,6 +224,7 @@ otherwise.
 | Lock from a zero seed, -5 and +5 kHz at N = 4,096 and 2 kHz at N = 1,024, with 10 dB SNR per element | within 32 periods | periods 22, 22 and 15 | `test-top-coh-lock-5k-neg`, `-lock-5k-pos`, `-lock-2k-1k` |
 | Residual phase error after lock, same runs | below 3 degrees rms | 0.14, 0.11 and 0.28 degrees | same |
 | Lock and residual phase error at K = 1, 2 kHz, N = 1,024 | within 32 periods, below 3 degrees | period 21, 0.32 degrees | `test-top-coh-c5-k1` |
+| The same with the long-term reference enabled | within 32 periods, below 3 degrees | period 29, 0.42 degrees | `test-top-coh-c5-k1-reference` |
 | Lock from a zero seed with the path 10 dB above the mean noise of one period's window and the long-term reference on, 2 kHz at N = 1,024 and -5 and +5 kHz at N = 4,096, five channel seeds each | within 32 periods on every seed | 2 kHz: periods 13, 26, 16, 14, 16; -5 kHz: 24, none in 44, 19, 19, 34; +5 kHz: 42, 23, 22, 37, 24 (missed on 4 of 15 seeds, see known issues) | `test-top-coh-lock-window-snr10`, `-5k-neg`, `-5k-pos` and their `-s<seed>` targets |
 | Tracker phase against the carrier after lock, same runs | below 3 degrees rms on every seed | 2 kHz: 1.97, 2.92, 4.21, 2.77, 2.29; -5 kHz: 11.42, none, 4.19, 2.44, 1.26; +5 kHz: 0.62, 2.99, 2.35, 1.83, 1.77 degrees (missed on 3 seeds, and the late locks at +5 kHz leave 2 and 7 periods to measure, see known issues) | same |
 | Coherent gain with the path 10 dB above the mean noise of one period's window, tracking at 2 kHz, K = 16, after lock | at least 11 dB above one period | 11.72 dB (float64 average of the same observations 11.75 dB) | `test-top-coh-gain-window-snr10` |
