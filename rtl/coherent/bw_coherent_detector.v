@@ -10,7 +10,7 @@ module bw_coherent_detector #(
     input wire rst,
 
     // Gate threshold, taken at the slot's window start
-    input wire        start,
+    input wire        window_start,
     input wire [15:0] threshold,
 
     // Bins of a contributing observation, at the accumulate stage
@@ -100,7 +100,7 @@ module bw_coherent_detector #(
   reg [15:0] threshold_reg;
 
   always @(posedge clk) begin
-    if (start) begin
+    if (window_start) begin
       threshold_start_reg <= threshold;
     end
     if (pd1_valid_reg && pd1_sop_reg) begin
@@ -109,17 +109,42 @@ module bw_coherent_detector #(
   end
 
   // Form the products of a x conj(b) and the magnitudes of b
-  reg                    pd2_valid_reg;
-  reg                    pd2_sop_reg;
-  reg                    pd2_last_reg;
-  reg                    pd2_ref_reg;
-  reg                    pd2_hit_reg;
-  reg signed [     31:0] pd_ii_reg;
-  reg signed [     31:0] pd_qq_reg;
-  reg signed [     31:0] pd_qi_reg;
-  reg signed [     31:0] pd_iq_reg;
-  reg        [MAG_W-1:0] mag_i_reg;
-  reg        [MAG_W-1:0] mag_q_reg;
+  wire [2*PROD_W-1:0] pd_pair_i;
+  wire [2*PROD_W-1:0] pd_pair_q;
+
+  bw_coherent_product #(
+      .WIDTH   (PROD_W),
+      .SUBTRACT(0)
+  ) u_product_i (
+      .first_x ($unsigned(a_i_reg)),
+      .first_y ($unsigned(b_i_reg)),
+      .second_x($unsigned(a_q_reg)),
+      .second_y($unsigned(b_q_reg)),
+      .constant({PROD_W{1'b0}}),
+      .pair    (pd_pair_i)
+  );
+
+  bw_coherent_product #(
+      .WIDTH   (PROD_W),
+      .SUBTRACT(1)
+  ) u_product_q (
+      .first_x ($unsigned(a_q_reg)),
+      .first_y ($unsigned(b_i_reg)),
+      .second_x($unsigned(a_i_reg)),
+      .second_y($unsigned(b_q_reg)),
+      .constant({PROD_W{1'b0}}),
+      .pair    (pd_pair_q)
+  );
+
+  reg                pd2_valid_reg;
+  reg                pd2_sop_reg;
+  reg                pd2_last_reg;
+  reg                pd2_ref_reg;
+  reg                pd2_hit_reg;
+  reg [2*PROD_W-1:0] pd_pair_i_reg;
+  reg [2*PROD_W-1:0] pd_pair_q_reg;
+  reg [   MAG_W-1:0] mag_i_reg;
+  reg [   MAG_W-1:0] mag_q_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -134,10 +159,8 @@ module bw_coherent_detector #(
     pd2_last_reg <= pd1_last_reg;
     pd2_ref_reg  <= pd1_ref_reg;
     pd2_hit_reg  <= pd1_hit_reg;
-    pd_ii_reg    <= a_i_reg * b_i_reg;
-    pd_qq_reg    <= a_q_reg * b_q_reg;
-    pd_qi_reg    <= a_q_reg * b_i_reg;
-    pd_iq_reg    <= a_i_reg * b_q_reg;
+    pd_pair_i_reg <= pd_pair_i;
+    pd_pair_q_reg <= pd_pair_q;
     mag_i_reg    <= gate_i_reg[15] ? 17'd0 - {gate_i_reg[15], gate_i_reg} : {1'b0, gate_i_reg};
     mag_q_reg    <= gate_q_reg[15] ? 17'd0 - {gate_q_reg[15], gate_q_reg} : {1'b0, gate_q_reg};
   end
@@ -160,12 +183,8 @@ module bw_coherent_detector #(
   reg signed [PROD_W-1:0] term_i_reg;
   reg signed [PROD_W-1:0] term_q_reg;
 
-  // Add and subtract the products with prefix adders, because synthesis
-  // builds a carry chain here that misses the clock once wires are counted
-  wire       [PROD_W-1:0] ii_wide = {{(PROD_W - 32) {pd_ii_reg[31]}}, pd_ii_reg};
-  wire       [PROD_W-1:0] qq_wide = {{(PROD_W - 32) {pd_qq_reg[31]}}, pd_qq_reg};
-  wire       [PROD_W-1:0] qi_wide = {{(PROD_W - 32) {pd_qi_reg[31]}}, pd_qi_reg};
-  wire       [PROD_W-1:0] iq_wide = {{(PROD_W - 32) {pd_iq_reg[31]}}, pd_iq_reg};
+  // Add the carry-save pairs with prefix adders, because synthesis builds a
+  // carry chain here that misses the clock once wires are counted
   wire       [PROD_W-1:0] term_i;
   wire       [PROD_W-1:0] term_q;
 
@@ -173,15 +192,15 @@ module bw_coherent_detector #(
       .WIDTH(PROD_W),
       .TERMS(2)
   ) u_term_i (
-      .terms({ii_wide, qq_wide}),
+      .terms(pd_pair_i_reg),
       .sum  (term_i)
   );
 
   bw_sum #(
       .WIDTH(PROD_W),
-      .TERMS(3)
+      .TERMS(2)
   ) u_term_q (
-      .terms({qi_wide, ~iq_wide, {{(PROD_W - 1) {1'b0}}, 1'b1}}),
+      .terms(pd_pair_q_reg),
       .sum  (term_q)
   );
 

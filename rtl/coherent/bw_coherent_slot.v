@@ -233,27 +233,50 @@ module bw_coherent_slot #(
   endgenerate
 
   // Multiply stage
-  wire                         mul_valid = line_ctl_reg[2*DELAY-1];
-  wire                         mul_sop = line_ctl_reg[2*DELAY-2];
-  wire        [   INDEX_W-1:0] mul_index = line_index_reg[INDEX_W*(DELAY-1)+:INDEX_W];
-  wire        [`BW_CPLX_W-1:0] mul_data = line_data_reg[`BW_CPLX_W*(DELAY-1)+:`BW_CPLX_W];
-  wire        [   SETUP_W-1:0] mul_setup = line_setup_reg[SETUP_W*(DELAY-2)+:SETUP_W];
-  wire                         mul_add = mul_valid && mul_setup[SETUP_ADD];
-  wire        [     DIR_W-1:0] mul_dir = mul_setup[SETUP_DIR+:DIR_W];
-  wire                         mul_final = mul_setup[SETUP_FINAL];
-  wire signed [          15:0] mul_x_i = $signed(mul_data[15:0]);
-  wire signed [          15:0] mul_x_q = $signed(mul_data[31:16]);
-  wire signed [          15:0] mul_cos = $signed(phasor_cos);
-  wire signed [          15:0] mul_sin = $signed(phasor_sin);
+  wire                  mul_valid = line_ctl_reg[2*DELAY-1];
+  wire                  mul_sop = line_ctl_reg[2*DELAY-2];
+  wire [   INDEX_W-1:0] mul_index = line_index_reg[INDEX_W*(DELAY-1)+:INDEX_W];
+  wire [`BW_CPLX_W-1:0] mul_data = line_data_reg[`BW_CPLX_W*(DELAY-1)+:`BW_CPLX_W];
+  wire [   SETUP_W-1:0] mul_setup = line_setup_reg[SETUP_W*(DELAY-2)+:SETUP_W];
+  wire                  mul_add = mul_valid && mul_setup[SETUP_ADD];
+  wire [     DIR_W-1:0] mul_dir = mul_setup[SETUP_DIR+:DIR_W];
+  wire                  mul_final = mul_setup[SETUP_FINAL];
 
-  reg signed  [          31:0] prod_ic_reg;
-  reg signed  [          31:0] prod_qs_reg;
-  reg signed  [          31:0] prod_qc_reg;
-  reg signed  [          31:0] prod_is_reg;
-  reg                          rnd_valid_reg;
-  reg                          rnd_sop_reg;
-  reg         [   INDEX_W-1:0] rnd_index_reg;
-  reg         [   SETUP_W-1:0] rnd_setup_reg;
+  // Reduce each rotated part to a carry-save pair, because the products'
+  // own carry chains do not fit the clock
+  wire [  2*PROD_W-1:0] rot_pair_i;
+  wire [  2*PROD_W-1:0] rot_pair_q;
+
+  bw_coherent_product #(
+      .WIDTH   (PROD_W),
+      .SUBTRACT(0)
+  ) u_rotate_i (
+      .first_x (mul_data[15:0]),
+      .first_y (phasor_cos),
+      .second_x(mul_data[31:16]),
+      .second_y(phasor_sin),
+      .constant($unsigned(ROUND)),
+      .pair    (rot_pair_i)
+  );
+
+  bw_coherent_product #(
+      .WIDTH   (PROD_W),
+      .SUBTRACT(1)
+  ) u_rotate_q (
+      .first_x (mul_data[31:16]),
+      .first_y (phasor_cos),
+      .second_x(mul_data[15:0]),
+      .second_y(phasor_sin),
+      .constant($unsigned(ROUND)),
+      .pair    (rot_pair_q)
+  );
+
+  reg [2*PROD_W-1:0] rot_pair_i_reg;
+  reg [2*PROD_W-1:0] rot_pair_q_reg;
+  reg                rnd_valid_reg;
+  reg                rnd_sop_reg;
+  reg [ INDEX_W-1:0] rnd_index_reg;
+  reg [ SETUP_W-1:0] rnd_setup_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -264,32 +287,46 @@ module bw_coherent_slot #(
   end
 
   always @(posedge clk) begin
-    prod_ic_reg   <= mul_x_i * mul_cos;
-    prod_qs_reg   <= mul_x_q * mul_sin;
-    prod_qc_reg   <= mul_x_q * mul_cos;
-    prod_is_reg   <= mul_x_i * mul_sin;
-    rnd_sop_reg   <= mul_sop;
+    rot_pair_i_reg <= rot_pair_i;
+    rot_pair_q_reg <= rot_pair_q;
+    rnd_sop_reg <= mul_sop;
     rnd_index_reg <= mul_index;
     rnd_setup_reg <= mul_setup;
   end
 
   // Rounding stage: r = (x * conj(phasor) + 2^14) >> 15
   // verilator lint_off UNUSEDSIGNAL
-  wire signed [ PROD_W-1:0] rot_sum_i = prod_ic_reg + prod_qs_reg + ROUND;
-  wire signed [ PROD_W-1:0] rot_sum_q = prod_qc_reg - prod_is_reg + ROUND;
+  wire [PROD_W-1:0] rot_sum_i;
+  wire [PROD_W-1:0] rot_sum_q;
   // verilator lint_on UNUSEDSIGNAL
-  wire                      rnd_add = rnd_valid_reg && rnd_setup_reg[SETUP_ADD];
-  wire                      rnd_load = rnd_add && (rnd_index_reg[2:0] == 3'd0);
 
-  reg signed  [  ROT_W-1:0] rot_i_reg;
-  reg signed  [  ROT_W-1:0] rot_q_reg;
-  reg                       acc_valid_reg;
-  reg                       acc_sop_reg;
-  reg         [INDEX_W-1:0] acc_index_reg;
-  reg         [SETUP_W-1:0] acc_setup_reg;
-  reg         [ WORD_W-1:0] old_reg;
+  bw_sum #(
+      .WIDTH(PROD_W),
+      .TERMS(2)
+  ) u_rot_sum_i (
+      .terms(rot_pair_i_reg),
+      .sum  (rot_sum_i)
+  );
 
-  wire        [ WORD_W-1:0] ram_rdata;
+  bw_sum #(
+      .WIDTH(PROD_W),
+      .TERMS(2)
+  ) u_rot_sum_q (
+      .terms(rot_pair_q_reg),
+      .sum  (rot_sum_q)
+  );
+  wire                     rnd_add = rnd_valid_reg && rnd_setup_reg[SETUP_ADD];
+  wire                     rnd_load = rnd_add && (rnd_index_reg[2:0] == 3'd0);
+
+  reg signed [  ROT_W-1:0] rot_i_reg;
+  reg signed [  ROT_W-1:0] rot_q_reg;
+  reg                      acc_valid_reg;
+  reg                      acc_sop_reg;
+  reg        [INDEX_W-1:0] acc_index_reg;
+  reg        [SETUP_W-1:0] acc_setup_reg;
+  reg        [ WORD_W-1:0] old_reg;
+
+  wire       [ WORD_W-1:0] ram_rdata;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -446,28 +483,28 @@ module bw_coherent_slot #(
       .DIR_W  (DIR_W),
       .INDEX_W(INDEX_W)
   ) u_detector (
-      .clk       (clk),
-      .rst       (rst),
-      .start     (start_now),
-      .threshold (gate),
-      .in_valid  (acc_add && acc_contrib),
-      .in_sop    (acc_sop_reg),
-      .in_last   (acc_last),
-      .in_q      (acc_q),
-      .rot_i     (rot_i_reg),
-      .rot_q     (rot_q_reg),
-      .old_i     (old_i),
-      .old_q     (old_q),
-      .look_dir  (rnd_setup_reg[SETUP_DIR+:DIR_W]),
-      .look_index(rnd_index_reg),
-      .in_clear  (acc_clear),
-      .in_ref    (acc_setup_reg[SETUP_REF]),
-      .in_shift  (acc_setup_reg[SETUP_SHIFT+:3]),
-      .in_dir    (acc_dir),
-      .in_index  (acc_index_reg),
-      .pd_valid  (pd_valid),
-      .pd_sum_i  (pd_sum_i),
-      .pd_sum_q  (pd_sum_q)
+      .clk         (clk),
+      .rst         (rst),
+      .window_start(start_now),
+      .threshold   (gate),
+      .in_valid    (acc_add && acc_contrib),
+      .in_sop      (acc_sop_reg),
+      .in_last     (acc_last),
+      .in_q        (acc_q),
+      .rot_i       (rot_i_reg),
+      .rot_q       (rot_q_reg),
+      .old_i       (old_i),
+      .old_q       (old_q),
+      .look_dir    (rnd_setup_reg[SETUP_DIR+:DIR_W]),
+      .look_index  (rnd_index_reg),
+      .in_clear    (acc_clear),
+      .in_ref      (acc_setup_reg[SETUP_REF]),
+      .in_shift    (acc_setup_reg[SETUP_SHIFT+:3]),
+      .in_dir      (acc_dir),
+      .in_index    (acc_index_reg),
+      .pd_valid    (pd_valid),
+      .pd_sum_i    (pd_sum_i),
+      .pd_sum_q    (pd_sum_q)
   );
 
   // Directions

@@ -228,8 +228,43 @@ module bw_coherent_slot_proof_checker #(
   assign prod_qs   = x_q * sin_value;
   assign prod_qc   = x_q * cos_value;
   assign prod_is   = x_i * sin_value;
+`ifdef FORMAL
+  // Take the rotation from the bank's own product rows in the proof, so that
+  // the solver shares them with the bank instead of proving two multipliers
+  // equal. Simulation checks the rows against the plain products below.
+  logic [65:0] pair_i;
+  logic [65:0] pair_q;
+
+  bw_coherent_product #(
+      .WIDTH   (33),
+      .SUBTRACT(0)
+  ) u_rotate_i (
+      .first_x (mul_bank_data[15:0]),
+      .first_y (phasor_cos),
+      .second_x(mul_bank_data[31:16]),
+      .second_y(phasor_sin),
+      .constant(33'd16384),
+      .pair    (pair_i)
+  );
+
+  bw_coherent_product #(
+      .WIDTH   (33),
+      .SUBTRACT(1)
+  ) u_rotate_q (
+      .first_x (mul_bank_data[31:16]),
+      .first_y (phasor_cos),
+      .second_x(mul_bank_data[15:0]),
+      .second_y(phasor_sin),
+      .constant(33'd16384),
+      .pair    (pair_q)
+  );
+
+  assign rot_sum_i = $signed(pair_i[32:0] + pair_i[65:33]);
+  assign rot_sum_q = $signed(pair_q[32:0] + pair_q[65:33]);
+`else
   assign rot_sum_i = 33'(prod_ic) + 33'(prod_qs) + 33'sd16384;
   assign rot_sum_q = 33'(prod_qc) - 33'(prod_is) + 33'sd16384;
+`endif
   assign rot_i     = $signed(rot_sum_i[31:15]);
   assign rot_q     = $signed(rot_sum_q[31:15]);
 

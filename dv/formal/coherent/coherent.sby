@@ -17,7 +17,7 @@ ram: smtbmc bitwuzla
 sum: smtbmc yices
 
 [script]
-read_slang -DFORMAL --top bw_coherent_formal -I. bw_coherent_formal.sv bw_coherent_reference.v bw_coherent_detector.v bw_sum.v bw_coherent_slot.v bw_coherent_slot_proof_checker.sv bw_ram_sp.v bw_ram_macro.v
+read_slang -DFORMAL --top bw_coherent_formal -I. bw_coherent_formal.sv bw_csa.v bw_coherent_product.v bw_coherent_reference.v bw_coherent_detector.v bw_sum.v bw_coherent_slot.v bw_coherent_slot_proof_checker.sv bw_ram_sp.v bw_ram_macro.v
 hierarchy -top bw_coherent_formal
 proc
 setundef -undriven -anyseq
@@ -38,6 +38,8 @@ setundef -anyseq
 [files]
 bw_coherent_formal.sv
 ../../../rtl/include/bw_defs.vh
+../../../rtl/common/bw_csa.v
+../../../rtl/coherent/bw_coherent_product.v
 ../../../rtl/coherent/bw_coherent_reference.v
 ../../../rtl/coherent/bw_coherent_detector.v
 ../../../rtl/common/bw_sum.v
