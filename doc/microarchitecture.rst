@@ -199,8 +199,15 @@ read of a word comes at least 1,024 clocks after the write of the same word
 by the previous observation, and the bank checker asserts that a read never
 meets a pending write.
 
+The de-rotation and the phase detector form each part of a complex product
+(two 16 x 16 products and a constant) as the radix-4 rows of both products,
+reduced to a carry-save pair in the multiply stage (``bw_coherent_product``),
+and add the pair in the next stage with a prefix adder. A plain multiply
+left its own carry chain in the multiply stage, which missed the clock in
+synthesis of the unit.
+
 The phase detector takes the rotated bin and the old sum at the accumulate
-stage and needs four more stages: the shifted operands, the four products
+stage and needs four more stages: the shifted operands, the two product pairs
 beside the two magnitudes of the reference, the bin terms beside the gate
 decision, and the window sums. The gate compares max + min / 2 of the
 magnitudes as two sums, each against the threshold, so that no stage holds
