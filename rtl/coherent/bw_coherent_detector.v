@@ -120,7 +120,6 @@ module bw_coherent_detector #(
       .first_y ($unsigned(b_i_reg)),
       .second_x($unsigned(a_q_reg)),
       .second_y($unsigned(b_q_reg)),
-      .constant({PROD_W{1'b0}}),
       .pair    (pd_pair_i)
   );
 
@@ -132,7 +131,6 @@ module bw_coherent_detector #(
       .first_y ($unsigned(b_i_reg)),
       .second_x($unsigned(a_i_reg)),
       .second_y($unsigned(b_q_reg)),
-      .constant({PROD_W{1'b0}}),
       .pair    (pd_pair_q)
   );
 

@@ -1,14 +1,14 @@
 // Carry-save sum of two products
 
 module bw_coherent_product #(
-    parameter WIDTH    = 33,
-    parameter SUBTRACT = 0
+    parameter             WIDTH    = 33,
+    parameter             SUBTRACT = 0,
+    parameter [WIDTH-1:0] OFFSET   = 0
 ) (
     input  wire [       15:0] first_x,
     input  wire [       15:0] first_y,
     input  wire [       15:0] second_x,
     input  wire [       15:0] second_y,
-    input  wire [  WIDTH-1:0] constant,
     output wire [2*WIDTH-1:0] pair
 );
 
@@ -16,10 +16,26 @@ module bw_coherent_product #(
   localparam ROW_W = 17;
   localparam ROWS = 2 * DIGITS + 3;
 
+  // Each row is a signed 17-bit word added with its top bit complemented,
+  // and -2^16 of every row of both products goes into the constant row
+  function [WIDTH-1:0] row_constant;
+    input integer count;
+    reg [63:0] total;
+    integer step;
+    begin
+      total = {{(64 - WIDTH) {1'b0}}, OFFSET};
+      for (step = 0; step < count; step = step + 1) begin
+        total = total - (64'd2 << (ROW_W - 1 + 2 * step));
+      end
+      row_constant = total[WIDTH-1:0];
+    end
+  endfunction
+
+  localparam [WIDTH-1:0] CONSTANT = row_constant(DIGITS);
+
   // Form the radix-4 rows of first_x * first_y and of second_x * second_y,
-  // the second negated for SUBTRACT, each row sign-extended to WIDTH bits
-  // with its negation carried as a one in a row of its own, so that no row
-  // needs a carry chain
+  // the second negated for SUBTRACT, with each negation carried as a one in
+  // a row of its own, so that no row needs a carry chain
   wire [ROWS*WIDTH-1:0] rows;
   wire [     WIDTH-1:0] first_negate;
   wire [     WIDTH-1:0] second_negate;
@@ -48,10 +64,11 @@ module bw_coherent_product #(
       wire [ROW_W-1:0] second_bits = ((second_single & {ROW_W{second_one}}) |
           (second_double & {ROW_W{second_two}})) ^ {ROW_W{second_neg}};
 
-      assign rows[digit*WIDTH+:WIDTH] = {{(WIDTH - ROW_W) {first_bits[ROW_W-1]}}, first_bits} <<
-          (2 * digit);
+      assign rows[digit*WIDTH+:WIDTH] = {
+        {(WIDTH - ROW_W) {1'b0}}, !first_bits[ROW_W-1], first_bits[ROW_W-2:0]
+      } << (2 * digit);
       assign rows[(DIGITS+digit)*WIDTH+:WIDTH] = {
-        {(WIDTH - ROW_W) {second_bits[ROW_W-1]}}, second_bits
+        {(WIDTH - ROW_W) {1'b0}}, !second_bits[ROW_W-1], second_bits[ROW_W-2:0]
       } << (2 * digit);
 
       assign first_negate[2*digit+:2] = {1'b0, first_neg};
@@ -61,7 +78,7 @@ module bw_coherent_product #(
 
   assign first_negate[WIDTH-1:2*DIGITS]  = {(WIDTH - 2 * DIGITS) {1'b0}};
   assign second_negate[WIDTH-1:2*DIGITS] = {(WIDTH - 2 * DIGITS) {1'b0}};
-  assign rows[2*DIGITS*WIDTH+:3*WIDTH]   = {constant, second_negate, first_negate};
+  assign rows[2*DIGITS*WIDTH+:3*WIDTH]   = {CONSTANT, second_negate, first_negate};
 
   bw_csa #(
       .TERMS(ROWS),

@@ -249,25 +249,25 @@ module bw_coherent_slot #(
 
   bw_coherent_product #(
       .WIDTH   (PROD_W),
-      .SUBTRACT(0)
+      .SUBTRACT(0),
+      .OFFSET  ($unsigned(ROUND))
   ) u_rotate_i (
       .first_x (mul_data[15:0]),
       .first_y (phasor_cos),
       .second_x(mul_data[31:16]),
       .second_y(phasor_sin),
-      .constant($unsigned(ROUND)),
       .pair    (rot_pair_i)
   );
 
   bw_coherent_product #(
       .WIDTH   (PROD_W),
-      .SUBTRACT(1)
+      .SUBTRACT(1),
+      .OFFSET  ($unsigned(ROUND))
   ) u_rotate_q (
       .first_x (mul_data[31:16]),
       .first_y (phasor_cos),
       .second_x(mul_data[15:0]),
       .second_y(phasor_sin),
-      .constant($unsigned(ROUND)),
       .pair    (rot_pair_q)
   );
 

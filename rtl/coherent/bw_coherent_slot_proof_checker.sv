@@ -237,25 +237,25 @@ module bw_coherent_slot_proof_checker #(
 
   bw_coherent_product #(
       .WIDTH   (33),
-      .SUBTRACT(0)
+      .SUBTRACT(0),
+      .OFFSET  (33'd16384)
   ) u_rotate_i (
       .first_x (mul_bank_data[15:0]),
       .first_y (phasor_cos),
       .second_x(mul_bank_data[31:16]),
       .second_y(phasor_sin),
-      .constant(33'd16384),
       .pair    (pair_i)
   );
 
   bw_coherent_product #(
       .WIDTH   (33),
-      .SUBTRACT(1)
+      .SUBTRACT(1),
+      .OFFSET  (33'd16384)
   ) u_rotate_q (
       .first_x (mul_bank_data[31:16]),
       .first_y (phasor_cos),
       .second_x(mul_bank_data[15:0]),
       .second_y(phasor_sin),
-      .constant(33'd16384),
       .pair    (pair_q)
   );
 
