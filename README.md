@@ -252,6 +252,7 @@ otherwise.
 | Worst setup slack at 425 MHz, slow corner, full build, synthesis layout estimate (with the 15% synthesis derate still applied) | 0 ps or more | -56.6 ps, from a lane's combine stage to its accumulator in a solver engine (missed, see known issues); -4.3 ps on the RTL before the last three fixes | `synth` |
 | Worst setup slack at 425 MHz, slow corner, full build, ideal clocks | 0 ps or more, total negative slack 0 | -50.8 ps, total negative slack -408.3 ps, at a lane's combine register in a solver engine (missed, see known issues); +27.3 ps with total negative slack 0 on the RTL before the last three fixes | `synth` |
 | Cells, registers and area, full build | none stated | 4.58 M cells, 759,918 registers, 1,324,456 um² | `synth` |
+| Worst setup slack at 425 MHz, slow corner, bw_coherent alone at LANES=16 SLOTS=16, ideal clocks and layout estimate | 0 ps or more | +142.5 ps with ideal clocks (total negative slack 0), +85.7 ps with the estimate, on the CORDIC's Y register; 383,241 cells, 87,594 registers | `synth` with `SYNTH_TOP=bw_coherent SYNTH_PARAMS="LANES=16 SLOTS=16" SYNTH_RESET=rst` and `TOP_LIST` naming a list of `rtl/common.f`, `rtl/zc/bw_zc_sincos.v` and `rtl/coherent.f` |
 | bw_pdap forwarding and saturating write | proved | proved, unbounded | `formal` |
 | bw_dma record atomicity, write pointer by whole records, drop and lost counts, admission of covariance records into a FIFO of two records, stop, restart and error isolation, all five channels | proved | proved unbounded by k-induction (depth 3), with a ring opened at any clock after reset; the open-record counts and read-pointer rule of channels 3 and 4 proved unbounded (depth 2) on the condition of the accounting invariants, of which the snapshot builder's pending writes and the FIFO room are proved unbounded and the unissued beats and the counts of the sources to 13 clocks, and to 15 clocks with no condition | `formal-dma` |
 | bw_dma progress bound (every waiting channel granted a burst within 32 counted clocks, a record within 330), all five channels | proved | proved unbounded (depth 3), on the condition of the three accounting invariants that are proved to 13 clocks | `formal-dma` |
