@@ -291,7 +291,11 @@ corrupts data or hangs the block.
   failures). `test-top-coh-lock-window-snr10-5k-pos` passed on seed 243
   before the reference was enabled, with the running-sum detector, and now
   fails. Every run agrees with the transaction model bit for bit. The
-  unit testbench, which drives windows directly, locks within 28 periods
+  model's period notes of seed 243 show the likely cause: at each block's
+  second observation, where the running sum holds one observation, noise
+  bins pass the gate and take nearly all 64 entries before the path's bin,
+  and the one-shot products of those entries add noise to the error of
+  every block. The unit testbench, which drives windows directly, locks within 28 periods
   and leaves at most 2.64 degrees rms on channel seeds 1 to 15
   (`test-coherent-weak_lock`).
 - bw_null is built from registers rather than RAM macros for its factors and
