@@ -237,6 +237,7 @@ otherwise.
 | Lock from a zero seed, -5 and +5 kHz at N = 4,096 and 2 kHz at N = 1,024, with 10 dB SNR per element | within 32 periods | periods 22, 22 and 15 | `test-top-coh-lock-5k-neg`, `-lock-5k-pos`, `-lock-2k-1k` |
 | Residual phase error after lock, same runs | below 3 degrees rms | 0.14, 0.11 and 0.28 degrees | same |
 | Lock and residual phase error at K = 1, 2 kHz, N = 1,024 | within 32 periods, below 3 degrees | period 21, 0.32 degrees | `test-top-coh-c5-k1` |
+| The same with the long-term reference enabled | within 32 periods, below 3 degrees | period 29, 0.42 degrees | `test-top-coh-c5-k1-reference` |
 | Lock from a zero seed with the path 10 dB above the mean noise of one period's window and the long-term reference on, 2 kHz at N = 1,024 and -5 and +5 kHz at N = 4,096, five channel seeds each | within 32 periods on every seed | 2 kHz: periods 13, 26, 16, 14, 16; -5 kHz: 24, none in 44, 19, 19, 34; +5 kHz: 42, 23, 22, 37, 24 (missed on 4 of 15 seeds, see known issues) | `test-top-coh-lock-window-snr10`, `-5k-neg`, `-5k-pos` and their `-s<seed>` targets |
 | Tracker phase against the carrier after lock, same runs | below 3 degrees rms on every seed | 2 kHz: 1.97, 2.92, 4.21, 2.77, 2.29; -5 kHz: 11.42, none, 4.19, 2.44, 1.26; +5 kHz: 0.62, 2.99, 2.35, 1.83, 1.77 degrees (missed on 3 seeds, and the late locks at +5 kHz leave 2 and 7 periods to measure, see known issues) | same |
 | Coherent gain with the path 10 dB above the mean noise of one period's window, tracking at 2 kHz, K = 16, after lock | at least 11 dB above one period | 11.72 dB (float64 average of the same observations 11.75 dB) | `test-top-coh-gain-window-snr10` |
@@ -265,6 +266,7 @@ otherwise.
 | Worst setup slack at 425 MHz, slow corner, full build, synthesis layout estimate (with the 15% synthesis derate still applied) | 0 ps or more | -56.6 ps, from a lane's combine stage to its accumulator in a solver engine (missed, see known issues); -4.3 ps on the RTL before the last three fixes | `synth` |
 | Worst setup slack at 425 MHz, slow corner, full build, ideal clocks | 0 ps or more, total negative slack 0 | -50.8 ps, total negative slack -408.3 ps, at a lane's combine register in a solver engine (missed, see known issues); +27.3 ps with total negative slack 0 on the RTL before the last three fixes | `synth` |
 | Cells, registers and area, full build | none stated | 4.58 M cells, 759,918 registers, 1,324,456 um² | `synth` |
+| Worst setup slack at 425 MHz, slow corner, bw_coherent alone at LANES=16 SLOTS=16, ideal clocks and layout estimate | 0 ps or more | +142.5 ps with ideal clocks (total negative slack 0), +85.7 ps with the estimate, on the CORDIC's Y register; 383,241 cells, 87,594 registers | `synth` with `SYNTH_TOP=bw_coherent SYNTH_PARAMS="LANES=16 SLOTS=16" SYNTH_RESET=rst` and `TOP_LIST` naming a list of `rtl/common.f`, `rtl/zc/bw_zc_sincos.v` and `rtl/coherent.f` |
 | bw_pdap forwarding and saturating write | proved | proved, unbounded | `formal` |
 | bw_dma record atomicity, write pointer by whole records, drop and lost counts, admission of covariance records into a FIFO of two records, stop, restart and error isolation, all five channels | proved | proved unbounded by k-induction (depth 3), with a ring opened at any clock after reset; the open-record counts and read-pointer rule of channels 3 and 4 proved unbounded (depth 2) on the condition of the accounting invariants, of which the snapshot builder's pending writes and the FIFO room are proved unbounded and the unissued beats and the counts of the sources to 13 clocks, and to 15 clocks with no condition | `formal-dma` |
 | bw_dma progress bound (every waiting channel granted a burst within 32 counted clocks, a record within 330), all five channels | proved | proved unbounded (depth 3), on the condition of the three accounting invariants that are proved to 13 clocks | `formal-dma` |
@@ -314,7 +316,11 @@ corrupts data or hangs the block.
   failures). `test-top-coh-lock-window-snr10-5k-pos` passed on seed 243
   before the reference was enabled, with the running-sum detector, and now
   fails. Every run agrees with the transaction model bit for bit. The
-  unit testbench, which drives windows directly, locks within 28 periods
+  model's period notes of seed 243 show the likely cause: at each block's
+  second observation, where the running sum holds one observation, noise
+  bins pass the gate and take nearly all 64 entries before the path's bin,
+  and the one-shot products of those entries add noise to the error of
+  every block. The unit testbench, which drives windows directly, locks within 28 periods
   and leaves at most 2.64 degrees rms on channel seeds 1 to 15
   (`test-coherent-weak_lock`).
 - bw_null is built from registers rather than RAM macros for its factors and
