@@ -291,7 +291,7 @@ corrupts data or hangs the block.
   in the verification document). With the reference enabled, the unit
   testbench locks within 28 periods and leaves at most 2.64 degrees rms on
   channel seeds 1 to 15 at all three offsets (`test-coherent-weak_lock`, five
-  named seeds). No top-level test enables the reference yet.
+  named seeds). The top-level tests of this version do not enable it.
 - bw_null is built from registers rather than RAM macros for its factors and
   vectors, so the full build's solver takes about 1.5 million cells. Its worst
   slack alone in synthesis is +20.3 ps with the layout estimate and +52.5 ps
