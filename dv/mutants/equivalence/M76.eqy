@@ -27,7 +27,7 @@ join *
 [strategy induction]
 use sby
 engine smtbmc
-depth 2
+depth 1
 
 [strategy pdr]
 use sby
