@@ -528,9 +528,10 @@ A mutant that survives must be proved or waived:
 Any other survivor fails the target. The README of
 ``dv/mutants/equivalence`` describes each proof and its run time.
 
-Four mutants of bw_cov, bw_null and bw_dma survived every test of their
-unit at first. Two of them are now caught by the solver's checker, and two
-are proved equivalent:
+Five mutants of bw_cov, bw_null, bw_dma and bw_coherent survived the tests
+that they first ran against (every test of the unit, except for M83, which
+ran against ``test-coherent-reference``). Two of them are now caught by the solver's checker,
+and three are proved equivalent:
 
 .. list-table::
    :header-rows: 1
@@ -553,6 +554,11 @@ are proved equivalent:
      - A write response whose ID is not a channel number is no longer marked
      - proved equivalent by eqy on ``bw_dma_axi`` with a slave that answers
        only with the IDs 0 to 4 (``make mutant-prove-M76``)
+   * - M83
+     - The shift limit of a slot's long-term reference compares with ``<=``
+       instead of ``<``
+     - proved equivalent by eqy on ``bw_coherent_reference``
+       (``make mutant-prove-M83``)
 
 As far as a reading of the RTL shows, neither M59 nor M60 can be seen at
 the unit's ports. The trace is not read

@@ -154,7 +154,7 @@ the top-level tests and ends with a line `N passed, N failed`. Tests listed in
 `dv/known_failures.txt` run and are reported, but don't fail the run.
 `formal` runs the SymbiYosys proofs in `dv/formal/`, and `mutants` applies
 each deliberate test bug of the units listed in `dv/mutants/active_units.txt`
-(all 60 rows of `dv/mutants/mutants.tsv`) to a copy of the tree, runs
+(all 76 rows of `dv/mutants/mutants.tsv`) to a copy of the tree, runs
 against it the smallest test of its unit that catches it, and runs the eqy
 proof of each mutant listed in `dv/mutants/proved.txt`. `coverage` builds the tests
 again under Verilator and fails below 90% of the lines or branches of `rtl/`,
@@ -257,7 +257,7 @@ otherwise.
 | bw_dma progress bound (every waiting channel granted a burst within 32 counted clocks, a record within 330), all five channels | proved | proved unbounded (depth 3), on the condition of the three accounting invariants that are proved to 13 clocks | `formal-dma` |
 | Coherent bank: no ready direction written by an observation, every word of an added observation read once and written once, no read meeting a pending write | proved | proved unbounded on a bank with 16-bin windows; the written value (old sum plus the eight rotated bins) proved to 32 steps | `formal` |
 | Solver: no set write meets a busy set bank or the bank of the applied set | proved | proved unbounded by k-induction (depth 12) | `formal` |
-| Mutants killed by the smallest test of their unit that catches them | every row, at most 2 waived | 57 killed, 1 proved equivalent by eqy in the run (M67, at the reduced build), 2 waived with eqy proofs run by hand (M05 and M25), of the 60 rows | `mutants` |
+| Mutants killed by the smallest test of their unit that catches them | every row, at most 2 waived | 71 killed, 3 proved equivalent by eqy in the run (M67 at the reduced build, M76 and M83), 2 waived with eqy proofs run by hand (M05 and M25), of the 76 rows, in 1,251 s at two jobs on a machine shared with other work | `mutants` |
 | Line and branch coverage of `rtl/`, cover points of the test plan | 90%, every point | 100.0% of 5,432 lines (5,430) and 6,389 of 6,397 branches (99.9%); 171 of 210 cover points hit, the rest excluded in `dv/coverage/exclusions` with their reasons | `coverage` |
 | Time of the test command, 8 cores | within 30 minutes | 24 min 57 s in all: every job done after 24 min 38 s, with 81 min of test jobs, 29 min of proofs, 8 min of mutant jobs and 68 min of coverage jobs sharing the 8 cores | `.ci/run` |
 | Layout of the reduced build at 425 MHz | every net routed, no DRC, no negative slack at WC and BC, proved equal to the RTL | not run to the end for this version (see known issues); its synthesis gives 2,288,807 cells and 462,954 um² with a peak of 11.1 GB. Version 1.1, without bw_cov and bw_null: 739,503 cells and 90 macros, 237,115 um², all 768,507 signal nets routed, 0 DRC; WC setup +192.8 / hold +5.5 ps, BC setup +901.2 ps, BC hold -10.8 ps on 83 endpoints, total negative hold slack -268.6 ps at BC; proved equal; 87 min | `pnr-reduced` |
@@ -466,6 +466,23 @@ corrupts data or hangs the block.
 - M05 and M25 stay waived, with their eqy proofs run by hand, because
   neither fits the 600 s limit of a mutant job. M05 took 17 minutes at one
   job for this version, and M25 was not rerun.
+- M76 of bw_dma and M83 of bw_coherent survive their tests and are proved
+  equivalent by eqy in the mutant run. M76 is proved only with a slave that
+  answers with the IDs 0 to 4, because the specification does not say what
+  a response with any other ID does. Each proof needs about 3 minutes of
+  processor time, but on a machine loaded several times over its cores the
+  proofs took 412 s (M76) and 497 s (M83) in the run that passed, and the
+  proof of M76 ran past the 600 s limit of a mutant job in an earlier run,
+  which failed on it.
+- The eight rows drawn on this version's new lines (M78 to M85) come from
+  bw_csr_regs.v, bw_beam_loader.v, bw_null_mac.v and bw_coherent_reference.v.
+  The draw also covered bw_cov.v and bw_csr_events.v, from whose new lines
+  shuf picked none, and rtl/bw_top.v, whose new lines are declarations and
+  port connections that take no fault. The draw script reads only the files in
+  the unit folders of `rtl/`, so it would not find a line of
+  `rtl/bw_top.v` in any case. The other new lines of bw_null and
+  bw_coherent_detector.v were left out of the draw while they still
+  changed.
 - M12 and M52 left the table because the timing changes of this version
   removed their lines (the shared size register of bw_ifft and the carry
   chain adder of the phase detector), and M68 and M69 were drawn in their
