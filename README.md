@@ -199,7 +199,7 @@ are listed in [tools/README.rst](tools/README.rst).
 ## Measured results
 
 Every figure below names the make target that measured it. The test,
-formal, mutant and coverage figures come from one run of `.ci/run` on a
+formal and coverage figures come from one run of `.ci/run` on a
 checkout of this version whose test, proof, mutant and coverage folders were
 removed, with an empty HOME, on 8 cores, with no other job on the machine. The figures of `synth`
 and `pnr` come from runs on this version of the RTL, except where a row says
@@ -257,7 +257,7 @@ otherwise.
 | bw_dma progress bound (every waiting channel granted a burst within 32 counted clocks, a record within 330), all five channels | proved | proved unbounded (depth 3), on the condition of the three accounting invariants that are proved to 13 clocks | `formal-dma` |
 | Coherent bank: no ready direction written by an observation, every word of an added observation read once and written once, no read meeting a pending write | proved | proved unbounded on a bank with 16-bin windows; the written value (old sum plus the eight rotated bins) proved to 32 steps | `formal` |
 | Solver: no set write meets a busy set bank or the bank of the applied set | proved | proved unbounded by k-induction (depth 12) | `formal` |
-| Mutants killed by the smallest test of their unit that catches them | every row, at most 2 waived | 71 killed, 3 proved equivalent by eqy in the run (M67 at the reduced build, M76 and M83), 2 waived with eqy proofs run by hand (M05 and M25), of the 76 rows, in 1,251 s at two jobs on a machine shared with other work | `mutants` |
+| Mutants killed by the smallest test of their unit that catches them | every row, at most 2 waived | 71 killed, 3 proved equivalent by eqy in the run (M67 at the reduced build, M76 and M83), 2 waived with eqy proofs run by hand (M05 and M25), of the 76 rows, in 1,251 s of `make mutants JOBS=2` on a machine shared with other work | `mutants` |
 | Line and branch coverage of `rtl/`, cover points of the test plan | 90%, every point | 100.0% of 5,432 lines (5,430) and 6,389 of 6,397 branches (99.9%); 171 of 210 cover points hit, the rest excluded in `dv/coverage/exclusions` with their reasons | `coverage` |
 | Time of the test command, 8 cores | within 30 minutes | 24 min 57 s in all: every job done after 24 min 38 s, with 81 min of test jobs, 29 min of proofs, 8 min of mutant jobs and 68 min of coverage jobs sharing the 8 cores | `.ci/run` |
 | Layout of the reduced build at 425 MHz | every net routed, no DRC, no negative slack at WC and BC, proved equal to the RTL | not run to the end for this version (see known issues); its synthesis gives 2,288,807 cells and 462,954 um² with a peak of 11.1 GB. Version 1.1, without bw_cov and bw_null: 739,503 cells and 90 macros, 237,115 um², all 768,507 signal nets routed, 0 DRC; WC setup +192.8 / hold +5.5 ps, BC setup +901.2 ps, BC hold -10.8 ps on 83 endpoints, total negative hold slack -268.6 ps at BC; proved equal; 87 min | `pnr-reduced` |
