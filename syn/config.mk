@@ -40,10 +40,12 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55
 
-# Hold repair of the reduced build aims 12 ps above zero at every corner.
-# With the flow's margin of zero, detailed routing took back up to 10.8 ps of
-# hold slack at BC on 83 endpoints, and a margin of 20 ps added 43,348 hold
-# buffers that global routing could not fit.
-ifeq ($(FLOW_VARIANT),reduced)
+# Hold repair of the reduced build and the full forward transform aims 12 ps
+# above zero at every corner. With the flow's margin of zero, detailed routing
+# took back up to 10.8 ps of hold slack at BC on 83 endpoints of the reduced
+# build and left the transform 2.9 ps short at a RAM macro's write data pin.
+# A margin of 20 ps added 43,348 hold buffers to the reduced build that global
+# routing could not fit.
+ifneq ($(filter reduced fft,$(FLOW_VARIANT)),)
 export HOLD_SLACK_MARGIN = 12
 endif
