@@ -341,9 +341,10 @@ corrupts data or hangs the block.
   `round_ready` is low 8,192 clocks after the handover, where the next round
   of N = 1,024 with m = 0 completes, so that round is dropped and counted. At
   the top level the slips that lengthen a solve also abort the round being
-  built, so no top-level test reaches a round that meets a busy solver or a
-  waiting set, and `test-top-covar-drop-1k` drops rounds with nulling
-  disabled only.
+  built, so no top-level test reaches a round that meets a busy solver.
+  `test-top-covar-drop-1k` drops rounds with nulling disabled, and
+  `test-top-covar-zero` and `test-top-random-covar-39` each drop a round
+  that meets a waiting set.
 - An epoch drain of 64 directions pauses 9 periods at N = 1,024 and 4 at
   N = 2,048, against the target of two periods, because 264 KB can't cross a
   256-bit port in two periods at those sizes (`test-top-drain-1k`,
