@@ -303,8 +303,10 @@ corrupts data or hangs the block.
   at L = 10 and -30.7 dB at L = 15 (`test-null-accuracy_strong`), and for a
   noise-free rank-2 estimate by -37.9 dB at L = 10 and -6.5 dB at L = 15
   (`test-null-accuracy_rank2`). The 45 dB CIR target is met at L = 8
-  (`test-top-covar-accuracy-4k`) and is at risk for L of 10 or more, which
-  no top-level test runs.
+  (`test-top-covar-accuracy-4k`) and missed in the same scenario at L = 12
+  and L = 15, with 44.5 and 44.3 dB at the worst of 32 snapshots
+  (`test-top-covar-accuracy-l12-4k`, `test-top-covar-accuracy-l15-4k`,
+  known failures).
 - Coherent record headers carry no set number, because every bit of that
   header is in use. A change of weights breaks a coherent block, so the set
   of a block is the set number of the path records and snapshots of its
