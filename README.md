@@ -335,8 +335,10 @@ corrupts data or hangs the block.
   at L = 10 and -30.7 dB at L = 15 (`test-null-accuracy_strong`), and for a
   noise-free rank-2 estimate by -37.9 dB at L = 10 and -6.5 dB at L = 15
   (`test-null-accuracy_rank2`). The 45 dB CIR target is met at L = 8
-  (`test-top-covar-accuracy-4k`) and is at risk for L of 10 or more, which
-  no top-level test runs.
+  (`test-top-covar-accuracy-4k`) and missed in the same scenario at L = 12
+  and L = 15, with 44.5 and 44.3 dB at the worst of 32 snapshots
+  (`test-top-covar-accuracy-l12-4k`, `test-top-covar-accuracy-l15-4k`,
+  known failures).
 - Coherent record headers carry no set number, because every bit of that
   header is in use. A change of weights breaks a coherent block, so the set
   of a block is the set number of the path records and snapshots of its
@@ -373,9 +375,10 @@ corrupts data or hangs the block.
   `round_ready` is low 8,192 clocks after the handover, where the next round
   of N = 1,024 with m = 0 completes, so that round is dropped and counted. At
   the top level the slips that lengthen a solve also abort the round being
-  built, so no top-level test reaches a round that meets a busy solver or a
-  waiting set, and `test-top-covar-drop-1k` drops rounds with nulling
-  disabled only.
+  built, so no top-level test reaches a round that meets a busy solver.
+  `test-top-covar-drop-1k` drops rounds with nulling disabled, and
+  `test-top-covar-zero` and `test-top-random-covar-39` each drop a round
+  that meets a waiting set.
 - An epoch drain of 64 directions pauses 9 periods at N = 1,024 and 4 at
   N = 2,048, against the target of two periods, because 264 KB can't cross a
   256-bit port in two periods at those sizes (`test-top-drain-1k`,
