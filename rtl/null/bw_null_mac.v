@@ -28,32 +28,52 @@ module bw_null_mac (
   localparam SHIFT_W = 34;
   localparam LOW_W = SUM_W / 2;
   localparam HIGH_W = SUM_W - LOW_W;
-  localparam SPLIT_W = VALUE_W / 2;
-  localparam PART_W = VALUE_W + SPLIT_W;
-  localparam TERMS = 6;
+  localparam HALF_W = VALUE_W / 2;
+  localparam PART_W = VALUE_W + 1;
+  localparam PARTS = 4;
+  localparam TERMS = 2 * PARTS + 2;
 
   // Ones of the two's complements of the negated partial products
-  localparam [SUM_W-1:0] TWO = 2;
   localparam [SUM_W-1:0] FOUR = 4;
+  localparam [SUM_W-1:0] EIGHT = 8;
 
-  // Operand stage. Every operand is registered once per multiplier, so that
-  // no operand net fans out to the partial products of two multipliers.
-  reg                      operand_valid_reg;
-  reg                      operand_first_reg;
-  reg                      operand_last_reg;
-  reg                      operand_conj_reg;
-  reg signed [VALUE_W-1:0] ac_a_re_reg;
-  reg        [VALUE_W-1:0] ac_b_re_reg;
-  reg signed [VALUE_W-1:0] bd_a_im_reg;
-  reg        [VALUE_W-1:0] bd_b_im_reg;
-  reg signed [VALUE_W-1:0] ad_a_re_reg;
-  reg        [VALUE_W-1:0] ad_b_im_reg;
-  reg signed [VALUE_W-1:0] bc_a_im_reg;
-  reg        [VALUE_W-1:0] bc_b_re_reg;
-  reg        [  SUM_W-1:0] init_re_reg;
-  reg        [  SUM_W-1:0] init_im_reg;
-  reg        [VALUE_W-1:0] operand_r_reg;
-  reg        [        4:0] operand_k_reg;
+  // Multiply two halves, each widened by its sign or by a zero
+  function [PART_W-1:0] multiply_half;
+    input [HALF_W-1:0] x;
+    input x_signed;
+    input [HALF_W-1:0] y;
+    input y_signed;
+    reg signed [  HALF_W:0] x_wide;
+    reg signed [  HALF_W:0] y_wide;
+    reg signed [PART_W-1:0] result;
+    begin
+      x_wide        = $signed({x_signed & x[HALF_W-1], x});
+      y_wide        = $signed({y_signed & y[HALF_W-1], y});
+      result        = x_wide * y_wide;
+      multiply_half = $unsigned(result);
+    end
+  endfunction
+
+  // Place a partial product of halves in the sum
+  function [SUM_W-1:0] align_part;
+    input [PART_W-1:0] value;
+    input integer index;
+    reg [SUM_W-1:0] wide;
+    begin
+      wide       = {{(SUM_W - PART_W) {value[PART_W-1]}}, value};
+      align_part = wide << (HALF_W * ((index / 2) + (index % 2)));
+    end
+  endfunction
+
+  // Operand stage
+  reg               operand_valid_reg;
+  reg               operand_first_reg;
+  reg               operand_last_reg;
+  reg               operand_conj_reg;
+  reg [  SUM_W-1:0] init_re_reg;
+  reg [  SUM_W-1:0] init_im_reg;
+  reg [VALUE_W-1:0] operand_r_reg;
+  reg [        4:0] operand_k_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -67,59 +87,21 @@ module bw_null_mac (
     operand_first_reg <= op_first;
     operand_last_reg  <= op_last;
     operand_conj_reg  <= op_conj;
-    ac_a_re_reg       <= $signed(a_re);
-    ac_b_re_reg       <= b_re;
-    bd_a_im_reg       <= $signed(a_im);
-    bd_b_im_reg       <= b_im;
-    ad_a_re_reg       <= $signed(a_re);
-    ad_b_im_reg       <= b_im;
-    bc_a_im_reg       <= $signed(a_im);
-    bc_b_re_reg       <= b_re;
     init_re_reg       <= init_re;
     init_im_reg       <= init_im;
     operand_r_reg     <= pivot_r;
     operand_k_reg     <= pivot_k;
   end
 
-  // Multiply a by each half of b
+  // Product stage
   reg               product_valid_reg;
   reg               product_first_reg;
   reg               product_last_reg;
-  reg [        3:0] product_conj_reg;
-  reg [ PART_W-1:0] ac_low_reg;
-  reg [ PART_W-1:0] ac_high_reg;
-  reg [ PART_W-1:0] bd_low_reg;
-  reg [ PART_W-1:0] bd_high_reg;
-  reg [ PART_W-1:0] ad_low_reg;
-  reg [ PART_W-1:0] ad_high_reg;
-  reg [ PART_W-1:0] bc_low_reg;
-  reg [ PART_W-1:0] bc_high_reg;
+  reg [2*PARTS+1:0] product_conj_reg;
   reg [  SUM_W-1:0] product_init_re_reg;
   reg [  SUM_W-1:0] product_init_im_reg;
   reg [VALUE_W-1:0] product_r_reg;
   reg [        4:0] product_k_reg;
-
-  // Multiply by a half of b, widened to the width of a. The widened bits
-  // are zeros or copies of the sign, which synthesis takes out of the array.
-  function [PART_W-1:0] multiply_low;
-    input signed [VALUE_W-1:0] a;
-    input [SPLIT_W-1:0] b;
-    reg signed [PART_W-1:0] product;
-    begin
-      product      = a * $signed({{(VALUE_W - SPLIT_W) {1'b0}}, b});
-      multiply_low = $unsigned(product);
-    end
-  endfunction
-
-  function [PART_W-1:0] multiply_high;
-    input signed [VALUE_W-1:0] a;
-    input [SPLIT_W-1:0] b;
-    reg signed [PART_W-1:0] product;
-    begin
-      product       = a * $signed({{(VALUE_W - SPLIT_W) {b[SPLIT_W-1]}}, b});
-      multiply_high = $unsigned(product);
-    end
-  endfunction
 
   always @(posedge clk) begin
     if (rst) begin
@@ -132,55 +114,79 @@ module bw_null_mac (
   always @(posedge clk) begin
     product_first_reg   <= operand_first_reg;
     product_last_reg    <= operand_last_reg;
-    product_conj_reg    <= {4{operand_conj_reg}};
-    ac_low_reg          <= multiply_low(ac_a_re_reg, ac_b_re_reg[SPLIT_W-1:0]);
-    ac_high_reg         <= multiply_high(ac_a_re_reg, ac_b_re_reg[VALUE_W-1:SPLIT_W]);
-    bd_low_reg          <= multiply_low(bd_a_im_reg, bd_b_im_reg[SPLIT_W-1:0]);
-    bd_high_reg         <= multiply_high(bd_a_im_reg, bd_b_im_reg[VALUE_W-1:SPLIT_W]);
-    ad_low_reg          <= multiply_low(ad_a_re_reg, ad_b_im_reg[SPLIT_W-1:0]);
-    ad_high_reg         <= multiply_high(ad_a_re_reg, ad_b_im_reg[VALUE_W-1:SPLIT_W]);
-    bc_low_reg          <= multiply_low(bc_a_im_reg, bc_b_re_reg[SPLIT_W-1:0]);
-    bc_high_reg         <= multiply_high(bc_a_im_reg, bc_b_re_reg[VALUE_W-1:SPLIT_W]);
+    product_conj_reg    <= {(2 * PARTS + 2) {operand_conj_reg}};
     product_init_re_reg <= operand_first_reg ? init_re_reg : {SUM_W{1'b0}};
     product_init_im_reg <= operand_first_reg ? init_im_reg : {SUM_W{1'b0}};
     product_r_reg       <= operand_r_reg;
     product_k_reg       <= operand_k_reg;
   end
 
-  // Reduce the negated product and the initial term to carry-save form.
-  // A negated term is inverted, and its one is added in the constant term.
-  function [SUM_W-1:0] align_low;
-    input [PART_W-1:0] part;
-    begin
-      align_low = {{(SUM_W - PART_W) {part[PART_W-1]}}, part};
-    end
-  endfunction
+  // Form the products ac, bd, ad and bc from four multiplies of halves
+  // each. Every multiply has its own copy of its two halves, so that no
+  // operand bit drives more than one array of 12 x 12.
+  wire [VALUE_W-1:0] multiplicand[0:3];
+  wire [VALUE_W-1:0] multiplier[0:3];
+  wire [PART_W-1:0] part[0:4*PARTS-1];
 
-  function [SUM_W-1:0] align_high;
-    input [PART_W-1:0] part;
-    begin
-      align_high = {{(SUM_W - PART_W - SPLIT_W) {part[PART_W-1]}}, part, {SPLIT_W{1'b0}}};
-    end
-  endfunction
+  assign multiplicand[0] = a_re;
+  assign multiplier[0]   = b_re;
+  assign multiplicand[1] = a_im;
+  assign multiplier[1]   = b_im;
+  assign multiplicand[2] = a_re;
+  assign multiplier[2]   = b_im;
+  assign multiplicand[3] = a_im;
+  assign multiplier[3]   = b_re;
 
-  wire [SUM_W-1:0] conj_re_mask = {SUM_W{product_conj_reg[0]}};
-  wire [SUM_W-1:0] conj_im_mask = {SUM_W{product_conj_reg[2]}};
-  wire [TERMS*SUM_W-1:0] combine_re_terms = {
-    product_conj_reg[1] ? FOUR : TWO,
-    align_high(bd_high_reg) ^ conj_re_mask,
-    align_low(bd_low_reg) ^ conj_re_mask,
-    ~align_high(ac_high_reg),
-    ~align_low(ac_low_reg),
-    product_init_re_reg
-  };
-  wire [TERMS*SUM_W-1:0] combine_im_terms = {
-    product_conj_reg[3] ? TWO : FOUR,
-    align_high(ad_high_reg) ^ ~conj_im_mask,
-    align_low(ad_low_reg) ^ ~conj_im_mask,
-    ~align_high(bc_high_reg),
-    ~align_low(bc_low_reg),
-    product_init_im_reg
-  };
+  genvar product, quadrant;
+  generate
+    for (product = 0; product < 4; product = product + 1) begin : g_product
+      for (quadrant = 0; quadrant < PARTS; quadrant = quadrant + 1) begin : g_quadrant
+        localparam X_HIGH = quadrant / 2;
+        localparam Y_HIGH = quadrant % 2;
+        reg [HALF_W-1:0] x_reg;
+        reg [HALF_W-1:0] y_reg;
+        reg [PART_W-1:0] part_reg;
+
+        always @(posedge clk) begin
+          x_reg    <= multiplicand[product][X_HIGH*HALF_W+:HALF_W];
+          y_reg    <= multiplier[product][Y_HIGH*HALF_W+:HALF_W];
+          part_reg <= multiply_half(x_reg, X_HIGH != 0, y_reg, Y_HIGH != 0);
+        end
+
+        assign part[PARTS*product+quadrant] = part_reg;
+      end
+    end
+  endgenerate
+
+  // Reduce the negated complex product, conjugating b on request, and the
+  // initial term to carry-save form. A negated term is inverted, and its one
+  // is added in the constant term.
+  wire [TERMS*SUM_W-1:0] combine_re_terms;
+  wire [TERMS*SUM_W-1:0] combine_im_terms;
+
+  assign combine_re_terms[0+:SUM_W] = product_init_re_reg;
+  assign combine_re_terms[SUM_W+:SUM_W] = product_conj_reg[PARTS] ? EIGHT : FOUR;
+  assign combine_im_terms[0+:SUM_W] = product_init_im_reg;
+  assign combine_im_terms[SUM_W+:SUM_W] = product_conj_reg[2*PARTS+1] ? FOUR : EIGHT;
+
+  generate
+    for (quadrant = 0; quadrant < PARTS; quadrant = quadrant + 1) begin : g_terms
+      wire [SUM_W-1:0] conj_re_mask = {SUM_W{product_conj_reg[quadrant]}};
+      wire [SUM_W-1:0] conj_im_mask = {SUM_W{product_conj_reg[PARTS+1+quadrant]}};
+
+      assign combine_re_terms[(2+2*quadrant)*SUM_W+:SUM_W] = ~align_part(part[quadrant], quadrant);
+      assign combine_re_terms[(3+2*quadrant)*SUM_W+:SUM_W] = align_part(
+          part[PARTS+quadrant], quadrant
+      ) ^ conj_re_mask;
+      assign combine_im_terms[(2+2*quadrant)*SUM_W+:SUM_W] = ~align_part(
+          part[3*PARTS+quadrant], quadrant
+      );
+      assign combine_im_terms[(3+2*quadrant)*SUM_W+:SUM_W] = align_part(
+          part[2*PARTS+quadrant], quadrant
+      ) ^ ~conj_im_mask;
+    end
+  endgenerate
+
   wire [2*SUM_W-1:0] combine_re_pair;
   wire [2*SUM_W-1:0] combine_im_pair;
 
@@ -344,12 +350,8 @@ module bw_null_mac (
   end
 
   // Round half up and saturate to 24 bits
-  reg                      round_valid_reg;
-  reg signed [VALUE_W-1:0] round_re_reg;
-  reg signed [VALUE_W-1:0] round_im_reg;
-  reg        [VALUE_W-1:0] round_r_re_reg;
-  reg        [VALUE_W-1:0] round_r_im_reg;
-  reg                      round_clamped_reg;
+  reg round_valid_reg;
+  reg round_clamped_reg;
 
   // Return the clamp flag above the value
   function [VALUE_W:0] round_saturate;
@@ -382,20 +384,26 @@ module bw_null_mac (
   wire [VALUE_W:0] round_im = round_saturate($unsigned(shift_im_reg));
 
   always @(posedge clk) begin
-    round_re_reg      <= $signed(round_re[VALUE_W-1:0]);
-    round_im_reg      <= $signed(round_im[VALUE_W-1:0]);
-    round_r_re_reg    <= shift_r_reg;
-    round_r_im_reg    <= shift_r_reg;
     round_clamped_reg <= round_re[VALUE_W] || round_im[VALUE_W];
   end
 
-  // Multiply by the reciprocal square root in two halves
-  reg              pivot_valid_reg;
-  reg [PART_W-1:0] pivot_re_low_reg;
-  reg [PART_W-1:0] pivot_re_high_reg;
-  reg [PART_W-1:0] pivot_im_low_reg;
-  reg [PART_W-1:0] pivot_im_high_reg;
-  reg              pivot_clamped_reg;
+  // Multiply each component by the reciprocal square root in four multiplies
+  // of halves, with a copy of both halves for each
+  localparam PIVOT_W = PRODUCT_W + 1;
+  localparam [PIVOT_W-1:0] PIVOT_HALF = 1 << 21;
+
+  reg pivot_valid_reg;
+  reg pivot_clamped_reg;
+
+  function [PIVOT_W-1:0] align_pivot;
+    input [PART_W-1:0] value;
+    input integer index;
+    reg [PIVOT_W-1:0] wide;
+    begin
+      wide        = {{(PIVOT_W - PART_W) {value[PART_W-1]}}, value};
+      align_pivot = wide << (HALF_W * ((index / 2) + (index % 2)));
+    end
+  endfunction
 
   always @(posedge clk) begin
     if (rst) begin
@@ -406,35 +414,54 @@ module bw_null_mac (
   end
 
   always @(posedge clk) begin
-    pivot_re_low_reg  <= multiply_low(round_re_reg, round_r_re_reg[SPLIT_W-1:0]);
-    pivot_re_high_reg <= multiply_low(round_re_reg, round_r_re_reg[VALUE_W-1:SPLIT_W]);
-    pivot_im_low_reg  <= multiply_low(round_im_reg, round_r_im_reg[SPLIT_W-1:0]);
-    pivot_im_high_reg <= multiply_low(round_im_reg, round_r_im_reg[VALUE_W-1:SPLIT_W]);
     pivot_clamped_reg <= round_clamped_reg;
   end
 
-  // Round by 22 bits and saturate
-  localparam PIVOT_W = PRODUCT_W + 1;
-  localparam [PIVOT_W-1:0] PIVOT_HALF = 1 << 21;
+  wire [  VALUE_W-1:0] round_value[0:1];
+  wire [2*PIVOT_W-1:0] pivot_pair [0:1];
 
+  assign round_value[0] = round_re[VALUE_W-1:0];
+  assign round_value[1] = round_im[VALUE_W-1:0];
+
+  genvar component;
+  generate
+    for (component = 0; component < 2; component = component + 1) begin : g_pivot
+      wire [(PARTS+1)*PIVOT_W-1:0] terms;
+
+      for (quadrant = 0; quadrant < PARTS; quadrant = quadrant + 1) begin : g_quadrant
+        localparam X_HIGH = quadrant / 2;
+        localparam Y_HIGH = quadrant % 2;
+        reg  [ HALF_W-1:0] x_reg;
+        reg  [ HALF_W-1:0] y_reg;
+        reg  [ PART_W-1:0] part_reg;
+        wire [PIVOT_W-1:0] aligned = align_pivot(part_reg, quadrant);
+
+        always @(posedge clk) begin
+          x_reg    <= round_value[component][X_HIGH*HALF_W+:HALF_W];
+          y_reg    <= shift_r_reg[Y_HIGH*HALF_W+:HALF_W];
+          part_reg <= multiply_half(x_reg, X_HIGH != 0, y_reg, 1'b0);
+        end
+
+        assign terms[quadrant*PIVOT_W+:PIVOT_W] = aligned;
+      end
+
+      assign terms[PARTS*PIVOT_W+:PIVOT_W] = PIVOT_HALF;
+
+      bw_csa #(
+          .TERMS(PARTS + 1),
+          .WIDTH(PIVOT_W)
+      ) u_csa (
+          .terms(terms),
+          .pair (pivot_pair[component])
+      );
+    end
+  endgenerate
+
+  // Round by 22 bits and saturate
   reg               scaled_valid_reg;
   reg [VALUE_W-1:0] scaled_re_reg;
   reg [VALUE_W-1:0] scaled_im_reg;
   reg               scaled_clamped_reg;
-
-  function [PIVOT_W-1:0] pivot_low;
-    input [PART_W-1:0] part;
-    begin
-      pivot_low = {{(PIVOT_W - PART_W) {part[PART_W-1]}}, part};
-    end
-  endfunction
-
-  function [PIVOT_W-1:0] pivot_high;
-    input [PART_W-1:0] part;
-    begin
-      pivot_high = {{(PIVOT_W - PART_W - SPLIT_W) {part[PART_W-1]}}, part, {SPLIT_W{1'b0}}};
-    end
-  endfunction
 
   // Return the clamp flag above the value
   function [VALUE_W:0] limit_pivot;
@@ -452,27 +479,8 @@ module bw_null_mac (
     end
   endfunction
 
-  wire [2*PIVOT_W-1:0] pivot_re_pair;
-  wire [2*PIVOT_W-1:0] pivot_im_pair;
-
-  bw_csa #(
-      .TERMS(3),
-      .WIDTH(PIVOT_W)
-  ) u_pivot_re (
-      .terms({PIVOT_HALF, pivot_high(pivot_re_high_reg), pivot_low(pivot_re_low_reg)}),
-      .pair (pivot_re_pair)
-  );
-
-  bw_csa #(
-      .TERMS(3),
-      .WIDTH(PIVOT_W)
-  ) u_pivot_im (
-      .terms({PIVOT_HALF, pivot_high(pivot_im_high_reg), pivot_low(pivot_im_low_reg)}),
-      .pair (pivot_im_pair)
-  );
-
-  wire [PIVOT_W-1:0] pivot_re = pivot_re_pair[PIVOT_W-1:0] + pivot_re_pair[PIVOT_W+:PIVOT_W];
-  wire [PIVOT_W-1:0] pivot_im = pivot_im_pair[PIVOT_W-1:0] + pivot_im_pair[PIVOT_W+:PIVOT_W];
+  wire [PIVOT_W-1:0] pivot_re = pivot_pair[0][0+:PIVOT_W] + pivot_pair[0][PIVOT_W+:PIVOT_W];
+  wire [PIVOT_W-1:0] pivot_im = pivot_pair[1][0+:PIVOT_W] + pivot_pair[1][PIVOT_W+:PIVOT_W];
   wire [  VALUE_W:0] limited_re = limit_pivot(pivot_re);
   wire [  VALUE_W:0] limited_im = limit_pivot(pivot_im);
 
