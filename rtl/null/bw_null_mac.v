@@ -57,11 +57,11 @@ module bw_null_mac (
   // Place a partial product of halves in the sum
   function [SUM_W-1:0] align_part;
     input [PART_W-1:0] value;
-    input integer index;
+    input integer quarter;
     reg [SUM_W-1:0] wide;
     begin
       wide       = {{(SUM_W - PART_W) {value[PART_W-1]}}, value};
-      align_part = wide << (HALF_W * ((index / 2) + (index % 2)));
+      align_part = wide << (HALF_W * ((quarter / 2) + (quarter % 2)));
     end
   endfunction
 
@@ -397,11 +397,11 @@ module bw_null_mac (
 
   function [PIVOT_W-1:0] align_pivot;
     input [PART_W-1:0] value;
-    input integer index;
+    input integer quarter;
     reg [PIVOT_W-1:0] wide;
     begin
       wide        = {{(PIVOT_W - PART_W) {value[PART_W-1]}}, value};
-      align_pivot = wide << (HALF_W * ((index / 2) + (index % 2)));
+      align_pivot = wide << (HALF_W * ((quarter / 2) + (quarter % 2)));
     end
   endfunction
 
