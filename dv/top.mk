@@ -7,7 +7,9 @@ TOP_DV_MODELS := dv/models/bw_dpi.cpp dv/models/bw_dram.cpp dv/models/bw_channel
 	dv/models/bw_check.cpp dv/models/bw_coherent_dump.cpp dv/models/bw_interferer.cpp dv/models/bw_cov_model.cpp \
 	dv/models/bw_solver.cpp
 TOP_DV_CASES := dv/tests/cases
-TOP_SOURCES := -f $(TOP_LIST) -f $(MACRO_LIST) -f $(SVA_LIST) $(TOP_DV_TB) $(TOP_DV_MODELS) \
+# Monitors bound into units by their ports, left out of the gate-level runs
+TOP_DV_MONITORS := dv/tb/bw_tb_solver_monitor.sv
+TOP_SOURCES := -f $(TOP_LIST) -f $(MACRO_LIST) -f $(SVA_LIST) $(TOP_DV_TB) $(TOP_DV_MONITORS) $(TOP_DV_MODELS) \
 	-Idv/models --top bw_tb
 TOP_PARAMS_reduced := -G LANES=4 -G SLOTS=4 -G LOG2N_MAX=10
 TOP_PARAMS_full := -G LANES=16 -G SLOTS=16 -G LOG2N_MAX=12
@@ -160,14 +162,14 @@ coh_chain = $(COH_CHAIN) $(call top_out,$(1)) --scenario $(TOP_DV_CASES)/$(2).sc
 
 # Bit-exact records in every tracker mode and the corner cases, reduced build
 TOP_COH_NAMES := exact_off exact_fixed exact_tracking slip_commit_mask invalid ring_full restart reset \
-	mode_change c1_k256 c4_slverr unlock
+	mode_change c1_k256 c4_slverr unlock quiet
 TOP_COH := $(addprefix test-top-coh-,$(TOP_COH_NAMES))
 
 $(TOP_COH): test-top-coh-%:
 	$(call run_test,top_coh_$*,sh -c "$(call top_sim,coh_$*,reduced,coh_$*,31)")
 
-# Coverage leaves out the block of 256 observations, which adds only run time
-$(foreach name,$(filter-out c1_k256,$(TOP_COH_NAMES)),$(eval $(call top_cov,coh_$(name),reduced,coh_$(name),31)))
+# Coverage leaves out the block of 256 observations and the quiet periods, which add only run time
+$(foreach name,$(filter-out c1_k256 quiet,$(TOP_COH_NAMES)),$(eval $(call top_cov,coh_$(name),reduced,coh_$(name),31)))
 
 # Bit-exact records and corner cases that need 16 beams or N = 4,096, full build
 TOP_COH_FULL_NAMES := exact_full c2_commit_k
@@ -216,15 +218,39 @@ test-top-coh-lock-2k-1k test-top-coh-c5-k1: test-top-coh-%:
 # far noisier than the tracker at that SNR, so the residual is the tracker phase against the carrier's.
 WINDOW_SNR := --window-snr 10 1
 
-test-top-coh-lock-window-snr10:
-	$(call run_test,top_coh_lock_window_snr10,$(TOP_STEPS) \
-		"$(call top_sim,coh_lock_window_snr10,reduced,coh_lock_window_snr10,37)" \
-		"$(call coh_chain,coh_lock_window_snr10,coh_lock_window_snr10,$(WINDOW_SNR) --lock 32 3 --residual phase)")
+# Every weak-path lock case runs on five channel seeds, each its own target, so that a failing seed shows
+# alone. The target without a seed runs the scenario's own seed, the first of its list, which the
+# -s<seed> name of that seed also reaches.
+COH_WEAK_CASES := window_snr10 window_snr10_5k_neg window_snr10_5k_pos
+COH_WEAK_SEEDS_window_snr10 := 226 301 302 303 304
+COH_WEAK_SEEDS_window_snr10_5k_neg := 241 242 244 245 246
+COH_WEAK_SEEDS_window_snr10_5k_pos := 243 244 245 246 247
+COH_WEAK_BUILD_window_snr10 := reduced 37
+COH_WEAK_BUILD_window_snr10_5k_neg := full 36
+COH_WEAK_BUILD_window_snr10_5k_pos := full 36
+coh_weak_name = test-top-coh-lock-$(subst _,-,$(1))
 
-test-top-coh-lock-window-snr10-5k-neg test-top-coh-lock-window-snr10-5k-pos: test-top-coh-lock-window-snr10-5k-%:
-	$(call run_test,top_coh_lock_window_snr10_5k_$*,$(TOP_STEPS) \
-		"$(call top_sim,coh_lock_window_snr10_5k_$*,full,coh_lock_window_snr10_5k_$*,36)" \
-		"$(call coh_chain,coh_lock_window_snr10_5k_$*,coh_lock_window_snr10_5k_$*,$(WINDOW_SNR) --lock 32 3 --residual phase)")
+# $(call coh_weak_run,run,case[,plusargs])
+coh_weak_run = $(call run_test,top_$(1),$(TOP_STEPS) \
+	"$(call top_sim,$(1),$(word 1,$(COH_WEAK_BUILD_$(2))),coh_lock_$(2),$(word 2,$(COH_WEAK_BUILD_$(2))),$(3))" \
+	"$(call coh_chain,$(1),coh_lock_$(2),$(WINDOW_SNR) --lock 32 3 --residual phase)")
+
+# $(call coh_weak_targets,case) defines the case's target and one target per further seed
+define coh_weak_targets
+$(call coh_weak_name,$(1)):
+	$$(call coh_weak_run,coh_lock_$(1),$(1))
+
+$(call coh_weak_name,$(1))-s$(firstword $(COH_WEAK_SEEDS_$(1))): $(call coh_weak_name,$(1))
+
+$(foreach seed,$(wordlist 2,$(words $(COH_WEAK_SEEDS_$(1))),$(COH_WEAK_SEEDS_$(1))),$(call coh_weak_name,$(1))-s$(seed)):
+	$$(call coh_weak_run,coh_lock_$(1)_s$$(subst $(call coh_weak_name,$(1))-s,,$$@),$(1),+CHANNEL_SEED=$$(subst $(call coh_weak_name,$(1))-s,,$$@))
+endef
+$(foreach case,$(COH_WEAK_CASES),$(eval $(call coh_weak_targets,$(case))))
+
+TOP_COH_WEAK_SEEDS := $(foreach case,$(COH_WEAK_CASES),$(foreach seed,$(wordlist 2,$(words \
+	$(COH_WEAK_SEEDS_$(case))),$(COH_WEAK_SEEDS_$(case))),$(call coh_weak_name,$(case))-s$(seed)))
+TOP_COH_WEAK_ALIASES := $(foreach case,$(COH_WEAK_CASES),$(call coh_weak_name,$(case))-s$(firstword \
+	$(COH_WEAK_SEEDS_$(case))))
 
 test-top-coh-gain-window-snr10:
 	$(call run_test,top_coh_gain_window_snr10,$(TOP_STEPS) \
@@ -271,7 +297,7 @@ covar_compare = $(NULL_COMPARE) $(call top_out,covar_$(1)_ref) $(call top_out,co
 	--scenario $(TOP_DV_CASES)/covar_$(1)_on.scn --adapted-only --report $(call top_out,covar_$(1)_on)/figures.txt
 
 TOP_COVAR_TARGETS := test-top-covar-null1-4k test-top-covar-null2-4k test-top-covar-n3-mainlobe \
-	test-top-covar-quiet-4k test-top-covar-accuracy-4k
+	test-top-covar-quiet-4k test-top-covar-accuracy-4k test-top-covar-accuracy-l12-4k test-top-covar-accuracy-l15-4k
 
 # Each target runs two to four full-build simulations at N = 4,096 in turn
 $(TOP_COVAR_TARGETS): TEST_TIMEOUT = 3600
@@ -290,6 +316,13 @@ test-top-covar-accuracy-4k:
 	$(call run_test,top_covar_accuracy_4k,$(TOP_STEPS) "$(call top_sim,covar_accuracy_4k,full,covar_accuracy_4k,44)" \
 		"$(FLOAT_CHAIN) $(call top_out,covar_accuracy_4k) --require-set --report $(call top_out,covar_accuracy_4k)/figures.txt")
 
+# The same scenario at the heaviest loadings
+test-top-covar-accuracy-l12-4k test-top-covar-accuracy-l15-4k: test-top-covar-accuracy-l%-4k:
+	$(call run_test,top_covar_accuracy_l$*_4k,$(TOP_STEPS) \
+		"$(call top_sim,covar_accuracy_l$*_4k,full,covar_accuracy_l$*_4k,44)" \
+		"$(FLOAT_CHAIN) $(call top_out,covar_accuracy_l$*_4k) --require-set \
+		--report $(call top_out,covar_accuracy_l$*_4k)/figures.txt")
+
 SVDPI_INCLUDE ?= $(shell verilator --getenv VERILATOR_ROOT)/include/vltstd
 
 # The transaction model alone on a scenario, without the RTL, for writing scenarios. It prints the
@@ -301,6 +334,6 @@ top-model-run-%:
 	$(call top_out,model_$*)/model_run $(TOP_DV_CASES)/$*.scn $(or $(BUILD_SIZE),reduced) $(call top_out,model_$*)
 
 TOP_TESTS := $(TOP_SELFTESTS) $(TOP_MAIN) $(TOP_TARGETS) $(TOP_CORNERS) $(TOP_CORNERS_FULL) $(TOP_RANDOM) \
-	$(TOP_COH) $(TOP_COH_FULL) $(TOP_COH_TARGETS) $(TOP_RANDOM_COH) $(TOP_RANDOM_COVAR) $(TOP_COVAR) $(TOP_COVAR_FULL) $(TOP_COVAR_TARGETS)
-.PHONY: test-top $(TOP_TESTS)
+	$(TOP_COH) $(TOP_COH_FULL) $(TOP_COH_TARGETS) $(TOP_COH_WEAK_SEEDS) $(TOP_RANDOM_COH) $(TOP_RANDOM_COVAR) $(TOP_COVAR) $(TOP_COVAR_FULL) $(TOP_COVAR_TARGETS)
+.PHONY: test-top $(TOP_TESTS) $(TOP_COH_WEAK_ALIASES)
 test-top: $(TOP_TESTS)

@@ -19,6 +19,7 @@ package bw_tb_pkg;
   );
   import "DPI-C" function void bw_world_set(input string key, input string value);
   import "DPI-C" function void bw_world_random(input int seed);
+  import "DPI-C" function void bw_world_channel_seed(input int seed);
   import "DPI-C" function int bw_scn_int(input string key, input int index, input int fallback);
   import "DPI-C" function int bw_scn_count(input string key);
   import "DPI-C" function int bw_scn_line_int(input string key, input int line, input int index, input int fallback);
@@ -717,8 +718,12 @@ package bw_tb_pkg;
       for (int slot = 0; slot < slots; slot++) addresses.push_back(SLOT_FLOOR + 16'(4 * slot));
       if (channels >= 4)
         for (bit [15:0] address = COH_FREQ; address <= COH_WRITTEN; address += 4) addresses.push_back(address);
-      if (channels == 5)
+      if (channels == 5) begin
         for (bit [15:0] address = COV_SET; address <= COV_SETS; address += 4) addresses.push_back(address);
+        for (bit [15:0] address = COV_ROUNDS_DROPPED; address <= COV_NONPOSITIVE; address += 4) begin
+          addresses.push_back(address);
+        end
+      end
       foreach (addresses[i]) begin
         read(addresses[i], data);
         bw_note_final(int'(addresses[i]), int'(data));
