@@ -124,7 +124,7 @@ module bw_null_checker (
   // A round is offered only to an idle solver with nulling on and no set
   // complete, and a round handed over while offered is solved
   ready_after_reset :
-  assert property (@(posedge clk) $past(rst) |-> !round_ready);
+  assert property (@(posedge clk) rst |=> !round_ready);
 
   ready_when_idle :
   assert property (@(posedge clk) disable iff (rst)
