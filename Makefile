@@ -434,7 +434,9 @@ $(COV_RUNS): coverage-run-%: $$(COV_DIR)/build-$$(COV_KEY_$$*).done
 # relative to it. Only a pass counts. A failed, undecided, erroring or
 # timed-out proof fails the target, and a bounded proof reports its depth.
 FORMAL_DIR := $(BUILD)/formal
-FORMAL_TIMEOUT ?= 1800
+# The coherent bank's value check to 32 steps takes about 25 to 40 minutes
+# with the other jobs of the test command beside it, so the limit is an hour
+FORMAL_TIMEOUT ?= 3600
 FORMAL_TARGETS ?=
 -include dv/formal/*/formal.mk
 
