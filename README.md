@@ -16,20 +16,19 @@ fifth record channel, and replaces the codebook weights with MVDR weights
 solved on chip from those estimates, which null wideband interferers.
 
 This is version 1.2 of the block. It adds covariance estimation with adaptive
-nulling of interferers to version 1.1, and a gated phase detector, a CORDIC
-that also scales small sums up, and a second pair of loop shifts for the
-locked carrier-offset tracker. Every feature below is built and tested at the
-top level. With nulling, the detector gate and the locked shifts disabled,
-which is their reset state, every earlier test still passes with its
-bit-exact checks. The full build misses 425 MHz in synthesis by 50.8 ps
-with ideal clocks and by 56.6 ps with the layout estimate, on paths that
-move from run to run of nearly the same RTL. The reduced build with the two
-new units holds 2.29 million cells, three times as many as in version 1.1,
-and its layout was not run to the end on the 8-core, 23 GB machine where the
-project is built. bw_cov and one subband engine of the solver are laid out
-on their own instead, and the layout figures of the reduced build still come
-from version 1.1. The misses and limits that remain are listed under known
-issues.
+nulling of interferers to version 1.1, and a gated phase detector with a
+long-term reference of each direction's strongest bins, a CORDIC that also
+scales small sums up, and a second pair of loop shifts for the locked
+carrier-offset tracker. Every feature below is built and tested at the top
+level. With nulling, the detector gate, the long-term reference and the
+locked shifts disabled, which is their reset state, every earlier test still
+passes with its bit-exact checks. The full build reaches +6.8 ps with ideal clocks in
+synthesis, but misses 425 MHz by 11.4 ps with the layout estimate, in the
+scaling stage of a solver engine. The solver's engines are
+sized by the build's lane count and keep their matrices and vectors in
+register files of each lane, but they are still built from flip-flops, and
+the layout of the reduced build was not run. The misses and limits that
+remain are listed under known issues.
 
 ```text
               16 lanes (AXI4-Stream, 12-bit I/Q)          trigger + timestamp
@@ -263,9 +262,9 @@ otherwise.
 | The same at L = 10 to 15, noise-free rank-2 estimate | measured | -37.9, -31.8, -25.9, -19.6, -13.4 and -6.5 dB | `test-null-accuracy_rank2` |
 | Drawn covariance scenarios against the transaction model, reduced build at N = 1,024: records, covariance records, sets, counters, status, interrupts and the counting rules | bit for bit, every seed | 7 of 7 seeds of the suite; seeds 1 to 60 run once, all pass | `test-top-random-covar-*` |
 | Unit and top-level tests | all pass | 264 passed, 0 failed, 131 of them top-level tests; 3 known failures (`test-coherent-weak_lock`, `test-top-coh-lock-window-snr10`, `test-top-coh-lock-window-snr10-5k-neg`) | `test` |
-| Worst setup slack at 425 MHz, slow corner, full build, synthesis layout estimate (with the 15% synthesis derate still applied) | 0 ps or more | -56.6 ps, from a lane's combine stage to its accumulator in a solver engine (missed, see known issues); -4.3 ps on the RTL before the last three fixes | `synth` |
-| Worst setup slack at 425 MHz, slow corner, full build, ideal clocks | 0 ps or more, total negative slack 0 | -50.8 ps, total negative slack -408.3 ps, at a lane's combine register in a solver engine (missed, see known issues); +27.3 ps with total negative slack 0 on the RTL before the last three fixes | `synth` |
-| Cells, registers and area, full build | none stated | 4.58 M cells, 759,918 registers, 1,324,456 um² | `synth` |
+| Worst setup slack at 425 MHz, slow corner, full build, synthesis layout estimate (with the 15% synthesis derate still applied) | 0 ps or more | -11.4 ps, in the scaling stage of a solver engine (missed, see known issues); -56.6 ps before the solver lanes and twiddle multiplies were split | `synth` |
+| Worst setup slack at 425 MHz, slow corner, full build, ideal clocks | 0 ps or more, total negative slack 0 | +6.8 ps, total negative slack 0, from a shift control to a weight register in the scaling stage of a solver engine, in 18 min of wall time; -50.8 ps and total negative slack -408.3 ps before the solver lanes and twiddle multiplies were split | `synth` |
+| Cells, registers and area, full build | none stated | 4,596,337 cells, 821,341 registers, 1,331,525 um² | `synth` |
 | Worst setup slack at 425 MHz, slow corner, bw_coherent alone at LANES=16 SLOTS=16, ideal clocks and layout estimate | 0 ps or more | +142.5 ps with ideal clocks (total negative slack 0), +85.7 ps with the estimate, on the CORDIC's Y register; 383,241 cells, 87,594 registers | `synth` with `SYNTH_TOP=bw_coherent SYNTH_PARAMS="LANES=16 SLOTS=16" SYNTH_RESET=rst` and `TOP_LIST` naming a list of `rtl/common.f`, `rtl/zc/bw_zc_sincos.v` and `rtl/coherent.f` |
 | bw_pdap forwarding and saturating write | proved | proved, unbounded | `formal` |
 | bw_dma record atomicity, write pointer by whole records, drop and lost counts, admission of covariance records into a FIFO of two records, stop, restart and error isolation, all five channels | proved | proved unbounded by k-induction (depth 3), with a ring opened at any clock after reset; the open-record counts and read-pointer rule of channels 3 and 4 proved unbounded (depth 2) on the condition of the accounting invariants, of which the snapshot builder's pending writes and the FIFO room are proved unbounded and the unissued beats and the counts of the sources to 13 clocks, and to 15 clocks with no condition | `formal-dma` |
@@ -276,13 +275,13 @@ otherwise.
 | Line and branch coverage of `rtl/`, cover points of the test plan | 90%, every point | 100.0% of 5,432 lines (5,430) and 6,389 of 6,397 branches (99.9%); 171 of 210 cover points hit, the rest excluded in `dv/coverage/exclusions` with their reasons | `coverage` |
 | Time of the test command, 8 cores | within 30 minutes | 24 min 57 s in all: every job done after 24 min 38 s, with 81 min of test jobs, 29 min of proofs, 8 min of mutant jobs and 68 min of coverage jobs sharing the 8 cores | `.ci/run` |
 | Processor time of the test command, from the kernel's accounting of its jobs | under 120 minutes | 227 min (tests 103, coverage 81, proofs 33, mutants 11) beside 30 min 12 s of wall time on 8 cores, measured before tests ran once in their coverage runs and before the coverage builds shared one runtime compile; not measured since (missed, see known issues) | `ci` |
-| Layout of the reduced build at 425 MHz | every net routed, no DRC, no negative slack at WC and BC, proved equal to the RTL | not run for this version, because at 2.3 million cells it would take several hours, where version 1.1 at a third of the cells took 87 min (see known issues); its synthesis gives 2,290,334 cells, 374,995 registers and 464,014 um² in 18 min with a peak of 7.4 GB, and -22.5 ps with ideal clocks. The hold repair margin of 12 ps in `syn/config.mk` for its BC hold miss has not been run. Version 1.1, without bw_cov and bw_null: 739,503 cells and 90 macros, 237,115 um², all 768,507 signal nets routed, 0 DRC; WC setup +192.8 / hold +5.5 ps, BC setup +901.2 ps, BC hold -10.8 ps on 83 endpoints, total negative hold slack -268.6 ps at BC; proved equal; 87 min | `pnr-reduced` |
+| Layout of the reduced build at 425 MHz | every net routed, no DRC, no negative slack at WC and BC, proved equal to the RTL | not run for this version, because at 2.3 million cells it would take several hours, where version 1.1 at a third of the cells took 87 min (see known issues); its synthesis on the RTL before the solver was sized by the lane count gave 2,290,334 cells, 374,995 registers and 464,014 um² in 18 min with a peak of 7.4 GB, and -22.5 ps with ideal clocks. The hold repair margin of 12 ps in `syn/config.mk` for its BC hold miss has not been run. Version 1.1, without bw_cov and bw_null: 739,503 cells and 90 macros, 237,115 um², all 768,507 signal nets routed, 0 DRC; WC setup +192.8 / hold +5.5 ps, BC setup +901.2 ps, BC hold -10.8 ps on 83 endpoints, total negative hold slack -268.6 ps at BC; proved equal; 87 min | `pnr-reduced` |
 | Layout of bw_framer alone at 425 MHz | as above | 26,211 cells, 2,928 um², all 24,981 signal nets routed, 0 DRC; WC setup +396.1 / hold +57.7 ps, BC setup +923.9 / hold +26.6 ps, total negative slack 0; proved equal; 5 min | `pnr-framer` |
 | Layout of bw_ifft with SLOTS=2 LOG2N_MAX=12 at 425 MHz | as above | 82,915 cells and 10 macros, 36,073 um², all 88,897 signal nets routed, 0 DRC; WC setup +287.1 / hold +46.2 ps, BC setup +1,352.7 / hold +13.3 ps, total negative slack 0; proved equal; 9 min | `pnr-ifft` |
 | Layout of bw_cov of the reduced build, LANES=4 LOG2N_MAX=10, at 425 MHz | as above | 84,217 cells and 1 macro, 12,825 um², all 86,378 signal nets routed, 0 DRC; WC setup +420.5 / hold +47.2 ps, BC setup +1,150.6 / hold +13.2 ps, total negative slack 0; proved equal; 10 min | `pnr-cov` |
 | Layout of one solver engine, bw_null_engine with MACS=4, at 425 MHz | as above | 222,697 cells, 28,297 um², all 226,091 signal nets routed, 0 DRC; WC setup +225.6 / hold +44.8 ps, BC setup +1,111.5 / hold +17.8 ps, total negative slack 0; proved equal; 22 min | `pnr-engine` |
 | Layout of the full bw_fft, LANES=16 LOG2N_MAX=12, at 425 MHz | as above | 474,972 cells and 60 macros, 201,707 um², all 499,851 signal nets routed, 0 DRC; WC setup +345.3 / hold +27.3 ps, BC setup +1,234.5 ps, BC hold -2.9 ps on 1 endpoint, a write data pin of a delay line's RAM macro (missed); proved equal; 72 min, peak 5.9 GB. Run with the flow's hold margin of zero, before the transform's twiddle multiplies were split; the 12 ps margin that `syn/config.mk` now gives this run has not been run | `pnr-fft` |
-| Smoke test on the synthesized netlist of the reduced build, from X | passes | passes on the netlist of 2,290,334 cells, 0 mismatches over 128 path records and 4 snapshots; 9 min, peak 4.3 GB | `pnr-gate-smoke` |
+| Smoke test on the synthesized netlist of the reduced build, from X | passes | passes on the netlist of 2,290,334 cells, synthesized before the solver was sized by the lane count, 0 mismatches over 128 path records and 4 snapshots; 9 min, peak 4.3 GB | `pnr-gate-smoke` |
 | Control outputs known after reset, netlist started from X | every one | every one, in all 256 clocks after reset, on the same netlist; 2 min, peak 3.6 GB | `pnr-gate-reset` |
 
 ## Known issues
@@ -320,15 +319,29 @@ corrupts data or hangs the block.
   second observation, where the running sum holds one observation, noise
   bins pass the gate and take nearly all 64 entries before the path's bin,
   and the one-shot products of those entries add noise to the error of
-  every block. The unit testbench, which drives windows directly, locks within 28 periods
-  and leaves at most 2.64 degrees rms on channel seeds 1 to 15
-  (`test-coherent-weak_lock`).
-- bw_null is built from registers rather than RAM macros for its factors and
-  vectors, so the full build's solver takes about 1.5 million cells. Its worst
-  slack alone in synthesis is +20.3 ps with the layout estimate and +52.5 ps
-  with ideal clocks (`make synth SYNTH_TOP=bw_null SYNTH_PARAMS="LANES=16
-  MACS=4" SYNTH_RESET=rst`, with `TOP_LIST` naming a list of rtl/common.f and
-  rtl/null.f), which is thin.
+  every block. The unit testbench, which drives windows directly with a path in every
+  slot, locks within 28 periods and leaves at most 2.64 degrees rms on
+  channel seeds 1 to 15 (`test-coherent-weak_lock`). Two other settings were
+  tried in the transaction model alone on the same 15 seeds and were worse:
+  the specification's full starting point with a lock threshold of 25
+  degrees over 12 errors met both targets on 6 seeds, and a detector that
+  compares with the running sum until lock and with the long-term reference
+  after it left five seeds without lock in 44 periods.
+- The solver keeps its matrices and vectors in register files of
+  flip-flops, one bank per lane, rather than in RAM macros, because the
+  platform's single-port macros can't serve the reads and the write that a
+  bank takes in one clock. One engine of the 16-element build synthesizes to
+  160,177 cells and 21,996 um², against 201,065 cells and 26,661 um² with
+  single registers behind wide read multiplexers, and one engine of the
+  4-element build to 78,717 cells (`make synth SYNTH_TOP=bw_null_engine
+  SYNTH_PARAMS="LANES=16 MACS=4" SYNTH_RESET=rst`, and `LANES=4`, with
+  `TOP_LIST` naming a list of rtl/common.f and rtl/null.f). The solver
+  therefore misses the target of half its former size in the full build.
+  The whole solver of the 4-element build gave 635,155 cells, with -74.6 ps
+  against the layout estimate, on the RTL before the solver lanes were split
+  into 12 x 12 products (`make synth SYNTH_TOP=bw_null SYNTH_PARAMS="LANES=4
+  MACS=4" SYNTH_RESET=rst`, same list). The reduced build as a whole was
+  not synthesized again, so its size is not measured.
 - The solver keeps about 21 bits of the trace in its 24-bit entries, so its
   weights depart from float64 MVDR weights more as the loading grows. With
   three interferers 22.6 to 34.5 dB above the noise they depart by -43.3 dB
@@ -347,13 +360,7 @@ corrupts data or hangs the block.
   the quiet-period case with every period training). The specification
   advises a codebook 6 dB below full scale with nulling, which nothing
   enforces.
-- A round that arrives while a set waits, or while nulling is disabled, is
-  dropped without a counter of its own. Every commit breaks coherent blocks,
-  including one that only sets or clears the quiet bit.
-- bw_cov does not see whether the solver is still busy. It relies on a
-  round lasting at least eight periods, which leaves about 800 clocks of
-  margin at N = 1,024 with m = 0. Its mapping of element pairs into record
-  beats holds for builds of 4 and 16 lanes only. With nulling on, bw_beam
+- bw_cov's mapping of element pairs into record beats holds for builds of 4 and 16 lanes only. With nulling on, bw_beam
   waits for a period's lane mask before it loads the weights, which leaves
   less margin after a slip, and its codebook bank stays busy for periods
   that load from a set bank, so the host can see more refused writes than
@@ -387,45 +394,45 @@ corrupts data or hangs the block.
   behind it and reach memory 3.90 periods after their last sample, and 17
   observations are skipped (`test-top-coh-c3_epoch_drain`).
 - The layout of the reduced build with bw_cov and bw_null has not been run
-  to the end. Its synthesis gives 2,290,334 cells (464,014 um², about three
-  times the 739,503 cells of version 1.1, because the solver's eight engines
-  keep their 16-element size in the reduced build) with a peak of 7.4 GB.
+  to the end. Its synthesis on the RTL before the solver was sized by the
+  lane count gave 2,290,334 cells (464,014 um², about three times the
+  739,503 cells of version 1.1, because the solver's eight engines then kept
+  their 16-element size in the reduced build) with a peak of 7.4 GB.
   One layout run was stopped in floorplanning, because scaled from the
   7.7 GB and 87 minutes of the version 1.1 run it would need about three
   times the memory and time, more than the 8-core, 23 GB machine has. A
-  second run started beside it ran out of memory in synthesis. Engines sized
-  by the build's lane count would bring the reduced build back near the
-  size of version 1.1.
+  second run started beside it ran out of memory in synthesis. The solver's
+  engines are now sized by the lane count, but the reduced build has not
+  been synthesized or laid out since.
   bw_cov (`pnr-cov`) and one solver engine (`pnr-engine`) are laid out on
   their own instead and meet every target. The reduced build of version 1.1
   missed hold at the fast corner by 10.8 ps on 83 endpoints with every net
   routed, no DRC and setup met at both corners. `syn/config.mk` now repairs
   its hold to 12 ps above zero, which has not been run. The gate-level smoke
-  and reset tests pass on this version's netlist (`pnr-gate-smoke`,
+  and reset tests pass on the netlist synthesized before the solver was sized by the lane count and before the latest timing fixes (`pnr-gate-smoke`,
   `pnr-gate-reset`).
 - The layout of the full bw_fft misses hold at the fast corner by 2.9 ps on
   one endpoint, a write data pin of a delay line's RAM macro, with every net
   routed, no DRC, setup met at both corners and the routed netlist proved
   equal (`pnr-fft`). It ran with the flow's hold margin of zero. The 12 ps
   margin that `syn/config.mk` now gives it has not been run.
-- The full build misses 425 MHz in synthesis. On this version's RTL the
-  worst paths are the combine and accumulate adders of one solver lane
-  (-50.8 ps with ideal clocks, total negative slack -408.3 ps, and -56.6 ps
-  with the layout estimate) and twiddle multiplies of bw_ifft and bw_fft (down
-  to -22.3 ps with ideal clocks). Four full synthesis runs were made for this
-  version. The set choice of bw_framer into the address pins of the set
-  banks (-1,109.3 ps) and bw_fft's stage bypass (-103.5 ps) were fixed first,
-  which gave +9.7 ps with ideal clocks and -34.0 ps with the estimate (a
-  carry chain of the phase detector). With operand copies and split adders
-  in the solver lanes and prefix adders in the phase detector, the run on
-  the RTL before the last three fixes (the phase detector's sum tree, the
-  solver's discard handling and the drop of a covariance record in the first
-  clock after reset) reached +27.3 ps with ideal clocks and total negative
-  slack 0, and -4.3 ps with the estimate, on the 48-bit sum tree of the
-  phase detector. The run on this version's RTL then failed on paths that
-  none of those fixes touched, so the multipliers and wide adders of the
-  solver, bw_fft and bw_ifft need a margin of about 60 ps more than they have
-  against the run-to-run spread of synthesis. The full build is not laid out as a whole, and no build uses
+- The full build misses 425 MHz in synthesis against the layout estimate.
+  On this version's RTL `make synth` gives +6.8 ps with ideal clocks and
+  total negative slack 0, and -11.4 ps with the layout estimate, both in the
+  scaling stage of a solver engine (a shift control with a fan-out of about
+  25 into a barrel shifter, and a ripple carry chain into the clamp flag).
+  The solver lanes' products and accumulators and the transforms' twiddle
+  multiplies, the worst paths of the previous run (-50.8 ps with ideal
+  clocks, total negative slack -408.3 ps, -56.6 ps with the estimate), were
+  split into 12 x 12 or 16 x 16 partial products in carry-save form and no
+  longer lead. Because synthesis moves by about 50 ps between runs of nearly
+  the same RTL, +6.8 ps is not a closed clock. Alone, bw_fft gives +20.2 ps
+  with ideal clocks and +6.5 ps with the estimate (`make synth
+  SYNTH_TOP=bw_fft SYNTH_PARAMS="LANES=16 LOG2N_MAX=12" SYNTH_RESET=rst`),
+  short of the margin of +100 ps that each changed unit should have, and
+  bw_ifft was not synthesized alone. bw_beam's loader now registers the set
+  bank busy bits, so the set decision of bw_framer reaches the solver's write
+  queue and the set write registers from a register. The full build is not laid out as a whole, and no build uses
   the 2,048 x 39 RAM macro, because the RAM wrapper picks it only for words
   of about 39 bits or fewer.
 - A covariance record whose first beat comes in the first clock after reset
