@@ -22,12 +22,9 @@ scales small sums up, and a second pair of loop shifts for the locked
 carrier-offset tracker. Every feature below is built and tested at the top
 level. With nulling, the detector gate, the long-term reference and the
 locked shifts disabled, which is their reset state, every earlier test still
-passes with its bit-exact checks. The full build reaches +6.8 ps with ideal clocks in
-synthesis, but misses 425 MHz by 11.4 ps with the layout estimate, in the
-scaling stage of a solver engine. The solver's engines are
-sized by the build's lane count and keep their matrices and vectors in
-register files of each lane, but they are still built from flip-flops, and
-the layout of the reduced build was not run. The misses and limits that
+passes with its bit-exact checks. The full build misses 425 MHz in synthesis with the
+layout estimate. The solver is still built from single registers behind
+wide read multiplexers, and the layout of the reduced build was not run. The misses and limits that
 remain are listed under known issues.
 
 ```text
@@ -261,10 +258,10 @@ otherwise.
 | The same at L = 10 to 15, three interferers 22.6 to 34.5 dB above the noise | measured | -43.3, -38.9, -35.5, -33.1, -31.6 and -30.7 dB | `test-null-accuracy_strong` |
 | The same at L = 10 to 15, noise-free rank-2 estimate | measured | -37.9, -31.8, -25.9, -19.6, -13.4 and -6.5 dB | `test-null-accuracy_rank2` |
 | Drawn covariance scenarios against the transaction model, reduced build at N = 1,024: records, covariance records, sets, counters, status, interrupts and the counting rules | bit for bit, every seed | 7 of 7 seeds of the suite; seeds 1 to 60 run once, all pass | `test-top-random-covar-*` |
-| Unit and top-level tests | all pass | 264 passed, 0 failed, 131 of them top-level tests; 3 known failures (`test-coherent-weak_lock`, `test-top-coh-lock-window-snr10`, `test-top-coh-lock-window-snr10-5k-neg`) | `test` |
-| Worst setup slack at 425 MHz, slow corner, full build, synthesis layout estimate (with the 15% synthesis derate still applied) | 0 ps or more | -11.4 ps, in the scaling stage of a solver engine (missed, see known issues); -56.6 ps before the solver lanes and twiddle multiplies were split | `synth` |
-| Worst setup slack at 425 MHz, slow corner, full build, ideal clocks | 0 ps or more, total negative slack 0 | +6.8 ps, total negative slack 0, from a shift control to a weight register in the scaling stage of a solver engine, in 18 min of wall time; -50.8 ps and total negative slack -408.3 ps before the solver lanes and twiddle multiplies were split | `synth` |
-| Cells, registers and area, full build | none stated | 4,596,337 cells, 821,341 registers, 1,331,525 um² | `synth` |
+| Unit and top-level tests | all pass | not counted on this version's exact tree. On the same tree with the solver's storage in banks of flip-flops: 262 passed and 10 known failures (`test-top-covar-accuracy-l12-4k`, `-l15-4k` and eight weak-path lock targets); the 32 solver unit tests failed only because their coverage build did not finish within its limit | `test` |
+| Worst setup slack at 425 MHz, slow corner, full build, synthesis layout estimate (with the 15% synthesis derate still applied) | 0 ps or more | -11.4 ps, in the scaling stage of a solver engine, on the RTL with the solver's storage in banks of flip-flops (missed, see known issues); -56.6 ps before the solver lanes and twiddle multiplies were split | `synth` |
+| Worst setup slack at 425 MHz, slow corner, full build, ideal clocks | 0 ps or more, total negative slack 0 | +6.8 ps, total negative slack 0, from a shift control to a weight register in the scaling stage of a solver engine, in 18 min of wall time, on the same RTL; -50.8 ps and total negative slack -408.3 ps before the solver lanes and twiddle multiplies were split | `synth` |
+| Cells, registers and area, full build | none stated | 4,596,337 cells, 821,341 registers, 1,331,525 um², on the same RTL | `synth` |
 | Worst setup slack at 425 MHz, slow corner, bw_coherent alone at LANES=16 SLOTS=16, ideal clocks and layout estimate | 0 ps or more | +142.5 ps with ideal clocks (total negative slack 0), +85.7 ps with the estimate, on the CORDIC's Y register; 383,241 cells, 87,594 registers | `synth` with `SYNTH_TOP=bw_coherent SYNTH_PARAMS="LANES=16 SLOTS=16" SYNTH_RESET=rst` and `TOP_LIST` naming a list of `rtl/common.f`, `rtl/zc/bw_zc_sincos.v` and `rtl/coherent.f` |
 | bw_pdap forwarding and saturating write | proved | proved, unbounded | `formal` |
 | bw_dma record atomicity, write pointer by whole records, drop and lost counts, admission of covariance records into a FIFO of two records, stop, restart and error isolation, all five channels | proved | proved unbounded by k-induction (depth 3), with a ring opened at any clock after reset; the open-record counts and read-pointer rule of channels 3 and 4 proved unbounded (depth 2) on the condition of the accounting invariants, of which the snapshot builder's pending writes and the FIFO room are proved unbounded and the unissued beats and the counts of the sources to 13 clocks, and to 15 clocks with no condition | `formal-dma` |
@@ -273,8 +270,8 @@ otherwise.
 | Solver: no set write meets a busy set bank or the bank of the applied set | proved | proved unbounded by k-induction (depth 12) | `formal` |
 | Mutants killed by the smallest test of their unit that catches them | every row, at most 2 waived | 71 killed, 3 proved equivalent by eqy in the run (M67 at the reduced build, M76 and M83), 2 waived with eqy proofs run by hand (M05 and M25), of the 76 rows, in 1,251 s of `make mutants JOBS=2` on a machine shared with other work | `mutants` |
 | Line and branch coverage of `rtl/`, cover points of the test plan | 90%, every point | 100.0% of 5,432 lines (5,430) and 6,389 of 6,397 branches (99.9%); 171 of 210 cover points hit, the rest excluded in `dv/coverage/exclusions` with their reasons | `coverage` |
-| Time of the test command, 8 cores | within 30 minutes | 24 min 57 s in all: every job done after 24 min 38 s, with 81 min of test jobs, 29 min of proofs, 8 min of mutant jobs and 68 min of coverage jobs sharing the 8 cores | `.ci/run` |
-| Processor time of the test command, from the kernel's accounting of its jobs | under 120 minutes | 227 min (tests 103, coverage 81, proofs 33, mutants 11) beside 30 min 12 s of wall time on 8 cores, measured before tests ran once in their coverage runs and before the coverage builds shared one runtime compile; not measured since (missed, see known issues) | `ci` |
+| Time of the test command, 8 cores | within 30 minutes | 40 min 48 s on the tree with the solver's banks of flip-flops, with no other job on the machine (missed, see known issues) | `.ci/run` |
+| Processor time of the test command, from the kernel's accounting of its jobs | under 120 minutes | 266 min on the same run (tests 105, coverage 96, mutants 33, proofs 29, lint, elaboration and reports 4) (missed, see known issues) | `ci` |
 | Layout of the reduced build at 425 MHz | every net routed, no DRC, no negative slack at WC and BC, proved equal to the RTL | not run for this version, because at 2.3 million cells it would take several hours, where version 1.1 at a third of the cells took 87 min (see known issues); its synthesis on the RTL before the solver was sized by the lane count gave 2,290,334 cells, 374,995 registers and 464,014 um² in 18 min with a peak of 7.4 GB, and -22.5 ps with ideal clocks. The hold repair margin of 12 ps in `syn/config.mk` for its BC hold miss has not been run. Version 1.1, without bw_cov and bw_null: 739,503 cells and 90 macros, 237,115 um², all 768,507 signal nets routed, 0 DRC; WC setup +192.8 / hold +5.5 ps, BC setup +901.2 ps, BC hold -10.8 ps on 83 endpoints, total negative hold slack -268.6 ps at BC; proved equal; 87 min | `pnr-reduced` |
 | Layout of bw_framer alone at 425 MHz | as above | 26,211 cells, 2,928 um², all 24,981 signal nets routed, 0 DRC; WC setup +396.1 / hold +57.7 ps, BC setup +923.9 / hold +26.6 ps, total negative slack 0; proved equal; 5 min | `pnr-framer` |
 | Layout of bw_ifft with SLOTS=2 LOG2N_MAX=12 at 425 MHz | as above | 82,915 cells and 10 macros, 36,073 um², all 88,897 signal nets routed, 0 DRC; WC setup +287.1 / hold +46.2 ps, BC setup +1,352.7 / hold +13.3 ps, total negative slack 0; proved equal; 9 min | `pnr-ifft` |
@@ -289,17 +286,18 @@ otherwise.
 Each line is a known issue of this version and its reason. None of them
 corrupts data or hangs the block.
 
-- The test command took 227 minutes of processor time before the unit tests
-  and the reduced build's logic tests ran only once, in their coverage runs,
-  and before the coverage builds shared one compile of Verilator's runtime.
-  On a machine with two cores that is near CI's limit of two hours. Those two
-  changes are estimated to save 35 to 50 minutes, but the new full-build runs
-  of the weak-path seeds and the accuracy targets at L = 12 and 15 add about
-  28, so the processor time is still above the 120-minute target. The
-  full-build runs in the simulator (about 75 minutes), the coverage builds
-  and runs and the proofs (33 minutes) take most of it. `make ci` now prints
-  its processor time, split by check, and its ten costliest jobs.
-
+- The test command takes about 41 minutes on 8 cores and 266 minutes of
+  processor time (`.ci/run`, on the tree with the solver's banks of
+  flip-flops), above the 30-minute aim and the 120-minute target, so a
+  machine with two cores would pass CI's limit of two hours. The unit tests
+  and the reduced build's logic tests now run once, in their coverage runs,
+  and the coverage builds share one compile of Verilator's runtime, but the
+  new full-build runs of the weak-path seeds and the accuracy targets at
+  L = 12 and 15, the longer coherent unit cases and the new mutant proofs
+  added more. The coherent bank's value check to 32 steps ran past its
+  former limit of 30 minutes with the other jobs beside it, so each proof
+  now has an hour. `make ci` prints its processor time, split by check, and
+  its ten costliest jobs.
 - With the path only 10 dB above the noise of one period's window, the
   carrier-offset tracker misses its lock targets at the top level on 7 of
   its 15 weak-path runs, even with the long-term reference on. The tests
@@ -327,21 +325,16 @@ corrupts data or hangs the block.
   degrees over 12 errors met both targets on 6 seeds, and a detector that
   compares with the running sum until lock and with the long-term reference
   after it left five seeds without lock in 44 periods.
-- The solver keeps its matrices and vectors in register files of
-  flip-flops, one bank per lane, rather than in RAM macros, because the
-  platform's single-port macros can't serve the reads and the write that a
-  bank takes in one clock. One engine of the 16-element build synthesizes to
-  160,177 cells and 21,996 um², against 201,065 cells and 26,661 um² with
-  single registers behind wide read multiplexers, and one engine of the
-  4-element build to 78,717 cells (`make synth SYNTH_TOP=bw_null_engine
-  SYNTH_PARAMS="LANES=16 MACS=4" SYNTH_RESET=rst`, and `LANES=4`, with
-  `TOP_LIST` naming a list of rtl/common.f and rtl/null.f). The solver
-  therefore misses the target of half its former size in the full build.
-  The whole solver of the 4-element build gave 635,155 cells, with -74.6 ps
-  against the layout estimate, on the RTL before the solver lanes were split
-  into 12 x 12 products (`make synth SYNTH_TOP=bw_null SYNTH_PARAMS="LANES=4
-  MACS=4" SYNTH_RESET=rst`, same list). The reduced build as a whole was
-  not synthesized again, so its size is not measured.
+- bw_null keeps its factors, quiescent weights and vectors (about 17 kbit
+  per engine) in single registers behind read multiplexers of up to 128 to
+  1, about 1.5 million cells in the full build, and its eight engines keep
+  their 16-element size in the reduced build. Banks of flip-flops, one per
+  lane, were tried for the matrices and vectors: one 16-element engine came
+  to 160,177 cells against 201,065, short of the target of half the size,
+  and the coverage build of the solver's unit testbench with them did not
+  finish within the test command's limit of 20 minutes, so they are not in
+  this version. Reaching half the size needs register-file macros with a
+  read and a write port, which the RAM wrapper does not offer yet.
 - The solver keeps about 21 bits of the trace in its 24-bit entries, so its
   weights depart from float64 MVDR weights more as the loading grows. With
   three interferers 22.6 to 34.5 dB above the noise they depart by -43.3 dB
@@ -401,9 +394,9 @@ corrupts data or hangs the block.
   One layout run was stopped in floorplanning, because scaled from the
   7.7 GB and 87 minutes of the version 1.1 run it would need about three
   times the memory and time, more than the 8-core, 23 GB machine has. A
-  second run started beside it ran out of memory in synthesis. The solver's
-  engines are now sized by the lane count, but the reduced build has not
-  been synthesized or laid out since.
+  second run started beside it ran out of memory in synthesis. Engines sized
+  by the build's lane count would bring the reduced build back near the
+  size of version 1.1.
   bw_cov (`pnr-cov`) and one solver engine (`pnr-engine`) are laid out on
   their own instead and meet every target. The reduced build of version 1.1
   missed hold at the fast corner by 10.8 ps on 83 endpoints with every net
@@ -417,9 +410,11 @@ corrupts data or hangs the block.
   equal (`pnr-fft`). It ran with the flow's hold margin of zero. The 12 ps
   margin that `syn/config.mk` now gives it has not been run.
 - The full build misses 425 MHz in synthesis against the layout estimate.
-  On this version's RTL `make synth` gives +6.8 ps with ideal clocks and
-  total negative slack 0, and -11.4 ps with the layout estimate, both in the
-  scaling stage of a solver engine (a shift control with a fan-out of about
+  `make synth` was not run on this version's exact RTL. On the same RTL
+  with the solver's matrices and vectors in banks of flip-flops (see the
+  solver's size above) it gave +6.8 ps with ideal clocks and total negative
+  slack 0, and -11.4 ps with the layout estimate, both in the scaling stage
+  of a solver engine, which the banks did not change (a shift control with a fan-out of about
   25 into a barrel shifter, and a ripple carry chain into the clamp flag).
   The solver lanes' products and accumulators and the transforms' twiddle
   multiplies, the worst paths of the previous run (-50.8 ps with ideal
