@@ -41,6 +41,13 @@ test-top: $(COVER_TOP_TESTS)
 # out saves that build. The smaller build of the same unit stays in.
 COV_DROPPED += top_exact_full_1k ingress_full
 
+# The solver testbench's coverage build is left out. Verilator writes its
+# initial block as one coroutine of about six million lines, whose compile
+# did not finish within the 20-minute build limit of the test command. Its
+# tests run in the simulator, and the top-level runs of the reduced build
+# reach the solver's lines.
+COV_DROPPED += $(foreach case,$(NULL_CASES) $(NULL_CORNER_CASES),null_$(case))
+
 # Transform tests whose runs take minutes, built with optimization. Without
 # it their builds took 114 and 109 s instead of 227 and 193 s, but the runs
 # of fft_sizes and ifft_sizes grew from 85 and 95 s to 433 and 377 s.

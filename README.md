@@ -269,7 +269,7 @@ otherwise.
 | Coherent bank: no ready direction written by an observation, every word of an added observation read once and written once, no read meeting a pending write | proved | proved unbounded on a bank with 16-bin windows; the written value (old sum plus the eight rotated bins) proved to 32 steps | `formal` |
 | Solver: no set write meets a busy set bank or the bank of the applied set | proved | proved unbounded by k-induction (depth 12) | `formal` |
 | Mutants killed by the smallest test of their unit that catches them | every row, at most 2 waived | 71 killed, 3 proved equivalent by eqy in the run (M67 at the reduced build, M76 and M83), 2 waived with eqy proofs run by hand (M05 and M25), of the 76 rows, in 1,251 s of `make mutants JOBS=2` on a machine shared with other work | `mutants` |
-| Line and branch coverage of `rtl/`, cover points of the test plan | 90%, every point | 100.0% of 5,432 lines (5,430) and 6,389 of 6,397 branches (99.9%); 171 of 210 cover points hit, the rest excluded in `dv/coverage/exclusions` with their reasons | `coverage` |
+| Line and branch coverage of `rtl/`, cover points of the test plan | 90%, every point | not measured on this version's exact tree. On the tree with the solver's banks of flip-flops, without the solver's unit runs: 99.4% of 5,628 lines and 99.3% of 5,802 branches, 182 of 218 cover points hit, the rest excluded in `dv/coverage/exclusions` with their reasons | `coverage` |
 | Time of the test command, 8 cores | within 30 minutes | 40 min 48 s on the tree with the solver's banks of flip-flops, with no other job on the machine (missed, see known issues) | `.ci/run` |
 | Processor time of the test command, from the kernel's accounting of its jobs | under 120 minutes | 266 min on the same run (tests 105, coverage 96, mutants 33, proofs 29, lint, elaboration and reports 4) (missed, see known issues) | `ci` |
 | Layout of the reduced build at 425 MHz | every net routed, no DRC, no negative slack at WC and BC, proved equal to the RTL | not run for this version, because at 2.3 million cells it would take several hours, where version 1.1 at a third of the cells took 87 min (see known issues); its synthesis on the RTL before the solver was sized by the lane count gave 2,290,334 cells, 374,995 registers and 464,014 um² in 18 min with a peak of 7.4 GB, and -22.5 ps with ideal clocks. The hold repair margin of 12 ps in `syn/config.mk` for its BC hold miss has not been run. Version 1.1, without bw_cov and bw_null: 739,503 cells and 90 macros, 237,115 um², all 768,507 signal nets routed, 0 DRC; WC setup +192.8 / hold +5.5 ps, BC setup +901.2 ps, BC hold -10.8 ps on 83 endpoints, total negative hold slack -268.6 ps at BC; proved equal; 87 min | `pnr-reduced` |
@@ -345,6 +345,11 @@ corrupts data or hangs the block.
   and L = 15, with 44.5 and 44.3 dB at the worst of 32 snapshots
   (`test-top-covar-accuracy-l12-4k`, `test-top-covar-accuracy-l15-4k`,
   known failures).
+- The solver's unit tests are left out of `make coverage` and run in the
+  simulator only, because the coverage build of their testbench did not
+  finish within its 20-minute limit (Verilator writes the testbench's
+  initial block as one coroutine of about six million lines). The solver's
+  lines are covered by the top-level runs of the reduced build alone.
 - Coherent record headers carry no set number, because every bit of that
   header is in use. A change of weights breaks a coherent block, so the set
   of a block is the set number of the path records and snapshots of its
