@@ -272,13 +272,13 @@ otherwise.
 | Line and branch coverage of `rtl/`, cover points of the test plan | 90%, every point | not measured on this version's exact tree. On the tree with the solver's banks of flip-flops, without the solver's unit runs: 99.4% of 5,628 lines and 99.3% of 5,802 branches, 182 of 218 cover points hit, the rest excluded in `dv/coverage/exclusions` with their reasons | `coverage` |
 | Time of the test command, 8 cores | within 30 minutes | 40 min 48 s on the tree with the solver's banks of flip-flops, with no other job on the machine (missed, see known issues) | `.ci/run` |
 | Processor time of the test command, from the kernel's accounting of its jobs | under 120 minutes | 266 min on the same run (tests 105, coverage 96, mutants 33, proofs 29, lint, elaboration and reports 4) (missed, see known issues) | `ci` |
-| Layout of the reduced build at 425 MHz | every net routed, no DRC, no negative slack at WC and BC, proved equal to the RTL | not run for this version, because at 2.3 million cells it would take several hours, where version 1.1 at a third of the cells took 87 min (see known issues); its synthesis on the RTL before the solver was sized by the lane count gave 2,290,334 cells, 374,995 registers and 464,014 um² in 18 min with a peak of 7.4 GB, and -22.5 ps with ideal clocks. The hold repair margin of 12 ps in `syn/config.mk` for its BC hold miss has not been run. Version 1.1, without bw_cov and bw_null: 739,503 cells and 90 macros, 237,115 um², all 768,507 signal nets routed, 0 DRC; WC setup +192.8 / hold +5.5 ps, BC setup +901.2 ps, BC hold -10.8 ps on 83 endpoints, total negative hold slack -268.6 ps at BC; proved equal; 87 min | `pnr-reduced` |
+| Layout of the reduced build at 425 MHz | every net routed, no DRC, no negative slack at WC and BC, proved equal to the RTL | not run for this version, because at 2.3 million cells it would take several hours, where version 1.1 at a third of the cells took 87 min (see known issues); its synthesis, on the RTL before the latest timing fixes, gave 2,290,334 cells, 374,995 registers and 464,014 um² in 18 min with a peak of 7.4 GB, and -22.5 ps with ideal clocks. The hold repair margin of 12 ps in `syn/config.mk` for its BC hold miss has not been run. Version 1.1, without bw_cov and bw_null: 739,503 cells and 90 macros, 237,115 um², all 768,507 signal nets routed, 0 DRC; WC setup +192.8 / hold +5.5 ps, BC setup +901.2 ps, BC hold -10.8 ps on 83 endpoints, total negative hold slack -268.6 ps at BC; proved equal; 87 min | `pnr-reduced` |
 | Layout of bw_framer alone at 425 MHz | as above | 26,211 cells, 2,928 um², all 24,981 signal nets routed, 0 DRC; WC setup +396.1 / hold +57.7 ps, BC setup +923.9 / hold +26.6 ps, total negative slack 0; proved equal; 5 min | `pnr-framer` |
 | Layout of bw_ifft with SLOTS=2 LOG2N_MAX=12 at 425 MHz | as above | 82,915 cells and 10 macros, 36,073 um², all 88,897 signal nets routed, 0 DRC; WC setup +287.1 / hold +46.2 ps, BC setup +1,352.7 / hold +13.3 ps, total negative slack 0; proved equal; 9 min | `pnr-ifft` |
 | Layout of bw_cov of the reduced build, LANES=4 LOG2N_MAX=10, at 425 MHz | as above | 84,217 cells and 1 macro, 12,825 um², all 86,378 signal nets routed, 0 DRC; WC setup +420.5 / hold +47.2 ps, BC setup +1,150.6 / hold +13.2 ps, total negative slack 0; proved equal; 10 min | `pnr-cov` |
 | Layout of one solver engine, bw_null_engine with MACS=4, at 425 MHz | as above | 222,697 cells, 28,297 um², all 226,091 signal nets routed, 0 DRC; WC setup +225.6 / hold +44.8 ps, BC setup +1,111.5 / hold +17.8 ps, total negative slack 0; proved equal; 22 min | `pnr-engine` |
 | Layout of the full bw_fft, LANES=16 LOG2N_MAX=12, at 425 MHz | as above | 474,972 cells and 60 macros, 201,707 um², all 499,851 signal nets routed, 0 DRC; WC setup +345.3 / hold +27.3 ps, BC setup +1,234.5 ps, BC hold -2.9 ps on 1 endpoint, a write data pin of a delay line's RAM macro (missed); proved equal; 72 min, peak 5.9 GB. Run with the flow's hold margin of zero, before the transform's twiddle multiplies were split; the 12 ps margin that `syn/config.mk` now gives this run has not been run | `pnr-fft` |
-| Smoke test on the synthesized netlist of the reduced build, from X | passes | passes on the netlist of 2,290,334 cells, synthesized before the solver was sized by the lane count, 0 mismatches over 128 path records and 4 snapshots; 9 min, peak 4.3 GB | `pnr-gate-smoke` |
+| Smoke test on the synthesized netlist of the reduced build, from X | passes | passes on the netlist of 2,290,334 cells, synthesized before the latest timing fixes, 0 mismatches over 128 path records and 4 snapshots; 9 min, peak 4.3 GB | `pnr-gate-smoke` |
 | Control outputs known after reset, netlist started from X | every one | every one, in all 256 clocks after reset, on the same netlist; 2 min, peak 3.6 GB | `pnr-gate-reset` |
 
 ## Known issues
@@ -392,10 +392,10 @@ corrupts data or hangs the block.
   behind it and reach memory 3.90 periods after their last sample, and 17
   observations are skipped (`test-top-coh-c3_epoch_drain`).
 - The layout of the reduced build with bw_cov and bw_null has not been run
-  to the end. Its synthesis on the RTL before the solver was sized by the
-  lane count gave 2,290,334 cells (464,014 um², about three times the
-  739,503 cells of version 1.1, because the solver's eight engines then kept
-  their 16-element size in the reduced build) with a peak of 7.4 GB.
+  to the end. Its synthesis, on the RTL before the latest timing fixes,
+  gave 2,290,334 cells (464,014 um², about three times the 739,503 cells of
+  version 1.1, because the solver's eight engines keep their 16-element size
+  in the reduced build) with a peak of 7.4 GB.
   One layout run was stopped in floorplanning, because scaled from the
   7.7 GB and 87 minutes of the version 1.1 run it would need about three
   times the memory and time, more than the 8-core, 23 GB machine has. A
@@ -407,7 +407,7 @@ corrupts data or hangs the block.
   missed hold at the fast corner by 10.8 ps on 83 endpoints with every net
   routed, no DRC and setup met at both corners. `syn/config.mk` now repairs
   its hold to 12 ps above zero, which has not been run. The gate-level smoke
-  and reset tests pass on the netlist synthesized before the solver was sized by the lane count and before the latest timing fixes (`pnr-gate-smoke`,
+  and reset tests pass on the netlist synthesized before the latest timing fixes (`pnr-gate-smoke`,
   `pnr-gate-reset`).
 - The layout of the full bw_fft misses hold at the fast corner by 2.9 ps on
   one endpoint, a write data pin of a delay line's RAM macro, with every net
