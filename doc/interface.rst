@@ -15,7 +15,8 @@ host memory.
 
 This document specifies what you see at the ports and registers, in enough
 detail to build a bit-accurate model of the block. The signals between units
-are described in the microarchitecture document.
+are described in the microarchitecture document. A signal between units
+reaches its receiver in the clock in which it is sent.
 
 Ports
 -----

@@ -258,8 +258,9 @@ The error of the window of period p is applied at the window start two window
 starts later (p + 2), because at N = 1,024 the next window follows without a
 gap and the error is not ready in time. A window with no contribution to the
 phase detector has no error, and the tracker coasts at p + 2. At a window
-start whose period carries a break, every error that has not been applied yet
-is discarded. Errors are applied only at window starts in tracking mode.
+start whose period carries a break, every error that has not been applied yet,
+including the one due at that window start, is discarded. Errors are applied
+only at window starts in tracking mode.
 
 The phase index of a window is ``a = ((theta + 2^19) >> 20) mod 4096``, with
 ``theta`` as the window start has left it. ``c`` and ``sn`` are the cosine and

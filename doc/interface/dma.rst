@@ -337,9 +337,11 @@ drain at N = 4,096 at most 70 of its spare clocks.
 A channel that has beats waiting in its FIFO and can issue holds off
 every lower channel, also in the clocks in which it is still working out its
 next burst. Each channel can have up to 8 bursts issued and waiting for their
-responses, and up to 8 bursts of all channels can wait for their data. Write
-data follows the order of the addresses, and a beat can be presented before
-its address has been accepted.
+responses, and up to 8 granted bursts of all channels can wait to present
+their last beat. With the burst whose last beat is on the write data channel,
+up to 9 bursts can have their address issued before their last beat is
+accepted. Write data follows the order of the addresses, and a beat can be
+presented before its address has been accepted.
 
 Progress
 ~~~~~~~~
@@ -431,11 +433,12 @@ channel is not stopped already. In the second clock after the response
 handshake, ``ring_stopped`` of the channel rises and ``event_error`` pulses for one
 clock, with ``error_channel``, ``error_resp`` and ``error_addr`` giving the
 channel, the response and the address of the failing burst. These outputs
-hold until the next stop. A stopped channel issues no new address. Its bursts
-that were already issued still send their data and take their responses,
-which are not reported. Its write pointer stays where it is, its admitted
-records stay in its FIFO, and every record that arrives while it is stopped is
-dropped and counted. EXOKAY is taken as OKAY.
+hold until the next stop. A stopped channel issues no new address after the
+clock in which ``ring_stopped`` rises. Its bursts that were already issued
+still send their data and take their responses, which are not reported. Its
+write pointer stays where it is, its admitted records stay in its FIFO, and
+every record that arrives while it is stopped is dropped and counted. EXOKAY
+is taken as OKAY.
 
 The host restarts a channel with a one-clock pulse on ``cmd_ring_restart``.
 From the next clock the channel is restarting. It admits nothing, issues no

@@ -443,8 +443,9 @@ together, from clock E+64 on, provided the canceller is still on in clock E+63.
 A release also clears every stored amplitude from E+64 on, so the first period
 whose ``sop`` comes after that subtracts nothing. When ``cfg_tone_enable`` is
 low, the canceller is off and every stored amplitude is zero from the next
-clock on, and a pending start is dropped. f keeps its last value when the
-canceller goes off.
+clock on, and a pending start is dropped. The period that is running when the
+canceller goes off keeps subtracting its amplitudes to its end. f keeps its
+last value when the canceller goes off.
 
 With the canceller off, or never started, the output is bit-identical to the
 output of the same unit without a canceller.

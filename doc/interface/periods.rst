@@ -151,7 +151,8 @@ The sweep step advances by one for every opened period and wraps at
 ``SCHED_LEN`` steps (0 is taken as 1, and values over 4 as 4). The period in
 whose entry a commit applies always gets step 0, and a commit that applies
 while the block is disabled makes the next opened period start at step 0. The
-entry's sweep field holds the chosen step's entry for each slot.
+first period after reset gets step 0. The entry's sweep field holds the chosen
+step's entry for each slot.
 
 An entry is freed at the end of the clock in which the last of its three
 releases arrives (bw_detect, bw_pdap and bw_dma each release every period

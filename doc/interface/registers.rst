@@ -13,7 +13,7 @@ Access
 The slave takes one read and one write at a time, and each channel runs at one
 access per clock while the host keeps ``rready`` and ``bready`` high. The
 write address and the write data can arrive in either order or in the same
-clock.
+clock. Address bits 1:0 are ignored.
 
 .. list-table::
    :header-rows: 1
@@ -22,7 +22,8 @@ clock.
      - Timing
    * - register read
      - ``rvalid`` in the clock after the ``ar`` handshake. The data is the
-       register's value at the end of the handshake clock.
+       value that the register holds in the handshake clock, before any
+       change at its end.
    * - register write
      - The write takes effect at the end of the first clock that follows the
        acceptance of both ``aw`` and ``w`` and in which the ``b`` channel is
