@@ -1511,6 +1511,10 @@ module bw_dma_checker #(
   fifo_write_has_room :
   assert property (@(posedge clk) rst || ((fifo_push & ~fifo_ready) == 8'd0));
 
+  // A restart pulse abandons the snapshots being built in its own clock
+  abandon_writes_nothing :
+  assert property (@(posedge clk) rst || !(snap_abandon && (fifo_push[5:2] != 4'd0)));
+
 `ifndef FORMAL
   // Every done event gets one release in the next clock
   release_follows_done :

@@ -510,7 +510,7 @@ module bw_dma_snap #(
         end
       end
 
-      assign fifo_write[index] = write;
+      assign fifo_write[index] = write && !abandon;
       assign fifo_data[index*REC_W+:REC_W] = data;
     end
   endgenerate

@@ -1566,6 +1566,69 @@ module tb_bw_dma;
     check_counts("restart in flight", 0);
   endtask
 
+  // Restart the snapshot channel in one clock of a window of entry 0 alone,
+  // and give the clocks from the pulse to the end of the restart beyond one
+  // for each beat that the entry's FIFO holds by then. Nothing of the window
+  // may reach memory or the drop count.
+  task automatic restart_window(string name, int pulse_clock, int bin_total, int mode, int held,
+                                output int lag);
+    int     written_before = written[2];
+    int     drops_before = ring_drops[64+:32];
+    longint pulse = 0;
+    longint finish = 0;
+    $display("tb_bw_dma: restart in clock %0d of a window, %s", pulse_clock, name);
+    fork
+      send_window({15'd0, 5'h10}, bin_total, 0, 0, 5, mode);
+      begin
+        repeat (pulse_clock) @(posedge clk);
+        cmd_ring_restart <= 4'b0100;
+        pulse = cycle;
+        @(posedge clk);
+        cmd_ring_restart <= 4'b0000;
+        while (ring_admit[64+:32] != ring_write[64+:32]) @(posedge clk);
+        finish = cycle;
+      end
+    join
+    wait_idle();
+    lag = int'(finish - pulse) - held;
+    $display("tb_bw_dma: %s: restart ended %0d clocks after its pulse, %0d beats held", name,
+             finish - pulse, held);
+
+    // Take the abandoned record out of the expected ones
+    if (written[2] != written_before) fail($sformatf("%s: an abandoned snapshot was written", name));
+    if (ring_drops[64+:32] != drops_before) fail($sformatf("%s: a restart counted drops", name));
+    if (ring_admit[64+:32] != ring_write[64+:32]) fail($sformatf("%s: admit left ahead of write", name));
+    sent[2]--;
+    snap_expected.delete();
+  endtask
+
+  // Restart pulses in the clocks in which the header, a body beat or a pad
+  // beat of a snapshot would enter its FIFO. The restart takes one clock
+  // more per beat held, so it ends as late after a pulse in such a clock as
+  // after one between beats, which also holds the beats written before it.
+  task automatic test_restart_beat();
+    int reference;
+    int lag;
+    $display("tb_bw_dma: restarts in the clock of a snapshot beat");
+    restart_window("between beats", 20, WIN, 0, 2, reference);
+    restart_window("header", 16, WIN, 0, 0, lag);
+    restart_window("first body beat", 17, WIN, 0, 1, lag);
+    if (lag != reference) begin
+      fail($sformatf("restart in the clock of body beat 0 ended %0d clocks late", lag - reference));
+    end
+    restart_window("body beat 40", 8 * 40 + 17, WIN, 0, 41, lag);
+    if (lag != reference) begin
+      fail($sformatf("restart in the clock of body beat 40 ended %0d clocks late", lag - reference));
+    end
+    restart_window("padding", 320, 300, 1, 0, lag);
+
+    // Check that the channel writes whole snapshots again
+    send_window(all_entries(), WIN, 0, 0, 50, 0);
+    send_window(all_entries(), 300, 0, 0, 5, 1);
+    wait_idle();
+    check_counts("restart in the clock of a beat", 1);
+  endtask
+
   // Cut windows keep their records whole
   task automatic test_cut_window();
     $display("tb_bw_dma: cut windows");
@@ -2160,6 +2223,7 @@ module tb_bw_dma;
       "path_error":    test_path_error();
       "stopped_path":  test_stopped_path();
       "restart":       test_restart_in_flight();
+      "restart_beat":  test_restart_beat();
       "cut":           test_cut_window();
       "short":         test_short_window();
       "done_with_bin": test_done_with_bin();

@@ -4,7 +4,7 @@ DMA_SOURCES := -f rtl/dma.f rtl/dma/bw_dma_checker.sv
 DMA_SIM = $(SIM_RUN) -f rtl/common.f -f rtl/macros.f -f rtl/common_sva.f +incdir+rtl/include \
 	$(DMA_SOURCES) dv/unit/dma/tb_bw_dma.sv --top tb_bw_dma
 
-DMA_CASES := random full_ring priority wrap drain_error path_error stopped_path restart cut short done_with_bin reset late_rings \
+DMA_CASES := random full_ring priority wrap drain_error path_error stopped_path restart restart_beat cut short done_with_bin reset late_rings \
 	path_fifo snap_fifo coh coh_full_ring coh_error coh_restart coh_priority coh_random
 DMA_FIVE_CASES := cov_random cov_fifo cov_reset cov_priority
 DMA_FIVE_SEEDS := 5 7 9
