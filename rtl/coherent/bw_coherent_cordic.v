@@ -19,6 +19,9 @@ module bw_coherent_cordic (
   localparam [5:0] FIRST_ITERATION = LOAD_STEP + 6'd1;
   localparam [5:0] LAST_STEP = FIRST_ITERATION + 6'd15;
 
+  // Iteration index while the step is 0
+  localparam [3:0] START_ITERATION = 4'd0 - FIRST_ITERATION[3:0];
+
   // Angle of atan(2^-i) in 2^-16 turn
   function [15:0] arctan;
     input [3:0] step;
@@ -52,6 +55,8 @@ module bw_coherent_cordic (
   reg signed [AXIS_W-1:0] x_reg;
   reg signed [AXIS_W-1:0] y_reg;
   reg [15:0] z_reg;
+  reg [3:0] iteration_x_reg;
+  reg [3:0] iteration_y_reg;
 
   // Both sums fit once every bit above the 23-bit range repeats the sign,
   // and they would still fit doubled when the 22-bit range does
@@ -71,11 +76,40 @@ module bw_coherent_cordic (
   wire fold = fit_x[AXIS_W-1];
 
   // One micro-rotation towards the real axis
-  wire [3:0] iteration = step_reg[3:0] - FIRST_ITERATION[3:0];
-  wire signed [AXIS_W-1:0] x_shifted = x_reg >>> iteration;
-  wire signed [AXIS_W-1:0] y_shifted = y_reg >>> iteration;
+  wire signed [AXIS_W-1:0] x_shifted = x_reg >>> iteration_x_reg;
+  wire signed [AXIS_W-1:0] y_shifted = y_reg >>> iteration_y_reg;
   wire y_negative = y_reg[AXIS_W-1];
-  wire [15:0] step_angle = arctan(iteration);
+  wire [15:0] step_angle = arctan(iteration_x_reg);
+
+  // Add or subtract through prefix adders, as the complement plus one when
+  // y is negative, because a plain add after the shifter misses the clock
+  wire [AXIS_W-1:0] x_next;
+  wire [AXIS_W-1:0] y_next;
+  wire [15:0] z_next;
+
+  bw_sum #(
+      .WIDTH(AXIS_W),
+      .TERMS(3)
+  ) u_x_next (
+      .terms({x_reg, y_negative ? ~y_shifted : y_shifted, {{(AXIS_W - 1) {1'b0}}, y_negative}}),
+      .sum  (x_next)
+  );
+
+  bw_sum #(
+      .WIDTH(AXIS_W),
+      .TERMS(3)
+  ) u_y_next (
+      .terms({y_reg, y_negative ? x_shifted : ~x_shifted, {{(AXIS_W - 1) {1'b0}}, ~y_negative}}),
+      .sum  (y_next)
+  );
+
+  bw_sum #(
+      .WIDTH(16),
+      .TERMS(3)
+  ) u_z_next (
+      .terms({z_reg, y_negative ? ~step_angle : step_angle, {15'd0, y_negative}}),
+      .sum  (z_next)
+  );
 
   always @(posedge clk) begin
     if (rst) begin
@@ -91,6 +125,19 @@ module bw_coherent_cordic (
         busy_reg <= step_reg != LAST_STEP;
         step_reg <= step_reg + 6'd1;
       end
+    end
+  end
+
+  // Count the iteration index beside the step, one copy for each shifter.
+  // The flops hold the low step bits less the first iteration, so no
+  // subtract sits before the shifters.
+  always @(posedge clk) begin
+    if (rst | start) begin
+      iteration_x_reg <= START_ITERATION;
+      iteration_y_reg <= START_ITERATION;
+    end else if (busy_reg) begin
+      iteration_x_reg <= iteration_x_reg + 4'd1;
+      iteration_y_reg <= iteration_y_reg + 4'd1;
     end
   end
 
@@ -116,15 +163,9 @@ module bw_coherent_cordic (
       y_reg <= fold ? -fit_y : fit_y;
       z_reg <= fold ? 16'h8000 : 16'h0000;
     end else if (busy_reg & (step_reg >= FIRST_ITERATION)) begin
-      if (y_negative) begin
-        x_reg <= x_reg - y_shifted;
-        y_reg <= y_reg + x_shifted;
-        z_reg <= z_reg - step_angle;
-      end else begin
-        x_reg <= x_reg + y_shifted;
-        y_reg <= y_reg - x_shifted;
-        z_reg <= z_reg + step_angle;
-      end
+      x_reg <= $signed(x_next);
+      y_reg <= $signed(y_next);
+      z_reg <= z_next;
     end
   end
 

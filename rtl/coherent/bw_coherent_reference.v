@@ -102,7 +102,8 @@ module bw_coherent_reference #(
   reg [DIR_W-1:0] r1_dir_reg;
   reg [INDEX_W-1:0] r1_index_reg;
   reg [COUNT_W-1:0] r1_count_reg;
-  reg [COUNT_W-1:0] r1_shift_reg;
+  reg [COUNT_W-1:0] r1_shift_i_reg;
+  reg [COUNT_W-1:0] r1_shift_q_reg;
   reg signed [VALUE_W-1:0] r1_value_i_reg;
   reg signed [VALUE_W-1:0] r1_value_q_reg;
   reg signed [DIFF_W-1:0] r1_diff_i_reg;
@@ -126,7 +127,8 @@ module bw_coherent_reference #(
     r1_dir_reg     <= in_dir;
     r1_index_reg   <= in_index;
     r1_count_reg   <= count_next;
-    r1_shift_reg   <= shift_now;
+    r1_shift_i_reg <= shift_now;
+    r1_shift_q_reg <= shift_now;
     r1_value_i_reg <= value0_i_reg;
     r1_value_q_reg <= value0_q_reg;
     r1_diff_i_reg  <= target_i - $signed({value0_i_reg[VALUE_W-1], value0_i_reg});
@@ -135,25 +137,43 @@ module bw_coherent_reference #(
     r1_a_q_reg     <= in_a_q;
   end
 
-  // Move the entry towards the bin
+  // Move the entry towards the bin. The shift has a copy for each shifter,
+  // and the add goes through a prefix adder, because a plain add after the
+  // shifter misses the clock.
   // verilator lint_off UNUSEDSIGNAL
-  wire signed [ DIFF_W-1:0] step_i = r1_diff_i_reg >>> r1_shift_reg;
-  wire signed [ DIFF_W-1:0] step_q = r1_diff_q_reg >>> r1_shift_reg;
-  wire signed [ DIFF_W-1:0] moved_i = $signed({r1_value_i_reg[VALUE_W-1], r1_value_i_reg}) + step_i;
-  wire signed [ DIFF_W-1:0] moved_q = $signed({r1_value_q_reg[VALUE_W-1], r1_value_q_reg}) + step_q;
+  wire signed [ DIFF_W-1:0] step_i = r1_diff_i_reg >>> r1_shift_i_reg;
+  wire signed [ DIFF_W-1:0] step_q = r1_diff_q_reg >>> r1_shift_q_reg;
   // verilator lint_on UNUSEDSIGNAL
+  wire        [VALUE_W-1:0] moved_i;
+  wire        [VALUE_W-1:0] moved_q;
 
-  reg                       r2_valid_reg;
-  reg                       r2_clear_reg;
-  reg                       r2_hit_reg;
-  reg         [ENTRY_W-1:0] r2_entry_reg;
-  reg         [  DIR_W-1:0] r2_dir_reg;
-  reg         [INDEX_W-1:0] r2_index_reg;
-  reg         [COUNT_W-1:0] r2_count_reg;
-  reg signed  [VALUE_W-1:0] r2_value_i_reg;
-  reg signed  [VALUE_W-1:0] r2_value_q_reg;
-  reg signed  [       15:0] r2_a_i_reg;
-  reg signed  [       15:0] r2_a_q_reg;
+  bw_sum #(
+      .WIDTH(VALUE_W),
+      .TERMS(2)
+  ) u_moved_i (
+      .terms({r1_value_i_reg, step_i[VALUE_W-1:0]}),
+      .sum  (moved_i)
+  );
+
+  bw_sum #(
+      .WIDTH(VALUE_W),
+      .TERMS(2)
+  ) u_moved_q (
+      .terms({r1_value_q_reg, step_q[VALUE_W-1:0]}),
+      .sum  (moved_q)
+  );
+
+  reg                      r2_valid_reg;
+  reg                      r2_clear_reg;
+  reg                      r2_hit_reg;
+  reg        [ENTRY_W-1:0] r2_entry_reg;
+  reg        [  DIR_W-1:0] r2_dir_reg;
+  reg        [INDEX_W-1:0] r2_index_reg;
+  reg        [COUNT_W-1:0] r2_count_reg;
+  reg signed [VALUE_W-1:0] r2_value_i_reg;
+  reg signed [VALUE_W-1:0] r2_value_q_reg;
+  reg signed [       15:0] r2_a_i_reg;
+  reg signed [       15:0] r2_a_q_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -171,8 +191,8 @@ module bw_coherent_reference #(
     r2_dir_reg     <= r1_dir_reg;
     r2_index_reg   <= r1_index_reg;
     r2_count_reg   <= r1_count_reg;
-    r2_value_i_reg <= $signed(moved_i[VALUE_W-1:0]);
-    r2_value_q_reg <= $signed(moved_q[VALUE_W-1:0]);
+    r2_value_i_reg <= $signed(moved_i);
+    r2_value_q_reg <= $signed(moved_q);
     r2_a_i_reg     <= r1_a_i_reg;
     r2_a_q_reg     <= r1_a_q_reg;
   end

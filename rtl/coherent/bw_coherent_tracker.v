@@ -151,10 +151,10 @@ module bw_coherent_tracker #(
   wire [7:0] run_limit = (cfg_lock_count == 8'd0) ? 8'd1 : cfg_lock_count;
   wire [7:0] below_run_next = below_run_reg + {7'd0, below_run_reg != 8'hFF};
   wire [7:0] above_run_next = above_run_reg + {7'd0, above_run_reg != 8'hFF};
-  // Ignore an error that finishes after the tracker has left tracking mode
-  wire lock_error = cordic_done & job_track_reg & prev_track_reg;
-  wire lose_lock = lock_error & ~below & (above_run_next >= run_limit);
+  // Ignore an error that finishes in or after a window start out of tracking mode
   wire clear_lock = window_start & ~track_mode;
+  wire lock_error = cordic_done & job_track_reg & prev_track_reg & ~clear_lock;
+  wire lose_lock = lock_error & ~below & (above_run_next >= run_limit);
 
   always @(posedge clk) begin
     if (rst) begin

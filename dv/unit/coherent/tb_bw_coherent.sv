@@ -178,6 +178,7 @@ module tb_bw_coherent;
   int                         ready_force;
   int                         lock_threshold;
   int                         lock_count;
+  bit                         start_with_final;
 
   // Window and tracker expectations
   start_t                     starts            [          $];
@@ -575,7 +576,7 @@ module tb_bw_coherent;
     // Errors still in flight at a window start out of tracking mode are ignored by the lock
     if (mode != MODE_TRACK) begin
       foreach (pending[i]) begin
-        if (pending[i].tracking && pending[i].last_bin != cycle - 1)
+        if (pending[i].tracking && pending[i].last_bin != cycle - 1 && !start_with_final)
           fail("bench: a window start out of tracking mode too close to a tracking error");
         pending[i].tracking = 0;
       end

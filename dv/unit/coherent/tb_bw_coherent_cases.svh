@@ -872,6 +872,51 @@
     random_episodes(1);
   endtask
 
+  // A window start out of tracking mode in the clock in which the last
+  // tracking error becomes final
+  task automatic case_unlock_at_start();
+    int tag;
+    set_lock(65535, 1);
+    new_channel(12000.0);
+    generator = GEN_CHANNEL;
+    noise = 100;
+    channel_step = 0.01;
+
+    $display("scenario: lock in tracking mode");
+    default_settings();
+    settings.mode = MODE_TRACK;
+    settings.k_field = 2;
+    settings.seed = turns(0.01);
+    settings.kp = 2;
+    settings.ki = 4;
+    commit();
+    run_periods(8, GAP_4096);
+    expect_true(model.lock.locked, "tracker locked");
+
+    $display("scenario: fixed mode from the clock in which a losing error becomes final");
+    set_lock(0, 1);
+    run_window(open_period(), BINS, 0);
+    expect_true(pending.size() == 1 && pending[0].tracking, "the last error in flight");
+    settings.mode = MODE_FIXED;
+    commit();
+    tag = open_period();
+    while (!(dut.u_tracker.u_cordic.busy_reg === 1'b1 && dut.u_tracker.u_cordic.step_reg === 6'd41))
+      tick();
+    start_with_final = 1;
+    for (int j = 0; j < BINS; j++) begin
+      tick(1, j == 0, tag, j, j == BINS - 1);
+      if (j == 0 && dut.u_tracker.cordic_done !== 1'b1)
+        fail("bench: the error did not become final in the clock of the window start");
+    end
+    start_with_final = 0;
+    idle(GAP_4096);
+    wait_tracker();
+    idle(TRACKER_LIMIT + 2);
+    expect_true(!model.lock.locked && tracker_locked === 1'b0, "unlocked by the window start");
+    expect_true(unlock_expected == 0, "no loss of lock expected");
+    check_invariants("unlock at start");
+  endtask
+
   task automatic run_case(string name);
     case (name)
       "blocks": case_blocks();
@@ -889,6 +934,7 @@
       "locked_shifts": case_locked_shifts();
       "weak_lock": case_weak_lock();
       "reference": case_reference();
+      "unlock_at_start": case_unlock_at_start();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
