@@ -40,10 +40,10 @@ Ports
      - in
      - 8 x 242, 8 x LANES
      - Period configuration and lane mask of every period table entry.
-   * - ``tone_hint_valid``, ``tone_hint_bin``
+   * - ``tone_hint_valid``, ``tone_hint_bin``, ``tone_hint_tag``
      - out
-     - 1, 12
-     - Strongest zeroed bin of a period, to bw_ingress.
+     - 1, 12, 3
+     - Strongest zeroed bin of a period and the period's tag, to bw_ingress.
    * - ``stat_valid``, ``stat_zeroed``, ``stat_over``
      - out
      - 1, 5, 12
@@ -158,4 +158,4 @@ the bin at position N-1 arrives (when that bin leaves), with ``stat_zeroed`` =
 Z (0 to 16) and ``stat_over`` = the number of candidates counted over the
 budget. If Z > 0, ``tone_hint_valid`` is high in the same clock, with
 ``tone_hint_bin`` the bin with the largest P among the zeroed bins (the
-earliest of equal ones).
+earliest of equal ones) and ``tone_hint_tag`` the frame's tag.

@@ -23,6 +23,7 @@ module bw_excise #(
     output wire [                 LANES*32-1:0] m_data,
     output wire                                 tone_hint_valid,
     output wire [              `BW_INDEX_W-1:0] tone_hint_bin,
+    output wire [                `BW_TAG_W-1:0] tone_hint_tag,
     output wire                                 stat_valid,
     output wire [                          4:0] stat_zeroed,
     output wire [              `BW_INDEX_W-1:0] stat_over
@@ -345,6 +346,19 @@ module bw_excise #(
       .tone_hint_valid(tone_hint_valid),
       .tone_hint_bin  (tone_hint_bin)
   );
+
+  // Keep the tag of the frame whose last bin is at the decision
+  reg [TAG_W-1:0] hint_tag_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      hint_tag_reg <= {TAG_W{1'b0}};
+    end else if (final_reg[CAND_STAGE]) begin
+      hint_tag_reg <= side_reg[CAND_STAGE-1][IDX_W+TAG_W-1:IDX_W];
+    end
+  end
+
+  assign tone_hint_tag = hint_tag_reg;
 
   // Delay the sideband and the data to the decision. The data delay is 22
   // clocks of every lane, 11,264 bits in the shipped build, and stays in flops

@@ -16,7 +16,8 @@ module bw_excise_checker #(
     input logic [LANES*32-1:0] m_data,
     input logic                stat_valid,
     input logic [         4:0] stat_zeroed,
-    input logic                tone_hint_valid
+    input logic                tone_hint_valid,
+    input logic [         2:0] tone_hint_tag
 );
 
   localparam [4:0] LATENCY = 5'd23;
@@ -61,6 +62,11 @@ module bw_excise_checker #(
   hint_with_counts :
   assert property (@(posedge clk) disable iff (rst) tone_hint_valid |-> stat_valid && stat_zeroed != '0);
 
+  // The hint carries the tag of the frame whose last bin leaves with it
+  hint_tag_of_frame :
+  assert property (@(posedge clk) disable iff (rst) settled > LATENCY && tone_hint_valid |->
+      m_valid && tone_hint_tag == $past(s_tag, LATENCY));
+
   // Coverage
   budget_spent :
   cover property (@(posedge clk) disable iff (rst) stat_valid && stat_zeroed == 5'd16);
@@ -86,5 +92,6 @@ bind bw_excise bw_excise_checker #(
     .m_data         (m_data),
     .stat_valid     (stat_valid),
     .stat_zeroed    (stat_zeroed),
-    .tone_hint_valid(tone_hint_valid)
+    .tone_hint_valid(tone_hint_valid),
+    .tone_hint_tag  (tone_hint_tag)
 );

@@ -41,6 +41,7 @@ package bw_excise_model_pkg;
     int     over;
     bit     hint;
     int     hint_bin;
+    int     hint_tag;
   } stat_t;
 
   // One clock of the stream as it arrived
@@ -81,6 +82,7 @@ package bw_excise_model_pkg;
     bit best_valid;
     longint best_power;
     int best_bin;
+    int frame_tag;
 
     beat_t beats[$];
     stat_t stats[$];
@@ -106,6 +108,7 @@ package bw_excise_model_pkg;
       over = 0;
       ranked.delete();
       best_valid = 0;
+      frame_tag = 0;
       history.delete();
       beats.delete();
       stats.delete();
@@ -145,6 +148,7 @@ package bw_excise_model_pkg;
           over = 0;
           ranked.delete();
           best_valid = 0;
+          frame_tag = bin.in.tag;
         end
         foreach (prior[p]) if (prior[p] == bin.in.index) prior_bin = 1;
         if (prior_bin) begin
@@ -178,6 +182,7 @@ package bw_excise_model_pkg;
           stat.over = over;
           stat.hint = zeroed > 0;
           stat.hint_bin = best_bin;
+          stat.hint_tag = frame_tag;
           stats.push_back(stat);
           prior.delete();
           foreach (ranked[r]) prior.push_back(ranked[r].bin);

@@ -35,6 +35,7 @@ module tb_bw_excise;
   logic [   LANES*32-1:0] m_data;
   logic                   tone_hint_valid;
   logic [           11:0] tone_hint_bin;
+  logic [            2:0] tone_hint_tag;
   logic                   stat_valid;
   logic [            4:0] stat_zeroed;
   logic [           11:0] stat_over;
@@ -62,6 +63,7 @@ module tb_bw_excise;
       .m_data         (m_data),
       .tone_hint_valid(tone_hint_valid),
       .tone_hint_bin  (tone_hint_bin),
+      .tone_hint_tag  (tone_hint_tag),
       .stat_valid     (stat_valid),
       .stat_zeroed    (stat_zeroed),
       .stat_over      (stat_over)
@@ -85,6 +87,8 @@ module tb_bw_excise;
   int          last_over;
   int          last_hint;
   bit          last_hint_valid;
+  int          hint_count;
+  bit          hint_tag_seen   [DEPTH];
   bit          zeroed_seen     [    N];
   int          index_at        [int];
 
@@ -147,6 +151,7 @@ module tb_bw_excise;
       if (stat_zeroed !== 5'(stat.zeroed) || stat_over !== 12'(stat.over)) ok = 0;
       if (tone_hint_valid !== stat.hint) ok = 0;
       if (stat.hint && tone_hint_bin !== 12'(stat.hint_bin)) ok = 0;
+      if (stat.hint && tone_hint_tag !== 3'(stat.hint_tag)) ok = 0;
     end else if (tone_hint_valid !== 1'b0) begin
       ok = 0;
     end
@@ -154,10 +159,10 @@ module tb_bw_excise;
       errors++;
       if (errors <= 20) begin
         $display(
-            "MISMATCH at cycle %0d: valid %b/%b index %0d/%0d zero %b stat %b/%b zeroed %0d/%0d over %0d/%0d hint %b %0d/%0d",
+            "MISMATCH at cycle %0d: valid %b/%b index %0d/%0d zero %b stat %b/%b zeroed %0d/%0d over %0d/%0d hint %b %0d/%0d tag %0d/%0d",
             cycle, m_valid, beat.valid, m_index, beat.index, beat.zero, stat_valid, have_stat,
             stat_zeroed, stat.zeroed, stat_over, stat.over, tone_hint_valid, tone_hint_bin,
-            stat.hint_bin);
+            stat.hint_bin, tone_hint_tag, stat.hint_tag);
       end
     end
     if (m_valid && m_data == '0 && beat.zero) zeroed_seen[m_index] = 1;
@@ -167,6 +172,10 @@ module tb_bw_excise;
       last_over = stat_over;
       last_hint_valid = tone_hint_valid;
       last_hint = tone_hint_bin;
+      if (tone_hint_valid && have_stat && stat.hint) begin
+        hint_count++;
+        hint_tag_seen[stat.hint_tag] = 1;
+      end
     end
   endtask
 
@@ -253,6 +262,8 @@ module tb_bw_excise;
     errors = 0;
     checks = 0;
     stat_count = 0;
+    hint_count = 0;
+    for (int d = 0; d < DEPTH; d++) hint_tag_seen[d] = 0;
     frame_tag = 0;
     rst = 1'b1;
     reset_request = 1'b1;
@@ -440,6 +451,16 @@ module tb_bw_excise;
                 "new candidate after a repeated prior bin is zeroed");
     run_frame();
     drain();
+
+    // Every hint carried its frame's tag, and the tags went round the table
+    begin
+      int tags;
+      tags = 0;
+      for (int d = 0; d < DEPTH; d++) tags += hint_tag_seen[d];
+      $display("  %0d hints checked with their tags, %0d of %0d tags seen", hint_count, tags,
+               DEPTH);
+      expect_true(hint_count >= 10 && tags == DEPTH, "hints of every tag carry the frame's tag");
+    end
 
     $display("tb_bw_excise: %0d cycles, %0d checks, %0d frames with counts, %0d errors", cycle,
              checks, stat_count, errors);
