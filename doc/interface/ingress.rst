@@ -151,7 +151,9 @@ sample that has ``s_valid`` high and is neither dropped nor saturated:
 The update of a sample is used from the next sample on, so y of a sample uses
 d before that sample's update. Dropped and saturated samples freeze both
 components. With ``cfg_dc_shift`` = 0 the DC registers are cleared and held at
-zero, so DC removal is off and y = x.
+zero, so DC removal is off and y = x. This holds from the first input clock
+whose H has a shift of 0, so the first sample of a period that opens with a
+newly applied shift of 0 already has y = x.
 
 A lane sample that belongs to no period, for example while the block is
 disabled, has ``s_valid`` low and leaves the DC registers unchanged. The

@@ -131,15 +131,21 @@ module bw_ingress_dc (
   ) + $signed(
       {{SAMPLE_W{1'b0}}, dc_q_reg[15]}
   );
+
+  // Subtract nothing while a clear is registered. The DC registers reach zero
+  // only at the end of that clock, and the sample beside it must already pass
+  // unchanged.
+  wire signed [SAMPLE_W:0] dc_i_used = dc_clear_reg ? $signed({(SAMPLE_W + 1) {1'b0}}) : dc_i_round;
+  wire signed [SAMPLE_W:0] dc_q_used = dc_clear_reg ? $signed({(SAMPLE_W + 1) {1'b0}}) : dc_q_round;
   wire signed [SAMPLE_W+1:0] y_i_full = $signed(
       {{2{x_i_reg[SAMPLE_W-1]}}, x_i_reg}
   ) - $signed(
-      {dc_i_round[SAMPLE_W], dc_i_round}
+      {dc_i_used[SAMPLE_W], dc_i_used}
   );
   wire signed [SAMPLE_W+1:0] y_q_full = $signed(
       {{2{x_q_reg[SAMPLE_W-1]}}, x_q_reg}
   ) - $signed(
-      {dc_q_round[SAMPLE_W], dc_q_round}
+      {dc_q_used[SAMPLE_W], dc_q_used}
   );
   wire signed [SAMPLE_W-1:0] y_i_sat;
   wire signed [SAMPLE_W-1:0] y_q_sat;
