@@ -276,6 +276,7 @@ module bw_top #(
   // Tone hint from excision
   wire                 tone_hint_valid;
   wire [  IDX_W-1:0]   tone_hint_bin;
+  wire [  TAG_W-1:0]   tone_hint_tag;
 
   // Streams
   wire                 frm_valid;
@@ -598,6 +599,10 @@ module bw_top #(
       .flag_saturation         (ing_flag_saturation),
       .tone_hint_valid         (tone_hint_valid),
       .tone_hint_bin           (tone_hint_bin),
+      .tone_hint_tag           (tone_hint_tag),
+      .fft_flag_valid          (fft_flag_valid),
+      .fft_flag_tag            (fft_flag_tag),
+      .fft_flag_overflow       (fft_flag_overflow),
       .lane_mask               (lane_mask),
       .lane_power              (lane_power),
       .lane_variance           (lane_variance),
@@ -654,6 +659,7 @@ module bw_top #(
       .m_data           (exc_data),
       .tone_hint_valid  (tone_hint_valid),
       .tone_hint_bin    (tone_hint_bin),
+      .tone_hint_tag    (tone_hint_tag),
       .stat_valid       (excise_stat_valid),
       .stat_zeroed      (excise_stat_zeroed),
       .stat_over        (excise_stat_over)

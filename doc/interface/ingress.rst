@@ -57,10 +57,14 @@ Ports
      - out
      - 1, 3, LANES, LANES
      - Lane flags of a period, for its table entry.
-   * - ``tone_hint_valid``, ``tone_hint_bin``
+   * - ``tone_hint_valid``, ``tone_hint_bin``, ``tone_hint_tag``
      - in
-     - 1, 12
-     - Strongest zeroed bin of a period, from bw_excise.
+     - 1, 12, 3
+     - Strongest zeroed bin of a period and the period's tag, from bw_excise.
+   * - ``fft_flag_valid``, ``fft_flag_tag``, ``fft_flag_overflow``
+     - in
+     - 1, 3, LANES
+     - Overflow post of a frame, from bw_fft.
    * - ``lane_mask``, ``lane_power``, ``lane_variance``
      - out
      - LANES, 32 x LANES, 32 x LANES
@@ -356,20 +360,57 @@ amplitude and (c, s) the NCO output of the sample:
 and the output is sat16(y - c) as given under Data path. The amplitudes of
 masked lanes are kept and used too, because bw_beam removes those lanes.
 
+Coarse frequency
+^^^^^^^^^^^^^^^^
+
+A tone that overflows the forward transform leaves no bin that can be trusted,
+because the bins of such a frame come from saturated butterflies. For a start
+from such a frame the unit measures the tone's frequency from the samples
+instead. Over every period, each lane sums the products of consecutive
+samples
+
+   RI += aI(n) aI(n-1) + aQ(n) aQ(n-1),  RQ += aQ(n) aI(n-1) - aI(n) aQ(n-1)
+
+with a = y >> 4, an arithmetic shift that gives 12-bit signed values. n runs
+over the samples of the period from ``s_index`` = 1 on, and a pair is left out
+when either of its samples is dropped or saturated. RI and RQ are 37-bit
+signed and restart with every period.
+
+When a period completes, the unit adds the lane sums of the lanes that are
+unmasked in it (``table_mask`` of the period's tag, read at E+4) into the
+48-bit signed sum R. If R is zero, the coarse frequency of the period is zero.
+Otherwise R is normalized and turned into an angle theta exactly as D in
+steps 3 and 4 of the frequency loop, with R taken as a sign-extended 64-bit
+value, and the coarse frequency is theta << 16 modulo 2^32, in the units of
+f. The unit keeps one coarse frequency per period tag, and the one of a
+complete period is stored under its tag from clock E+64 on. A cut period
+stores nothing.
+
+The unit also keeps one overflow bit per period tag. When bw_fft posts a
+frame (``fft_flag_valid``), the bit of ``fft_flag_tag`` takes the OR of
+``fft_flag_overflow`` over the lanes that are unmasked in that period
+(``table_mask`` of the tag, in the post's clock), from the next clock on.
+Both per-tag tables are zero after reset.
+
 Start
 ^^^^^
 
-bw_excise sends the strongest bin that it zeroed in a period as a hint. The
-unit keeps the bin b1 and the clock of the last hint. A new hint with bin b2
-starts the canceller when all of these hold:
+bw_excise sends the strongest bin that it zeroed in a period as a hint, with
+the period's tag g. A hint is overflowed when the overflow bit of g is set in
+the hint's clock. The unit keeps the bin b1, the clock and the overflow bit of
+the last hint. A new hint with bin b2 starts the canceller when all of these
+hold:
 
 * the canceller is off and ``cfg_tone_enable`` is high,
 * a previous hint exists and arrived at most N + N/2 clocks before,
-* b2 equals b1, b1 + 1 or b1 - 1, modulo N.
+* the new hint or the previous one is overflowed, or b2 equals b1, b1 + 1 or
+  b1 - 1, modulo N.
 
 A tone midway between two bins can make the strongest bin alternate between
-them, and it still starts. The start frequency is the centre of the bin when
-b2 = b1, and the midpoint of the two bins otherwise:
+them, and it still starts. When the new hint or the previous one is
+overflowed, the start frequency f0 is the coarse frequency of g as it stands
+in the hint's clock. Otherwise it is the centre of the bin when b2 = b1, and
+the midpoint of the two bins when they differ:
 
 .. list-table::
    :header-rows: 1
@@ -387,7 +428,7 @@ A start waits for the next input clock S with ``s_valid`` and ``s_sop`` high.
 From S+1 on, f = f0, the state is acquiring, every stored amplitude is zero
 and the release count is zero. The period that opens at S therefore
 subtracts nothing. A later qualifying hint before S replaces f0. Every hint
-updates b1 and its clock, whatever the state.
+updates b1, its clock and its overflow bit, whatever the state.
 
 Because f changes at S+1, the first sample that sees f0 is the one at S+2.
 The samples at S and S+1 use phases that still advance by the old frequency,

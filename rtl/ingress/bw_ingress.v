@@ -39,6 +39,10 @@ module bw_ingress #(
     output wire [                LANES-1:0] flag_saturation,
     input  wire                             tone_hint_valid,
     input  wire [          `BW_INDEX_W-1:0] tone_hint_bin,
+    input  wire [            `BW_TAG_W-1:0] tone_hint_tag,
+    input  wire                             fft_flag_valid,
+    input  wire [            `BW_TAG_W-1:0] fft_flag_tag,
+    input  wire [                LANES-1:0] fft_flag_overflow,
     output wire [                LANES-1:0] lane_mask,
     output wire [             LANES*32-1:0] lane_power,
     output wire [             LANES*32-1:0] lane_variance,
@@ -55,6 +59,7 @@ module bw_ingress #(
   localparam POW_W = LOG2N_MAX + 24;
   localparam COUNT_W = LOG2N_MAX + 1;
   localparam AMP_W = 17;
+  localparam LAG_W = 37;
   localparam LATENCY = 8;
   localparam AMP_LOAD_STAGE = 4;
   localparam MASK_POST_DELAY = 40;
@@ -227,6 +232,8 @@ module bw_ingress #(
   wire [LANES*4-1:0] hold_shift;
   wire [LANES*AMP_W-1:0] amp_i;
   wire [LANES*AMP_W-1:0] amp_q;
+  wire [LANES*LAG_W-1:0] hold_lag_i;
+  wire [LANES*LAG_W-1:0] hold_lag_q;
 
   // Copies of the DC shift and the NCO for each lane, with a second NCO
   // copy for the cross products
@@ -308,6 +315,7 @@ module bw_ingress #(
           .amp_load       (amp_load),
           .out_valid      (out_valid),
           .snapshot       (snapshot),
+          .lag_snapshot   (snapshot),
           .estimate_write (estimate_write),
           .amp_clear      (amp_clear),
           .m_data         (m_data[lane*32+:32]),
@@ -325,7 +333,9 @@ module bw_ingress #(
           .hold_z2_q      (hold_z2_q[lane*16+:16]),
           .hold_shift     (hold_shift[lane*4+:4]),
           .amp_i          (amp_i[lane*AMP_W+:AMP_W]),
-          .amp_q          (amp_q[lane*AMP_W+:AMP_W])
+          .amp_q          (amp_q[lane*AMP_W+:AMP_W]),
+          .hold_lag_i     (hold_lag_i[lane*LAG_W+:LAG_W]),
+          .hold_lag_q     (hold_lag_q[lane*LAG_W+:LAG_W])
       );
     end
   endgenerate
@@ -400,6 +410,30 @@ module bw_ingress #(
   assign mask_post_tag   = post_tag_reg[MASK_POST_DELAY-1];
   assign mask_post_lanes = lane_mask;
 
+  // Coarse tone frequency and overflow of every tag
+  wire        hint_overflow;
+  wire [31:0] hint_freq;
+
+  bw_ingress_coarse #(
+      .LANES(LANES)
+  ) u_coarse (
+      .clk              (clk),
+      .rst              (rst),
+      .period_estimate  (period_estimate),
+      .period_update    (period_update),
+      .period_tag       (estimate_tag),
+      .period_mask      (estimate_mask),
+      .lane_lag_i       (hold_lag_i),
+      .lane_lag_q       (hold_lag_q),
+      .table_mask       (table_mask),
+      .fft_flag_valid   (fft_flag_valid),
+      .fft_flag_tag     (fft_flag_tag),
+      .fft_flag_overflow(fft_flag_overflow),
+      .tone_hint_tag    (tone_hint_tag),
+      .hint_overflow    (hint_overflow),
+      .hint_freq        (hint_freq)
+  );
+
   // Tone canceller
   bw_ingress_tone #(
       .LANES(LANES)
@@ -414,6 +448,8 @@ module bw_ingress #(
       .sop_in                  (stat_first),
       .tone_hint_valid         (tone_hint_valid),
       .tone_hint_bin           (tone_hint_bin),
+      .hint_overflow           (hint_overflow),
+      .hint_freq               (hint_freq),
       .period_complete         (complete_reg),
       .period_estimate         (period_estimate),
       .period_update           (period_update),

@@ -60,19 +60,40 @@ module bw_ingress_checker #(
     input logic [           3:0] cordic_step_x,
     input logic [           3:0] cordic_step_y,
     input logic [   5*SUM_W-1:0] health_sum_i,
-    input logic [   5*SUM_W-1:0] health_sum_q
+    input logic [   5*SUM_W-1:0] health_sum_q,
+    input logic signed [     15:0] lane_x_i,
+    input logic signed [     15:0] lane_x_q,
+    input logic                    lane_drop,
+    input logic                    period_last,
+    input logic [   8*LANES-1:0] table_mask,
+    input logic                  fft_flag_valid,
+    input logic [           2:0] fft_flag_tag,
+    input logic [     LANES-1:0] fft_flag_overflow,
+    input logic                  tone_hint_valid,
+    input logic [           2:0] tone_hint_tag,
+    input logic [           7:0] overflow_bits,
+    input logic [        8*32-1:0] coarse_table,
+    input logic                  coarse_store,
+    input logic                  coarse_zero,
+    input logic [           2:0] coarse_tag,
+    input logic                  hint_qualifies,
+    input logic                  hint_overflow_previous,
+    input logic [          31:0] start_freq,
+    input logic                  start_apply,
+    input logic [          31:0] tone_freq
 );
 
-  localparam [3:0] LATENCY = 4'd8;
+  localparam [6:0] LATENCY = 7'd8;
+  localparam int unsigned STORE_DELAY = 64;
 
   // Clocks since reset, saturating
-  logic [3:0] settled;
+  logic [6:0] settled;
 
   always_ff @(posedge clk) begin
     if (rst) begin
       settled <= '0;
-    end else if (settled != 4'hf) begin
-      settled <= settled + 4'd1;
+    end else if (settled != 7'h7f) begin
+      settled <= settled + 7'd1;
     end
   end
 
@@ -192,6 +213,66 @@ module bw_ingress_checker #(
   dc_cleared :
   assert property (@(posedge clk) disable iff (rst) lane_dc_clear |=> lane_dc_i == '0 && lane_dc_q == '0);
 
+  // The sample beside a registered clear passes without DC removal
+  dc_clear_passes_sample :
+  assert property (@(posedge clk) disable iff (rst) lane_dc_clear |=>
+      lane_y_i == ($past(lane_drop) ? 16'sd0 : $past(lane_x_i)) &&
+      lane_y_q == ($past(lane_drop) ? 16'sd0 : $past(lane_x_q)));
+
+  // Overflow bits change only at a post of bw_fft, and take the OR over the
+  // lanes unmasked in the post's period
+  logic [LANES-1:0] post_mask;
+  logic [2:0] post_tag;
+  logic post_overflow;
+  logic hint_overflow_now;
+  logic [31:0] hint_coarse;
+  logic [31:0] store_entry;
+  logic [STORE_DELAY-1:0] last_history;
+
+  assign post_mask         = table_mask[int'(fft_flag_tag)*LANES+:LANES];
+  assign hint_overflow_now = overflow_bits[tone_hint_tag];
+  assign hint_coarse       = coarse_table[int'(tone_hint_tag)*32+:32];
+  assign store_entry       = coarse_table[int'(coarse_tag)*32+:32];
+
+  always_ff @(posedge clk) begin
+    post_tag      <= fft_flag_tag;
+    post_overflow <= |(fft_flag_overflow & ~post_mask);
+    last_history  <= {last_history[STORE_DELAY-2:0], period_last};
+  end
+
+  overflow_held_between_posts :
+  assert property (@(posedge clk) disable iff (rst) settled > 1 && !$past(fft_flag_valid) |->
+      overflow_bits == $past(overflow_bits));
+
+  overflow_takes_post :
+  assert property (@(posedge clk) disable iff (rst) settled > 1 && $past(fft_flag_valid) |->
+      overflow_bits[post_tag] == post_overflow &&
+      ((overflow_bits ^ $past(overflow_bits)) & ~(8'd1 << post_tag)) == 8'd0);
+
+  // The coarse table changes only at E+64 of a complete period, and a zero
+  // sum stores zero. The tag of a store stays until the next period ends.
+  coarse_only_for_complete_period :
+  assert property (@(posedge clk) disable iff (rst) settled > 7'(STORE_DELAY) &&
+      coarse_table != $past(coarse_table) |-> last_history[STORE_DELAY-1]);
+
+  coarse_zero_stored :
+  assert property (@(posedge clk) disable iff (rst) coarse_store && coarse_zero |=>
+      store_entry == 32'd0);
+
+  // A start from an overflowed hint loads the coarse frequency of its tag
+  overflowed_start_takes_coarse :
+  assert property (@(posedge clk) disable iff (rst)
+      hint_qualifies && (hint_overflow_now || hint_overflow_previous) |=>
+      start_freq == $past(hint_coarse));
+
+  hint_overflow_kept :
+  assert property (@(posedge clk) disable iff (rst) tone_hint_valid |=>
+      hint_overflow_previous == $past(hint_overflow_now));
+
+  start_loads_frequency :
+  assert property (@(posedge clk) disable iff (rst) start_apply |=>
+      tone_freq == $past(start_freq) && tone_state == 2'd1);
+
   // Register copies made for fan-out stay equal
   active_copies_agree :
   assert property (@(posedge clk) disable iff (rst)
@@ -231,6 +312,13 @@ module bw_ingress_checker #(
 
   unmask_meets_mask :
   cover property (@(posedge clk) disable iff (rst) event_lane_masked && $past(cmd_unmask) != '0);
+
+  overflowed_start :
+  cover property (@(posedge clk) disable iff (rst)
+      hint_qualifies && (hint_overflow_now || hint_overflow_previous));
+
+  coarse_stored :
+  cover property (@(posedge clk) disable iff (rst) coarse_store && !coarse_zero);
 
 endmodule
 
@@ -304,5 +392,26 @@ bind bw_ingress bw_ingress_checker #(
     .health_sum_i     ({u_health.s1_sum_i_reg[4], u_health.s1_sum_i_reg[3], u_health.s1_sum_i_reg[2], u_health.s1_sum_i_reg[1],
                         u_health.s1_sum_i_reg[0]}),
     .health_sum_q     ({u_health.s1_sum_q_reg[4], u_health.s1_sum_q_reg[3], u_health.s1_sum_q_reg[2], u_health.s1_sum_q_reg[1],
-                        u_health.s1_sum_q_reg[0]})
+                        u_health.s1_sum_q_reg[0]}),
+    .lane_x_i         (g_lane[0].u_lane.u_dc.x_i_reg),
+    .lane_x_q         (g_lane[0].u_lane.u_dc.x_q_reg),
+    .lane_drop        (g_lane[0].u_lane.u_dc.drop),
+    .period_last      (period_last),
+    .table_mask       (table_mask),
+    .fft_flag_valid   (fft_flag_valid),
+    .fft_flag_tag     (fft_flag_tag),
+    .fft_flag_overflow(fft_flag_overflow),
+    .tone_hint_valid  (tone_hint_valid),
+    .tone_hint_tag    (tone_hint_tag),
+    .overflow_bits    (u_coarse.overflow_reg),
+    .coarse_table     ({u_coarse.freq_reg[7], u_coarse.freq_reg[6], u_coarse.freq_reg[5], u_coarse.freq_reg[4],
+                        u_coarse.freq_reg[3], u_coarse.freq_reg[2], u_coarse.freq_reg[1], u_coarse.freq_reg[0]}),
+    .coarse_store     (u_coarse.store),
+    .coarse_zero      (u_coarse.sum_zero_reg),
+    .coarse_tag       (u_coarse.tag_reg),
+    .hint_qualifies   (u_tone.hint_qualifies),
+    .hint_overflow_previous(u_tone.hint_overflow_reg),
+    .start_freq       (u_tone.start_freq_reg),
+    .start_apply      (u_tone.start_apply),
+    .tone_freq        (tone_freq)
 );

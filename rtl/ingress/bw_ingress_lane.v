@@ -26,6 +26,7 @@ module bw_ingress_lane #(
     input  wire                          amp_load,
     input  wire                          out_valid,
     input  wire                          snapshot,
+    input  wire                          lag_snapshot,
     input  wire                          estimate_write,
     input  wire                          amp_clear,
     output wire        [           31:0] m_data,
@@ -43,7 +44,9 @@ module bw_ingress_lane #(
     output wire        [           15:0] hold_z2_q,
     output wire        [            3:0] hold_shift,
     output wire        [           16:0] amp_i,
-    output wire        [           16:0] amp_q
+    output wire        [           16:0] amp_q,
+    output wire        [           36:0] hold_lag_i,
+    output wire        [           36:0] hold_lag_q
 );
 
   localparam ADC_W = `BW_ADC_W;
@@ -124,6 +127,20 @@ module bw_ingress_lane #(
       .drop    (drop_d1),
       .y_i     (y_i),
       .y_q     (y_q)
+  );
+
+  // Lag-one products for the coarse frequency
+  bw_ingress_lag u_lag (
+      .clk          (clk),
+      .rst          (rst),
+      .sample_good  (!dropped && !saturated),
+      .y_i          (y_i),
+      .y_q          (y_q),
+      .period_enable(period_enable),
+      .period_first (period_first),
+      .snapshot     (lag_snapshot),
+      .hold_lag_i   (hold_lag_i),
+      .hold_lag_q   (hold_lag_q)
   );
 
   // Tone estimate

@@ -15,6 +15,8 @@ module bw_ingress_tone #(
     input  wire                          sop_in,
     input  wire                          tone_hint_valid,
     input  wire        [`BW_INDEX_W-1:0] tone_hint_bin,
+    input  wire                          hint_overflow,
+    input  wire        [           31:0] hint_freq,
     input  wire                          period_complete,
     input  wire                          period_estimate,
     input  wire                          period_update,
@@ -121,6 +123,7 @@ module bw_ingress_tone #(
   reg [AGE_W-1:0] hint_age_reg;
   reg hint_seen_reg;
   reg [IDX_W-1:0] hint_bin_reg;
+  reg hint_overflow_reg;
 
   wire [IDX_W-1:0] bin_mask = (12'd1 << cfg_log2n) - 12'd1;
   wire [AGE_W-1:0] hint_window = (14'd3 << cfg_log2n) >> 1;
@@ -133,18 +136,22 @@ module bw_ingress_tone #(
   wire [31:0] start_same = {20'd0, tone_hint_bin} << bin_shift;
   wire [31:0] start_up = {19'd0, hint_bin_reg, 1'b1} << half_shift;
   wire [31:0] start_down = {19'd0, tone_hint_bin, 1'b1} << half_shift;
+  wire either_overflow = hint_overflow || hint_overflow_reg;
   wire hint_qualifies = tone_hint_valid && hint_seen_reg && hint_age_reg <= hint_window &&
-      (step_same || step_up || step_down) && state_reg == STATE_OFF && cfg_tone_enable;
+      (either_overflow || step_same || step_up || step_down) && state_reg == STATE_OFF &&
+      cfg_tone_enable;
 
   always @(posedge clk) begin
     if (rst) begin
       hint_age_reg  <= {AGE_W{1'b0}};
       hint_seen_reg <= 1'b0;
       hint_bin_reg  <= {IDX_W{1'b0}};
+      hint_overflow_reg <= 1'b0;
     end else if (tone_hint_valid) begin
       hint_age_reg  <= {{(AGE_W - 1) {1'b0}}, 1'b1};
       hint_seen_reg <= 1'b1;
       hint_bin_reg  <= tone_hint_bin;
+      hint_overflow_reg <= hint_overflow;
     end else if (hint_age_reg != {AGE_W{1'b1}}) begin
       hint_age_reg <= hint_age_reg + 1'b1;
     end
@@ -166,7 +173,11 @@ module bw_ingress_tone #(
 
   always @(posedge clk) begin
     if (hint_qualifies) begin
-      start_freq_reg <= step_same ? start_same : (step_up ? start_up : start_down);
+      if (either_overflow) begin
+        start_freq_reg <= hint_freq;
+      end else begin
+        start_freq_reg <= step_same ? start_same : (step_up ? start_up : start_down);
+      end
     end
   end
 

@@ -25,3 +25,9 @@ lint_off -rule UNUSEDSIGNAL -file "*/bw_ingress_tone.v" -match "*'drift_*_scaled
 
 // The checker's expected cancel and correlation terms drop the rounded-off bits.
 lint_off -rule UNUSEDSIGNAL -file "*/bw_ingress_checker.sv" -match "*'full'*"
+
+// The lag products take the 12 upper bits of y, and the coarse CORDIC input
+// is the low 24 bits of the normalized sum, which fits them by construction.
+lint_off -rule UNUSEDSIGNAL -file "*/bw_ingress_lag.v" -match "*'y_*'*"
+lint_off -rule UNUSEDSIGNAL -file "*/bw_ingress_coarse.v" -match "*'lane_number'*"
+lint_off -rule UNUSEDSIGNAL -file "*/bw_ingress_coarse.v" -match "*'sum_*_scaled'*"

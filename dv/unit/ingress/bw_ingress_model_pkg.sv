@@ -20,6 +20,10 @@ package bw_ingress_model_pkg;
     int unsigned tdata[MAX_LANES];
     bit          hint_valid;
     int          hint_bin;
+    int          hint_tag;
+    bit          fft_valid;
+    int          fft_tag;
+    bit          fft_overflow[MAX_LANES];
     bit          unmask[MAX_LANES];
     bit          table_mask[TABLE_DEPTH][MAX_LANES];
     int          log2n;
@@ -137,6 +141,20 @@ package bw_ingress_model_pkg;
     return int'(wrap_signed(z, 16));
   endfunction
 
+  // Normalize a 64-bit complex sum and take its angle
+  function automatic int sum_angle(longint sum_i, longint sum_q);
+    longint unsigned magnitude = (sum_i ^ (sum_i >>> 63)) | (sum_q ^ (sum_q >>> 63));
+    int top = highest_bit(magnitude);
+    int shift = (top > 21) ? top - 21 : 0;
+    return cordic_angle(asr(sum_i, shift), asr(sum_q, shift));
+  endfunction
+
+  // Coarse frequency word of a lag-one sum
+  function automatic longint coarse_frequency(longint sum_i, longint sum_q);
+    if (sum_i == 0 && sum_q == 0) return 0;
+    return (longint'(sum_angle(sum_i, sum_q)) <<< 16) & 32'hffff_ffff;
+  endfunction
+
   class ingress_model;
     int lanes;
 
@@ -166,6 +184,11 @@ package bw_ingress_model_pkg;
     longint z1_q[MAX_LANES];
     longint z2_i[MAX_LANES];
     longint z2_q[MAX_LANES];
+    longint lag_i[MAX_LANES];
+    longint lag_q[MAX_LANES];
+    longint previous_i[MAX_LANES];
+    longint previous_q[MAX_LANES];
+    bit previous_bad[MAX_LANES];
 
     // Samples waiting for their cancel term
     typedef struct {
@@ -221,6 +244,8 @@ package bw_ingress_model_pkg;
     bit hint_seen;
     int hint_bin;
     longint hint_clock;
+    bit hint_overflowed;
+    bit start_coarse;
     int release_count;
     bit tracked;
     bit tracked_end;
@@ -237,6 +262,8 @@ package bw_ingress_model_pkg;
       longint n2_i[MAX_LANES];
       longint n2_q[MAX_LANES];
       int shift[MAX_LANES];
+      longint lag_i[MAX_LANES];
+      longint lag_q[MAX_LANES];
     } estimate_t;
     estimate_t estimates[$];
 
@@ -250,10 +277,24 @@ package bw_ingress_model_pkg;
     } loop_t;
     loop_t loop_run;
 
+    // Coarse frequency and overflow bit of every period tag
+    longint coarse[TABLE_DEPTH];
+    bit overflow[TABLE_DEPTH];
+
+    typedef struct {
+      longint due;
+      int tag;
+      longint value;
+    } coarse_store_t;
+    coarse_store_t coarse_stores[$];
+
     // Counters for the testbench
     int commits;
     int zero_drifts;
     int last_angle;
+    int starts;
+    longint started_freq;
+    bit started_coarse;
 
     function new(int lane_count);
       lanes = lane_count;
@@ -282,6 +323,8 @@ package bw_ingress_model_pkg;
       hint_seen = 0;
       hint_bin = 0;
       hint_clock = 0;
+      hint_overflowed = 0;
+      start_coarse = 0;
       release_count = 0;
       tracked = 0;
       tracked_end = 0;
@@ -293,6 +336,11 @@ package bw_ingress_model_pkg;
       mask_due.delete();
       load_due.delete();
       estimates.delete();
+      coarse_stores.delete();
+      for (int t = 0; t < TABLE_DEPTH; t++) begin
+        coarse[t] = 0;
+        overflow[t] = 0;
+      end
       for (int l = 0; l < MAX_LANES; l++) begin
         dc_i[l] = 0;
         dc_q[l] = 0;
@@ -311,6 +359,11 @@ package bw_ingress_model_pkg;
         amp_q[l] = 0;
         active_i[l] = 0;
         active_q[l] = 0;
+        lag_i[l] = 0;
+        lag_q[l] = 0;
+        previous_i[l] = 0;
+        previous_q[l] = 0;
+        previous_bad[l] = 0;
       end
     endfunction
 
@@ -368,7 +421,10 @@ package bw_ingress_model_pkg;
       int next_release_count;
       bit next_start_pending;
       longint next_start_freq;
+      bit next_start_coarse;
       bit hint_ok;
+      bit hint_overflow_now;
+      bit next_overflow_bit;
 
       if (in.rst) begin
         reset();
@@ -416,12 +472,22 @@ package bw_ingress_model_pkg;
         bit saturated = in.tvalid[l] && (ci == -2048 || ci == 2047 || cq == -2048 || cq == 2047);
         longint xi = ci * 16;
         longint xq = cq * 16;
-        longint yi = clamp(xi - asr(dc_i[l] + 32768, 16), 16);
-        longint yq = clamp(xq - asr(dc_q[l] + 32768, 16), 16);
+        longint yi;
+        longint yq;
         int si = dropped ? 0 : ci;
         int sq = dropped ? 0 : cq;
         longint ri;
         longint rq;
+        longint ai;
+        longint aq;
+
+        // A zero shift clears the registers before this clock's sample uses them
+        if (held.dc_shift == 0) begin
+          dc_i[l] = 0;
+          dc_q[l] = 0;
+        end
+        yi = clamp(xi - asr(dc_i[l] + 32768, 16), 16);
+        yq = clamp(xq - asr(dc_q[l] + 32768, 16), 16);
         if (dropped) begin
           yi = 0;
           yq = 0;
@@ -431,10 +497,7 @@ package bw_ingress_model_pkg;
         sample.dropped[l] = dropped;
 
         // Track DC
-        if (held.dc_shift == 0) begin
-          dc_i[l] = 0;
-          dc_q[l] = 0;
-        end else if (in.valid && !dropped && !saturated) begin
+        if (held.dc_shift != 0 && in.valid && !dropped && !saturated) begin
           dc_i[l] =
               wrap_signed(dc_i[l] - asr(dc_i[l], held.dc_shift) + (xi <<< (16 - held.dc_shift)), 32);
           dc_q[l] =
@@ -465,6 +528,22 @@ package bw_ingress_model_pkg;
           flag_drop[l] |= dropped;
           flag_sat[l] |= saturated;
         end
+        // Sum the lag-one products of clean pairs
+        ai = asr(yi, 4);
+        aq = asr(yq, 4);
+        if (first) begin
+          lag_i[l] = 0;
+          lag_q[l] = 0;
+        end else if (stat_enable && !dropped && !saturated && !previous_bad[l]) begin
+          lag_i[l] = wrap_signed(lag_i[l] + ai * previous_i[l] + aq * previous_q[l], 37);
+          lag_q[l] = wrap_signed(lag_q[l] + aq * previous_i[l] - ai * previous_q[l], 37);
+        end
+        if (stat_enable) begin
+          previous_i[l] = ai;
+          previous_q[l] = aq;
+          previous_bad[l] = dropped || saturated;
+        end
+
         if (stat_enable) begin
           if (in.index >= n / 2) begin
             z2_i[l] += ri;
@@ -506,6 +585,8 @@ package bw_ingress_model_pkg;
           est.n1_q[l] = asr(z1_q[l], est.shift[l]);
           est.n2_i[l] = asr(z2_i[l], est.shift[l]);
           est.n2_q[l] = asr(z2_q[l], est.shift[l]);
+          est.lag_i[l] = lag_i[l];
+          est.lag_q[l] = lag_q[l];
         end
         est.due = clock + 4;
         est.tag = period_tag;
@@ -522,13 +603,28 @@ package bw_ingress_model_pkg;
         mask_posts.push_back(post);
       end
 
+      // Overflow post of a frame, over the lanes unmasked in its period
+      next_overflow_bit = 0;
+      if (in.fft_valid) begin
+        for (int l = 0; l < lanes; l++) begin
+          if (in.fft_overflow[l] && !in.table_mask[in.fft_tag][l]) next_overflow_bit = 1;
+        end
+      end
+
       // Hints and start
+      hint_overflow_now = in.hint_valid && overflow[in.hint_tag];
       hint_ok = in.hint_valid && hint_seen && (clock - hint_clock) <= (n + n / 2) &&
           state == STATE_OFF && held.tone_enable;
       next_start_pending = start_pending;
       next_start_freq = start_freq;
-      if (hint_ok) begin
+      next_start_coarse = start_coarse;
+      if (hint_ok && (hint_overflow_now || hint_overflowed)) begin
+        next_start_pending = 1;
+        next_start_freq = coarse[in.hint_tag];
+        next_start_coarse = 1;
+      end else if (hint_ok) begin
         int step_bin = (in.hint_bin - hint_bin) & (n - 1);
+        if (step_bin == 0 || step_bin == 1 || step_bin == n - 1) next_start_coarse = 0;
         if (step_bin == 0) begin
           next_start_pending = 1;
           next_start_freq = (longint'(hint_bin) << (32 - in.log2n)) & 32'hffff_ffff;
@@ -544,14 +640,37 @@ package bw_ingress_model_pkg;
         hint_seen  = 1;
         hint_bin   = in.hint_bin;
         hint_clock = clock;
+        hint_overflowed = hint_overflow_now;
       end
       start_apply = first && start_pending && held.tone_enable && state == STATE_OFF;
+      if (start_apply) begin
+        starts++;
+        started_freq = start_freq;
+        started_coarse = start_coarse;
+      end
       if (!held.tone_enable || start_apply) next_start_pending = 0;
 
       // Estimate of a complete period
       if (estimates.size() > 0 && estimates[0].due == clock) begin
         est = estimates.pop_front();
         estimate_now = 1;
+      end
+
+      // Coarse frequency of a complete period, over the lanes unmasked in it
+      if (estimate_now) begin
+        coarse_store_t store;
+        longint sum_i = 0;
+        longint sum_q = 0;
+        for (int l = 0; l < lanes; l++) begin
+          if (!in.table_mask[est.tag][l]) begin
+            sum_i += est.lag_i[l];
+            sum_q += est.lag_q[l];
+          end
+        end
+        store.due = clock + 59;
+        store.tag = est.tag;
+        store.value = coarse_frequency(wrap_signed(sum_i, 48), wrap_signed(sum_q, 48));
+        coarse_stores.push_back(store);
       end
 
       // Frequency loop and release commit
@@ -713,6 +832,12 @@ package bw_ingress_model_pkg;
       release_count = next_release_count;
       start_pending = next_start_pending;
       start_freq = next_start_freq;
+      start_coarse = next_start_coarse;
+      if (in.fft_valid) overflow[in.fft_tag] = next_overflow_bit;
+      if (coarse_stores.size() > 0 && coarse_stores[0].due == clock) begin
+        coarse[coarse_stores[0].tag] = coarse_stores[0].value;
+        void'(coarse_stores.pop_front());
+      end
       clock++;
     endfunction
 

@@ -15,7 +15,7 @@ module tb_bw_ingress;
   localparam N = 1 << LOG2N;
   localparam DEPTH = 8;
   localparam real PI = 3.14159265358979323846;
-  localparam longint WATCHDOG_CYCLES = 80 * N + 400000;
+  localparam longint WATCHDOG_CYCLES = 120 * N + 400000;
 
   logic                   clk = 1'b0;
   logic                   rst;
@@ -38,6 +38,10 @@ module tb_bw_ingress;
   logic [DEPTH*LANES-1:0] table_mask;
   logic                   tone_hint_valid;
   logic [           11:0] tone_hint_bin;
+  logic [            2:0] tone_hint_tag;
+  logic                   fft_flag_valid;
+  logic [            2:0] fft_flag_tag;
+  logic [      LANES-1:0] fft_flag_overflow;
 
   // Outputs of the unit under test and of the reference instance without a canceller
   typedef struct {
@@ -105,6 +109,10 @@ module tb_bw_ingress;
       .flag_saturation         (dut_out.flag_saturation),
       .tone_hint_valid         (tone_hint_valid),
       .tone_hint_bin           (tone_hint_bin),
+      .tone_hint_tag           (tone_hint_tag),
+      .fft_flag_valid          (fft_flag_valid),
+      .fft_flag_tag            (fft_flag_tag),
+      .fft_flag_overflow       (fft_flag_overflow),
       .lane_mask               (dut_out.lane_mask),
       .lane_power              (dut_out.lane_power),
       .lane_variance           (dut_out.lane_variance),
@@ -152,6 +160,10 @@ module tb_bw_ingress;
       .flag_saturation         (ref_out.flag_saturation),
       .tone_hint_valid         (tone_hint_valid),
       .tone_hint_bin           (tone_hint_bin),
+      .tone_hint_tag           (tone_hint_tag),
+      .fft_flag_valid          (fft_flag_valid),
+      .fft_flag_tag            (fft_flag_tag),
+      .fft_flag_overflow       (fft_flag_overflow),
       .lane_mask               (ref_out.lane_mask),
       .lane_power              (ref_out.lane_power),
       .lane_variance           (ref_out.lane_variance),
@@ -199,8 +211,24 @@ module tb_bw_ingress;
   typedef struct {
     longint due;
     int     bin;
+    int     tag;
   } hint_t;
   hint_t hints[$];
+
+  // Overflow posts of the transform
+  typedef struct {
+    longint due;
+    int     tag;
+    int     lanes;
+  } overflow_post_t;
+  overflow_post_t overflow_posts[$];
+
+  // Output of chosen input clocks against their raw codes
+  longint      probe_clock    [2];
+  int unsigned probe_words    [2] [LANES];
+  int          probe_error_i  [2] [LANES];
+  int          probe_error_q  [2] [LANES];
+  bit          probe_seen     [2];
 
   typedef struct {
     longint due;
@@ -405,6 +433,19 @@ module tb_bw_ingress;
       end
     end
 
+    // Record probed outputs against x = code << 4
+    for (int k = 0; k < 2; k++) begin
+      if (probe_clock[k] >= 0 && cycle - 8 == probe_clock[k]) begin
+        probe_seen[k] = dut_out.m_valid;
+        for (int l = 0; l < LANES; l++) begin
+          int code_i = code_of(probe_words[k][l], 0);
+          int code_q = code_of(probe_words[k][l], 16);
+          probe_error_i[k][l] = $signed(dut_out.m_data[l*32+:16]) - code_i * 16;
+          probe_error_q[k][l] = $signed(dut_out.m_data[l*32+16+:16]) - code_q * 16;
+        end
+      end
+    end
+
     // Table entries take the mask posts
     if (dut_out.mask_post_valid) begin
       for (int l = 0; l < LANES; l++)
@@ -423,12 +464,28 @@ module tb_bw_ingress;
     s_sop = valid && sop;
     s_tag = 3'(frame_tag);
     s_index = 12'(index);
+    for (int k = 0; k < 2; k++) begin
+      if (cycle == probe_clock[k]) begin
+        for (int l = 0; l < LANES; l++) probe_words[k][l] = held_tdata[l];
+      end
+    end
     tone_hint_valid = 1'b0;
     tone_hint_bin = '0;
+    tone_hint_tag = '0;
     if (hints.size() > 0 && hints[0].due <= cycle) begin
       hint = hints.pop_front();
       tone_hint_valid = 1'b1;
       tone_hint_bin = 12'(hint.bin);
+      tone_hint_tag = 3'(hint.tag);
+    end
+    fft_flag_valid = 1'b0;
+    fft_flag_tag = '0;
+    fft_flag_overflow = '0;
+    if (overflow_posts.size() > 0 && overflow_posts[0].due <= cycle) begin
+      overflow_post_t post = overflow_posts.pop_front();
+      fft_flag_valid = 1'b1;
+      fft_flag_tag = 3'(post.tag);
+      fft_flag_overflow = LANES'(post.lanes);
     end
     for (int k = setting_changes.size() - 1; k >= 0; k--) begin
       if (setting_changes[k].due <= cycle) begin
@@ -458,6 +515,10 @@ module tb_bw_ingress;
     end
     in.hint_valid = tone_hint_valid;
     in.hint_bin = tone_hint_bin;
+    in.hint_tag = tone_hint_tag;
+    in.fft_valid = fft_flag_valid;
+    in.fft_tag = fft_flag_tag;
+    for (int l = 0; l < MAX_LANES; l++) in.fft_overflow[l] = (l < LANES) ? fft_flag_overflow[l] : 1'b0;
     in.log2n = cfg_log2n;
     in.dc_shift = cfg_dc_shift;
     in.sat_limit = cfg_sat_limit;
@@ -481,12 +542,27 @@ module tb_bw_ingress;
     end
   endtask
 
-  // One period of the framer, possibly cut short
-  task automatic run_period(int length = N, int hint_bin = -1);
+  // Keep the hint and post queues in order of their clocks
+  function automatic void add_hint(longint due, int bin, int tag);
+    int place = hints.size();
+    while (place > 0 && hints[place-1].due > due) place--;
+    hints.insert(place, '{due: due, bin: bin, tag: tag});
+  endfunction
+
+  function automatic void add_overflow_post(longint due, int tag, int lanes);
+    int place = overflow_posts.size();
+    while (place > 0 && overflow_posts[place-1].due > due) place--;
+    overflow_posts.insert(place, '{due: due, tag: tag, lanes: lanes});
+  endfunction
+
+  // One period of the framer, possibly cut short. The transform posts the
+  // overflow of a complete frame ahead of its hint.
+  task automatic run_period(int length = N, int hint_bin = -1, int overflow_lanes = 0);
     for (int n = 0; n < length; n++) tick(1'b1, n == 0, n);
     if (length == N) begin
       last_end = cycle - 1;
-      if (hint_bin >= 0) hints.push_back('{due: cycle + N + 40, bin: hint_bin});
+      add_overflow_post(cycle + N + 20, frame_tag, overflow_lanes);
+      if (hint_bin >= 0) add_hint(cycle + N + 40, hint_bin, frame_tag);
     end
     frame_tag = (frame_tag + 1) % DEPTH;
   endtask
@@ -575,6 +651,36 @@ module tb_bw_ingress;
              dut_out.tone_freq, suppression);
   endtask
 
+  // Reset with empty hint and post queues
+  task automatic fresh_start();
+    apply_reset(3);
+    clear_scenario();
+    hints.delete();
+    overflow_posts.delete();
+    starts_seen = 0;
+  endtask
+
+  // Tone strong enough to overflow the transform, short of clipping
+  task automatic strong_tone(real position, real step);
+    tone_on   = 1;
+    tone_bins = position;
+    tone_amp  = 1500.0;
+    tone_step = step;
+    noise_rms = 4.0;
+  endtask
+
+  // The canceller started once, from the coarse frequency of the model
+  task automatic expect_coarse_start(real position, string what);
+    real error = freq_error_bins(32'(start_freq_seen), position);
+    real model_error = freq_error_bins(32'(model.started_freq), position);
+    $display("  start at %h, %.3f bins from the tone, model %h from the %s rule, %.3f bins",
+             32'(start_freq_seen), error, 32'(model.started_freq),
+             model.started_coarse ? "coarse" : "bin", model_error);
+    expect_true(starts_seen == 1 && model.started_coarse &&
+                start_freq_seen == model.started_freq, what);
+    expect_true(error < 0.5 && error > -0.5, "coarse frequency within half a bin of the tone");
+  endtask
+
   initial begin
     real suppression;
     real loop_error;
@@ -608,6 +714,14 @@ module tb_bw_ingress;
     table_mask = '0;
     tone_hint_valid = 0;
     tone_hint_bin = 0;
+    tone_hint_tag = 0;
+    fft_flag_valid = 0;
+    fft_flag_tag = 0;
+    fft_flag_overflow = '0;
+    for (int k = 0; k < 2; k++) begin
+      probe_clock[k] = -1;
+      probe_seen[k] = 0;
+    end
     cfg_log2n = LOG2N;
     cfg_dc_shift = 6;
     cfg_sat_limit = 0;
@@ -920,6 +1034,121 @@ module tb_bw_ingress;
     apply_reset(2);
     clear_scenario();
     run_period();
+    run_period();
+
+    // Overflowed hint pair far from a strong tone
+    $display("scenario: start from the coarse frequency of an overflowed pair");
+    fresh_start();
+    strong_tone(300.3, PI / 2.0);
+    run_period(N, 20, (1 << LANES) - 1);
+    run_period(N, N / 2 + 200, (1 << LANES) - 1);
+    for (int p = 0; p < 12; p++) run_period();
+    expect_coarse_start(300.3, "overflowed hints start the canceller at the coarse frequency");
+    start_measure();
+    run_period();
+    suppression = stop_measure();
+    loop_error = freq_error_bins(dut_out.tone_freq, 300.3);
+    $display("  state %0d, %.4f bins from the tone, suppression %.1f dB", dut_out.tone_state,
+             loop_error, suppression);
+    expect_true(dut_out.tone_state == STATE_LOCKED, "canceller locked after a coarse start");
+    expect_true(loop_error < 1.0 / 32 && loop_error > -1.0 / 32,
+                "loop moves a coarse start within 1/32 bin of the tone");
+    expect_true(suppression >= 30.0, "tone after a coarse start suppressed by 30 dB");
+
+    // One overflowed hint of the two is enough, in either order
+    $display("scenario: clean hint after an overflowed one");
+    fresh_start();
+    strong_tone(160.6, 0.7);
+    run_period(N, 20, (1 << LANES) - 1);
+    run_period(N, N / 2 + 100);
+    for (int p = 0; p < 4; p++) run_period();
+    expect_coarse_start(160.6, "an overflowed previous hint starts at the coarse frequency");
+
+    $display("scenario: overflowed hint after a clean one");
+    fresh_start();
+    strong_tone(230.8, 0.7);
+    run_period(N, 20);
+    run_period(N, N / 2 + 100, 1);
+    for (int p = 0; p < 4; p++) run_period();
+    expect_coarse_start(230.8, "an overflowed new hint starts at the coarse frequency");
+
+    // An overflow on a masked lane is not an overflow of the frame
+    $display("scenario: overflow on a masked lane");
+    fresh_start();
+    strong_tone(300.3, PI / 2.0);
+    stuck_lane = 1;
+    run_period();
+    run_period();
+    run_period(N, 20, 1 << 1);
+    run_period(N, N / 2 + 200, 1 << 1);
+    run_period(N, 40, (1 << 1) | (1 << 2));
+    run_period();
+    expect_true(dut_out.lane_mask[1] == 1'b1, "stuck lane masked before the overflow posts");
+    expect_true(starts_seen == 0 && dut_out.tone_state == STATE_OFF,
+                "overflow on a masked lane alone leaves distant hints unpaired");
+    run_period();
+    run_period();
+    expect_coarse_start(300.3, "overflow on an unmasked lane starts at the coarse frequency");
+    stuck_lane = -1;
+
+    // A cut period with the same tag keeps the coarse frequency of the complete one
+    $display("scenario: cut period stores no coarse frequency");
+    fresh_start();
+    strong_tone(300.3, PI / 2.0);
+    begin
+      int  cut_tag;
+      real cut_error;
+      cut_tag = frame_tag;
+      run_period(N, -1, (1 << LANES) - 1);
+      tone_bins = 150.7;
+      for (int p = 0; p < DEPTH - 1; p++) run_period();
+      expect_true(frame_tag == cut_tag, "cut period takes the tag of the complete one");
+      run_period(N / 2 + 5);
+      add_hint(cycle + 100, 20, cut_tag);
+      add_hint(cycle + 200, N / 2 + 200, cut_tag);
+      run_period();
+      run_period();
+      run_period();
+      expect_coarse_start(300.3, "hints of the tag start at the complete period's frequency");
+      cut_error = freq_error_bins(32'(start_freq_seen), 150.7);
+      expect_true(cut_error > 10.0 || cut_error < -10.0,
+                  "cut period left the stored coarse frequency alone");
+    end
+
+    // Shift of 0 applied at a period's opening, after a fast shift built a DC estimate
+    $display("scenario: DC shift of 0 at a period start");
+    fresh_start();
+    noise_rms = 2.0;
+    for (int l = 0; l < LANES; l++) dc_offset[l] = (l % 2 == 0) ? 20 + 10 * (l % 4) : -25 - 10 * (l % 4);
+    schedule_setting(cycle, SET_DC_SHIFT, 3);
+    run_period();
+    run_period();
+    probe_clock[0] = cycle + N - 1;
+    run_period();
+    probe_clock[1] = cycle;
+    schedule_setting(cycle, SET_DC_SHIFT, 0);
+    run_period();
+    run_period();
+    begin
+      bit estimate_built;
+      bit clear_at_start;
+      estimate_built = probe_seen[0];
+      clear_at_start = probe_seen[1];
+      for (int l = 0; l < LANES; l++) begin
+        int estimate;
+        estimate = -probe_error_i[0][l] / 16;
+        if (estimate < 10 && estimate > -10) estimate_built = 0;
+        if (probe_error_i[1][l] != 0 || probe_error_q[1][l] != 0) clear_at_start = 0;
+        if (verbose)
+          $display("    lane %0d: last sample off by %0d %0d, first sample off by %0d %0d", l,
+                   probe_error_i[0][l], probe_error_q[0][l], probe_error_i[1][l],
+                   probe_error_q[1][l]);
+      end
+      $display("  lane 0 DC estimate %0d codes before the clear", -probe_error_i[0][0] / 16);
+      expect_true(estimate_built, "shift of 3 removes at least 10 codes of DC on every lane");
+      expect_true(clear_at_start, "sample 0 of the period that opens with a shift of 0 has y = x");
+    end
+    cfg_dc_shift = 6;
     run_period();
 
     @(negedge clk);

@@ -1,0 +1,152 @@
+// Ingress lag-one products
+
+`include "bw_defs.vh"
+
+module bw_ingress_lag (
+    input  wire                           clk,
+    input  wire                           rst,
+    input  wire                           sample_good,
+    input  wire signed [`BW_SAMPLE_W-1:0] y_i,
+    input  wire signed [`BW_SAMPLE_W-1:0] y_q,
+    input  wire                           period_enable,
+    input  wire                           period_first,
+    input  wire                           snapshot,
+    output wire        [            36:0] hold_lag_i,
+    output wire        [            36:0] hold_lag_q
+);
+
+  localparam SAMPLE_W = `BW_SAMPLE_W;
+  localparam CODE_W = `BW_ADC_W;
+  localparam PRODUCT_W = 2 * CODE_W;
+  localparam LAG_W = 37;
+
+  // Align the sample flags with y
+  reg good_d1_reg;
+  reg good_d2_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      good_d1_reg <= 1'b0;
+      good_d2_reg <= 1'b0;
+    end else begin
+      good_d1_reg <= sample_good;
+      good_d2_reg <= good_d1_reg;
+    end
+  end
+
+  // Keep the previous sample
+  wire signed [CODE_W-1:0] now_i = $signed(y_i[SAMPLE_W-1:SAMPLE_W-CODE_W]);
+  wire signed [CODE_W-1:0] now_q = $signed(y_q[SAMPLE_W-1:SAMPLE_W-CODE_W]);
+
+  reg signed  [CODE_W-1:0] previous_i_reg;
+  reg signed  [CODE_W-1:0] previous_q_reg;
+  reg                      previous_good_reg;
+
+  always @(posedge clk) begin
+    previous_i_reg <= now_i;
+    previous_q_reg <= now_q;
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      previous_good_reg <= 1'b0;
+    end else begin
+      previous_good_reg <= good_d2_reg;
+    end
+  end
+
+  // Multiply by the previous sample
+  reg signed [PRODUCT_W-1:0] product_ii_reg;
+  reg signed [PRODUCT_W-1:0] product_qq_reg;
+  reg signed [PRODUCT_W-1:0] product_qi_reg;
+  reg signed [PRODUCT_W-1:0] product_iq_reg;
+  reg                        pair_reg;
+  reg                        first_reg;
+
+  always @(posedge clk) begin
+    product_ii_reg <= now_i * previous_i_reg;
+    product_qq_reg <= now_q * previous_q_reg;
+    product_qi_reg <= now_q * previous_i_reg;
+    product_iq_reg <= now_i * previous_q_reg;
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      pair_reg  <= 1'b0;
+      first_reg <= 1'b0;
+    end else begin
+      pair_reg  <= period_enable && !period_first && good_d2_reg && previous_good_reg;
+      first_reg <= period_first;
+    end
+  end
+
+  // Sum the pairs of the period
+  reg signed [LAG_W-1:0] lag_i_reg;
+  reg signed [LAG_W-1:0] lag_q_reg;
+
+  wire [LAG_W-1:0] product_ii_wide = {
+    {(LAG_W - PRODUCT_W) {product_ii_reg[PRODUCT_W-1]}}, product_ii_reg
+  };
+  wire [LAG_W-1:0] product_qq_wide = {
+    {(LAG_W - PRODUCT_W) {product_qq_reg[PRODUCT_W-1]}}, product_qq_reg
+  };
+  wire [LAG_W-1:0] product_qi_wide = {
+    {(LAG_W - PRODUCT_W) {product_qi_reg[PRODUCT_W-1]}}, product_qi_reg
+  };
+  wire [LAG_W-1:0] product_iq_wide = {
+    {(LAG_W - PRODUCT_W) {product_iq_reg[PRODUCT_W-1]}}, product_iq_reg
+  };
+  wire [LAG_W-1:0] lag_i_next;
+  wire [LAG_W-1:0] lag_q_next;
+
+  bw_sum #(
+      .WIDTH(LAG_W),
+      .TERMS(3)
+  ) u_lag_i_sum (
+      .terms({lag_i_reg, product_ii_wide, product_qq_wide}),
+      .sum  (lag_i_next)
+  );
+
+  // Subtract the second product as its complement plus one
+  bw_sum #(
+      .WIDTH(LAG_W),
+      .TERMS(4)
+  ) u_lag_q_sum (
+      .terms({lag_q_reg, product_qi_wide, ~product_iq_wide, {{(LAG_W - 1) {1'b0}}, 1'b1}}),
+      .sum  (lag_q_next)
+  );
+
+  always @(posedge clk) begin
+    if (first_reg) begin
+      lag_i_reg <= {LAG_W{1'b0}};
+      lag_q_reg <= {LAG_W{1'b0}};
+    end else if (pair_reg) begin
+      lag_i_reg <= $signed(lag_i_next);
+      lag_q_reg <= $signed(lag_q_next);
+    end
+  end
+
+  // Hold the sums of a complete period for the coarse frequency
+  reg             snapshot_reg;
+  reg [LAG_W-1:0] hold_lag_i_reg;
+  reg [LAG_W-1:0] hold_lag_q_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      snapshot_reg <= 1'b0;
+    end else begin
+      snapshot_reg <= snapshot;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (snapshot_reg) begin
+      hold_lag_i_reg <= $unsigned(lag_i_reg);
+      hold_lag_q_reg <= $unsigned(lag_q_reg);
+    end
+  end
+
+  assign hold_lag_i = hold_lag_i_reg;
+  assign hold_lag_q = hold_lag_q_reg;
+
+endmodule
