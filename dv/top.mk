@@ -41,7 +41,8 @@ test-top-model-selftest:
 	@mkdir -p $(call top_out,model_selftest)
 	$(call run_test,top_model_selftest,sh -c "g++ -O2 -std=c++17 -Idv/models \
 		-o $(call top_out,model_selftest)/model_selftest dv/models/bw_model_selftest.cpp dv/models/bw_dsp.cpp \
-		dv/models/bw_channel.cpp dv/models/bw_interferer.cpp dv/models/bw_scenario.cpp && \
+		dv/models/bw_channel.cpp dv/models/bw_interferer.cpp dv/models/bw_scenario.cpp dv/models/bw_model.cpp \
+		dv/models/bw_cov_model.cpp dv/models/bw_solver.cpp dv/models/bw_dram.cpp && \
 		$(call top_out,model_selftest)/model_selftest")
 
 test-top-interferer-selftest:
@@ -88,7 +89,8 @@ COV_SOURCES_top_exact_full_1k += -CFLAGS -O0 --output-split 20000
 
 # Targets and invariants. The drain at N = 1,024 and 2,048 is measured, not held to a target.
 TOP_TARGETS := test-top-throughput-4k test-top-accuracy-4k test-top-floor test-top-tone test-top-drain-4k \
-	test-top-drain-1k test-top-drain-2k
+	test-top-drain-1k test-top-drain-2k test-top-tone-overflow-162 test-top-tone-overflow-270 \
+	test-top-tone-overflow-602 test-top-tone-overflow-744
 
 test-top-throughput-4k:
 	$(call run_test,top_throughput_4k,sh -c "$(call top_sim,throughput_4k,full,throughput_4k,6)")
@@ -106,6 +108,23 @@ test-top-tone:
 		"$(call top_sim,tone_on,reduced,tone_on,9)" \
 		"python3 dv/models/bw_tone_compare.py $(call top_out,tone_off) $(call top_out,tone_on)")
 
+# A tone that overflows the transform until the canceller holds it, against the same channel without the
+# tone in its own run. The tone starts in period number 6, and the periods from TONE_SETTLED on, which
+# leave the canceller a few periods, are measured and must all be valid.
+TONE_SETTLED := 14
+tone_overflow_compare = python3 dv/models/bw_tone_compare.py $(call top_out,$(1)) $(call top_out,$(2)) \
+	--first-period $(TONE_SETTLED) --all-valid
+
+test-top-tone-overflow-744:
+	$(call run_test,top_tone_overflow_744,$(TOP_STEPS) "$(call top_sim,tone_overflow_744_ref,reduced,tone_overflow_off,14)" \
+		"$(call top_sim,tone_overflow_744,reduced,tone_overflow_744,14)" \
+		"$(call tone_overflow_compare,tone_overflow_744_ref,tone_overflow_744)")
+
+test-top-tone-overflow-162 test-top-tone-overflow-270 test-top-tone-overflow-602: test-top-tone-overflow-%:
+	$(call run_test,top_tone_overflow_$*,$(TOP_STEPS) "$(call top_sim,tone_overflow_$*_ref,full,tone_overflow_off,15)" \
+		"$(call top_sim,tone_overflow_$*,full,tone_overflow_$*,15)" \
+		"$(call tone_overflow_compare,tone_overflow_$*_ref,tone_overflow_$*)")
+
 test-top-drain-4k:
 	$(call run_test,top_drain_4k,sh -c "$(call top_sim,drain_4k,full,drain_4k,10)")
 
@@ -117,11 +136,12 @@ test-top-drain-2k:
 
 $(eval $(call top_cov,floor,reduced,floor,8))
 $(eval $(call top_cov,tone_on,reduced,tone_on,9))
+$(eval $(call top_cov,tone_overflow_744,reduced,tone_overflow_744,14))
 
 # Corner cases, reduced build
 TOP_CORNER_NAMES := dropout_last trigger_early trigger_early_slip swap_root tone_between tone_guard drain_error \
 	saturation reset_mid backpressure slverr decerr table_full snapshot_slip reset_scale ingress_commit \
-	disable_dc disable_tone \
+	disable_dc disable_tone dc_commit_zero \
 	commit_edge trigger_edges drain_error_restart path_error_drain irq_clear reset_drain bank_refused \
 	dropout_masked ring_full enable_edges errors_all epoch_commands commit_every table_full_commit irq_clocks \
 	enable_trigger restart_error write_edges recip_edge bank_swap_disabled

@@ -72,12 +72,26 @@ void Channel::configure(const Scenario &scenario, int lanes) {
 
   tones_.clear();
   for (const auto &words : scenario.all("tone")) {
-    if (words.size() < 2) fatal("tone = frequency_bins power_db [angle_deg phase_deg]");
+    if (words.size() < 2) fatal("tone = frequency_bins power_db [angle_deg phase_deg [first_period]]");
     ChannelTone tone;
     tone.frequency = parse_real(words[0]);
     tone.power_db = parse_real(words[1]);
     if (words.size() > 2) tone.angle_deg = parse_real(words[2]);
     if (words.size() > 3) tone.phase_deg = parse_real(words[3]);
+    if (words.size() > 4) tone.first_period = long(parse_integer(words[4]));
+    tones_.push_back(tone);
+  }
+
+  // Tones given by their amplitude in codes
+  for (const auto &words : scenario.all("tone_codes")) {
+    if (words.size() < 2) fatal("tone_codes = frequency_bins amplitude_codes [angle_deg phase_deg [first_period]]");
+    ChannelTone tone;
+    tone.frequency = parse_real(words[0]);
+    tone.amplitude = parse_real(words[1]);
+    if (tone.amplitude < 0.0) fatal("tone_codes needs an amplitude of 0 or more");
+    if (words.size() > 2) tone.angle_deg = parse_real(words[2]);
+    if (words.size() > 3) tone.phase_deg = parse_real(words[3]);
+    if (words.size() > 4) tone.first_period = long(parse_integer(words[4]));
     tones_.push_back(tone);
   }
 
@@ -187,7 +201,9 @@ void Channel::build_block(long block) {
         value += term;
       }
       for (const auto &tone : tones_) {
-        const double amplitude = signal_rms_ * std::pow(10.0, tone.power_db / 20.0);
+        if (block < tone.first_period) continue;
+        const double amplitude =
+            tone.amplitude >= 0.0 ? tone.amplitude : signal_rms_ * std::pow(10.0, tone.power_db / 20.0);
         const double phase = 2.0 * M_PI * tone.frequency * t / double(size_) + tone.phase_deg * M_PI / 180.0 +
                              steering_phase(lane, tone.angle_deg, tone.frequency);
         value += std::polar(amplitude, phase);

@@ -3,6 +3,7 @@
 #ifndef BW_CHANNEL_H
 #define BW_CHANNEL_H
 
+#include <climits>
 #include <cstdint>
 #include <vector>
 
@@ -34,8 +35,10 @@ struct ChannelPath {
 struct ChannelTone {
   double frequency = 0.0;   // bins (fs / N), continuous phase
   double power_db = 0.0;    // relative to the signal power per element
+  double amplitude = -1.0;  // codes, in place of power_db when not negative
   double angle_deg = 0.0;
   double phase_deg = 0.0;
+  long first_period = LONG_MIN;
 };
 
 struct LaneFault {

@@ -192,6 +192,33 @@ int check_expected_paths(const Model &model) {
   return failures;
 }
 
+// Path records of the periods that the scenario names, so that a test compares those periods at all
+int check_period_paths(const Model &model) {
+  int failures = 0;
+  const auto &lines = world().scenario.all("expect_period_paths");
+  if (lines.empty()) return 0;
+  const Ring ring = ring_of(0);
+  const int written = records_written(ring, 0);
+  for (const auto &words : lines) {
+    const uint32_t number = uint32_t(parse_integer(words.at(0)));
+    const int minimum = int(parse_integer(words.at(1)));
+    int seen = 0, expected = 0;
+    for (int i = 0; i < written; ++i) {
+      const Beat record = read_beat(ring.base + 32ull * uint64_t(i));
+      if (beat_get(record, 3, 0) == 1 && beat_get(record, 63, 32) == number) ++seen;
+    }
+    for (const auto &record : model.expected().path)
+      if (beat_get(record, 63, 32) == number) ++expected;
+    std::printf("[check] period %u: %d path records in the ring, %d from the model, at least %d required\n", number,
+                seen, expected, minimum);
+    if (seen < minimum || expected < minimum) {
+      std::printf("[check] MISMATCH period %u has fewer path records than the scenario requires\n", number);
+      ++failures;
+    }
+  }
+  return failures;
+}
+
 // A record as the write pointer moves past it
 struct Arrival {
   std::array<uint32_t, 2> head;  // low words of the record's first beat
@@ -1177,6 +1204,7 @@ int bw_check_run(const char *test) {
   }
   diagnose_snapshots(model);
   mismatches += check_expected_paths(model);
+  mismatches += check_period_paths(model);
   mismatches += check_pointers(walks);
   mismatches += check_latency(model, walks[0]);
   mismatches += check_interrupts(model, walks);

@@ -188,6 +188,57 @@ int32_t ingress_sine(int a) {
   }
 }
 
+static int highest_set_bit(uint64_t value) {
+  int bit = -1;
+  while (value) {
+    ++bit;
+    value >>= 1;
+  }
+  return bit;
+}
+
+int16_t tone_angle(int64_t sum_i, int64_t sum_q) {
+  static const int64_t angles[14] = {8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1};
+
+  // Normalize to 22 bits
+  const int h = highest_set_bit(uint64_t(sum_i ^ (sum_i >> 63)) | uint64_t(sum_q ^ (sum_q >> 63)));
+  const int t = std::max(0, h - 21);
+  int64_t x = sum_i >> t, y = sum_q >> t, z = 0;
+
+  // Fold the left half plane
+  if (x < 0) {
+    z = y >= 0 ? 32768 : -32768;
+    x = -x;
+    y = -y;
+  }
+
+  // Rotate onto the real axis
+  for (int i = 0; i < 14; ++i) {
+    const int64_t next_x = y >= 0 ? x + (y >> i) : x - (y >> i);
+    const int64_t next_y = y >= 0 ? y - (x >> i) : y + (x >> i);
+    z += y >= 0 ? angles[i] : -angles[i];
+    x = next_x;
+    y = next_y;
+  }
+  return int16_t(uint16_t(uint64_t(z) & 0xffff));
+}
+
+void LagSum::add(int32_t y_i, int32_t y_q, bool clean) {
+  const int32_t a_i = y_i >> 4, a_q = y_q >> 4;
+  if (clean && have_previous) {
+    i = wrap_signed(i + int64_t(a_i) * previous_i + int64_t(a_q) * previous_q, 37);
+    q = wrap_signed(q + int64_t(a_q) * previous_i - int64_t(a_i) * previous_q, 37);
+  }
+  have_previous = clean;
+  previous_i = a_i;
+  previous_q = a_q;
+}
+
+uint32_t coarse_frequency(int64_t sum_i, int64_t sum_q) {
+  if (sum_i == 0 && sum_q == 0) return 0;
+  return uint32_t(uint64_t(int64_t(tone_angle(sum_i, sum_q))) << 16);
+}
+
 void coherent_phasor(uint32_t theta, int32_t &c, int32_t &sn) {
   const uint32_t a = ((uint64_t(theta) + (1u << 19)) >> 20) & 4095;
   const int r = int(a & 1023);

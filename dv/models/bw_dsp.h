@@ -57,6 +57,29 @@ Sample beam_sum(const Sample *lanes, const uint32_t *weights, int lane_count, ui
 // Ingress NCO quarter-wave table
 int32_t ingress_sine(int a);
 
+// Angle of a nonzero canceller sum, normalized and turned by the vectoring CORDIC, in pi/32,768
+int16_t tone_angle(int64_t sum_i, int64_t sum_q);
+
+// Lag-one products of one lane over a period, for the canceller's coarse frequency
+struct LagSum {
+  int64_t i = 0, q = 0;
+  bool have_previous = false;
+  int32_t previous_i = 0, previous_q = 0;
+
+  // Add the pair that ends with the sample y, left out when either sample is dropped or saturated
+  void add(int32_t y_i, int32_t y_q, bool clean);
+};
+
+// Coarse frequency of a 48-bit lag-one sum, in 2^-32 cycles per sample
+uint32_t coarse_frequency(int64_t sum_i, int64_t sum_q);
+
+// Value of the low bits of a two's complement register
+inline int64_t wrap_signed(int64_t value, int bits) {
+  const uint64_t mask = (uint64_t(1) << bits) - 1, sign = uint64_t(1) << (bits - 1);
+  const uint64_t low = uint64_t(value) & mask;
+  return int64_t(low ^ sign) - int64_t(sign);
+}
+
 // Coherent averaging. The phasor of a tracker phase, from the reference's sine and cosine table.
 void coherent_phasor(uint32_t theta, int32_t &c, int32_t &sn);
 

@@ -157,6 +157,7 @@ void Model::frame_periods() {
   auto open_period = [&](long clock, bool triggered, uint64_t stamp, bool slip) {
     Period period;
     period.number = ++number;
+    period.tag = int(periods_.size() % kTableEntries);
     period.open = clock;
     period.log2n = log2n;
     period.triggered = triggered;
@@ -526,7 +527,7 @@ void Model::condition(Period &period) {
       const Hint hint = hints_.front();
       hints_.erase(hints_.begin());
       land_change(hint.clock);
-      tone_hint(hint.clock, hint.bin, hint.log2n, hint.enabled);
+      tone_hint(hint.clock, hint.bin, hint.log2n, hint.enabled, hint.tag);
     }
   };
 
@@ -557,6 +558,7 @@ void Model::condition(Period &period) {
     st.start_pending = false;
     st.pending_change_clock = -1;
     st.set_frequency(start + 1, st.start_frequency);
+    tone_starts.push_back({start, st.start_hint_clock, st.start_tag, st.start_frequency, st.start_coarse});
     st.state = 1;
     st.release_count = 0;
     std::fill(st.amp_i.begin(), st.amp_i.end(), 0);
@@ -567,6 +569,7 @@ void Model::condition(Period &period) {
 
   period.stats.assign(lanes, LaneStats());
   std::vector<int64_t> z1_i(lanes, 0), z1_q(lanes, 0), z2_i(lanes, 0), z2_q(lanes, 0);
+  std::vector<LagSum> lag(lanes);
   for (int n = 0; n < int(period.lanes[0].size()); ++n) {
     const long clock = start + n;
 
@@ -592,6 +595,7 @@ void Model::condition(Period &period) {
       int64_t y_i = sat16(x_i - ((st.dc_i[lane] + (1 << 15)) >> 16));
       int64_t y_q = sat16(x_q - ((st.dc_q[lane] + (1 << 15)) >> 16));
       if (dropped) y_i = y_q = 0;
+      lag[lane].add(int32_t(y_i), int32_t(y_q), !dropped && !saturated);
 
       // Correlate with the NCO before the subtraction
       const int64_t r_i = (y_i * nco_c + y_q * nco_s + (1 << 14)) >> 15;
@@ -647,6 +651,19 @@ void Model::condition(Period &period) {
   breach_history_ = breach;
   if (masked) mask_events_.push_back({end + latency::kMaskSet, masked, 0});
 
+  // Coarse frequency over the unmasked lanes, stored under the period's tag
+  int64_t lag_i = 0, lag_q = 0;
+  for (int lane = 0; lane < lanes; ++lane) {
+    if ((period.mask >> lane) & 1) continue;
+    lag_i = wrap_signed(lag_i + lag[lane].i, 48);
+    lag_q = wrap_signed(lag_q + lag[lane].q, 48);
+  }
+  const uint32_t coarse = coarse_frequency(lag_i, lag_q);
+  coarse_posts_.push_back({end + latency::kToneLoop, period.tag, coarse, true});
+  if (world_.scenario.integer("show_tone", 0))
+    std::printf("[model] period %u tag %d: coarse frequency 0x%08x from R (%lld, %lld)\n", period.number, period.tag,
+                coarse, (long long)lag_i, (long long)lag_q);
+
   // Canceller estimates, frequency loop and release
   if (st.state == 0) return;
   const int64_t half = int64_t(1) << (log2n - 1);
@@ -677,23 +694,7 @@ void Model::condition(Period &period) {
   uint32_t frequency = st.frequency;
   int state = st.state;
   if (sum_i != 0 || sum_q != 0) {
-    const int h = highest_bit(uint64_t(sum_i ^ (sum_i >> 63)) | uint64_t(sum_q ^ (sum_q >> 63)));
-    const int t = std::max(0, h - 21);
-    int64_t x = sum_i >> t, y = sum_q >> t, z = 0;
-    if (x < 0) {
-      z = y >= 0 ? 32768 : -32768;
-      x = -x;
-      y = -y;
-    }
-    static const int64_t angles[14] = {8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1};
-    for (int i = 0; i < 14; ++i) {
-      const int64_t nx = y >= 0 ? x + (y >> i) : x - (y >> i);
-      const int64_t ny = y >= 0 ? y - (x >> i) : y + (x >> i);
-      z += y >= 0 ? angles[i] : -angles[i];
-      x = nx;
-      y = ny;
-    }
-    const int64_t theta = int16_t(uint16_t(z & 0xffff));
+    const int64_t theta = tone_angle(sum_i, sum_q);
     const int gain = int((period.cfg.tone_ctrl >> 4) & 15);
     const int64_t step = (theta * (int64_t(1) << (17 - log2n))) >> gain;
     frequency = uint32_t(uint64_t(int64_t(frequency) + step));
@@ -721,31 +722,89 @@ void Model::condition(Period &period) {
   st.pending_clear = clear;
 }
 
+// Value of a tag from the latest post that reached it by a clock
+static const Model::TagValue *tag_value(const std::vector<Model::TagValue> &posts, int tag, long clock) {
+  const Model::TagValue *latest = nullptr;
+  for (const auto &post : posts)
+    if (post.tag == tag && post.clock <= clock && (!latest || post.clock >= latest->clock)) latest = &post;
+  return latest;
+}
+
+uint32_t Model::coarse_at(int tag, long clock, bool *stored) const {
+  const TagValue *post = tag_value(coarse_posts_, tag, clock);
+  if (stored) *stored = post != nullptr;
+  return post ? post->value : 0;
+}
+
+bool Model::overflow_at(int tag, long clock, bool *known) const {
+  const TagValue *post = tag_value(overflow_posts_, tag, clock);
+  if (known) *known = post != nullptr && post->known;
+  return post && post->value;
+}
+
 // A hint from bw_excise may start the canceller at the next sop
-void Model::tone_hint(long clock, uint32_t bin, int log2n, bool enabled) {
+void Model::tone_hint(long clock, uint32_t bin, int log2n, bool enabled, int tag) {
   IngressState &st = ingress_;
   const uint32_t size = 1u << log2n;
+
+  // Read the overflow bit of the hint's tag
+  bool known = false;
+  const bool overflowed = overflow_at(tag, clock, &known);
+  if (!known)
+    notes += "tone: the overflow bit of tag " + std::to_string(tag) + " is undefined at the hint in clock " +
+             std::to_string(clock) + ", taken as clear\n";
   if (world_.scenario.integer("show_tone", 0))
-    std::printf("[model] hint bin %u at clock %ld, canceller state %d\n", bin, clock, st.state);
+    std::printf("[model] hint bin %u tag %d at clock %ld, overflowed %d, canceller state %d\n", bin, tag, clock,
+                int(overflowed), st.state);
+
+  // Test the start
   if (st.state == 0 && enabled && st.have_hint && clock - st.hint_clock <= long(size + size / 2)) {
     const uint32_t previous = st.hint_bin;
-    if (bin == previous) {
-      st.start_pending = true;
-      st.start_hint_clock = clock;
-      st.start_frequency = previous << (32 - log2n);
+    bool start = true;
+    uint32_t frequency = 0;
+    if (overflowed || st.hint_overflow) {
+      bool stored = false;
+      frequency = coarse_at(tag, clock, &stored);
+      if (!stored)
+        notes += "tone: no coarse frequency stored under tag " + std::to_string(tag) + " at the hint in clock " +
+                 std::to_string(clock) + ", taken as zero\n";
+    } else if (bin == previous) {
+      frequency = previous << (32 - log2n);
     } else if (bin == ((previous + 1) & (size - 1))) {
-      st.start_pending = true;
-      st.start_hint_clock = clock;
-      st.start_frequency = (2 * previous + 1) << (31 - log2n);
+      frequency = (2 * previous + 1) << (31 - log2n);
     } else if (bin == ((previous - 1) & (size - 1))) {
+      frequency = (2 * bin + 1) << (31 - log2n);
+    } else {
+      start = false;
+    }
+    if (start) {
       st.start_pending = true;
       st.start_hint_clock = clock;
-      st.start_frequency = (2 * bin + 1) << (31 - log2n);
+      st.start_frequency = frequency;
+      st.start_coarse = overflowed || st.hint_overflow;
+      st.start_tag = tag;
     }
   }
+
+  // Keep the last hint
   st.have_hint = true;
   st.hint_bin = bin;
   st.hint_clock = clock;
+  st.hint_overflow = overflowed;
+}
+
+// A frame is exact when every sop that enters bw_fft before its last bin leaves is on its grid
+bool Model::frame_exact(size_t index) const {
+  const Period &period = periods_[index];
+  const long size = 1l << period.log2n;
+  const long first = latency::fft_input(period.open);
+  const long last_bin = first + size - 1 + latency::fft(period.log2n);
+  for (size_t next = index + 1; next < periods_.size(); ++next) {
+    const long sop = latency::fft_input(periods_[next].open);
+    if (sop > last_bin) break;
+    if ((sop - first) % size != 0) return false;
+  }
+  return true;
 }
 
 void Model::transform(Period &period) {
@@ -829,7 +888,8 @@ void Model::excise(Period &period, bool complete) {
     if (zeroed[j] && (strongest < 0 || power[j] > power[strongest])) strongest = j;
   if (strongest >= 0) {
     const long clock = latency::tone_hint(period.open, period.log2n);
-    hints_.push_back({clock, bit_reverse(uint32_t(strongest), period.log2n), period.log2n, tone_enabled_at(clock)});
+    hints_.push_back({clock, bit_reverse(uint32_t(strongest), period.log2n), period.log2n, tone_enabled_at(clock),
+                      period.tag});
   }
 }
 
@@ -1545,11 +1605,16 @@ void Model::run() {
     for (const auto &event : mask_events_) sets.push_back({event.cycle, event.set});
     period.mask = mask_at(unmask_cycles_, unmask_lanes_, sets, period.open + latency::kFramer + latency::kMaskPost);
     condition(period);
+    if (keep_conditioned) period.conditioned = period.lanes;
     covariance.decide(period);
+
+    // bw_fft posts every frame, and the bit of its tag holds from the next clock
+    const long post = latency::fft_post(period.open, period.log2n, period.samples) + 1;
     const long cov_end = latency::excise_input(period.open, period.log2n) + period.samples - 1 + latency::kExcise;
     if (!period.complete()) {
       covariance.train(period, false, cov_end);
       for (auto &lane : period.lanes) std::vector<Sample>().swap(lane);
+      overflow_posts_.push_back({post, period.tag, 0, false});
 
       // The bins of a cut window are undefined, so they may raise the saturation event
       const long w0 = period.cfg.win_start;
@@ -1562,6 +1627,7 @@ void Model::run() {
       continue;
     }
     transform(period);
+    overflow_posts_.push_back({post, period.tag, uint32_t((period.overflow & ~period.mask) != 0), frame_exact(i)});
     excise(period, true);
     const bool element_fault = period.slip_mark || period.cut || period.cancelled || !period.fft_exact ||
                                ((period.dropout | period.saturation | period.overflow) & ~period.mask) != 0 ||

@@ -63,6 +63,7 @@ struct LaneStats {
 
 struct Period {
   uint32_t number = 0;
+  int tag = 0;                // period table entry
   long open = 0;              // clock of sample 0
   int log2n = 10;
   int samples = 0;
@@ -87,6 +88,7 @@ struct Period {
   bool paused_uncertain = false;
   PeriodClass klass = kUncounted;
   std::vector<std::vector<Sample>> lanes;  // conditioned samples, then bins
+  std::vector<std::vector<Sample>> conditioned;  // copy of the conditioned samples, kept on request
   std::vector<std::vector<Sample>> window; // per slot, 1,024 bins
   std::vector<LaneStats> stats;
   bool complete() const { return !cut && !cancelled && samples == (1 << log2n); }
@@ -135,6 +137,9 @@ struct IngressState {
   bool have_hint = false;
   uint32_t hint_bin = 0;
   long hint_clock = 0;
+  bool hint_overflow = false;
+  bool start_coarse = false;             // the pending start takes the coarse frequency
+  int start_tag = 0;
   bool start_pending = false;
   uint32_t start_frequency = 0;
   long start_hint_clock = 0;
@@ -188,6 +193,31 @@ class Model {
   std::vector<DrainSpan> drain_spans;
   CovarianceModel covariance;
 
+  // Canceller starts as they take effect, for the notes and the self-test
+  struct ToneStart {
+    long clock = 0;          // input clock S of the sop
+    long hint_clock = 0;
+    int tag = 0;             // tag of the hint that set the start frequency
+    uint32_t frequency = 0;
+    bool coarse = false;
+  };
+  std::vector<ToneStart> tone_starts;
+
+  // Per-tag value of the canceller from a clock on
+  struct TagValue {
+    long clock;
+    int tag;
+    uint32_t value;
+    bool known;
+  };
+
+  // Keep a copy of every period's conditioned samples
+  bool keep_conditioned = false;
+
+  // Coarse frequency and overflow bit of a period tag as they stand in an input clock
+  uint32_t coarse_at(int tag, long clock, bool *stored = nullptr) const;
+  bool overflow_at(int tag, long clock, bool *known = nullptr) const;
+
   // Coherent averaging results beyond the registers
   struct CoherentCounts {
     uint32_t observations = 0, blocks = 0, observed = 0, skipped = 0, aborted = 0, records = 0, open = 0;
@@ -203,14 +233,19 @@ class Model {
   bool tone_enabled_at(long clock) const;
   static constexpr int kTableEntries = 8;
   void condition(Period &period);
-  void tone_hint(long clock, uint32_t bin, int log2n, bool enabled);
+  void tone_hint(long clock, uint32_t bin, int log2n, bool enabled, int tag);
   struct Hint {
     long clock;
     uint32_t bin;
     int log2n;
     bool enabled;
+    int tag;
   };
   std::vector<Hint> hints_;
+
+  std::vector<TagValue> coarse_posts_;
+  std::vector<TagValue> overflow_posts_;
+  bool frame_exact(size_t index) const;
   void transform(Period &period);
   void excise(Period &period, bool complete);
   void beams(Period &period);

@@ -6,6 +6,8 @@
 #include "bw_channel.h"
 #include "bw_common.h"
 #include "bw_dsp.h"
+#include "bw_latency.h"
+#include "bw_model.h"
 
 using namespace bw;
 
@@ -352,6 +354,221 @@ static void test_coherent() {
   check(errors == 0, "coherent arithmetic");
 }
 
+// Canceller angle of a known vector of at least 22 bits in every octant, against atan2
+static void test_tone_angle() {
+  int worst = 0;
+  for (int step = 0; step < 64; ++step) {
+    const double angle = -M_PI + (step + 0.37) * M_PI / 32.0;
+    for (double radius : {7.0e6, 3.0e9, 1.0e12}) {
+      const int64_t x = std::llround(radius * std::cos(angle)), y = std::llround(radius * std::sin(angle));
+      const double expected = std::atan2(double(y), double(x)) * 32768.0 / M_PI;
+      int error = int(std::lround(std::fabs(double(tone_angle(x, y)) - expected)));
+      if (error > 32768) error = 65536 - error;
+      worst = std::max(worst, error);
+    }
+  }
+  std::printf("[selftest] canceller angle: worst error %d of pi/32,768 over 192 vectors\n", worst);
+  check(worst <= 4, "canceller angle against atan2");
+  check(coarse_frequency(0, 0) == 0, "coarse frequency of a zero sum");
+  const uint32_t negative = coarse_frequency(-(int64_t(5) << 30), 0);
+  check(negative - 0x7ffc0000u <= 0x80000u, "coarse frequency on the negative axis");
+}
+
+// A small world of one build, written clock by clock as the testbench notes it
+struct Bench {
+  World world;
+  long cycle = 20;
+  long stream_start = 0;
+  int log2n = 10;
+
+  Bench() {
+    world.lanes = 4;
+    world.slots = 4;
+    world.log2n_max = 10;
+    world.reset_cycle = 8;
+  }
+
+  void write(uint32_t address, uint32_t data, long at = -1) {
+    if (at >= 0) cycle = std::max(cycle, at);
+    world.accesses.push_back({cycle, true, address, data, 0});
+    cycle += 4;
+  }
+
+  // Settings before the first period, applied by a commit while disabled
+  void configure(uint32_t fft_scale, uint32_t dc_shift, uint32_t tone_ctrl, uint32_t excise_ratio,
+                 uint32_t sat_limit = 0xffff) {
+    write(0x018, uint32_t(log2n));
+    write(0x020, fft_scale);
+    write(0x040, dc_shift);
+    write(0x044, sat_limit);
+    write(0x050, tone_ctrl);
+    write(0x080, excise_ratio != 0);
+    write(0x084, excise_ratio);
+    write(0x008, 2);
+    cycle += 40;
+    write(0x008, 1);
+    stream_start = cycle + 8;
+  }
+
+  // Stream periods of lane codes with a trigger at every period start
+  template <typename Code>
+  void stream(int periods, Code code) {
+    const long size = 1l << log2n;
+    const long end = stream_start + (periods + 3) * size;
+    for (long c = 1; c < end; ++c) {
+      StreamClock clock;
+      clock.cycle = c;
+      clock.words.assign(world.lanes, 0);
+      clock.time = c >= stream_start ? c - stream_start : -1;
+      if (clock.time >= 0 && clock.time < periods * size) {
+        for (int lane = 0; lane < world.lanes; ++lane) {
+          int32_t i = 0, q = 0;
+          code(clock.time, lane, i, q);
+          i = std::min(2047, std::max(-2048, i));
+          q = std::min(2047, std::max(-2048, q));
+          clock.words[lane] = (uint32_t(q & 0xfff) << 16) | uint32_t(i & 0xfff);
+        }
+        clock.valid = (1u << world.lanes) - 1;
+        if (clock.time % size == 0) {
+          clock.trigger = true;
+          clock.timestamp = uint64_t(clock.time);
+        }
+      }
+      world.stream.push_back(std::move(clock));
+    }
+  }
+};
+
+// Frequency of a fractional bin in 2^-32 cycles per sample, and a distance in bins
+static uint32_t bin_frequency(double bin, int log2n) {
+  return uint32_t(int64_t(std::llround(bin * std::ldexp(1.0, 32 - log2n))));
+}
+
+static double bin_distance(uint32_t a, uint32_t b, int log2n) {
+  return std::fabs(double(int32_t(a - b))) * std::ldexp(1.0, log2n - 32);
+}
+
+// A pure tone at a fractional bin on every lane, with a phase step between lanes, gives a coarse frequency
+// within 1/16 bin from E+64 on. With a clipped lane of another tone masked from the third period, only the
+// periods that still add that lane miss.
+static void test_coarse_frequency(double bin, bool masked_lane) {
+  Bench bench;
+  const int periods = 5;
+  bench.configure(0x1f, 8, 0, 0, masked_lane ? 0 : 0xffff);
+  const double cycles = bin / double(1 << bench.log2n);
+  bench.stream(periods, [&](long n, int lane, int32_t &i, int32_t &q) {
+    double amplitude = 600.0, turns = cycles * double(n), phase = 0.9 * lane;
+    if (masked_lane && lane == 3) {
+      amplitude = 2100.0;
+      turns = 0.39 * double(n);
+    }
+    i = int32_t(std::lround(amplitude * std::cos(2.0 * M_PI * turns + phase)));
+    q = int32_t(std::lround(amplitude * std::sin(2.0 * M_PI * turns + phase)));
+  });
+  Model model(bench.world);
+  model.run();
+  const uint32_t expected = bin_frequency(bin, bench.log2n);
+  int complete = 0, near = 0, timed = 0;
+  for (size_t index = 0; index < model.periods().size(); ++index) {
+    const Period &period = model.periods()[index];
+    if (!period.complete()) continue;
+    ++complete;
+    const long end = period.open + latency::kFramer + (1l << period.log2n) - 1;
+    bool stored = false;
+    const uint32_t coarse = model.coarse_at(period.tag, end + latency::kToneLoop, &stored);
+    const uint32_t before = model.coarse_at(period.tag, end + latency::kToneLoop - 1);
+    const double error = bin_distance(coarse, expected, bench.log2n);
+    const bool adds_clipped = masked_lane && !((period.mask >> 3) & 1);
+    std::printf("[selftest] coarse frequency, tone at bin %.2f%s, period %u tag %d mask 0x%x: 0x%08x, %.4f bins off\n",
+                bin, masked_lane ? " with a clipped lane" : "", period.number, period.tag, period.mask, coarse, error);
+    if (stored && before != coarse) ++timed;
+    if (adds_clipped ? error > 1.0 : error <= 1.0 / 16) ++near;
+  }
+  check(complete == periods, "coarse frequency test ran every period");
+  check(near == complete, "coarse frequency within 1/16 bin of the tone, and off while the clipped lane is added");
+  check(timed == complete, "coarse frequency stored from E+64 on");
+  if (masked_lane) check(model.periods().back().mask == 0x8, "clipped lane masked by the end of the run");
+}
+
+// A tone that overflows the transform starts the canceller at its coarse frequency
+static void test_overflow_start(double bin) {
+  Bench bench;
+  bench.configure(0x1f, 8, 0x0011, 0x1000);
+  const double cycles = bin / double(1 << bench.log2n);
+  bench.stream(6, [&](long n, int lane, int32_t &i, int32_t &q) {
+    const double phase = 2.0 * M_PI * cycles * double(n) + 1.3 * lane;
+    i = int32_t(std::lround(1500.0 * std::cos(phase))) + int32_t((n * 37 + lane * 11) % 13) - 6;
+    q = int32_t(std::lround(1500.0 * std::sin(phase))) + int32_t((n * 53 + lane * 7) % 11) - 5;
+  });
+  bench.world.scenario.set("show_tone", "0");
+  Model model(bench.world);
+  model.run();
+  int overflowed = 0;
+  for (const auto &period : model.periods()) overflowed += period.overflow != 0;
+  std::printf("[selftest] overflow start, tone at bin %.2f: %d of %zu frames overflowed, %zu starts\n", bin,
+              overflowed, model.periods().size(), model.tone_starts.size());
+  check(overflowed > 0, "overflow start test overflows the transform");
+  check(!model.tone_starts.empty(), "overflowed hints start the canceller");
+  if (model.tone_starts.empty()) return;
+  const Model::ToneStart &start = model.tone_starts.front();
+  const double error = bin_distance(start.frequency, bin_frequency(bin, bench.log2n), bench.log2n);
+  std::printf("[selftest] overflow start at clock %ld from the hint at %ld, tag %d: f0 0x%08x, coarse %d, %.4f bins off\n",
+              start.clock, start.hint_clock, start.tag, start.frequency, int(start.coarse), error);
+  check(start.coarse && start.frequency == model.coarse_at(start.tag, start.hint_clock),
+        "overflow start takes the coarse frequency of the hint's tag");
+  check(error <= 1.0 / 16, "overflow start within 1/16 bin of the tone");
+}
+
+// A shift of 0 applied at a period's opening gives y = x from that period's first sample, and the period
+// before it still removes the DC offset
+static void test_dc_clear() {
+  Bench bench;
+  const long size = 1l << bench.log2n;
+  bench.configure(0x1f, 4, 0, 0);
+  auto code = [](long n, int lane, int32_t &i, int32_t &q) {
+    i = 300 + 40 * lane + int32_t((n * 29 + lane) % 17) - 8;
+    q = -200 + 25 * lane + int32_t((n * 31 + 3 * lane) % 19) - 9;
+  };
+  bench.write(0x040, 0, bench.stream_start + 2 * size + 100);
+  bench.write(0x008, 3);
+  bench.stream(5, code);
+  Model model(bench.world);
+  model.keep_conditioned = true;
+  model.run();
+  int checked = 0, equal_first = 0, removed_before = 0, equal_after = 0;
+  for (size_t index = 0; index < model.periods().size(); ++index) {
+    const Period &period = model.periods()[index];
+    const long time = period.open - bench.stream_start;
+    if (time + size > 5 * size) break;
+    const bool last_removing = index + 1 < model.periods().size() && model.periods()[index + 1].cfg.dc_shift == 0 &&
+                               period.cfg.dc_shift != 0;
+    for (int lane = 0; lane < bench.world.lanes; ++lane) {
+      int32_t i = 0, q = 0;
+      code(time, lane, i, q);
+      const Sample first = period.conditioned[lane].at(0);
+      const bool equal = first.i == 16 * i && first.q == 16 * q;
+      if (period.cfg.dc_shift == 0) {
+        ++checked;
+        equal_first += equal;
+        bool all = true;
+        for (long n = 0; n < size; ++n) {
+          code(time + n, lane, i, q);
+          all = all && period.conditioned[lane][n] == Sample{16 * i, 16 * q};
+        }
+        equal_after += all;
+      } else if (last_removing) {
+        removed_before += !equal;
+      }
+    }
+    std::printf("[selftest] DC clear, period %u shift %u: lane 0 first sample (%d, %d)\n", period.number,
+                period.cfg.dc_shift, period.conditioned[0][0].i, period.conditioned[0][0].q);
+  }
+  check(checked == 2 * bench.world.lanes, "DC clear test applied the shift of 0 in two periods");
+  check(equal_first == checked, "DC clear gives y = x from the first sample of the period");
+  check(equal_after == checked, "DC clear gives y = x on every sample after it");
+  check(removed_before == bench.world.lanes, "DC removal active in the period before the clear");
+}
+
 int main() {
   for (int log2n = 10; log2n <= 12; ++log2n) {
     test_fft(log2n, 0xfff, 4000.0, 11 + log2n);
@@ -365,6 +582,11 @@ int main() {
   test_twiddle_limits();
   test_barrett();
   test_coherent();
+  test_tone_angle();
+  for (double bin : {100.3, 511.8, -37.6, 3.55}) test_coarse_frequency(bin, false);
+  test_coarse_frequency(220.7, true);
+  test_overflow_start(300.4);
+  test_dc_clear();
   if (failures) {
     std::printf("FAIL: model self-test, %d failures\n", failures);
     return 1;
