@@ -11,7 +11,7 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 RANDOM_SOURCE = os.path.join(HERE, "random_source")
 COLUMNS = ["id", "unit", "class", "file", "line", "operator", "old", "new", "test"]
 HEADER = [
-    "# Mutants: deliberate test bugs, one-line RTL faults drawn by scripts/mutants/draw.py.",
+    "# Mutants: deliberate test bugs, one-line RTL faults drawn by scripts/mutants/draw.py or chosen by hand.",
     "# They are applied to copies of the tree by scripts/mutants/run.sh, never to the design.",
 ]
 
