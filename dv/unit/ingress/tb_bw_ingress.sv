@@ -1072,24 +1072,91 @@ module tb_bw_ingress;
     for (int p = 0; p < 4; p++) run_period();
     expect_coarse_start(230.8, "an overflowed new hint starts at the coarse frequency");
 
-    // An overflow on a masked lane is not an overflow of the frame
+    // An overflow on a masked lane is not an overflow of the frame. The first
+    // period after the reset opens with a sample that is not yet stuck and
+    // does not breach, so three stuck periods are run before the posts.
     $display("scenario: overflow on a masked lane");
     fresh_start();
     strong_tone(300.3, PI / 2.0);
     stuck_lane = 1;
     run_period();
     run_period();
-    run_period(N, 20, 1 << 1);
-    run_period(N, N / 2 + 200, 1 << 1);
-    run_period(N, 40, (1 << 1) | (1 << 2));
     run_period();
-    expect_true(dut_out.lane_mask[1] == 1'b1, "stuck lane masked before the overflow posts");
+    begin
+      int first_tag;
+      first_tag = frame_tag;
+      run_period(N, 20, 1 << 1);
+      run_period(N, N / 2 + 200, 1 << 1);
+      run_period(N, 40, (1 << 1) | (1 << 2));
+      run_period();
+      run_period();
+      expect_true(table_bits[first_tag][1] && table_bits[(first_tag + 1) % DEPTH][1],
+                  "stuck lane masked in both periods whose overflow posts");
+    end
+
+    // The second hint came in the period before the last one, so a start
+    // that it made would have shown at the last period start
     expect_true(starts_seen == 0 && dut_out.tone_state == STATE_OFF,
                 "overflow on a masked lane alone leaves distant hints unpaired");
     run_period();
-    run_period();
     expect_coarse_start(300.3, "overflow on an unmasked lane starts at the coarse frequency");
     stuck_lane = -1;
+
+    // A masked lane with a large DC and no DC removal would pull the angle of
+    // the coarse sum far from the tone
+    $display("scenario: masked lane left out of the coarse sum");
+    fresh_start();
+    strong_tone(300.3, PI / 2.0);
+    for (int l = 0; l < LANES; l++) dc_offset[l] = 0;
+    dc_offset[1] = 400;
+    schedule_setting(cycle, SET_DC_SHIFT, 0);
+    drop_lane = 1;
+    drop_from = cycle + N - 10;
+    drop_to = cycle + N + 10;
+    run_period();
+    run_period();
+    begin
+      int first_tag;
+      first_tag = frame_tag;
+      run_period(N, 20, 1);
+      run_period(N, N / 2 + 200, 1);
+      run_period();
+      run_period();
+      run_period();
+      expect_true(table_bits[first_tag][1] && table_bits[(first_tag + 1) % DEPTH][1],
+                  "lane with dropouts masked in the hinted periods");
+    end
+    expect_coarse_start(300.3, "masked lane left out of the coarse sum");
+    schedule_setting(cycle, SET_DC_SHIFT, 6);
+    run_period();
+
+    // Clip the tone on every lane. A pair that holds a saturated sample is
+    // left out of the lane sums. Only the model's start frequency is checked,
+    // because the clipped tone moves the coarse frequency by up to 19 bins at
+    // N = 4,096.
+    $display("scenario: pairs with a saturated sample left out");
+    fresh_start();
+    strong_tone(300.3, PI / 2.0);
+    tone_amp = 2200.0;
+    run_period(N, 20, 1);
+    run_period(N, N / 2 + 200, 1);
+    for (int p = 0; p < 3; p++) run_period();
+    $display("  start at %h, %.3f bins from the tone, model %h", 32'(start_freq_seen),
+             freq_error_bins(32'(start_freq_seen), 300.3), 32'(model.started_freq));
+    expect_true(starts_seen == 1 && model.started_coarse && start_freq_seen == model.started_freq,
+                "pairs with a saturated sample left out of the coarse sum");
+
+    // A period of zero samples has a zero lag sum and a coarse frequency of 0
+    $display("scenario: zero lag sum");
+    fresh_start();
+    noise_rms = 0.0;
+    for (int l = 0; l < LANES; l++) dc_offset[l] = 0;
+    run_period(N, 20, 1);
+    run_period(N, N / 2 + 200, 1);
+    for (int p = 0; p < 3; p++) run_period();
+    $display("  start at %h, model %h", 32'(start_freq_seen), 32'(model.started_freq));
+    expect_true(starts_seen == 1 && model.started_coarse && start_freq_seen == 0 &&
+                model.started_freq == 0, "zero lag sum starts the canceller at frequency 0");
 
     // A cut period with the same tag keeps the coarse frequency of the complete one
     $display("scenario: cut period stores no coarse frequency");
