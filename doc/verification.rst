@@ -522,6 +522,17 @@ text appears more than once in its file (M64), the mutant is applied at the
 recorded line. If that line moves, the mutant run reports the row as gone
 and the draw script stops, so that you set the line in the table by hand.
 
+Rows M86 to M98 were not drawn. They were chosen by hand on the lines that
+the DC clear, the coarse-frequency start, the hint tag of bw_excise, the
+snapshot abandon of bw_dma and the lock error of the coherent tracker added
+or changed. Each puts back the line's earlier form or plants a likely fault
+in it, such as a dropped mask or term, a wrong sign, a sample shift off by
+one bit or a stage off by one clock. They name the smallest test of their
+unit and run as every other row does. Together they add about 70 s of
+processor time to ``make mutants`` (65 s for the 13 mutants and 3 s for the
+baselines of ``test-dma-restart_beat`` and
+``test-coherent-unlock_at_start``).
+
 ``make mutants`` runs the rows of the units listed in
 ``dv/mutants/active_units.txt``. Each catching test first runs on an
 unchanged copy of the tree. Each mutant is then applied to a copy of its own
@@ -543,10 +554,12 @@ A mutant that survives must be proved or waived:
 Any other survivor fails the target. The README of
 ``dv/mutants/equivalence`` describes each proof and its run time.
 
-Five mutants of bw_cov, bw_null, bw_dma and bw_coherent survived the tests
-that they first ran against (every test of the unit, except for M83, which
-ran against ``test-coherent-reference``). Two of them are now caught by the solver's checker,
-and three are proved equivalent:
+Seven mutants of bw_ingress, bw_cov, bw_null, bw_dma and bw_coherent
+survived the tests that they first ran against (every test of the unit,
+except for M83, which ran against ``test-coherent-reference``, and M88 and
+M92, which ran against ``test-ingress-reduced``). Two of them are now caught
+by the solver's checker, two by new cases of the ingress testbench, and
+three are proved equivalent:
 
 .. list-table::
    :header-rows: 1
@@ -574,6 +587,14 @@ and three are proved equivalent:
        instead of ``<``
      - proved equivalent by eqy on ``bw_coherent_reference``
        (``make mutant-prove-M83``)
+   * - M88
+     - A lag-one pair whose earlier sample is saturated enters the lane sums
+     - killed by ``pairs with a saturated sample left out`` in
+       ``test-ingress-reduced``
+   * - M92
+     - Masked lanes enter the coarse sum
+     - killed by ``masked lane left out of the coarse sum`` in
+       ``test-ingress-reduced``
 
 As far as a reading of the RTL shows, neither M59 nor M60 can be seen at
 the unit's ports. The trace is not read
@@ -582,6 +603,15 @@ writes the whole diagonal in its entry reads before its own load, so the
 extra load changes nothing that is used. The checker states the intent
 instead: only diagonal reads enter the trace, none after its exponent, and
 the load follows the round's last entry read.
+
+M91 (an overflow on a masked lane sets the tag's overflow bit) and M93 (a
+zero coarse sum stores the CORDIC's angle of zero input) were at first
+caught only by assertions of the ingress checker. The case ``overflow on a
+masked lane`` checked for a start before one could show, and its first
+hinted period did not yet have the stuck lane masked. It now runs three
+stuck periods before the posts and checks after the next period start. The
+case ``zero lag sum`` was added, and the testbench now catches both mutants
+on its own.
 
 Results
 -------
