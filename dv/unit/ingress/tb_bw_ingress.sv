@@ -11,6 +11,7 @@ module tb_bw_ingress;
   parameter LOG2N = 10;
   parameter SEED = 1;
   parameter SHORT = 0;
+  parameter COARSE_ONLY = 0;
 
   localparam N = 1 << LOG2N;
   localparam DEPTH = 8;
@@ -184,6 +185,8 @@ module tb_bw_ingress;
   real          tone_bins;
   real          tone_amp;
   real          tone_step;
+  int           stray_lane;
+  real          stray_bins;
   int           stuck_lane;
   int           drop_lane;
   longint       drop_from;
@@ -297,7 +300,8 @@ module tb_bw_ingress;
     int  code_i;
     int  code_q;
     if (tone_on) begin
-      real angle = 2.0 * PI * tone_bins * t / N + tone_step * lane;
+      real position = (lane == stray_lane) ? stray_bins : tone_bins;
+      real angle = 2.0 * PI * position * t / N + tone_step * lane;
       value_i += tone_amp * $cos(angle);
       value_q += tone_amp * $sin(angle);
     end
@@ -584,6 +588,8 @@ module tb_bw_ingress;
     tone_bins = 0.0;
     tone_amp = 0.0;
     tone_step = 0.0;
+    stray_lane = -1;
+    stray_bins = 0.0;
     stuck_lane = -1;
     drop_lane = -1;
     clip_lane = -1;
@@ -681,61 +687,10 @@ module tb_bw_ingress;
     expect_true(error < 0.5 && error > -0.5, "coarse frequency within half a bin of the tone");
   endtask
 
-  initial begin
+  // Every scenario of the unit
+  task automatic run_scenarios();
     real suppression;
     real loop_error;
-    int  masked_before;
-    void'($urandom(SEED));
-    model = new(LANES);
-    ref_model = new(LANES);
-    cycle = 0;
-    errors = 0;
-    checks = 0;
-    checking = 0;
-    starts_seen = 0;
-    start_freq_seen = 0;
-    measuring = 0;
-    frame_tag = 0;
-    for (int d = 0; d < DEPTH; d++) for (int l = 0; l < LANES; l++) table_bits[d][l] = 0;
-    for (int l = 0; l < LANES; l++) begin
-      next_tvalid[l] = 1;
-      next_tdata[l]  = 0;
-    end
-    rst = 1'b1;
-    reset_request = 1'b1;
-    verbose = $test$plusargs("verbose");
-    s_valid = 0;
-    s_sop = 0;
-    s_tag = 0;
-    s_index = 0;
-    s_lane_tvalid = '0;
-    s_lane_tdata = '0;
-    cmd_unmask = '0;
-    table_mask = '0;
-    tone_hint_valid = 0;
-    tone_hint_bin = 0;
-    tone_hint_tag = 0;
-    fft_flag_valid = 0;
-    fft_flag_tag = 0;
-    fft_flag_overflow = '0;
-    for (int k = 0; k < 2; k++) begin
-      probe_clock[k] = -1;
-      probe_seen[k] = 0;
-    end
-    cfg_log2n = LOG2N;
-    cfg_dc_shift = 6;
-    cfg_sat_limit = 0;
-    cfg_drop_limit = 2;
-    cfg_var_floor = 100;
-    cfg_tone_enable = 1;
-    cfg_tone_gain = 1;
-    cfg_tone_release_level = 32'd50000;
-    cfg_tone_release_periods = 2;
-    clear_scenario();
-
-    $display("tb_bw_ingress: %0d lanes, N = %0d, seed %0d", LANES, N, SEED);
-    apply_reset(4);
-    checking = 1;
 
     // Clean lanes, canceller enabled but never started
     $display("scenario: clean lanes with hints that never pair");
@@ -1150,6 +1105,151 @@ module tb_bw_ingress;
     end
     cfg_dc_shift = 6;
     run_period();
+  endtask
+
+  // Turn the canceller off, then start it from the stored coarse frequency of a tag
+  task automatic start_from_tag(int tag, real position, output real error);
+    int starts_before = starts_seen;
+
+    // Drive the enable inside a clock, so that the unit and the model see it together
+    schedule_setting(cycle, SET_TONE_ENABLE, 0);
+    run_gap(2);
+    schedule_setting(cycle, SET_TONE_ENABLE, 1);
+    add_hint(cycle + 3, 20, tag);
+    add_hint(cycle + 6, N / 2 + 200, tag);
+    run_gap(10);
+    run_period(N / 2 + 5);
+    run_gap(2);
+    error = freq_error_bins(32'(start_freq_seen), position);
+    $display("  tag %0d: start at %h, model %h, %.3f bins from the tone at %.2f", tag,
+             32'(start_freq_seen), 32'(model.started_freq), error, position);
+    expect_true(starts_seen == starts_before + 1 && model.started_coarse &&
+                start_freq_seen == model.started_freq,
+                $sformatf("overflowed hints of tag %0d start at the model's coarse frequency", tag));
+  endtask
+
+  // Wait for every overflow post of the transform
+  task automatic drain_overflow_posts();
+    while (overflow_posts.size() > 0) run_gap(1);
+    run_gap(2);
+  endtask
+
+  task automatic run_coarse_cases();
+    real position[DEPTH];
+    real error;
+    real cut_position;
+    int  first_cut_tag;
+    int  unmasked_tag;
+    int  masked_tag;
+
+    // Store a different tone under every tag
+    $display("scenario: coarse frequency of every tag at N = %0d", N);
+    fresh_start();
+    strong_tone(0.0, PI / 2.0);
+    for (int g = 0; g < DEPTH; g++) position[g] = 150.3 + 97.37 * g;
+    cut_position = 950.45;
+    for (int p = 0; p < DEPTH; p++) begin
+      tone_bins = position[frame_tag];
+      run_period(N, -1, (1 << LANES) - 1);
+    end
+    drain_overflow_posts();
+
+    // Cut periods carry a distant tone, so a stored cut period would move the start
+    tone_bins = cut_position;
+    first_cut_tag = frame_tag;
+    run_period(N / 2 + 5);
+    for (int k = 0; k < DEPTH; k++) begin
+      int tag = (first_cut_tag + k) % DEPTH;
+      start_from_tag(tag, position[tag], error);
+      expect_true(error < 0.5 && error > -0.5,
+                  $sformatf("tag %0d start within half a bin of its complete period's tone", tag));
+    end
+
+    // Give the lane that is masked a tone of its own
+    $display("scenario: masked lane left out of the coarse sum at N = %0d", N);
+    fresh_start();
+    strong_tone(300.3, PI / 2.0);
+    stray_lane = LANES - 1;
+    stray_bins = 300.3 + N / 16;
+    clip_lane = stray_lane;
+    unmasked_tag = frame_tag;
+    clip_from = cycle + 10;
+    clip_to = cycle + 11;
+    run_period(N, -1, (1 << LANES) - 1);
+    clip_from = cycle + 10;
+    clip_to = cycle + 11;
+    run_period(N, -1, (1 << LANES) - 1);
+    clip_lane = -1;
+    masked_tag = frame_tag;
+    run_period(N, -1, (1 << LANES) - 1);
+    expect_true(dut_out.lane_mask == (LANES)'(1) << stray_lane,
+                "lane clipped in two periods is masked");
+    drain_overflow_posts();
+
+    start_from_tag(masked_tag, 300.3, error);
+    expect_true(error < 0.5 && error > -0.5,
+                "period with the lane masked starts within half a bin of the other lanes' tone");
+    start_from_tag(unmasked_tag, 300.3, error);
+    expect_true(error > 4.0 || error < -4.0,
+                "period with the lane unmasked counts its tone in the sum");
+    stray_lane = -1;
+  endtask
+
+  initial begin
+    void'($urandom(SEED));
+    model = new(LANES);
+    ref_model = new(LANES);
+    cycle = 0;
+    errors = 0;
+    checks = 0;
+    checking = 0;
+    starts_seen = 0;
+    start_freq_seen = 0;
+    measuring = 0;
+    frame_tag = 0;
+    for (int d = 0; d < DEPTH; d++) for (int l = 0; l < LANES; l++) table_bits[d][l] = 0;
+    for (int l = 0; l < LANES; l++) begin
+      next_tvalid[l] = 1;
+      next_tdata[l]  = 0;
+    end
+    rst = 1'b1;
+    reset_request = 1'b1;
+    verbose = $test$plusargs("verbose");
+    s_valid = 0;
+    s_sop = 0;
+    s_tag = 0;
+    s_index = 0;
+    s_lane_tvalid = '0;
+    s_lane_tdata = '0;
+    cmd_unmask = '0;
+    table_mask = '0;
+    tone_hint_valid = 0;
+    tone_hint_bin = 0;
+    tone_hint_tag = 0;
+    fft_flag_valid = 0;
+    fft_flag_tag = 0;
+    fft_flag_overflow = '0;
+    for (int k = 0; k < 2; k++) begin
+      probe_clock[k] = -1;
+      probe_seen[k] = 0;
+    end
+    cfg_log2n = LOG2N;
+    cfg_dc_shift = 6;
+    cfg_sat_limit = 0;
+    cfg_drop_limit = 2;
+    cfg_var_floor = 100;
+    cfg_tone_enable = 1;
+    cfg_tone_gain = 1;
+    cfg_tone_release_level = 32'd50000;
+    cfg_tone_release_periods = 2;
+    clear_scenario();
+
+    $display("tb_bw_ingress: %0d lanes, N = %0d, seed %0d", LANES, N, SEED);
+    apply_reset(4);
+    checking = 1;
+
+    if (COARSE_ONLY) run_coarse_cases();
+    else run_scenarios();
 
     @(negedge clk);
     $display("tb_bw_ingress: %0d cycles, %0d checks, %0d errors", cycle, checks, errors);

@@ -3,7 +3,8 @@
 INGRESS_SIM = $(SIM_RUN) -I rtl/include rtl/common/bw_sum.v -f rtl/ingress.f rtl/ingress/bw_ingress_checker.sv \
 	dv/unit/ingress/bw_ingress_model_pkg.sv dv/unit/ingress/tb_bw_ingress.sv --top tb_bw_ingress
 
-INGRESS_TESTS := test-ingress-reduced test-ingress-full test-ingress-2k
+INGRESS_TESTS := test-ingress-reduced test-ingress-full test-ingress-2k test-ingress-coarse-2k \
+	test-ingress-coarse-4k
 
 UNIT_TESTS += test-ingress
 .PHONY: test-ingress $(INGRESS_TESTS)
@@ -20,6 +21,13 @@ test-ingress-full:
 # Full widths at N = 2,048 on four lanes
 test-ingress-2k:
 	$(call run_test,ingress_2k,$(INGRESS_SIM) -G LANES=4 -G LOG2N_MAX=12 -G LOG2N=11 -G SEED=3 --seed 3 $(call SIM_RANDOM_INIT,bw_ingress,3))
+
+# Coarse-frequency start alone, full widths at N = 2,048 and 4,096
+test-ingress-coarse-2k:
+	$(call run_test,ingress_coarse_2k,$(INGRESS_SIM) -G LANES=4 -G LOG2N_MAX=12 -G LOG2N=11 -G SEED=4 -G COARSE_ONLY=1 --seed 4 $(call SIM_RANDOM_INIT,bw_ingress,4))
+
+test-ingress-coarse-4k:
+	$(call run_test,ingress_coarse_4k,$(INGRESS_SIM) -G LANES=16 -G LOG2N_MAX=12 -G LOG2N=12 -G SEED=5 -G COARSE_ONLY=1 --seed 5 $(call SIM_RANDOM_INIT,bw_ingress,5))
 
 # Coverage of every size: the estimate scaling differs at N = 2,048 and 4,096
 INGRESS_COV := -I rtl/include rtl/common/bw_sum.v -f rtl/ingress.f rtl/ingress/bw_ingress_checker.sv \
