@@ -1063,7 +1063,8 @@ module tb_bw_dma;
   int period_number = 1;
   bit window_follows = 0;
 
-  // End of the latest window, before which no snapshot burst may start
+  // Clock after the bin or event that ends the latest window. No snapshot
+  // burst may start up to and including it.
   longint snap_window_end = 0;
   bit check_snap_hold = 0;
 
@@ -1082,6 +1083,9 @@ module tb_bw_dma;
       snap_record_t record;
       int slot = selection[3:0];
       if (!selection[4] || slot >= SLOTS) continue;
+
+      // Skip entries that a cut overtakes before their decision
+      if (window.bin_count < WIN && window.first_clock + entry + 2 >= window.cut_clock) continue;
       record.period = window.period;
       record.entry = entry;
       record.slot = slot;
@@ -1150,7 +1154,7 @@ module tb_bw_dma;
       end
       if (mode == 3 && bin == bin_total - 1) begin
         window.cut_clock = cycle;
-        snap_window_end  = cycle;
+        snap_window_end  = cycle + 1;
         s_win_done_valid    <= 1'b1;
         s_win_done_tag      <= 3'(tag);
         s_win_done_complete <= 1'b0;
@@ -1170,7 +1174,7 @@ module tb_bw_dma;
     end else if (mode == 1) begin
       repeat (gap) @(posedge clk);
       window.cut_clock = cycle;
-      snap_window_end  = cycle;
+      snap_window_end  = cycle + 1;
       s_win_done_valid    <= 1'b1;
       s_win_done_tag      <= 3'(tag);
       s_win_done_complete <= 1'b0;
@@ -1179,7 +1183,7 @@ module tb_bw_dma;
       expect_window(window);
     end else begin
       window.cut_clock = (mode == 2) ? cycle : cycle + 1;
-      snap_window_end  = (bin_total == WIN) ? window.cut_clock - 1 : window.cut_clock;
+      snap_window_end  = (bin_total == WIN) ? window.cut_clock - 1 : window.cut_clock + 1;
       expect_window(window);
       fork
         begin
@@ -1643,6 +1647,18 @@ module tb_bw_dma;
     repeat (300) @(posedge clk);
     send_window(all_entries(), 40, 0, 1, 0, 0);
     repeat (300) @(posedge clk);
+
+    // Cut the window with bin 1, before any entry is decided
+    begin
+      int drops_before = ring_drops[64+:32];
+      int sent_before = sent[2];
+      $display("tb_bw_dma: window cut with bin 1");
+      send_window(all_entries(), 2, 0, 0, 5, 3);
+      repeat (300) @(posedge clk);
+      if (sent[2] != sent_before) fail("records expected of a window cut before its decisions");
+      if (ring_drops[64+:32] != drops_before) fail("a window cut before its decisions counted drops");
+    end
+
     send_window(all_entries(), WIN, 0, 0, 50, 0);
     wait_idle();
     check_counts("cut window", 1);
