@@ -172,10 +172,12 @@ packing as the window stream.
 A window is cut when a slip or a disable ends its period early. bw_dma sees
 this as the period's done event, or the next window's first bin, arriving
 before window bin 1,023, and writes the snapshot whole with the short bit
-set. If bins 0 to m-1 of the window arrived, with m below 1,024, body beat
-``i`` holds its bins when ``8i + 16 <= m`` and is zero otherwise. The last 8
-to 15 bins that arrived are therefore zero as well, and every body beat is
-zero when m is below 16. The header fields other than short are those of a
+set. A body beat holds its bins if it entered the record writer's FIFO by
+the clock after the cut, and is zero otherwise (Record writer, Snapshots).
+When the cut comes in the clock after bin m-1, with m below 1,024, body beat
+``i`` therefore holds its bins when ``8i + 16 <= m``, the last 8 to 15 bins
+that arrived are zero as well, and every body beat is zero when m is below
+16. The header fields other than short are those of a
 whole window, except that the paused bit is read when the cut is seen if m is
 below 16.
 
