@@ -643,6 +643,15 @@ it stands. A target that is not met leaves its test failing.
      - within 0.5 dB
      - 0.01 dB
      - ``test-top-tone``
+   * - Periods that stay valid from period 14 on, with a tone of 849 codes
+       that overflows the transform from period 6 on, 20 dB above the
+       signal, at bins 162.5, 270.5 and 602.5 in the full build and on bin
+       744 in the reduced build, N = 1,024, ``FFT_SCALE`` 0x01F
+     - every one, floor rise at most 3 dB, path change within 0.5 dB
+     - 7 of 7 in each run, valid from period 11 on, with floor rises of
+       0.02, 0.02, 0.02 and 0.01 dB and path changes of 0.01, 0.01, 0.01
+       and -0.01 dB
+     - ``test-top-tone-overflow-162``, ``-270``, ``-602``, ``-744``
    * - Largest power outside the path bin, noise-free integer delay
      - quantization floor (2)
      - 2
@@ -752,8 +761,9 @@ it stands. A target that is not met leaves its test failing.
      - ``test-top``
 
 The coherent figures come from runs of their own targets, one each, on the
-first RTL of coherent averaging, and not from a run of the whole suite. The
-other figures above come from one run of ``make test`` on the version 1.0
+first RTL of coherent averaging, and not from a run of the whole suite, and
+the figures of the tone that overflows the transform from runs of their own
+targets on the RTL of version 1.2. The other figures above come from one run of ``make test`` on the version 1.0
 RTL, in which all 117 tests passed, 64 of them top-level tests. Earlier, on
 the RTL before its timing restructuring, reduced-build seeds 1 to 40 and
 full-build seeds 1 to 8 of the random test were run once beyond the suite,

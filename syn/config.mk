@@ -45,7 +45,9 @@ export PLACE_DENSITY ?= 0.55
 # took back up to 10.8 ps of hold slack at BC on 83 endpoints of the reduced
 # build and left the transform 2.9 ps short at a RAM macro's write data pin.
 # A margin of 20 ps added 43,348 hold buffers to the reduced build that global
-# routing could not fit.
+# routing could not fit. With 12 ps the transform's detailed routing stops
+# with about 1,800 violations over its delay-line RAM macros, so neither
+# margin closes that layout yet.
 ifneq ($(filter reduced fft,$(FLOW_VARIANT)),)
 export HOLD_SLACK_MARGIN = 12
 endif

@@ -22,10 +22,11 @@ scales small sums up, and a second pair of loop shifts for the locked
 carrier-offset tracker. Every feature below is built and tested at the top
 level. With nulling, the detector gate, the long-term reference and the
 locked shifts disabled, which is their reset state, every earlier test still
-passes with its bit-exact checks. The full build misses 425 MHz in synthesis with the
-layout estimate. The solver is still built from single registers behind
-wide read multiplexers, and the layout of the reduced build was not run. The misses and limits that
-remain are listed under known issues.
+passes with its bit-exact checks. The full build meets 425 MHz in synthesis,
+but by only a few picoseconds. The solver is still built from single
+registers behind wide read multiplexers, so the reduced build is too large to
+lay out, and the layout of the full forward transform does not close. The
+misses and limits that remain are listed under known issues.
 
 ```text
               16 lanes (AXI4-Stream, 12-bit I/Q)          trigger + timestamp
@@ -67,8 +68,11 @@ remain are listed under known issues.
 
 - 16 lanes at one sample per clock with DC removal, saturation and dropout
   counting, per-lane power and variance, two-strike lane masking and a
-  one-tone canceller with a frequency-locked loop. The ingress settings are
-  held per period, like every other setting.
+  one-tone canceller with a frequency-locked loop. The canceller starts from
+  the strongest excised bin, or, after a frame in which the tone overflowed
+  the forward transform, from a frequency that it measures itself from the
+  lag-one products of every lane. The ingress settings are held per period,
+  like every other setting.
 - A flywheel period counter with trigger tolerance, late timestamp fill,
   cancel, slip and relock rules, and an 8-entry period table that carries
   every period's settings with its data.
@@ -208,11 +212,11 @@ are listed in [tools/README.rst](tools/README.rst).
 ## Measured results
 
 Every figure below names the make target that measured it. The test,
-formal and coverage figures come from one run of `.ci/run` on a
-checkout of this version whose test, proof, mutant and coverage folders were
-removed, with an empty HOME, on 8 cores, with no other job on the machine. The figures of `synth`
-and `pnr` come from runs on this version of the RTL, except where a row says
-otherwise.
+formal, mutant and coverage figures come from one run of `.ci/run` on a clean
+clone of commit 04174ac, whose RTL, models and tests are those of this
+version, with an empty HOME, on 8 cores with no other job on the machine. Each synthesis and layout figure
+names the commit that it was measured on, and the RTL of the units in its
+run is the same in this version.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -223,8 +227,9 @@ otherwise.
 | Path record latency to the write response, N = 1,024, worst test with a steady host memory | within 3 periods | 2.39 periods | `test-top-exact-full-1k` |
 | Periods paused by a 64-direction epoch drain, N = 4,096 | at most 2 | 2 | `test-top-drain-4k` |
 | Periods paused by a 64-direction epoch drain, N = 2,048 and 1,024 | at most 2 | 4 and 9 (missed, see known issues) | `test-top-drain-2k`, `test-top-drain-1k` |
-| Noise floor rise with a tone 20 dB above the signal | at most 3 dB | 0.07 dB | `test-top-tone` |
-| Strongest path change with that tone | at most 0.5 dB | 0.01 dB | `test-top-tone` |
+| Noise floor rise with a tone 20 dB above the signal, taken as the tone's power per element against the sounding signal's (signal RMS 28 dB below full scale, with noise of equal power), tone midway between bins 200 and 201, reduced build at N = 1,024 with every transform stage but the last halved (`FFT_SCALE` 0x1FF), tone on from the first sample, mean over the periods after the first 8 that report paths, against the same run without the tone | at most 3 dB | 0.07 dB | `test-top-tone` |
+| Strongest path change with that tone, mean power of each period's strongest path over the same periods and runs | at most 0.5 dB | 0.01 dB | `test-top-tone` |
+| Periods valid, noise floor rise and strongest path change with a tone of 849 codes per element (20 dB above the sounding signal of 60 codes rms per component, with noise of equal power) that overflows the forward transform at the specification's schedule (`FFT_SCALE` 0x01F, N = 1,024), its phase turning by 90 degrees from one element to the next, from period 6 on, measured over periods 14 to 20 against the same run without the tone: bins 162.5, 270.5 and 602.5 in the full build, bin 744.0 in the reduced build | every period valid, at most 3 dB, at most 0.5 dB | 7 of 7 valid in each run (valid from period 11 on), floor +0.02, +0.02, +0.02 and +0.01 dB, path +0.01, +0.01, +0.01 and -0.01 dB | `test-top-tone-overflow-162`, `-270`, `-602`, `-744` |
 | Power in the other delay bins, single noise-free path | quantization floor (at most 2) | at most 2 | `test-top-floor` |
 | Valid + invalid + paused periods against triggers | equal | equal in every top-level test | `test` |
 | Coherent records against the transaction model, tracker off, fixed and tracking | bit for bit | bit for bit in every coherent test, full and reduced build, and with the long-term reference in its take, update, release and clearing | `test-top-coh-exact_off`, `-exact_fixed`, `-exact_tracking`, `-exact_full`, `-exact_reference` |
@@ -258,46 +263,73 @@ otherwise.
 | The same at L = 10 to 15, three interferers 22.6 to 34.5 dB above the noise | measured | -43.3, -38.9, -35.5, -33.1, -31.6 and -30.7 dB | `test-null-accuracy_strong` |
 | The same at L = 10 to 15, noise-free rank-2 estimate | measured | -37.9, -31.8, -25.9, -19.6, -13.4 and -6.5 dB | `test-null-accuracy_rank2` |
 | Drawn covariance scenarios against the transaction model, reduced build at N = 1,024: records, covariance records, sets, counters, status, interrupts and the counting rules | bit for bit, every seed | 7 of 7 seeds of the suite; seeds 1 to 60 run once, all pass | `test-top-random-covar-*` |
-| Unit and top-level tests | all pass | not counted on this version's exact tree. On the same tree with the solver's storage in banks of flip-flops: 262 passed and 10 known failures (`test-top-covar-accuracy-l12-4k`, `-l15-4k` and eight weak-path lock targets); the 32 solver unit tests failed only because their coverage build did not finish within its limit | `test` |
-| Worst setup slack at 425 MHz, slow corner, full build, synthesis layout estimate (with the 15% synthesis derate still applied) | 0 ps or more | -11.4 ps, in the scaling stage of a solver engine, on the RTL with the solver's storage in banks of flip-flops (missed, see known issues); -56.6 ps before the solver lanes and twiddle multiplies were split | `synth` |
-| Worst setup slack at 425 MHz, slow corner, full build, ideal clocks | 0 ps or more, total negative slack 0 | +6.8 ps, total negative slack 0, from a shift control to a weight register in the scaling stage of a solver engine, in 18 min of wall time, on the same RTL; -50.8 ps and total negative slack -408.3 ps before the solver lanes and twiddle multiplies were split | `synth` |
-| Cells, registers and area, full build | none stated | 4,596,337 cells, 821,341 registers, 1,331,525 um², on the same RTL | `synth` |
-| Worst setup slack at 425 MHz, slow corner, bw_coherent alone at LANES=16 SLOTS=16, ideal clocks and layout estimate | 0 ps or more | +142.5 ps with ideal clocks (total negative slack 0), +85.7 ps with the estimate, on the CORDIC's Y register; 383,241 cells, 87,594 registers | `synth` with `SYNTH_TOP=bw_coherent SYNTH_PARAMS="LANES=16 SLOTS=16" SYNTH_RESET=rst` and `TOP_LIST` naming a list of `rtl/common.f`, `rtl/zc/bw_zc_sincos.v` and `rtl/coherent.f` |
+| Unit and top-level tests | all pass | 302 passed, 0 failed, and 9 known failures (`test-top-covar-accuracy-l12-4k`, `-l15-4k` and seven weak-path lock targets) | `test` |
+| Worst setup slack at 425 MHz, slow corner, full build, synthesis layout estimate (with the 15% synthesis derate still applied) | 0 ps or more | +1.6 ps, from a step register to the clamp flag in the scaling stage of a solver engine, on commit 8136f9d | `synth` |
+| Worst setup slack at 425 MHz, slow corner, full build, ideal clocks | 0 ps or more, total negative slack 0 | +7.9 ps, total negative slack 0, from an accumulator carry to a shift register in a solver lane, in 4 min 32 s of wall time and 18 min of processor time with a peak of 17.3 GB, on commit 8136f9d | `synth` |
+| Cells, registers and area, full build | none stated | 4,907,094 cells, 826,383 registers, 1,371,787 um², on commit 8136f9d | `synth` |
+| Worst setup slack at 425 MHz, slow corner, bw_coherent alone at LANES=16 SLOTS=16, ideal clocks and layout estimate | 0 ps or more | +199.2 ps with ideal clocks (total negative slack 0), from a seed register to the tracker's phase register, and +8.3 ps with the estimate, in the slot sum tree; 390,534 cells, 87,650 registers; on commit 8136f9d, whose bw_coherent is that of this version | `synth` with `SYNTH_TOP=bw_coherent SYNTH_PARAMS="LANES=16 SLOTS=16" SYNTH_RESET=rst` and `TOP_LIST` naming a list of `rtl/common.f`, `rtl/zc/bw_zc_sincos.v` and `rtl/coherent.f` |
+| Worst setup slack at 425 MHz, slow corner, bw_ingress alone at LANES=16 LOG2N_MAX=12, ideal clocks and layout estimate | 0 ps or more | +127.9 ps with ideal clocks (total negative slack 0) and +0.7 ps with the estimate, both on canceller paths that this version did not change, with the new coarse-frequency logic at +157.6 ps or more with ideal clocks; 247,853 cells, 38,577 registers; on commit 8136f9d, whose bw_ingress is that of this version | `synth` with `SYNTH_TOP=bw_ingress SYNTH_PARAMS="LANES=16 LOG2N_MAX=12" SYNTH_RESET=rst` and `TOP_LIST` naming a list of `rtl/common.f` and `rtl/ingress.f` |
+| Worst setup slack at 425 MHz, slow corner, bw_fft alone at LANES=16 LOG2N_MAX=12, ideal clocks and layout estimate | 0 ps or more | +15.8 ps with ideal clocks (total negative slack 0) and +19.1 ps with the estimate; 407,469 cells, 70,852 registers; on commit bb89d7c, whose bw_fft is that of this version | `synth` with `SYNTH_TOP=bw_fft SYNTH_PARAMS="LANES=16 LOG2N_MAX=12" SYNTH_RESET=rst` |
 | bw_pdap forwarding and saturating write | proved | proved, unbounded | `formal` |
 | bw_dma record atomicity, write pointer by whole records, drop and lost counts, admission of covariance records into a FIFO of two records, stop, restart and error isolation, all five channels | proved | proved unbounded by k-induction (depth 3), with a ring opened at any clock after reset; the open-record counts and read-pointer rule of channels 3 and 4 proved unbounded (depth 2) on the condition of the accounting invariants, of which the snapshot builder's pending writes and the FIFO room are proved unbounded and the unissued beats and the counts of the sources to 13 clocks, and to 15 clocks with no condition | `formal-dma` |
 | bw_dma progress bound (every waiting channel granted a burst within 32 counted clocks, a record within 330), all five channels | proved | proved unbounded (depth 3), on the condition of the three accounting invariants that are proved to 13 clocks | `formal-dma` |
 | Coherent bank: no ready direction written by an observation, every word of an added observation read once and written once, no read meeting a pending write | proved | proved unbounded on a bank with 16-bin windows; the written value (old sum plus the eight rotated bins) proved to 32 steps | `formal` |
 | Solver: no set write meets a busy set bank or the bank of the applied set | proved | proved unbounded by k-induction (depth 12) | `formal` |
-| Mutants killed by the smallest test of their unit that catches them | every row, at most 2 waived | 71 killed, 3 proved equivalent by eqy in the run (M67 at the reduced build, M76 and M83), 2 waived with eqy proofs run by hand (M05 and M25), of the 76 rows, in 1,251 s of `make mutants JOBS=2` on a machine shared with other work | `mutants` |
-| Line and branch coverage of `rtl/`, cover points of the test plan | 90%, every point | not measured on this version's exact tree. On the tree with the solver's banks of flip-flops, without the solver's unit runs: 99.4% of 5,628 lines and 99.3% of 5,802 branches, 182 of 218 cover points hit, the rest excluded in `dv/coverage/exclusions` with their reasons | `coverage` |
-| Time of the test command, 8 cores | within 30 minutes | 40 min 48 s on the tree with the solver's banks of flip-flops, with no other job on the machine (missed, see known issues) | `.ci/run` |
-| Processor time of the test command, from the kernel's accounting of its jobs | under 120 minutes | 266 min on the same run (tests 105, coverage 96, mutants 33, proofs 29, lint, elaboration and reports 4) (missed, see known issues) | `ci` |
-| Layout of the reduced build at 425 MHz | every net routed, no DRC, no negative slack at WC and BC, proved equal to the RTL | not run for this version, because at 2.3 million cells it would take several hours, where version 1.1 at a third of the cells took 87 min (see known issues); its synthesis, on the RTL before the latest timing fixes, gave 2,290,334 cells, 374,995 registers and 464,014 um² in 18 min with a peak of 7.4 GB, and -22.5 ps with ideal clocks. The hold repair margin of 12 ps in `syn/config.mk` for its BC hold miss has not been run. Version 1.1, without bw_cov and bw_null: 739,503 cells and 90 macros, 237,115 um², all 768,507 signal nets routed, 0 DRC; WC setup +192.8 / hold +5.5 ps, BC setup +901.2 ps, BC hold -10.8 ps on 83 endpoints, total negative hold slack -268.6 ps at BC; proved equal; 87 min | `pnr-reduced` |
-| Layout of bw_framer alone at 425 MHz | as above | 26,211 cells, 2,928 um², all 24,981 signal nets routed, 0 DRC; WC setup +396.1 / hold +57.7 ps, BC setup +923.9 / hold +26.6 ps, total negative slack 0; proved equal; 5 min | `pnr-framer` |
-| Layout of bw_ifft with SLOTS=2 LOG2N_MAX=12 at 425 MHz | as above | 82,915 cells and 10 macros, 36,073 um², all 88,897 signal nets routed, 0 DRC; WC setup +287.1 / hold +46.2 ps, BC setup +1,352.7 / hold +13.3 ps, total negative slack 0; proved equal; 9 min | `pnr-ifft` |
-| Layout of bw_cov of the reduced build, LANES=4 LOG2N_MAX=10, at 425 MHz | as above | 84,217 cells and 1 macro, 12,825 um², all 86,378 signal nets routed, 0 DRC; WC setup +420.5 / hold +47.2 ps, BC setup +1,150.6 / hold +13.2 ps, total negative slack 0; proved equal; 10 min | `pnr-cov` |
-| Layout of one solver engine, bw_null_engine with MACS=4, at 425 MHz | as above | 222,697 cells, 28,297 um², all 226,091 signal nets routed, 0 DRC; WC setup +225.6 / hold +44.8 ps, BC setup +1,111.5 / hold +17.8 ps, total negative slack 0; proved equal; 22 min | `pnr-engine` |
-| Layout of the full bw_fft, LANES=16 LOG2N_MAX=12, at 425 MHz | as above | 474,972 cells and 60 macros, 201,707 um², all 499,851 signal nets routed, 0 DRC; WC setup +345.3 / hold +27.3 ps, BC setup +1,234.5 ps, BC hold -2.9 ps on 1 endpoint, a write data pin of a delay line's RAM macro (missed); proved equal; 72 min, peak 5.9 GB. Run with the flow's hold margin of zero, before the transform's twiddle multiplies were split; the 12 ps margin that `syn/config.mk` now gives this run has not been run | `pnr-fft` |
-| Smoke test on the synthesized netlist of the reduced build, from X | passes | passes on the netlist of 2,290,334 cells, synthesized before the latest timing fixes, 0 mismatches over 128 path records and 4 snapshots; 9 min, peak 4.3 GB | `pnr-gate-smoke` |
-| Control outputs known after reset, netlist started from X | every one | every one, in all 256 clocks after reset, on the same netlist; 2 min, peak 3.6 GB | `pnr-gate-reset` |
+| Mutants killed by the smallest test of their unit that catches them | every row, at most 2 waived | 71 killed, 3 proved equivalent by eqy in the run (M67 at the reduced build, M76 and M83), 2 waived with eqy proofs run by hand (M05 and M25), of the 76 rows, in 707 s of processor time | `mutants` |
+| Line and branch coverage of `rtl/`, cover points of the test plan | 90%, every point | 99.4% of 5,766 lines and 99.4% of 5,942 branches, 186 of 222 cover points hit, the rest excluded in `dv/coverage/exclusions` with their reasons, without the solver's unit runs | `coverage` |
+| Time of the test command, 8 cores | within 30 minutes | 15 min 36 s | `.ci/run` |
+| Processor time of the test command, from the kernel's accounting of its jobs | under 120 minutes | 121 min on the same run (tests 39, coverage 50, proofs 19, mutants 12, lint, elaboration and reports 2) (missed, see known issues) | `ci` |
+| Layout of the reduced build at 425 MHz | every net routed, no DRC, no negative slack at WC and BC, proved equal to the RTL | not run (missed, see known issues). Its synthesis on commit 8136f9d gives 2,449,196 cells, 406,355 registers and 487,403 um², with a peak of 8.9 GB, with -699.8 ps (total negative slack -6,236.4 ps) with ideal clocks and +13.1 ps with the layout estimate. Best layout figure, version 1.1 without bw_cov and bw_null: 739,503 cells and 90 macros, all 768,507 signal nets routed, 0 DRC, WC setup +192.8 / hold +5.5 ps, BC setup +901.2 ps, BC hold -10.8 ps on 83 endpoints, proved equal, 87 min | `pnr-reduced` |
+| Layout of bw_framer alone at 425 MHz | as above | 26,382 cells, 2,970 um², all 25,149 signal nets routed, 0 DRC; WC setup +473.9 / hold +75.8 ps, BC setup +972.3 / hold +36.8 ps, total negative slack 0; proved equal; 3 min; on commit bb89d7c, whose bw_framer is the one of this version | `pnr-framer` |
+| Layout of bw_ifft with SLOTS=2 LOG2N_MAX=12 at 425 MHz | as above | 89,357 cells and 10 macros, 36,819 um², all 96,234 signal nets routed, 0 DRC; WC setup +567.9 / hold +43.6 ps, BC setup +1,421.1 / hold +12.5 ps, total negative slack 0; proved equal; 6 min; on commit bb89d7c, whose bw_ifft is the one of this version | `pnr-ifft` |
+| Layout of bw_cov of the reduced build, LANES=4 LOG2N_MAX=10, at 425 MHz | as above | 82,985 cells and 1 macro, 12,691 um², all 84,891 signal nets routed, 0 DRC; WC setup +432.9 / hold +53.3 ps, BC setup +1,110.2 / hold +13.3 ps, total negative slack 0; proved equal; 5 min; on commit bb89d7c, whose bw_cov is the one of this version | `pnr-cov` |
+| Layout of one solver engine, bw_null_engine with MACS=4, at 425 MHz | as above | 236,477 cells, 30,273 um², all 242,952 signal nets routed, 0 DRC; WC setup +218.6 / hold +42.5 ps, BC setup +984.5 / hold +12.8 ps, total negative slack 0; proved equal; 15 min; on commit bb89d7c, whose bw_null is the one of this version | `pnr-engine` |
+| Layout of the full bw_fft, LANES=16 LOG2N_MAX=12, at 425 MHz | as above | not met (see known issues). On commit bb89d7c, whose bw_fft is the one of this version, with hold repaired to 12 ps above zero: 407,469 cells and 60 macros after synthesis, placed, clock tree built and hold repaired on 183 endpoints, but detailed routing stopped with 1,798 violations after 61 min, over the delay lines' RAM macros, so no final report and no equivalence check; 91 min, peak 8.6 GB. Best figure, with the flow's hold margin of zero on the RTL before the twiddle multiplies were split: 474,972 cells and 60 macros, all 499,851 signal nets routed, 0 DRC, WC setup +345.3 / hold +27.3 ps, BC setup +1,234.5 ps, BC hold -2.9 ps on 1 endpoint, a write data pin of a delay line's RAM macro, proved equal, 72 min | `pnr-fft` |
+| Smoke test on the synthesized netlist of the reduced build, from X | passes | passes on the netlist of commit 8136f9d (2,449,196 cells), 0 mismatches over 128 path records and 4 snapshots; 88 s, and 3 min 48 s with the synthesis of the netlist | `pnr-gate-smoke` |
+| Control outputs known after reset, netlist started from X | every one | every one, in all 256 clocks after reset, on the same netlist; 8 s | `pnr-gate-reset` |
 
 ## Known issues
 
 Each line is a known issue of this version and its reason. None of them
 corrupts data or hangs the block.
 
-- The test command takes about 41 minutes on 8 cores and 266 minutes of
-  processor time (`.ci/run`, on the tree with the solver's banks of
-  flip-flops), above the 30-minute aim and the 120-minute target, so a
-  machine with two cores would pass CI's limit of two hours. The unit tests
-  and the reduced build's logic tests now run once, in their coverage runs,
-  and the coverage builds share one compile of Verilator's runtime, but the
-  new full-build runs of the weak-path seeds and the accuracy targets at
-  L = 12 and 15, the longer coherent unit cases and the new mutant proofs
-  added more. The coherent bank's value check to 32 steps ran past its
-  former limit of 30 minutes with the other jobs beside it, so each proof
-  now has an hour. `make ci` prints its processor time, split by check, and
-  its ten costliest jobs.
+- The test command takes 121 minutes of processor time (`.ci/run`), just
+  above the 120-minute target, although it ends in 16 minutes on 8 cores.
+  An earlier run on the same tests, beside a synthesis and a layout run,
+  took 28 minutes and 177 minutes of processor time, so on a loaded machine
+  with two cores it could come close to CI's limit of two hours. Coverage
+  takes 50 minutes, the tests 39 and the proofs 19, of which the coherent
+  bank's value check to 32 steps takes 9. The unit tests and the reduced
+  build's logic tests run once, in their coverage runs, and the coverage
+  builds share one compile of Verilator's runtime. `make ci` prints its
+  processor time, split by check, and its ten costliest jobs.
+- The canceller's coarse frequency moves in steps of 2^-16 cycles per
+  sample, 1/64 bin at N = 1,024 and 1/16 bin at N = 4,096, and the CORDIC
+  adds a few steps of error. The model's self-test checks it within 1/16 bin
+  of pure tones at N = 1,024 (`test-top-model-selftest`), and the top-level
+  tests of a tone that overflows the transform run at N = 1,024 only, so
+  starts at N = 2,048 and 4,096 are not tested. The lag-one products take in
+  everything on the lanes, so a sounding signal that fills only part of the
+  band, or a second strong interferer, pulls the estimate away from the
+  tone. This was reasoned, not measured.
+- A tone that clips the ADC on every lane gives a coarse frequency far from
+  the tone once N grows: in the ingress unit testbench, a tone of 2,200
+  codes at bin 300.3 starts 0.1 bins off at N = 1,024, 2.2 at 2,048 and
+  18.5 at 4,096, mostly from the lanes' DC offsets under clipping. The
+  block and its model agree bit for bit, and the specification sets no
+  accuracy for this case. Clipped lanes are masked after two periods, which
+  takes them out of the sum.
+- The specification does not say whether a tracked period stores its
+  amplitude estimate when the canceller goes off in clock E+4 of that
+  period. The block stores none, and no test drives that clock.
+- Detection, Periods without records, gives the release of a period with
+  records in the clock after its last record. The block gives it two or more
+  clocks later, after its walk over the remaining slots. The unit and
+  top-level tests hold the release only to 200 clocks.
+- The bw_dma unit testbench checks that snapshots written and dropped add up
+  to those sent, so a snapshot that should be written and is dropped and
+  counted instead would pass. The drops of a window that arrives while a cut
+  window is still padding are not predicted exactly.
 - With the path only 10 dB above the noise of one period's window, the
   carrier-offset tracker misses its lock targets at the top level on 7 of
   its 15 weak-path runs, even with the long-term reference on. The tests
@@ -392,49 +424,51 @@ corrupts data or hangs the block.
   behind it and reach memory 3.90 periods after their last sample, and 17
   observations are skipped (`test-top-coh-c3_epoch_drain`).
 - The layout of the reduced build with bw_cov and bw_null has not been run
-  to the end. Its synthesis, on the RTL before the latest timing fixes,
-  gave 2,290,334 cells (464,014 um², about three times the 739,503 cells of
-  version 1.1, because the solver's eight engines keep their 16-element size
-  in the reduced build) with a peak of 7.4 GB.
-  One layout run was stopped in floorplanning, because scaled from the
-  7.7 GB and 87 minutes of the version 1.1 run it would need about three
-  times the memory and time, more than the 8-core, 23 GB machine has. A
-  second run started beside it ran out of memory in synthesis. Engines sized
-  by the build's lane count would bring the reduced build back near the
-  size of version 1.1.
-  bw_cov (`pnr-cov`) and one solver engine (`pnr-engine`) are laid out on
-  their own instead and meet every target. The reduced build of version 1.1
-  missed hold at the fast corner by 10.8 ps on 83 endpoints with every net
-  routed, no DRC and setup met at both corners. `syn/config.mk` now repairs
-  its hold to 12 ps above zero, which has not been run. The gate-level smoke
-  and reset tests pass on the netlist synthesized before the latest timing fixes (`pnr-gate-smoke`,
-  `pnr-gate-reset`).
-- The layout of the full bw_fft misses hold at the fast corner by 2.9 ps on
-  one endpoint, a write data pin of a delay line's RAM macro, with every net
-  routed, no DRC, setup met at both corners and the routed netlist proved
-  equal (`pnr-fft`). It ran with the flow's hold margin of zero. The 12 ps
-  margin that `syn/config.mk` now gives it has not been run.
-- The full build misses 425 MHz in synthesis against the layout estimate.
-  `make synth` was not run on this version's exact RTL. On the same RTL
-  with the solver's matrices and vectors in banks of flip-flops (see the
-  solver's size above) it gave +6.8 ps with ideal clocks and total negative
-  slack 0, and -11.4 ps with the layout estimate, both in the scaling stage
-  of a solver engine, which the banks did not change (a shift control with a fan-out of about
-  25 into a barrel shifter, and a ripple carry chain into the clamp flag).
-  The solver lanes' products and accumulators and the transforms' twiddle
-  multiplies, the worst paths of the previous run (-50.8 ps with ideal
-  clocks, total negative slack -408.3 ps, -56.6 ps with the estimate), were
-  split into 12 x 12 or 16 x 16 partial products in carry-save form and no
-  longer lead. Because synthesis moves by about 50 ps between runs of nearly
-  the same RTL, +6.8 ps is not a closed clock. Alone, bw_fft gives +20.2 ps
-  with ideal clocks and +6.5 ps with the estimate (`make synth
-  SYNTH_TOP=bw_fft SYNTH_PARAMS="LANES=16 LOG2N_MAX=12" SYNTH_RESET=rst`),
-  short of the margin of +100 ps that each changed unit should have, and
-  bw_ifft was not synthesized alone. bw_beam's loader now registers the set
-  bank busy bits, so the set decision of bw_framer reaches the solver's write
-  queue and the set write registers from a register. The full build is not laid out as a whole, and no build uses
-  the 2,048 x 39 RAM macro, because the RAM wrapper picks it only for words
-  of about 39 bits or fewer.
+  (`pnr-reduced`). Its synthesis on commit 8136f9d gives 2,449,196 cells and
+  487,403 um², about three times the 739,503 cells of version 1.1, because
+  the solver's eight engines keep their 16-element size in the reduced
+  build. Scaled from the 7.7 GB and 87 minutes of the version 1.1 layout,
+  it would need about three times the memory and time, more than the
+  8-core, 23 GB machine has, and an earlier run was stopped in
+  floorplanning. Engines sized by the build's lane count would bring the
+  reduced build back near the size of version 1.1. bw_cov (`pnr-cov`) and
+  one solver engine (`pnr-engine`) are laid out on their own instead and
+  meet every target. The best layout of the reduced build remains that of
+  version 1.1, which missed hold at the fast corner by 10.8 ps on 83
+  endpoints with every net routed, no DRC and setup met at both corners.
+  `syn/config.mk` repairs its hold to 12 ps above zero, which has not been
+  run. The gate-level smoke and reset tests pass on the synthesized netlist
+  of commit 8136f9d (`pnr-gate-smoke`, `pnr-gate-reset`).
+- The reduced build's synthesis misses 425 MHz with ideal clocks by
+  699.8 ps (total negative slack -6,236.4 ps) and meets it by +13.1 ps with
+  the layout estimate. Every failing path starts at the reset synchronizer
+  and passes one inverter of the synchronous reset net that drives 63 loads,
+  which synthesis does not repair under ideal clocks, into `s_lane_tready`,
+  `m_axi_bready` and the control registers of bw_ifft's last stages. Copies
+  of the synchronizer's last register, one per unit, would cut that fan-out
+  without moving the clock in which a unit leaves reset, which the
+  specification fixes (Reset). Synthesis joins registers that are equal from
+  reset on unless it is told to keep them, and this has not been tried.
+- The layout of the full bw_fft has not met its targets in two runs
+  (`pnr-fft`). With the flow's hold margin of zero, on the RTL before the
+  twiddle multiplies were split, every net routed with no DRC and setup met
+  at both corners, but hold at the fast corner missed by 2.9 ps on a write
+  data pin of a delay line's RAM macro. With hold repaired to 12 ps above
+  zero, on commit bb89d7c, whose bw_fft is that of this version, detailed
+  routing stopped after 61 minutes with 1,798 violations over the delay
+  lines' RAM macros. A smaller hold margin or more room around the macros
+  has not been tried.
+- The full build meets 425 MHz in synthesis by only +7.9 ps with ideal
+  clocks and +1.6 ps with the layout estimate (`make synth`, commit
+  8136f9d), both in a solver engine: an accumulator carry into a lane's
+  shift register, and a step register into the clamp flag of the scaling
+  stage through a shift control with a fan-out of about 25 and a ripple
+  carry chain. Because synthesis moves by about 50 ps between runs of nearly
+  the same RTL, this is not a closed clock. bw_fft alone has +15.8 ps with
+  ideal clocks, short of the margin of +100 ps that each changed unit should
+  have, and bw_ifft was not synthesized alone. The full build is not laid out as a whole, and no
+  build uses the 2,048 x 39 RAM macro, because the RAM wrapper picks it only
+  for words of about 39 bits or fewer.
 - A covariance record whose first beat comes in the first clock after reset
   is dropped and counted, as the specification now says, because the FIFOs
   take no beat in that clock. The elaboration check warns that eight reads
@@ -550,8 +584,5 @@ corrupts data or hangs the block.
   epoch's last window adds to no slot. The block then starts the drain at
   the decision, so the next period is not paused, and the model takes that
   period's class from its own records.
-- The set decision of bw_framer still reaches bw_null's write queue and the
-  set write registers of bw_beam through `set_bank_busy` without a register,
-  across three units. The set banks register every set write, so this path
-  no longer ends at the RAM address pins. A write into a set bank that a
-  period is loading is checked only by the set-bank unit testbench.
+- A write into a set bank that a period is loading is checked only by the
+  set-bank unit testbench.
