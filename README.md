@@ -213,7 +213,7 @@ are listed in [tools/README.rst](tools/README.rst).
 
 Every figure below names the make target that measured it. The test,
 formal, mutant and coverage figures come from one run of `.ci/run` on a clean
-clone of commit 04174ac, whose RTL, models and tests are those of this
+clone of commit 1afc3a2, whose RTL, models and tests are those of this
 version, with an empty HOME, on 8 cores with no other job on the machine. Each synthesis and layout figure
 names the commit that it was measured on, and the RTL of the units in its
 run is the same in this version.
@@ -263,7 +263,7 @@ run is the same in this version.
 | The same at L = 10 to 15, three interferers 22.6 to 34.5 dB above the noise | measured | -43.3, -38.9, -35.5, -33.1, -31.6 and -30.7 dB | `test-null-accuracy_strong` |
 | The same at L = 10 to 15, noise-free rank-2 estimate | measured | -37.9, -31.8, -25.9, -19.6, -13.4 and -6.5 dB | `test-null-accuracy_rank2` |
 | Drawn covariance scenarios against the transaction model, reduced build at N = 1,024: records, covariance records, sets, counters, status, interrupts and the counting rules | bit for bit, every seed | 7 of 7 seeds of the suite; seeds 1 to 60 run once, all pass | `test-top-random-covar-*` |
-| Unit and top-level tests | all pass | 302 passed, 0 failed, and 9 known failures (`test-top-covar-accuracy-l12-4k`, `-l15-4k` and seven weak-path lock targets) | `test` |
+| Unit and top-level tests | all pass | 304 passed, 0 failed, and 9 known failures (`test-top-covar-accuracy-l12-4k`, `-l15-4k` and seven weak-path lock targets) | `test` |
 | Worst setup slack at 425 MHz, slow corner, full build, synthesis layout estimate (with the 15% synthesis derate still applied) | 0 ps or more | +1.6 ps, from a step register to the clamp flag in the scaling stage of a solver engine, on commit 8136f9d | `synth` |
 | Worst setup slack at 425 MHz, slow corner, full build, ideal clocks | 0 ps or more, total negative slack 0 | +7.9 ps, total negative slack 0, from an accumulator carry to a shift register in a solver lane, in 4 min 32 s of wall time and 18 min of processor time with a peak of 17.3 GB, on commit 8136f9d | `synth` |
 | Cells, registers and area, full build | none stated | 4,907,094 cells, 826,383 registers, 1,371,787 um², on commit 8136f9d | `synth` |
@@ -275,10 +275,10 @@ run is the same in this version.
 | bw_dma progress bound (every waiting channel granted a burst within 32 counted clocks, a record within 330), all five channels | proved | proved unbounded (depth 3), on the condition of the three accounting invariants that are proved to 13 clocks | `formal-dma` |
 | Coherent bank: no ready direction written by an observation, every word of an added observation read once and written once, no read meeting a pending write | proved | proved unbounded on a bank with 16-bin windows; the written value (old sum plus the eight rotated bins) proved to 32 steps | `formal` |
 | Solver: no set write meets a busy set bank or the bank of the applied set | proved | proved unbounded by k-induction (depth 12) | `formal` |
-| Mutants killed by the smallest test of their unit that catches them | every row, at most 2 waived | 71 killed, 3 proved equivalent by eqy in the run (M67 at the reduced build, M76 and M83), 2 waived with eqy proofs run by hand (M05 and M25), of the 76 rows, in 707 s of processor time | `mutants` |
+| Mutants killed by the smallest test of their unit that catches them | every row, at most 2 waived | 84 killed, 3 proved equivalent by eqy in the run (M67 at the reduced build, M76 and M83), 2 waived with eqy proofs run by hand (M05 and M25), of the 89 rows, in 705 s of processor time | `mutants` |
 | Line and branch coverage of `rtl/`, cover points of the test plan | 90%, every point | 99.4% of 5,766 lines and 99.4% of 5,942 branches, 186 of 222 cover points hit, the rest excluded in `dv/coverage/exclusions` with their reasons, without the solver's unit runs | `coverage` |
-| Time of the test command, 8 cores | within 30 minutes | 15 min 36 s | `.ci/run` |
-| Processor time of the test command, from the kernel's accounting of its jobs | under 120 minutes | 121 min on the same run (tests 39, coverage 50, proofs 19, mutants 12, lint, elaboration and reports 2) (missed, see known issues) | `ci` |
+| Time of the test command, 8 cores | within 30 minutes | 15 min 26 s | `.ci/run` |
+| Processor time of the test command, from the kernel's accounting of its jobs | under 120 minutes | 120.4 min on the same run (tests 39, coverage 48, proofs 20, mutants 12, lint, elaboration and reports 2) (missed, see known issues) | `ci` |
 | Layout of the reduced build at 425 MHz | every net routed, no DRC, no negative slack at WC and BC, proved equal to the RTL | not run (missed, see known issues). Its synthesis on commit 8136f9d gives 2,449,196 cells, 406,355 registers and 487,403 um², with a peak of 8.9 GB, with -699.8 ps (total negative slack -6,236.4 ps) with ideal clocks and +13.1 ps with the layout estimate. Best layout figure, version 1.1 without bw_cov and bw_null: 739,503 cells and 90 macros, all 768,507 signal nets routed, 0 DRC, WC setup +192.8 / hold +5.5 ps, BC setup +901.2 ps, BC hold -10.8 ps on 83 endpoints, proved equal, 87 min | `pnr-reduced` |
 | Layout of bw_framer alone at 425 MHz | as above | 26,382 cells, 2,970 um², all 25,149 signal nets routed, 0 DRC; WC setup +473.9 / hold +75.8 ps, BC setup +972.3 / hold +36.8 ps, total negative slack 0; proved equal; 3 min; on commit bb89d7c, whose bw_framer is the one of this version | `pnr-framer` |
 | Layout of bw_ifft with SLOTS=2 LOG2N_MAX=12 at 425 MHz | as above | 89,357 cells and 10 macros, 36,819 um², all 96,234 signal nets routed, 0 DRC; WC setup +567.9 / hold +43.6 ps, BC setup +1,421.1 / hold +12.5 ps, total negative slack 0; proved equal; 6 min; on commit bb89d7c, whose bw_ifft is the one of this version | `pnr-ifft` |
@@ -293,12 +293,12 @@ run is the same in this version.
 Each line is a known issue of this version and its reason. None of them
 corrupts data or hangs the block.
 
-- The test command takes 121 minutes of processor time (`.ci/run`), just
+- The test command takes 120.4 minutes of processor time (`.ci/run`), just
   above the 120-minute target, although it ends in 16 minutes on 8 cores.
   An earlier run on the same tests, beside a synthesis and a layout run,
   took 28 minutes and 177 minutes of processor time, so on a loaded machine
   with two cores it could come close to CI's limit of two hours. Coverage
-  takes 50 minutes, the tests 39 and the proofs 19, of which the coherent
+  takes 48 minutes, the tests 39 and the proofs 20, of which the coherent
   bank's value check to 32 steps takes 9. The unit tests and the reduced
   build's logic tests run once, in their coverage runs, and the coverage
   builds share one compile of Verilator's runtime. `make ci` prints its
