@@ -133,8 +133,8 @@ detection is disabled, when no slot is enabled, or when no peak is above the
 threshold.
 
 bw_detect releases the period's table entry once for every done event: for a
-period with records, in the clock after its last record, and for any other
-period within 200 clocks of its done event. Releases of different periods
+period with records, after its last record and within 200 clocks of its done
+event, and for any other period within 200 clocks of its done event. Releases of different periods
 can come in any order.
 
 After reset the lists are empty, no records are pending, and ``floor`` and

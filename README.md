@@ -322,10 +322,6 @@ corrupts data or hangs the block.
 - The specification does not say whether a tracked period stores its
   amplitude estimate when the canceller goes off in clock E+4 of that
   period. The block stores none, and no test drives that clock.
-- Detection, Periods without records, gives the release of a period with
-  records in the clock after its last record. The block gives it two or more
-  clocks later, after its walk over the remaining slots. The unit and
-  top-level tests hold the release only to 200 clocks.
 - The bw_dma unit testbench checks that snapshots written and dropped add up
   to those sent, so a snapshot that should be written and is dropped and
   counted instead would pass. The drops of a window that arrives while a cut
