@@ -366,25 +366,45 @@ Coarse frequency
 A tone that overflows the forward transform leaves no bin that can be trusted,
 because the bins of such a frame come from saturated butterflies. For a start
 from such a frame the unit measures the tone's frequency from the samples
-instead. Over every period, each lane sums the products of consecutive
-samples
+instead, at two lags. Over every period, each lane sums the products of each
+sample with the sample one before it and with the sample 16 before it:
 
    RI += aI(n) aI(n-1) + aQ(n) aQ(n-1),  RQ += aQ(n) aI(n-1) - aI(n) aQ(n-1)
 
+   PI += aI(n) aI(n-16) + aQ(n) aQ(n-16),  PQ += aQ(n) aI(n-16) - aI(n) aQ(n-16)
+
 with a = y >> 4, an arithmetic shift that gives 12-bit signed values. n runs
-over the samples of the period from ``s_index`` = 1 on, and a pair is left out
-when either of its samples is dropped or saturated. RI and RQ are 37-bit
-signed and restart with every period.
+over the samples of the period from ``s_index`` = 1 on for R and from
+``s_index`` = 16 on for P, and a pair is left out when either of its samples
+is dropped or saturated. RI, RQ, PI and PQ are 37-bit signed and restart with
+every period.
+
+The lag-one sum alone is not enough, because everything else on the lanes
+adds its own correlation to it. A sounding signal whose reference fills L of
+the N bins around bin k adds about sin(pi L/N) / (L sin(pi/N)) of its power
+at the angle 2 pi k/N, so against a tone 20 dB stronger it turns the angle by
+up to 0.01 rad, which is 1.6 bins at N = 1,024 and 6.5 bins at N = 4,096.
+The lag-16 sum turns sixteen times faster with frequency, so the same
+disturbance moves its estimate sixteen times less, at most 0.41 bins at
+N = 4,096. It repeats every N/16 bins, and the lag-one estimate picks the
+repeat.
 
 When a period completes, the unit adds the lane sums of the lanes that are
 unmasked in it (``table_mask`` of the period's tag, read at E+4) into the
-48-bit signed sum R. If R is zero, the coarse frequency of the period is zero.
-Otherwise R is normalized and turned into an angle theta exactly as D in
-steps 3 and 4 of the frequency loop, with R taken as a sign-extended 64-bit
-value, and the coarse frequency is theta << 16 modulo 2^32, in the units of
-f. The unit keeps one coarse frequency per period tag, and the one of a
-complete period is stored under its tag from clock E+64 on. A cut period
-stores nothing.
+48-bit signed sums R and P. Each is normalized and turned into an angle
+exactly as D in steps 3 and 4 of the frequency loop, taken as a
+sign-extended 64-bit value, which gives theta1 from R and theta16 from P.
+With f1 = theta1 << 16 modulo 2^32, the coarse frequency of the period is
+
+* zero, if R is zero,
+* f1, if R is not zero and P is zero,
+* otherwise f1 + (e >> 4) modulo 2^32, where e = (theta16 << 16) - (f1 << 4)
+  modulo 2^32, taken as a 32-bit signed value, with an arithmetic shift.
+
+The coarse frequency is in the units of f, and its low 12 bits are zero. The
+unit keeps one coarse frequency per period tag, and the one of a complete
+period is stored under its tag from clock E+72 on. A cut period stores
+nothing.
 
 The unit also keeps one overflow bit per period tag. When bw_fft posts a
 frame (``fft_flag_valid``), the bit of ``fft_flag_tag`` takes the OR of
