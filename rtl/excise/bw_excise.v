@@ -45,6 +45,7 @@ module bw_excise #(
   localparam QUARTER_W = (HALF_W + 1) / 2;
   localparam POWER_STAGE = 7;
   localparam MEAN_STAGE = POWER_STAGE + 11;
+  localparam SETTINGS_STAGE = 15;
   localparam CAND_STAGE = MEAN_STAGE + 4;
   localparam LATENCY = CAND_STAGE + 1;
   localparam TREE_LANES = 16;
@@ -255,22 +256,33 @@ module bw_excise #(
     end
   end
 
-  // Read the period settings at the decision point
+  // Read the period settings 15 clocks after the bin arrives, and carry them
+  // one stage per clock to the mean, where the sop latches them. Frames as
+  // short as one bin can follow each other, so every stage holds its own copy.
+  reg [RATIO_W:0] settings_reg[SETTINGS_STAGE+1:MEAN_STAGE];
   reg [RATIO_W-1:0] ratio_reg;
   reg enable_reg;
 
+  wire [TAG_W-1:0] settings_tag = side_reg[SETTINGS_STAGE-1][IDX_W+TAG_W-1:IDX_W];
+  wire [CFG_W-1:0] settings_cfg = entry_cfg[settings_tag];
   wire [SIDE_W-1:0] side_at_mean;
-  wire [TAG_W-1:0] mean_tag = side_at_mean[IDX_W+TAG_W-1:IDX_W];
   wire mean_sop = side_at_mean[SIDE_W-2];
-  wire [CFG_W-1:0] mean_cfg = entry_cfg[mean_tag];
+
+  always @(posedge clk) begin
+    settings_reg[SETTINGS_STAGE+1] <= {settings_cfg[`BW_CFG_EXCISE_EN],
+                                       settings_cfg[`BW_CFG_EXCISE_RATIO]};
+    for (stage = SETTINGS_STAGE + 2; stage <= MEAN_STAGE; stage = stage + 1) begin
+      settings_reg[stage] <= settings_reg[stage-1];
+    end
+  end
 
   always @(posedge clk) begin
     if (rst) begin
       ratio_reg  <= {RATIO_W{1'b0}};
       enable_reg <= 1'b0;
     end else if (mean_sop) begin
-      ratio_reg  <= mean_cfg[`BW_CFG_EXCISE_RATIO];
-      enable_reg <= mean_cfg[`BW_CFG_EXCISE_EN];
+      ratio_reg  <= settings_reg[MEAN_STAGE][RATIO_W-1:0];
+      enable_reg <= settings_reg[MEAN_STAGE][RATIO_W];
     end
   end
 

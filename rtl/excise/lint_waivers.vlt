@@ -8,7 +8,7 @@ lint_off -rule UNUSEDPARAM -file "*/bw_excise.v" -match "*'LOG2N_MAX'*"
 lint_off -rule UNUSEDSIGNAL -file "*/bw_excise.v" -match "*'mean_*'*"
 
 // Only the excision fields of the period configuration are read here.
-lint_off -rule UNUSEDSIGNAL -file "*/bw_excise.v" -match "*'mean_cfg'*"
+lint_off -rule UNUSEDSIGNAL -file "*/bw_excise.v" -match "*'settings_cfg'*"
 
 // The products of the reduced build keep a top bit that is always zero.
 lint_off -rule UNUSEDSIGNAL -file "*/bw_excise.v" -match "*'product_*'*"

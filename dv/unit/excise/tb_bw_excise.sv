@@ -231,6 +231,19 @@ module tb_bw_excise;
     frame_tag = (frame_tag + 1) % DEPTH;
   endtask
 
+  // Run a full frame whose entry takes new excision settings in the clock of
+  // position at
+  task automatic run_frame_changing(int at, bit new_enable, int new_ratio);
+    for (int p = 0; p < N; p++) begin
+      if (p == at) begin
+        enable[frame_tag] = new_enable;
+        ratio[frame_tag]  = new_ratio;
+      end
+      tick(1'b1, p == 0, p);
+    end
+    frame_tag = (frame_tag + 1) % DEPTH;
+  endtask
+
   task automatic run_gap(int clocks);
     for (int c = 0; c < clocks; c++) tick(1'b0, 1'b0, 0);
   endtask
@@ -401,6 +414,28 @@ module tb_bw_excise;
     drain();
     expect_true(!zeroed_seen[77] && last_zeroed == 0, "disabled period passes unchanged");
     for (int d = 0; d < DEPTH; d++) enable[d] = 1'b1;
+
+    // Settings change in the clock in which they are read and in the clock after
+    $display("scenario: settings changed around the clock of their read");
+    fill_noise(1500);
+    put_tone(77, 8000);
+    enable[frame_tag] = 1'b0;
+    clear_seen();
+    run_frame_changing(15, 1'b1, 16'h0800);
+    drain();
+    expect_true(zeroed_seen[77], "enable set 15 clocks after the sop takes effect");
+    clear_seen();
+    run_frame_changing(16, 1'b0, 16'h0800);
+    drain();
+    expect_true(zeroed_seen[77], "enable cleared 16 clocks after the sop is ignored");
+    clear_seen();
+    run_frame_changing(16, 1'b1, 16'hffff);
+    drain();
+    expect_true(zeroed_seen[77], "ratio raised 16 clocks after the sop is ignored");
+    for (int d = 0; d < DEPTH; d++) begin
+      enable[d] = 1'b1;
+      ratio[d]  = 16'h0800;
+    end
 
     // Short frames, gaps and back-to-back frames
     $display("scenario: short frames");
