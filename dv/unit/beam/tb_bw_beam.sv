@@ -421,6 +421,10 @@ module tb_bw_beam;
         errors++;
       end
     end else begin
+      if (bank_busy !== model_busy()) begin
+        $error("bank_busy %b, expected %b at clock %0d", bank_busy, model_busy(), clock);
+        errors++;
+      end
       check_outputs();
       model_clock();
     end
