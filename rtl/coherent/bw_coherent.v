@@ -178,6 +178,7 @@ module bw_coherent #(
   wire [      31:0] phase;
   wire [      31:0] frequency;
   wire              locked;
+  wire              window_locked;
   wire [ SUM_W-1:0] sum_i;
   wire [ SUM_W-1:0] sum_q;
 
@@ -208,6 +209,7 @@ module bw_coherent #(
       .frequency         (frequency),
       .error             (tracker_error),
       .locked            (locked),
+      .window_locked     (window_locked),
       .event_unlock      (event_unlock)
   );
 
@@ -229,7 +231,7 @@ module bw_coherent #(
     end
     for (group_index = 0; group_index < GROUPS; group_index = group_index + 1) begin
       frequency_copy_reg[group_index] <= frequency;
-      locked_copy_reg[group_index]    <= locked;
+      locked_copy_reg[group_index]    <= window_locked;
     end
   end
 

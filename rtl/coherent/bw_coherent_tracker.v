@@ -29,6 +29,7 @@ module bw_coherent_tracker #(
     output wire [31:0] frequency,
     output wire [15:0] error,
     output wire        locked,
+    output wire        window_locked,
     output wire        event_unlock
 );
 
@@ -188,8 +189,7 @@ module bw_coherent_tracker #(
     end
   end
 
-  // Show the error and lock state with the delay of the phasor, so that the
-  // lock state beside a new phasor is the one of its window start
+  // Show the error and the lock state with the delay of the phasor
   reg [18*STATUS_DELAY-1:0] status_delay_reg;
 
   always @(posedge clk) begin
@@ -375,14 +375,26 @@ module bw_coherent_tracker #(
     end
   endgenerate
 
+  // Carry the lock state of each window start beside its phasor. It is taken
+  // before the errors that become final in the window start's own clock, as
+  // for the choice of the loop shifts.
+  reg [PHASOR_LATENCY-2:0] lock_line_reg;
+  reg                      window_locked_reg;
+
+  always @(posedge clk) begin
+    lock_line_reg <= {lock_line_reg[PHASOR_LATENCY-3:0], track_mode & locked_reg};
+  end
+
   always @(posedge clk) begin
     if (rst) begin
       valid_delay_reg <= {(PHASOR_LATENCY - 1) {1'b0}};
       hold_reg <= {16'h7FFF, 16'h0000, 32'd0, 32'd0};
+      window_locked_reg <= 1'b0;
     end else begin
       valid_delay_reg <= {valid_delay_reg[PHASOR_LATENCY-3:0], window_start};
       if (valid_delay_reg[PHASOR_LATENCY-2]) begin
         hold_reg <= hold_next;
+        window_locked_reg <= lock_line_reg[PHASOR_LATENCY-2];
       end
     end
   end
@@ -393,6 +405,7 @@ module bw_coherent_tracker #(
   assign frequency = hold_reg[31:0];
   assign error = status_delay_reg[18*STATUS_DELAY-3-:16];
   assign locked = status_delay_reg[18*STATUS_DELAY-2];
+  assign window_locked = window_locked_reg;
   assign event_unlock = status_delay_reg[18*STATUS_DELAY-1];
 
 endmodule

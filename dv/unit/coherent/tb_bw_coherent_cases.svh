@@ -917,6 +917,61 @@
     check_invariants("unlock at start");
   endtask
 
+  // Header of a block that ends at a window start in whose clock a locking
+  // error becomes final. The header shows the lock state that chose the loop
+  // shifts of that window start, which is before the error.
+  task automatic case_header_lock();
+    int tag;
+    int first_direction;
+    set_lock(65535, 1);
+    new_channel(12000.0);
+    generator = GEN_CHANNEL;
+    noise = 100;
+    channel_step = 0.01;
+
+    $display("scenario: unlock in fixed mode");
+    default_settings();
+    settings.seed = turns(0.01);
+    commit();
+    run_periods(1, GAP_4096);
+    wait_tracker();
+    expect_true(!model.lock.locked, "tracker unlocked");
+
+    $display("scenario: tracking, blocks of one observation, the error of the second window in flight");
+    settings.mode = MODE_TRACK;
+    settings.kp = 2;
+    settings.ki = 4;
+    settings.steps = 4;
+    set_step(0, 0);
+    set_step(1, 0);
+    set_step(2, 1);
+    set_step(3, 1);
+    commit();
+    run_window(open_period(), BINS, GAP_4096);
+    run_window(open_period(), BINS, 0);
+    expect_true(pending.size() == 1 && pending[0].tracking, "the second window's error in flight");
+
+    $display("scenario: block end at the window start of the clock in which the error becomes final");
+    tag = open_period();
+    while (!(dut.u_tracker.u_cordic.busy_reg === 1'b1 && dut.u_tracker.u_cordic.step_reg === 6'd41))
+      tick();
+    for (int j = 0; j < BINS; j++) begin
+      tick(1, j == 0, tag, j, j == BINS - 1);
+      if (j == 0 && dut.u_tracker.cordic_done !== 1'b1)
+        fail("bench: the error did not become final in the clock of the window start");
+    end
+    first_direction = records_total;
+    idle(GAP_4096);
+    wait_records();
+    wait_tracker();
+    idle(TRACKER_LIMIT + 2);
+    expect_true(model.lock.locked && tracker_locked === 1'b1, "locked by the error");
+    expect_true(records_total - first_direction == SLOTS && last_header[13:8] >= 16,
+                "the last block's records written");
+    expect_true(last_header[20] === 1'b0, "header shows the lock state before the error");
+    check_invariants("header lock");
+  endtask
+
   task automatic run_case(string name);
     case (name)
       "blocks": case_blocks();
@@ -935,6 +990,7 @@
       "weak_lock": case_weak_lock();
       "reference": case_reference();
       "unlock_at_start": case_unlock_at_start();
+      "header_lock": case_header_lock();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask

@@ -7,7 +7,7 @@ COH_TB := +incdir+dv/unit/coherent dv/unit/coherent/bw_coherent_model_pkg.sv dv/
 COH_SIM = $(SIM_RUN) $(COH_SOURCES) $(COH_CHECKERS) $(COH_TB)
 
 COH_CASES := blocks saturation modes track_k1 commit_k aborts skips reset random gate cordic_small locked_shifts weak_lock \
-	reference unlock_at_start
+	reference unlock_at_start header_lock
 COH_TESTS := $(foreach case,$(COH_CASES),test-coherent-$(case)) test-coherent-full-throughput \
 	test-coherent-full-commit_k test-coherent-full-random
 
