@@ -215,6 +215,7 @@ module tb_bw_coherent;
   bit                         rate_moved        [          4];
   int unsigned                record_order      [          $];
   logic           [    255:0] last_header;
+  logic           [    255:0] header_of         [ DIRECTIONS];
   int unsigned                records_by_k      [         16];
 
   task automatic fail(string what);
@@ -861,6 +862,7 @@ module tb_bw_coherent;
     record_mismatches = 0;
     record_order.push_back(d);
     last_header = m_coh_data;
+    header_of[d] = m_coh_data;
     records_by_k[m_coh_data[19:16]]++;
   endtask
 

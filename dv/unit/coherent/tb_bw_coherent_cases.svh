@@ -922,7 +922,7 @@
   // shifts of that window start, which is before the error.
   task automatic case_header_lock();
     int tag;
-    int first_direction;
+    int unlocked_headers;
     set_lock(65535, 1);
     new_channel(12000.0);
     generator = GEN_CHANNEL;
@@ -960,15 +960,17 @@
       if (j == 0 && dut.u_tracker.cordic_done !== 1'b1)
         fail("bench: the error did not become final in the clock of the window start");
     end
-    first_direction = records_total;
+    for (int s = 0; s < SLOTS; s++) header_of[16+s] = 'x;
     idle(GAP_4096);
     wait_records();
     wait_tracker();
     idle(TRACKER_LIMIT + 2);
     expect_true(model.lock.locked && tracker_locked === 1'b1, "locked by the error");
-    expect_true(records_total - first_direction == SLOTS && last_header[13:8] >= 16,
-                "the last block's records written");
-    expect_true(last_header[20] === 1'b0, "header shows the lock state before the error");
+    unlocked_headers = 0;
+    for (int s = 0; s < SLOTS; s++) unlocked_headers += (header_of[16+s][20] === 1'b0);
+    expect_true(unlocked_headers == SLOTS, $sformatf(
+                "every header of the last blocks shows the lock state before the error (%0d of %0d)",
+                unlocked_headers, SLOTS));
     check_invariants("header lock");
   endtask
 
