@@ -20,6 +20,7 @@ enum Kind {
   kImpulse = 1,
   kTone = 2,
   kFullScale = 3,
+  kLoudTone = 4,
 };
 
 struct Lane {
@@ -27,6 +28,9 @@ struct Lane {
   std::vector<int> out_i, out_q;
   std::vector<cplx> reference;
   bool overflow = false;
+  int first_clip = -1;
+  int last_clip = -1;
+  int clip_stage = -1;
 };
 
 struct Frame {
@@ -51,8 +55,15 @@ int limit(long value, int low, int high) {
   return static_cast<int>(value);
 }
 
-int sat16(long value, bool &clipped) {
-  if (value < -32768 || value > 32767) clipped = true;
+// Limit to 16 bits, and note the first stage and the lowest and highest
+// position that clipped
+int sat16(long value, int stage, int position, Lane &lane) {
+  if (value < -32768 || value > 32767) {
+    if (lane.clip_stage < 0) lane.clip_stage = stage;
+    if (lane.first_clip < 0 || position < lane.first_clip) lane.first_clip = position;
+    if (position > lane.last_clip) lane.last_clip = position;
+    lane.overflow = true;
+  }
   return limit(value, -32768, 32767);
 }
 
@@ -79,7 +90,10 @@ void transform(const Frame &frame, Lane &lane) {
   const int size = 1 << n;
   std::vector<long> re(lane.in_i.begin(), lane.in_i.end());
   std::vector<long> im(lane.in_q.begin(), lane.in_q.end());
-  bool clipped = false;
+  lane.overflow = false;
+  lane.first_clip = -1;
+  lane.last_clip = -1;
+  lane.clip_stage = -1;
 
   for (int stage = 0; stage < n; ++stage) {
     const int span = size >> (stage + 1);
@@ -101,7 +115,7 @@ void transform(const Frame &frame, Lane &lane) {
       long quantized[4];
       for (int part = 0; part < 4; ++part) {
         const long value = scaled ? ((wide[part] + 1) >> 1) : wide[part];
-        quantized[part] = sat16(value, clipped);
+        quantized[part] = sat16(value, stage, part < 2 ? position : position + span, lane);
       }
       re[position] = quantized[0];
       im[position] = quantized[1];
@@ -119,15 +133,14 @@ void transform(const Frame &frame, Lane &lane) {
         const long a_i = re[position], a_q = im[position];
         const long real = a_i * cosine + a_q * sine;
         const long imag = a_q * cosine - a_i * sine;
-        re[position] = sat16((real + (1L << 14)) >> 15, clipped);
-        im[position] = sat16((imag + (1L << 14)) >> 15, clipped);
+        re[position] = sat16((real + (1L << 14)) >> 15, stage, position, lane);
+        im[position] = sat16((imag + (1L << 14)) >> 15, stage, position, lane);
       }
     }
   }
 
   lane.out_i.assign(re.begin(), re.end());
   lane.out_q.assign(im.begin(), im.end());
-  lane.overflow = clipped;
 }
 
 // Double-precision DFT with the schedule's gain, in position order
@@ -165,7 +178,8 @@ extern "C" {
 
 // Make a frame's input, fixed-point output and float reference. For kRandom
 // and kFullScale the parameter is the RMS of each component, for kImpulse the
-// position (plus the lane), for kTone the bin (plus the lane).
+// position (plus the lane), for kTone the bin (plus the lane), and for
+// kLoudTone the bin, with the even lanes at 30,000 and the odd ones at 8,000.
 void fft_model_frame(int id, int lanes, int log2n, int scale, int kind, int parameter,
                      int seed) {
   Frame &frame = frames[id];
@@ -203,6 +217,13 @@ void fft_model_frame(int id, int lanes, int log2n, int scale, int kind, int para
           value_q = 8000.0 * std::sin(angle);
           break;
         }
+        case kLoudTone: {
+          const double amplitude = (lane_index % 2 == 0) ? 30000.0 : 8000.0;
+          const double angle = 2.0 * M_PI * parameter * static_cast<double>(position) / size;
+          value_i = amplitude * std::cos(angle);
+          value_q = amplitude * std::sin(angle);
+          break;
+        }
         default:
           break;
       }
@@ -224,6 +245,14 @@ int fft_model_output(int id, int lane, int position) {
   const Lane &data = frames.at(id).lanes.at(lane);
   return static_cast<int>((static_cast<uint32_t>(data.out_q[position] & 0xffff) << 16) |
                           static_cast<uint32_t>(data.out_i[position] & 0xffff));
+}
+
+// Where a lane clipped, packed as first stage << 24 | highest position << 12 |
+// lowest position, or -1 when nothing clipped
+int fft_model_clip_span(int id, int lane) {
+  const Lane &data = frames.at(id).lanes.at(lane);
+  if (data.clip_stage < 0) return -1;
+  return (data.clip_stage << 24) | (data.last_clip << 12) | data.first_clip;
 }
 
 int fft_model_overflow(int id) {

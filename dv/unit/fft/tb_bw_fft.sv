@@ -24,6 +24,7 @@ module tb_bw_fft;
   localparam KIND_IMPULSE = 1;
   localparam KIND_TONE = 2;
   localparam KIND_FULL_SCALE = 3;
+  localparam KIND_LOUD_TONE = 4;
 
   // Result groups
   localparam GROUP_IMPULSE = 1;
@@ -52,6 +53,10 @@ module tb_bw_fft;
     int position
   );
   import "DPI-C" function int fft_model_overflow(int id);
+  import "DPI-C" function int fft_model_clip_span(
+    int id,
+    int lane
+  );
   import "DPI-C" function void fft_model_measure(
     int id,
     int lane,
@@ -330,6 +335,24 @@ module tb_bw_fft;
     plan.push_back(frame);
   endtask
 
+  // Plan a loud tone that clips only in the last stage, at the output position
+  // of its bin, on the even lanes. Every other stage halves.
+  task automatic add_edge_frame(input int bin);
+    int position;
+    int expected;
+    int span;
+    position = bitrev(bin, cfg_log2n);
+    expected = ((cfg_log2n - 1) << 24) | (position << 12) | position;
+    add_frame(KIND_LOUD_TONE, bin, (1 << (cfg_log2n - 1)) - 1, 1 << cfg_log2n, 0, GROUP_OTHER);
+    for (int lane = 0; lane < LANES; lane++) begin
+      span = fft_model_clip_span(next_id - 1, lane);
+      if (span != ((lane % 2 == 0) ? expected : -1)) begin
+        fail($sformatf("bin %0d lane %0d clips at %h, expected %h", bin, lane, span,
+                       (lane % 2 == 0) ? expected : -1));
+      end
+    end
+  endtask
+
   // A frame is exact when it is full and every start that enters before its
   // last bin leaves comes a whole number of frames after its own
   task automatic mark_damaged();
@@ -518,6 +541,17 @@ module tb_bw_fft;
     add_frame(KIND_FULL_SCALE, 8000, 12'h000, 1 << LOG2N_MAX, 0, GROUP_OTHER);
     add_frame(KIND_FULL_SCALE, 8000, 12'h001, 1 << LOG2N_MAX, 0, GROUP_OTHER);
     add_frame(KIND_FULL_SCALE, 16000, 12'hfff, 1 << LOG2N_MAX, 0, GROUP_OTHER);
+    add_frame(KIND_RANDOM, 2000, 12'hfff, 1 << LOG2N_MAX, 0, GROUP_OTHER);
+    run_plan();
+
+    // Overflow in the first or the last bin alone, where a frame start meets
+    // the overflow bits of the frame before it
+    $display("tb_bw_fft: overflow in the first or the last bin alone");
+    add_edge_frame(0);
+    add_frame(KIND_RANDOM, 2000, 12'hfff, 1 << LOG2N_MAX, 0, GROUP_OTHER);
+    add_edge_frame((1 << LOG2N_MAX) - 1);
+    add_edge_frame(0);
+    add_edge_frame((1 << LOG2N_MAX) - 1);
     add_frame(KIND_RANDOM, 2000, 12'hfff, 1 << LOG2N_MAX, 0, GROUP_OTHER);
     run_plan();
 

@@ -581,6 +581,19 @@ module tb_bw_ifft;
     add_frame(KIND_RANDOM, 2000, 0, size, 0, GROUP_OTHER);
     run_plan();
 
+    // A cut in the clock after the window's last bin, by the next start and by
+    // valid falling, still gives a completed done
+    if (size > WIN_BINS) begin
+      $display("tb_bw_ifft: frames cut right after their window");
+      add_frame(KIND_RANDOM, 2000, 100, 100 + WIN_BINS, 0, GROUP_OTHER);
+      add_frame(KIND_RANDOM, 2000, 0, size, 0, GROUP_OTHER);
+      add_frame(KIND_RANDOM, 2000, 200, 200 + WIN_BINS, 0, GROUP_OTHER);
+      add_frame(KIND_RANDOM, 2000, 0, size, 40, GROUP_OTHER);
+      run_plan();
+    end else begin
+      $display("tb_bw_ifft: no frame cut right after its window, which needs N above 1024");
+    end
+
     // Reset in mid-traffic, then clean frames
     $display("tb_bw_ifft: reset in mid-traffic");
     add_frame(KIND_RANDOM, 2000, 0, size, 0, GROUP_OTHER);
