@@ -78,16 +78,48 @@ module bw_top #(
   localparam EXCISE_LATENCY = 23;
   localparam BEAM_LATENCY   = 7;
 
-  // Reset
-  wire rst;
+  // Reset copies, one per unit and one for the lane readies
+  wire rst_lanes;
+  wire rst_csr;
+  wire rst_framer;
+  wire rst_ingress;
+  wire rst_fft;
+  wire rst_excise;
+  wire rst_beam;
+  wire rst_cov;
+  wire rst_null;
+  wire rst_zc;
+  wire rst_ifft;
+  wire rst_detect;
+  wire rst_pdap;
+  wire rst_coherent;
+  wire rst_dma;
 
-  bw_reset_sync u_reset_sync (
+  bw_reset_sync #(
+      .COPIES(15)
+  ) u_reset_sync (
       .clk    (clk),
       .rst_n  (rst_n),
-      .rst_out(rst)
+      .rst_out({
+        rst_lanes,
+        rst_csr,
+        rst_framer,
+        rst_ingress,
+        rst_fft,
+        rst_excise,
+        rst_beam,
+        rst_cov,
+        rst_null,
+        rst_zc,
+        rst_ifft,
+        rst_detect,
+        rst_pdap,
+        rst_coherent,
+        rst_dma
+      })
   );
 
-  assign s_lane_tready = {LANES{~rst}};
+  assign s_lane_tready = {LANES{~rst_lanes}};
 
   // Configuration and status between bw_csr and the units
   wire                      cfg_enable;
@@ -353,7 +385,7 @@ module bw_top #(
       .LOG2N_MAX(LOG2N_MAX)
   ) u_csr (
       .clk                     (clk),
-      .rst                     (rst),
+      .rst                     (rst_csr),
       .s_axil_awvalid          (s_axil_awvalid),
       .s_axil_awready          (s_axil_awready),
       .s_axil_awaddr           (s_axil_awaddr),
@@ -484,7 +516,7 @@ module bw_top #(
       .LOG2N_MAX(LOG2N_MAX)
   ) u_framer (
       .clk                  (clk),
-      .rst                  (rst),
+      .rst                  (rst_framer),
       .trigger              (trigger),
       .trigger_timestamp    (trigger_timestamp),
       .cfg_enable           (cfg_enable),
@@ -567,7 +599,7 @@ module bw_top #(
       .LOG2N_MAX(LOG2N_MAX)
   ) u_ingress (
       .clk                     (clk),
-      .rst                     (rst),
+      .rst                     (rst_ingress),
       .s_lane_tvalid           (s_lane_tvalid),
       .s_lane_tdata            (s_lane_tdata),
       .s_valid                 (frm_valid),
@@ -619,7 +651,7 @@ module bw_top #(
       .LOG2N_MAX(LOG2N_MAX)
   ) u_fft (
       .clk          (clk),
-      .rst          (rst),
+      .rst          (rst_fft),
       .cfg_log2n    (cfg_log2n),
       .table_cfg    (table_cfg),
       .s_valid      (ing_valid),
@@ -643,7 +675,7 @@ module bw_top #(
       .LOG2N_MAX(LOG2N_MAX)
   ) u_excise (
       .clk              (clk),
-      .rst              (rst),
+      .rst              (rst_excise),
       .cfg_log2n        (cfg_log2n),
       .table_cfg        (table_cfg),
       .table_mask       (table_mask),
@@ -672,7 +704,7 @@ module bw_top #(
       .LOG2N_MAX(LOG2N_MAX)
   ) u_beam (
       .clk            (clk),
-      .rst            (rst),
+      .rst            (rst_beam),
       .cfg_log2n      (cfg_log2n),
       .cfg_bank       (cfg_period[`BW_CFG_BEAM_BANK]),
       .table_open     (table_open),
@@ -727,7 +759,7 @@ module bw_top #(
       .LOG2N_MAX(LOG2N_MAX)
   ) u_cov (
       .clk                (clk),
-      .rst                (rst),
+      .rst                (rst_cov),
       .cfg_log2n          (cfg_log2n),
       .table_cfg          (table_cfg),
       .table_mask         (table_mask),
@@ -767,7 +799,7 @@ module bw_top #(
       .LANES(LANES)
   ) u_null (
       .clk               (clk),
-      .rst               (rst),
+      .rst               (rst_null),
       .cfg_null          (cfg_cov_null),
       .cfg_load          (cfg_cov_load),
       .cfg_bank          (cfg_period[`BW_CFG_BEAM_BANK]),
@@ -816,7 +848,7 @@ module bw_top #(
       .LEAD     (EXCISE_LATENCY + BEAM_LATENCY)
   ) u_zc (
       .clk            (clk),
-      .rst            (rst),
+      .rst            (rst_zc),
       .cfg_log2n      (cfg_log2n),
       .table_cfg      (table_cfg),
       .lead_valid     (fft_valid),
@@ -844,7 +876,7 @@ module bw_top #(
       .LOG2N_MAX(LOG2N_MAX)
   ) u_ifft (
       .clk              (clk),
-      .rst              (rst),
+      .rst              (rst_ifft),
       .cfg_log2n        (cfg_log2n),
       .table_cfg        (table_cfg),
       .s_valid          (zc_valid),
@@ -868,7 +900,7 @@ module bw_top #(
       .SLOTS(SLOTS)
   ) u_detect (
       .clk              (clk),
-      .rst              (rst),
+      .rst              (rst_detect),
       .table_cfg        (table_cfg),
       .table_timestamp  (table_timestamp),
       .table_period     (table_period),
@@ -904,7 +936,7 @@ module bw_top #(
       .SLOTS(SLOTS)
   ) u_pdap (
       .clk              (clk),
-      .rst              (rst),
+      .rst              (rst_pdap),
       .cfg_epoch_len    (cfg_epoch_len),
       .cmd_epoch_end    (cmd_epoch_end),
       .table_cfg        (table_cfg),
@@ -941,7 +973,7 @@ module bw_top #(
       .SLOTS(SLOTS)
   ) u_coherent (
       .clk               (clk),
-      .rst               (rst),
+      .rst               (rst_coherent),
       .table_cfg         (table_cfg),
       .table_mask        (table_mask),
       .table_timestamp   (table_timestamp),
@@ -976,7 +1008,7 @@ module bw_top #(
       .SLOTS(SLOTS)
   ) u_dma (
       .clk              (clk),
-      .rst              (rst),
+      .rst              (rst_dma),
       .cfg_ring_base    (cfg_ring_base),
       .cfg_ring_size    (cfg_ring_size),
       .cfg_ring_read    (cfg_ring_read),

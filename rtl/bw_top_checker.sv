@@ -63,7 +63,7 @@ endmodule
 
 bind bw_top bw_top_checker u_top_checker (
     .clk         (clk),
-    .rst         (rst),
+    .rst         (rst_null),
     .round_valid (round_valid),
     .null_solving(null_solving),
     .cov_valid   (cov_valid),

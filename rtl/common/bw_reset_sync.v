@@ -1,24 +1,29 @@
 // Reset synchronizer
 
-module bw_reset_sync (
-    input  wire clk,
-    input  wire rst_n,
-    output wire rst_out
+module bw_reset_sync #(
+    parameter COPIES = 1
+) (
+    input  wire              clk,
+    input  wire              rst_n,
+    output wire [COPIES-1:0] rst_out
 );
 
-  localparam STAGES = 2;
+  reg              first_reg;
+  reg [COPIES-1:0] last_reg;
 
-  reg [STAGES-1:0] stage_reg;
-
-  // Assert at once, release through the stages
+  // Assert at once, release through two stages. The last stage is built as
+  // COPIES equal registers so that each group of loads has its own driver,
+  // and every copy leaves reset in the same clock.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stage_reg <= {STAGES{1'b1}};
+      first_reg <= 1'b1;
+      last_reg  <= {COPIES{1'b1}};
     end else begin
-      stage_reg <= {stage_reg[STAGES-2:0], 1'b0};
+      first_reg <= 1'b0;
+      last_reg  <= {COPIES{first_reg}};
     end
   end
 
-  assign rst_out = stage_reg[STAGES-1];
+  assign rst_out = last_reg;
 
 endmodule
