@@ -61,8 +61,9 @@ foreach folder $includes {
 foreach parameter [dict get $options -parameters] {
   lappend read_options -parameter $parameter
 }
-# Keep the register copies that the RTL makes of a shared operand, one per
-# group of loads, which equal-register merging would otherwise join again
+# Keep the register copies that the RTL makes, one per group of loads (the
+# reset synchronizer's last stage, shared operands), which equal-register
+# merging would otherwise join again
 set_keep_registers
 
 read_rtl {*}$read_options {*}$sources
