@@ -234,6 +234,8 @@ module bw_ingress #(
   wire [LANES*AMP_W-1:0] amp_q;
   wire [LANES*LAG_W-1:0] hold_lag_i;
   wire [LANES*LAG_W-1:0] hold_lag_q;
+  wire [LANES*LAG_W-1:0] hold_lag16_i;
+  wire [LANES*LAG_W-1:0] hold_lag16_q;
 
   // Copies of the DC shift and the NCO for each lane, with a second NCO
   // copy for the cross products
@@ -335,7 +337,9 @@ module bw_ingress #(
           .amp_i          (amp_i[lane*AMP_W+:AMP_W]),
           .amp_q          (amp_q[lane*AMP_W+:AMP_W]),
           .hold_lag_i     (hold_lag_i[lane*LAG_W+:LAG_W]),
-          .hold_lag_q     (hold_lag_q[lane*LAG_W+:LAG_W])
+          .hold_lag_q     (hold_lag_q[lane*LAG_W+:LAG_W]),
+          .hold_lag16_i   (hold_lag16_i[lane*LAG_W+:LAG_W]),
+          .hold_lag16_q   (hold_lag16_q[lane*LAG_W+:LAG_W])
       );
     end
   endgenerate
@@ -425,6 +429,8 @@ module bw_ingress #(
       .period_mask      (estimate_mask),
       .lane_lag_i       (hold_lag_i),
       .lane_lag_q       (hold_lag_q),
+      .lane_lag16_i     (hold_lag16_i),
+      .lane_lag16_q     (hold_lag16_q),
       .table_mask       (table_mask),
       .fft_flag_valid   (fft_flag_valid),
       .fft_flag_tag     (fft_flag_tag),

@@ -84,7 +84,7 @@ module bw_ingress_checker #(
 );
 
   localparam [6:0] LATENCY = 7'd8;
-  localparam int unsigned STORE_DELAY = 64;
+  localparam int unsigned STORE_DELAY = 72;
 
   // Clocks since reset, saturating
   logic [6:0] settled;
@@ -249,7 +249,7 @@ module bw_ingress_checker #(
       overflow_bits[post_tag] == post_overflow &&
       ((overflow_bits ^ $past(overflow_bits)) & ~(8'd1 << post_tag)) == 8'd0);
 
-  // The coarse table changes only at E+64 of a complete period, and a zero
+  // The coarse table changes only at E+72 of a complete period, and a zero
   // sum stores zero. The tag of a store stays until the next period ends.
   coarse_only_for_complete_period :
   assert property (@(posedge clk) disable iff (rst) settled > 7'(STORE_DELAY) &&

@@ -1,4 +1,4 @@
-// Ingress lag-one products
+// Ingress lag products
 
 `include "bw_defs.vh"
 
@@ -12,13 +12,16 @@ module bw_ingress_lag (
     input  wire                           period_first,
     input  wire                           snapshot,
     output wire        [            36:0] hold_lag_i,
-    output wire        [            36:0] hold_lag_q
+    output wire        [            36:0] hold_lag_q,
+    output wire        [            36:0] hold_lag16_i,
+    output wire        [            36:0] hold_lag16_q
 );
 
   localparam SAMPLE_W = `BW_SAMPLE_W;
   localparam CODE_W = `BW_ADC_W;
   localparam PRODUCT_W = 2 * CODE_W;
   localparam LAG_W = 37;
+  localparam FAR = 16;
 
   // Align the sample flags with y
   reg good_d1_reg;
@@ -55,6 +58,35 @@ module bw_ingress_lag (
     end
   end
 
+  // Keep the samples back to the one 16 before
+  reg signed [CODE_W-1:0] older_i_reg   [1:FAR-1];
+  reg signed [CODE_W-1:0] older_q_reg   [1:FAR-1];
+  reg        [ FAR-1:1] older_good_reg;
+  integer               stage;
+
+  always @(posedge clk) begin
+    older_i_reg[1] <= previous_i_reg;
+    older_q_reg[1] <= previous_q_reg;
+    for (stage = 2; stage < FAR; stage = stage + 1) begin
+      older_i_reg[stage] <= older_i_reg[stage-1];
+      older_q_reg[stage] <= older_q_reg[stage-1];
+    end
+  end
+
+  // Clear the flags of the samples before a period, so that no lag-16 pair
+  // reaches back across its start
+  always @(posedge clk) begin
+    if (period_first) begin
+      older_good_reg <= {(FAR - 1) {1'b0}};
+    end else begin
+      older_good_reg <= {older_good_reg[FAR-2:1], previous_good_reg};
+    end
+  end
+
+  wire signed [CODE_W-1:0] far_i = older_i_reg[FAR-1];
+  wire signed [CODE_W-1:0] far_q = older_q_reg[FAR-1];
+  wire                     far_good = older_good_reg[FAR-1];
+
   // Multiply by the previous sample
   reg signed [PRODUCT_W-1:0] product_ii_reg;
   reg signed [PRODUCT_W-1:0] product_qq_reg;
@@ -78,6 +110,26 @@ module bw_ingress_lag (
       pair_reg  <= period_enable && !period_first && good_d2_reg && previous_good_reg;
       first_reg <= period_first;
     end
+  end
+
+  // Multiply by the sample 16 before
+  reg signed [PRODUCT_W-1:0] product16_ii_reg;
+  reg signed [PRODUCT_W-1:0] product16_qq_reg;
+  reg signed [PRODUCT_W-1:0] product16_qi_reg;
+  reg signed [PRODUCT_W-1:0] product16_iq_reg;
+  reg                        pair16_reg;
+
+  always @(posedge clk) begin
+    product16_ii_reg <= now_i * far_i;
+    product16_qq_reg <= now_q * far_q;
+    product16_qi_reg <= now_q * far_i;
+    product16_iq_reg <= now_i * far_q;
+  end
+
+  // Leave this flag without a reset to spare the reset net, because the
+  // period start clears the sums before any pair can count
+  always @(posedge clk) begin
+    pair16_reg <= period_enable && !period_first && good_d2_reg && far_good;
   end
 
   // Sum the pairs of the period
@@ -126,6 +178,51 @@ module bw_ingress_lag (
     end
   end
 
+  // Sum the lag-16 pairs of the period
+  reg signed [LAG_W-1:0] lag16_i_reg;
+  reg signed [LAG_W-1:0] lag16_q_reg;
+
+  wire [LAG_W-1:0] product16_ii_wide = {
+    {(LAG_W - PRODUCT_W) {product16_ii_reg[PRODUCT_W-1]}}, product16_ii_reg
+  };
+  wire [LAG_W-1:0] product16_qq_wide = {
+    {(LAG_W - PRODUCT_W) {product16_qq_reg[PRODUCT_W-1]}}, product16_qq_reg
+  };
+  wire [LAG_W-1:0] product16_qi_wide = {
+    {(LAG_W - PRODUCT_W) {product16_qi_reg[PRODUCT_W-1]}}, product16_qi_reg
+  };
+  wire [LAG_W-1:0] product16_iq_wide = {
+    {(LAG_W - PRODUCT_W) {product16_iq_reg[PRODUCT_W-1]}}, product16_iq_reg
+  };
+  wire [LAG_W-1:0] lag16_i_next;
+  wire [LAG_W-1:0] lag16_q_next;
+
+  bw_sum #(
+      .WIDTH(LAG_W),
+      .TERMS(3)
+  ) u_lag16_i_sum (
+      .terms({lag16_i_reg, product16_ii_wide, product16_qq_wide}),
+      .sum  (lag16_i_next)
+  );
+
+  bw_sum #(
+      .WIDTH(LAG_W),
+      .TERMS(4)
+  ) u_lag16_q_sum (
+      .terms({lag16_q_reg, product16_qi_wide, ~product16_iq_wide, {{(LAG_W - 1) {1'b0}}, 1'b1}}),
+      .sum  (lag16_q_next)
+  );
+
+  always @(posedge clk) begin
+    if (first_reg) begin
+      lag16_i_reg <= {LAG_W{1'b0}};
+      lag16_q_reg <= {LAG_W{1'b0}};
+    end else if (pair16_reg) begin
+      lag16_i_reg <= $signed(lag16_i_next);
+      lag16_q_reg <= $signed(lag16_q_next);
+    end
+  end
+
   // Hold the sums of a complete period for the coarse frequency
   reg             snapshot_reg;
   reg [LAG_W-1:0] hold_lag_i_reg;
@@ -139,14 +236,21 @@ module bw_ingress_lag (
     end
   end
 
+  reg [LAG_W-1:0] hold_lag16_i_reg;
+  reg [LAG_W-1:0] hold_lag16_q_reg;
+
   always @(posedge clk) begin
     if (snapshot_reg) begin
       hold_lag_i_reg <= $unsigned(lag_i_reg);
       hold_lag_q_reg <= $unsigned(lag_q_reg);
+      hold_lag16_i_reg <= $unsigned(lag16_i_reg);
+      hold_lag16_q_reg <= $unsigned(lag16_q_reg);
     end
   end
 
-  assign hold_lag_i = hold_lag_i_reg;
-  assign hold_lag_q = hold_lag_q_reg;
+  assign hold_lag_i   = hold_lag_i_reg;
+  assign hold_lag_q   = hold_lag_q_reg;
+  assign hold_lag16_i = hold_lag16_i_reg;
+  assign hold_lag16_q = hold_lag16_q_reg;
 
 endmodule

@@ -46,7 +46,9 @@ module bw_ingress_lane #(
     output wire        [           16:0] amp_i,
     output wire        [           16:0] amp_q,
     output wire        [           36:0] hold_lag_i,
-    output wire        [           36:0] hold_lag_q
+    output wire        [           36:0] hold_lag_q,
+    output wire        [           36:0] hold_lag16_i,
+    output wire        [           36:0] hold_lag16_q
 );
 
   localparam ADC_W = `BW_ADC_W;
@@ -129,7 +131,7 @@ module bw_ingress_lane #(
       .y_q     (y_q)
   );
 
-  // Lag-one products for the coarse frequency
+  // Lag products for the coarse frequency
   bw_ingress_lag u_lag (
       .clk          (clk),
       .rst          (rst),
@@ -140,7 +142,9 @@ module bw_ingress_lane #(
       .period_first (period_first),
       .snapshot     (lag_snapshot),
       .hold_lag_i   (hold_lag_i),
-      .hold_lag_q   (hold_lag_q)
+      .hold_lag_q   (hold_lag_q),
+      .hold_lag16_i (hold_lag16_i),
+      .hold_lag16_q (hold_lag16_q)
   );
 
   // Tone estimate

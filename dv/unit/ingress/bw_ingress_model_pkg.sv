@@ -149,10 +149,15 @@ package bw_ingress_model_pkg;
     return cordic_angle(asr(sum_i, shift), asr(sum_q, shift));
   endfunction
 
-  // Coarse frequency word of a lag-one sum
-  function automatic longint coarse_frequency(longint sum_i, longint sum_q);
-    if (sum_i == 0 && sum_q == 0) return 0;
-    return (longint'(sum_angle(sum_i, sum_q)) <<< 16) & 32'hffff_ffff;
+  // Coarse frequency word of the lag-one sum R and the lag-16 sum P
+  function automatic longint coarse_frequency(longint r_i, longint r_q, longint p_i, longint p_q);
+    longint f1;
+    longint e;
+    if (r_i == 0 && r_q == 0) return 0;
+    f1 = (longint'(sum_angle(r_i, r_q)) <<< 16) & 32'hffff_ffff;
+    if (p_i == 0 && p_q == 0) return f1;
+    e = wrap_signed((longint'(sum_angle(p_i, p_q)) <<< 16) - (f1 <<< 4), 32);
+    return (f1 + asr(e, 4)) & 32'hffff_ffff;
   endfunction
 
   class ingress_model;
@@ -189,6 +194,14 @@ package bw_ingress_model_pkg;
     longint previous_i[MAX_LANES];
     longint previous_q[MAX_LANES];
     bit previous_bad[MAX_LANES];
+    longint lag16_i[MAX_LANES];
+    longint lag16_q[MAX_LANES];
+
+    // Last 16 samples of the stream, oldest at back_next
+    longint back_i[MAX_LANES][16];
+    longint back_q[MAX_LANES][16];
+    bit back_bad[MAX_LANES][16];
+    int back_next;
 
     // Samples waiting for their cancel term
     typedef struct {
@@ -264,6 +277,8 @@ package bw_ingress_model_pkg;
       int shift[MAX_LANES];
       longint lag_i[MAX_LANES];
       longint lag_q[MAX_LANES];
+      longint lag16_i[MAX_LANES];
+      longint lag16_q[MAX_LANES];
     } estimate_t;
     estimate_t estimates[$];
 
@@ -364,7 +379,15 @@ package bw_ingress_model_pkg;
         previous_i[l] = 0;
         previous_q[l] = 0;
         previous_bad[l] = 0;
+        lag16_i[l] = 0;
+        lag16_q[l] = 0;
+        for (int k = 0; k < 16; k++) begin
+          back_i[l][k] = 0;
+          back_q[l][k] = 0;
+          back_bad[l][k] = 1;
+        end
       end
+      back_next = 0;
     endfunction
 
     // Expected stream beat for this clock, zero when none is due
@@ -544,6 +567,23 @@ package bw_ingress_model_pkg;
           previous_bad[l] = dropped || saturated;
         end
 
+        // Sum the lag-16 products of clean pairs from s_index 16 on
+        if (first) begin
+          lag16_i[l] = 0;
+          lag16_q[l] = 0;
+        end else if (stat_enable && in.index >= 16 && !dropped && !saturated &&
+                     !back_bad[l][back_next]) begin
+          lag16_i[l] = wrap_signed(
+              lag16_i[l] + ai * back_i[l][back_next] + aq * back_q[l][back_next], 37);
+          lag16_q[l] = wrap_signed(
+              lag16_q[l] + aq * back_i[l][back_next] - ai * back_q[l][back_next], 37);
+        end
+        if (stat_enable) begin
+          back_i[l][back_next] = ai;
+          back_q[l][back_next] = aq;
+          back_bad[l][back_next] = dropped || saturated;
+        end
+
         if (stat_enable) begin
           if (in.index >= n / 2) begin
             z2_i[l] += ri;
@@ -554,6 +594,7 @@ package bw_ingress_model_pkg;
           end
         end
       end
+      if (stat_enable) back_next = (back_next + 1) % 16;
       pending.push_back(sample);
 
       // A complete period schedules its results
@@ -587,6 +628,8 @@ package bw_ingress_model_pkg;
           est.n2_q[l] = asr(z2_q[l], est.shift[l]);
           est.lag_i[l] = lag_i[l];
           est.lag_q[l] = lag_q[l];
+          est.lag16_i[l] = lag16_i[l];
+          est.lag16_q[l] = lag16_q[l];
         end
         est.due = clock + 4;
         est.tag = period_tag;
@@ -661,15 +704,20 @@ package bw_ingress_model_pkg;
         coarse_store_t store;
         longint sum_i = 0;
         longint sum_q = 0;
+        longint sum16_i = 0;
+        longint sum16_q = 0;
         for (int l = 0; l < lanes; l++) begin
           if (!in.table_mask[est.tag][l]) begin
             sum_i += est.lag_i[l];
             sum_q += est.lag_q[l];
+            sum16_i += est.lag16_i[l];
+            sum16_q += est.lag16_q[l];
           end
         end
-        store.due = clock + 59;
+        store.due = clock + 67;
         store.tag = est.tag;
-        store.value = coarse_frequency(wrap_signed(sum_i, 48), wrap_signed(sum_q, 48));
+        store.value = coarse_frequency(wrap_signed(sum_i, 48), wrap_signed(sum_q, 48),
+                                       wrap_signed(sum16_i, 48), wrap_signed(sum16_q, 48));
         coarse_stores.push_back(store);
       end
 

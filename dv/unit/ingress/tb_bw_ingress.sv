@@ -1232,12 +1232,14 @@ module tb_bw_ingress;
                   $sformatf("tag %0d start within half a bin of its complete period's tone", tag));
     end
 
-    // Give the lane that is masked a tone of its own
+    // Give the lane that is masked a tone of its own. Its offset of N/64
+    // turns the lag-16 sum by a quarter turn, where an offset of N/16 would
+    // leave that sum's angle alone.
     $display("scenario: masked lane left out of the coarse sum at N = %0d", N);
     fresh_start();
     strong_tone(300.3, PI / 2.0);
     stray_lane = LANES - 1;
-    stray_bins = 300.3 + N / 16;
+    stray_bins = 300.3 + N / 64;
     clip_lane = stray_lane;
     unmasked_tag = frame_tag;
     clip_from = cycle + 10;
@@ -1257,7 +1259,7 @@ module tb_bw_ingress;
     expect_true(error < 0.5 && error > -0.5,
                 "period with the lane masked starts within half a bin of the other lanes' tone");
     start_from_tag(unmasked_tag, 300.3, error);
-    expect_true(error > 4.0 || error < -4.0,
+    expect_true(error > 1.0 || error < -1.0,
                 "period with the lane unmasked counts its tone in the sum");
     stray_lane = -1;
   endtask
