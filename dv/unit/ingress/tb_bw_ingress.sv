@@ -187,6 +187,14 @@ module tb_bw_ingress;
   real          tone_step;
   int           stray_lane;
   real          stray_bins;
+  int           masked_lanes;
+  longint       burst_from;
+  longint       burst_to;
+  bit           chirp_on;
+  int           chirp_first;
+  int           chirp_length;
+  real          chirp_amp;
+  real          chirp_step;
   int           stuck_lane;
   int           drop_lane;
   longint       drop_from;
@@ -299,11 +307,20 @@ module tb_bw_ingress;
     real value_q = half_offset + noise_rms * gaussian();
     int  code_i;
     int  code_q;
-    if (tone_on) begin
-      real position = (lane == stray_lane) ? stray_bins : tone_bins;
+    if (tone_on && (burst_to <= burst_from || (t >= burst_from && t < burst_to))) begin
+      real position = (lane == stray_lane || lane < masked_lanes) ? stray_bins : tone_bins;
       real angle = 2.0 * PI * position * t / N + tone_step * lane;
       value_i += tone_amp * $cos(angle);
       value_q += tone_amp * $sin(angle);
+    end
+
+    // Sweep the chirp over its bins once a period
+    if (chirp_on) begin
+      real place = real'(t % N);
+      real angle = 2.0 * PI * (chirp_first * place / N + chirp_length * place * place / (2.0 * N * N)) +
+          chirp_step * lane;
+      value_i += chirp_amp * $cos(angle);
+      value_q += chirp_amp * $sin(angle);
     end
     code_i = clip_code(value_i);
     code_q = clip_code(value_q);
@@ -453,7 +470,7 @@ module tb_bw_ingress;
     // Table entries take the mask posts
     if (dut_out.mask_post_valid) begin
       for (int l = 0; l < LANES; l++)
-      table_bits[dut_out.mask_post_tag][l] = dut_out.mask_post_lanes[l];
+      table_bits[dut_out.mask_post_tag][l] = dut_out.mask_post_lanes[l] || l < masked_lanes;
     end
 
     // Lanes carry the next sample, the sideband this one
@@ -590,6 +607,10 @@ module tb_bw_ingress;
     tone_step = 0.0;
     stray_lane = -1;
     stray_bins = 0.0;
+    masked_lanes = 0;
+    burst_from = 0;
+    burst_to = 0;
+    chirp_on = 0;
     stuck_lane = -1;
     drop_lane = -1;
     clip_lane = -1;
@@ -1113,6 +1134,30 @@ module tb_bw_ingress;
     expect_true(starts_seen == 1 && model.started_coarse && start_freq_seen == 0 &&
                 model.started_freq == 0, "zero lag sum starts the canceller at frequency 0");
 
+    // A tone on samples 1 to 9 alone, without DC removal, leaves every lag-16
+    // product zero, so the coarse frequency is the lag-one angle alone
+    $display("scenario: zero lag-16 sum");
+    fresh_start();
+    strong_tone(300.3, PI / 2.0);
+    noise_rms = 0.0;
+    for (int l = 0; l < LANES; l++) dc_offset[l] = 0;
+    schedule_setting(cycle, SET_DC_SHIFT, 0);
+    run_gap(2);
+    for (int p = 0; p < 2; p++) begin
+      burst_from = cycle + 1;
+      burst_to = cycle + 10;
+      run_period(N, (p == 0) ? 20 : N / 2 + 200, 1);
+    end
+    for (int p = 0; p < 3; p++) run_period();
+    $display("  start at %h, %.3f bins from the tone, model %h", 32'(start_freq_seen),
+             freq_error_bins(32'(start_freq_seen), 300.3), 32'(model.started_freq));
+    expect_true(starts_seen == 1 && model.started_coarse && start_freq_seen == model.started_freq,
+                "burst periods start the canceller at the model's coarse frequency");
+    expect_true(start_freq_seen != 0 && start_freq_seen[15:0] == 16'd0,
+                "zero lag-16 sum leaves the lag-one frequency unchanged");
+    schedule_setting(cycle, SET_DC_SHIFT, 6);
+    run_period();
+
     // A cut period with the same tag keeps the coarse frequency of the complete one
     $display("scenario: cut period stores no coarse frequency");
     fresh_start();
@@ -1264,6 +1309,88 @@ module tb_bw_ingress;
     stray_lane = -1;
   endtask
 
+  // Chirp lengths of the sounding cases at this N
+  function automatic int sounding_length(int g);
+    case (N)
+      1024: return (g % 3 == 0) ? 127 : (g % 3 == 1) ? 251 : 509;
+      2048: return 509;
+      default: return (g % 2 == 0) ? 127 : 1021;
+    endcase
+  endfunction
+
+  // Lanes masked in sounding case g, from one to all but one
+  function automatic int sounding_masked(int g);
+    int counts[DEPTH] = '{0, 1, LANES - 1, 0, LANES / 2, 1, LANES - 1, 0};
+    return counts[g];
+  endfunction
+
+  // Tone placement of sounding case g against the chirp's centre c
+  function automatic real sounding_tone(int g, real c);
+    case (g)
+      0: return c - N / 4 - 30.5;
+      1: return c + N / 4 + 0.7;
+      2: return N / 2 - 2.4;
+      3: return -N / 4 - 0.6;
+      4: return -N / 2 + 1.7;
+      5: return c - N / 8 + 0.45;
+      6: return c + 10.2;
+      default: return N / 2 - 0.8;
+    endcase
+  endfunction
+
+  // A chirp over part of the band with a tone 20 dB stronger, one case per
+  // tag, each started from its stored coarse frequency
+  task automatic run_sounding_cases();
+    real position[DEPTH];
+    real error;
+    int  first_tag;
+    int  worst_tag;
+    real worst_error;
+
+    $display("scenario: sounding chirp with a tone 20 dB stronger at N = %0d, %0d lanes", N, LANES);
+    fresh_start();
+    noise_rms  = 60.0;
+    chirp_on   = 1;
+    chirp_amp  = 85.0;
+    tone_on    = 1;
+    tone_amp   = 849.0;
+    for (int p = 0; p < DEPTH; p++) begin
+      int  g = frame_tag;
+      int  length = sounding_length(g);
+      int  first = (g == 0) ? N / 2 - 4 : (g * 3 * N / 8 + N / 2 - length / 2 + 60) % N;
+      real centre = first + (length - 1) / 2.0;
+      position[g]  = sounding_tone(g, centre);
+      if (position[g] >= N / 2) position[g] -= N;
+      chirp_first  = first;
+      chirp_length = length;
+      chirp_step   = 0.9;
+      tone_bins    = position[g];
+      tone_step    = (g % 2 == 0) ? 0.3 : PI / 2.0;
+      masked_lanes = sounding_masked(g);
+      stray_bins   = position[g] + N / 64 + 3.7;
+      $display("  tag %0d: chirp of %0d bins from bin %0d, tone at %.2f, %.2f rad a lane, %0d lanes masked",
+               g, length, first, position[g], tone_step, masked_lanes);
+      run_period(N, -1, (1 << LANES) - 1);
+    end
+    masked_lanes = 0;
+    drain_overflow_posts();
+
+    first_tag = frame_tag;
+    worst_tag = 0;
+    worst_error = 0.0;
+    for (int k = 0; k < DEPTH; k++) begin
+      int tag = (first_tag + k) % DEPTH;
+      start_from_tag(tag, position[tag], error);
+      if ((error < 0 ? -error : error) > (worst_error < 0 ? -worst_error : worst_error)) begin
+        worst_tag = tag;
+        worst_error = error;
+      end
+      expect_true(error < 0.5 && error > -0.5,
+                  $sformatf("tag %0d coarse frequency within half a bin of the tone", tag));
+    end
+    $display("  largest error %.3f bins, tag %0d", worst_error, worst_tag);
+  endtask
+
   initial begin
     void'($urandom(SEED));
     model = new(LANES);
@@ -1319,6 +1446,7 @@ module tb_bw_ingress;
 
     if (COARSE_ONLY) run_coarse_cases();
     else run_scenarios();
+    if (COARSE_ONLY || LOG2N == 10) run_sounding_cases();
 
     @(negedge clk);
     $display("tb_bw_ingress: %0d cycles, %0d checks, %0d errors", cycle, checks, errors);
