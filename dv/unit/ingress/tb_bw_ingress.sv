@@ -1135,7 +1135,8 @@ module tb_bw_ingress;
                 model.started_freq == 0, "zero lag sum starts the canceller at frequency 0");
 
     // A tone on samples 1 to 9 alone, without DC removal, leaves every lag-16
-    // product zero, so the coarse frequency is the lag-one angle alone
+    // product zero, so the coarse frequency is the lag-one angle alone. Sample
+    // 3 of lane 0 saturates, which leaves its two lag-one pairs out.
     $display("scenario: zero lag-16 sum");
     fresh_start();
     strong_tone(300.3, PI / 2.0);
@@ -1146,8 +1147,12 @@ module tb_bw_ingress;
     for (int p = 0; p < 2; p++) begin
       burst_from = cycle + 1;
       burst_to = cycle + 10;
+      clip_lane = 0;
+      clip_from = cycle + 3;
+      clip_to = cycle + 4;
       run_period(N, (p == 0) ? 20 : N / 2 + 200, 1);
     end
+    clip_lane = -1;
     for (int p = 0; p < 3; p++) run_period();
     $display("  start at %h, %.3f bins from the tone, model %h", 32'(start_freq_seen),
              freq_error_bins(32'(start_freq_seen), 300.3), 32'(model.started_freq));
