@@ -225,18 +225,37 @@ int16_t tone_angle(int64_t sum_i, int64_t sum_q) {
 
 void LagSum::add(int32_t y_i, int32_t y_q, bool clean) {
   const int32_t a_i = y_i >> 4, a_q = y_q >> 4;
-  if (clean && have_previous) {
-    i = wrap_signed(i + int64_t(a_i) * previous_i + int64_t(a_q) * previous_q, 37);
-    q = wrap_signed(q + int64_t(a_q) * previous_i - int64_t(a_i) * previous_q, 37);
+
+  // Pair with the sample one before
+  if (count >= 1) {
+    const int one = (count - 1) % kLong;
+    if (clean && history_clean[one]) {
+      i = wrap_signed(i + int64_t(a_i) * history_i[one] + int64_t(a_q) * history_q[one], 37);
+      q = wrap_signed(q + int64_t(a_q) * history_i[one] - int64_t(a_i) * history_q[one], 37);
+    }
   }
-  have_previous = clean;
-  previous_i = a_i;
-  previous_q = a_q;
+
+  // Pair with the sample 16 before, whose place this sample takes
+  const int slot = count % kLong;
+  if (count >= kLong && clean && history_clean[slot]) {
+    long_i = wrap_signed(long_i + int64_t(a_i) * history_i[slot] + int64_t(a_q) * history_q[slot], 37);
+    long_q = wrap_signed(long_q + int64_t(a_q) * history_i[slot] - int64_t(a_i) * history_q[slot], 37);
+  }
+  history_i[slot] = a_i;
+  history_q[slot] = a_q;
+  history_clean[slot] = clean;
+  ++count;
 }
 
-uint32_t coarse_frequency(int64_t sum_i, int64_t sum_q) {
-  if (sum_i == 0 && sum_q == 0) return 0;
-  return uint32_t(uint64_t(int64_t(tone_angle(sum_i, sum_q))) << 16);
+uint32_t coarse_frequency(int64_t r_i, int64_t r_q, int64_t p_i, int64_t p_q) {
+  if (r_i == 0 && r_q == 0) return 0;
+  const uint32_t f1 = uint32_t(uint64_t(int64_t(tone_angle(r_i, r_q))) << 16);
+  if (p_i == 0 && p_q == 0) return f1;
+
+  // Take the fine angle from P and the repeat of N/16 bins from R
+  const uint32_t theta16 = uint32_t(uint64_t(int64_t(tone_angle(p_i, p_q))) << 16);
+  const int32_t error = int32_t(theta16 - (f1 << 4));
+  return f1 + uint32_t(error >> 4);
 }
 
 void coherent_phasor(uint32_t theta, int32_t &c, int32_t &sn) {

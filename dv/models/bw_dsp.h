@@ -60,18 +60,22 @@ int32_t ingress_sine(int a);
 // Angle of a nonzero canceller sum, normalized and turned by the vectoring CORDIC, in pi/32,768
 int16_t tone_angle(int64_t sum_i, int64_t sum_q);
 
-// Lag-one products of one lane over a period, for the canceller's coarse frequency
+// Lag products of one lane over a period, for the canceller's coarse frequency. The sums restart with
+// every period, so the first pair of lag d ends with the sample at s_index = d.
 struct LagSum {
-  int64_t i = 0, q = 0;
-  bool have_previous = false;
-  int32_t previous_i = 0, previous_q = 0;
+  static constexpr int kLong = 16;
+  int64_t i = 0, q = 0;          // lag one (R)
+  int64_t long_i = 0, long_q = 0;  // lag 16 (P)
+  int count = 0;
+  int32_t history_i[kLong] = {}, history_q[kLong] = {};
+  bool history_clean[kLong] = {};
 
-  // Add the pair that ends with the sample y, left out when either sample is dropped or saturated
+  // Add the pairs that end with the sample y, each left out when either sample is dropped or saturated
   void add(int32_t y_i, int32_t y_q, bool clean);
 };
 
-// Coarse frequency of a 48-bit lag-one sum, in 2^-32 cycles per sample
-uint32_t coarse_frequency(int64_t sum_i, int64_t sum_q);
+// Coarse frequency from the 48-bit lag-one and lag-16 sums, in 2^-32 cycles per sample
+uint32_t coarse_frequency(int64_t r_i, int64_t r_q, int64_t p_i, int64_t p_q);
 
 // Value of the low bits of a two's complement register
 inline int64_t wrap_signed(int64_t value, int bits) {

@@ -50,6 +50,7 @@ inline long tone_hint(long open, int log2n) {
 constexpr long kMaskPost = 40;    // S + 40
 constexpr long kMaskSet = 30;     // E + 30
 constexpr long kToneLoop = 64;    // E + 64
+constexpr long kCoarse = 72;      // E + 72
 
 // The last release of a table entry comes this many clocks after its done event leaves bw_ifft.
 // bw_pdap releases in the clock after the event reaches it over the power stream, bw_dma in the

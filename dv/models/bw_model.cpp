@@ -652,17 +652,20 @@ void Model::condition(Period &period) {
   if (masked) mask_events_.push_back({end + latency::kMaskSet, masked, 0});
 
   // Coarse frequency over the unmasked lanes, stored under the period's tag
-  int64_t lag_i = 0, lag_q = 0;
+  int64_t lag_i = 0, lag_q = 0, long_i = 0, long_q = 0;
   for (int lane = 0; lane < lanes; ++lane) {
     if ((period.mask >> lane) & 1) continue;
     lag_i = wrap_signed(lag_i + lag[lane].i, 48);
     lag_q = wrap_signed(lag_q + lag[lane].q, 48);
+    long_i = wrap_signed(long_i + lag[lane].long_i, 48);
+    long_q = wrap_signed(long_q + lag[lane].long_q, 48);
   }
-  const uint32_t coarse = coarse_frequency(lag_i, lag_q);
-  coarse_posts_.push_back({end + latency::kToneLoop, period.tag, coarse, true});
+  const uint32_t coarse = coarse_frequency(lag_i, lag_q, long_i, long_q);
+  coarse_posts_.push_back({end + latency::kCoarse, period.tag, coarse, true});
   if (world_.scenario.integer("show_tone", 0))
-    std::printf("[model] period %u tag %d: coarse frequency 0x%08x from R (%lld, %lld)\n", period.number, period.tag,
-                coarse, (long long)lag_i, (long long)lag_q);
+    std::printf("[model] period %u tag %d: coarse frequency 0x%08x from R (%lld, %lld) and P (%lld, %lld)\n",
+                period.number, period.tag, coarse, (long long)lag_i, (long long)lag_q, (long long)long_i,
+                (long long)long_q);
 
   // Canceller estimates, frequency loop and release
   if (st.state == 0) return;

@@ -369,9 +369,20 @@ static void test_tone_angle() {
   }
   std::printf("[selftest] canceller angle: worst error %d of pi/32,768 over 192 vectors\n", worst);
   check(worst <= 4, "canceller angle against atan2");
-  check(coarse_frequency(0, 0) == 0, "coarse frequency of a zero sum");
-  const uint32_t negative = coarse_frequency(-(int64_t(5) << 30), 0);
+  check(coarse_frequency(0, 0, 0, 0) == 0, "coarse frequency of a zero sum");
+  check(coarse_frequency(0, 0, 1 << 20, 1 << 20) == 0, "coarse frequency of a zero lag-one sum");
+  const uint32_t negative = coarse_frequency(-(int64_t(5) << 30), 0, 0, 0);
   check(negative - 0x7ffc0000u <= 0x80000u, "coarse frequency on the negative axis");
+
+  // Take the fine angle from P within the repeat that R picks
+  const int32_t fine = int32_t(coarse_frequency(int64_t(1) << 30, int64_t(1) << 25, int64_t(1) << 30, 0));
+  check(fine <= 0x20000 && fine >= -0x20000, "coarse frequency follows a lag-16 angle of zero");
+  const uint32_t wrapped = coarse_frequency(int64_t(1) << 30, -(int64_t(1) << 28), -(int64_t(1) << 30), 0);
+  const int32_t repeat_error = int32_t(wrapped + 0x08000000u);
+  check(repeat_error <= 0x20000 && repeat_error >= -0x20000,
+        "coarse frequency picks the lag-16 repeat nearest the lag-one angle");
+  check((coarse_frequency(0x123456789ll, -0x23456789ll, 0x3456789ll, 0x456789ll) & 0xfffu) == 0,
+        "coarse frequency has its low 12 bits zero");
 }
 
 // A small world of one build, written clock by clock as the testbench notes it
@@ -381,10 +392,10 @@ struct Bench {
   long stream_start = 0;
   int log2n = 10;
 
-  Bench() {
+  explicit Bench(int log2n_max = 10) : log2n(log2n_max) {
     world.lanes = 4;
     world.slots = 4;
-    world.log2n_max = 10;
+    world.log2n_max = log2n_max;
     world.reset_cycle = 8;
   }
 
@@ -449,7 +460,7 @@ static double bin_distance(uint32_t a, uint32_t b, int log2n) {
 }
 
 // A pure tone at a fractional bin on every lane, with a phase step between lanes, gives a coarse frequency
-// within 1/16 bin from E+64 on. With a clipped lane of another tone masked from the third period, only the
+// within 1/16 bin from E+72 on. With a clipped lane of another tone masked from the third period, only the
 // periods that still add that lane miss.
 static void test_coarse_frequency(double bin, bool masked_lane) {
   Bench bench;
@@ -475,8 +486,8 @@ static void test_coarse_frequency(double bin, bool masked_lane) {
     ++complete;
     const long end = period.open + latency::kFramer + (1l << period.log2n) - 1;
     bool stored = false;
-    const uint32_t coarse = model.coarse_at(period.tag, end + latency::kToneLoop, &stored);
-    const uint32_t before = model.coarse_at(period.tag, end + latency::kToneLoop - 1);
+    const uint32_t coarse = model.coarse_at(period.tag, end + latency::kCoarse, &stored);
+    const uint32_t before = model.coarse_at(period.tag, end + latency::kCoarse - 1);
     const double error = bin_distance(coarse, expected, bench.log2n);
     const bool adds_clipped = masked_lane && !((period.mask >> 3) & 1);
     std::printf("[selftest] coarse frequency, tone at bin %.2f%s, period %u tag %d mask 0x%x: 0x%08x, %.4f bins off\n",
@@ -486,8 +497,97 @@ static void test_coarse_frequency(double bin, bool masked_lane) {
   }
   check(complete == periods, "coarse frequency test ran every period");
   check(near == complete, "coarse frequency within 1/16 bin of the tone, and off while the clipped lane is added");
-  check(timed == complete, "coarse frequency stored from E+64 on");
+  check(timed == complete, "coarse frequency stored from E+72 on");
   if (masked_lane) check(model.periods().back().mask == 0x8, "clipped lane masked by the end of the run");
+}
+
+// A sounding signal of 60 codes rms per component through one path, with as much white noise, and a tone
+// 20 dB stronger whose phase turns by 0.3 rad per element. The reference fills L bins from first_bin, so
+// its own lag-one correlation pulls the lag-one angle, and the coarse frequency must still come within
+// half a bin of the tone.
+static int sounding_cases = 0, sounding_near = 0;
+static double sounding_worst = 0.0;
+
+static void test_coarse_sounding(int log2n, int length, int first_bin, double tone_bin, uint64_t seed) {
+  Bench bench(log2n);
+  const int size = 1 << log2n, periods = 2;
+  bench.configure(0xfff, 8, 0, 0);
+
+  // Shape one period of the sounding on every element
+  ZcParams zc;
+  zc.root = 3;
+  zc.prime = length;
+  zc.first_bin = first_bin;
+  zc.length = length;
+  std::vector<std::vector<cplx>> sounding(bench.world.lanes);
+  double energy = 0.0;
+  for (int lane = 0; lane < bench.world.lanes; ++lane) {
+    std::vector<cplx> bins = zc_spectrum(zc, size);
+    for (int k = 0; k < size; ++k) {
+      const double bin = k < size / 2 ? k : k - size;
+      bins[k] *= std::polar(1.0, -2.0 * M_PI * bin * 60.3 / size + 0.7 * lane);
+    }
+    fft_double(bins, +1);
+    for (const auto &value : bins) energy += std::norm(value);
+    sounding[lane] = bins;
+  }
+  const double scale = 60.0 * std::sqrt(2.0) / std::sqrt(energy / (double(size) * bench.world.lanes));
+
+  Rng noise(seed);
+  const double cycles = tone_bin / size;
+  bench.stream(periods, [&](long n, int lane, int32_t &i, int32_t &q) {
+    const cplx value = sounding[lane][n % size] * scale +
+                       std::polar(849.0, 2.0 * M_PI * cycles * double(n) + 0.3 * lane) +
+                       cplx(noise.gauss() * 60.0, noise.gauss() * 60.0);
+    i = int32_t(std::lround(value.real()));
+    q = int32_t(std::lround(value.imag()));
+  });
+  Model model(bench.world);
+  model.run();
+
+  // Compare every complete period's coarse frequency with the tone
+  const uint32_t expected = bin_frequency(tone_bin, log2n);
+  int complete = 0;
+  for (const Period &period : model.periods()) {
+    if (!period.complete()) continue;
+    ++complete;
+    const long end = period.open + latency::kFramer + size - 1;
+    const uint32_t coarse = model.coarse_at(period.tag, end + latency::kCoarse);
+    const double error = bin_distance(coarse, expected, log2n);
+    std::printf("[selftest] coarse frequency with sounding, N=%d L=%d from bin %d, tone at bin %.2f, period %u: "
+                "0x%08x, %.3f bins off\n",
+                size, length, first_bin, tone_bin, period.number, coarse, error);
+    ++sounding_cases;
+    sounding_near += error <= 0.5;
+    sounding_worst = std::max(sounding_worst, error);
+  }
+  check(complete == periods, "coarse frequency with sounding ran every period");
+}
+
+static void test_coarse_sounding_all() {
+  Rng draw(77);
+  for (int log2n = 10; log2n <= 12; ++log2n) {
+    const int size = 1 << log2n;
+    for (int length : {127, 251, 509, 1021}) {
+      // Place the tone a quarter band either side of the reference's centre, where the pull is largest
+      const int first_bin = int(std::lround(0.496 * size)) - length / 2;
+      const double centre = first_bin + (length - 1) / 2.0;
+      test_coarse_sounding(log2n, length, first_bin, centre - size / 4 + 0.5, 1000 + log2n * 10 + length);
+      test_coarse_sounding(log2n, length, first_bin, centre + size / 4 - 0.3, 2000 + log2n * 10 + length);
+
+      // Draw a placement and a tone anywhere else in the band
+      for (int drawn = 0; drawn < 2; ++drawn) {
+        const int placed = int(draw.next() % uint64_t(size));
+        const double tone = double(draw.next() % uint64_t(size * 16)) / 16.0;
+        test_coarse_sounding(log2n, length, placed, tone, 3000 + drawn + log2n * 10 + length);
+      }
+    }
+  }
+  std::printf("[selftest] coarse frequency with sounding: %d of %d periods within 0.5 bin of the tone, worst %.3f "
+              "bins\n",
+              sounding_near, sounding_cases, sounding_worst);
+  check(sounding_cases > 0 && sounding_near == sounding_cases,
+        "coarse frequency within 0.5 bin of a tone over a sounding in part of the band");
 }
 
 // A tone that overflows the transform starts the canceller at its coarse frequency
@@ -585,6 +685,7 @@ int main() {
   test_tone_angle();
   for (double bin : {100.3, 511.8, -37.6, 3.55}) test_coarse_frequency(bin, false);
   test_coarse_frequency(220.7, true);
+  test_coarse_sounding_all();
   test_overflow_start(300.4);
   test_dc_clear();
   if (failures) {
