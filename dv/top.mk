@@ -90,7 +90,8 @@ COV_SOURCES_top_exact_full_1k += -CFLAGS -O0 --output-split 20000
 # Targets and invariants. The drain at N = 1,024 and 2,048 is measured, not held to a target.
 TOP_TARGETS := test-top-throughput-4k test-top-accuracy-4k test-top-floor test-top-tone test-top-drain-4k \
 	test-top-drain-1k test-top-drain-2k test-top-tone-overflow-162 test-top-tone-overflow-270 \
-	test-top-tone-overflow-602 test-top-tone-overflow-744
+	test-top-tone-overflow-602 test-top-tone-overflow-744 test-top-tone-overflow-l127-1k \
+	test-top-tone-overflow-l509-2k
 
 test-top-throughput-4k:
 	$(call run_test,top_throughput_4k,sh -c "$(call top_sim,throughput_4k,full,throughput_4k,6)")
@@ -124,6 +125,18 @@ test-top-tone-overflow-162 test-top-tone-overflow-270 test-top-tone-overflow-602
 	$(call run_test,top_tone_overflow_$*,$(TOP_STEPS) "$(call top_sim,tone_overflow_$*_ref,full,tone_overflow_off,15)" \
 		"$(call top_sim,tone_overflow_$*,full,tone_overflow_$*,15)" \
 		"$(call tone_overflow_compare,tone_overflow_$*_ref,tone_overflow_$*)")
+
+# The same over a reference that fills part of the band, whose own lag-one correlation pulls a coarse
+# frequency taken from that lag alone more than a bin off the tone. The canceller holds the tone from
+# period 10 on, and the periods from TONE_PART_SETTLED to the last are measured.
+TONE_PART_SETTLED := 11
+
+test-top-tone-overflow-l127-1k test-top-tone-overflow-l509-2k: test-top-tone-overflow-l%:
+	$(call run_test,top_tone_overflow_l$(subst -,_,$*),$(TOP_STEPS) \
+		"$(call top_sim,tone_overflow_l$(subst -,_,$*)_ref,full,tone_overflow_l$(subst -,_,$*)_off,17)" \
+		"$(call top_sim,tone_overflow_l$(subst -,_,$*),full,tone_overflow_l$(subst -,_,$*),17)" \
+		"python3 dv/models/bw_tone_compare.py $(call top_out,tone_overflow_l$(subst -,_,$*)_ref) \
+		$(call top_out,tone_overflow_l$(subst -,_,$*)) --first-period $(TONE_PART_SETTLED) --all-valid")
 
 test-top-drain-4k:
 	$(call run_test,top_drain_4k,sh -c "$(call top_sim,drain_4k,full,drain_4k,10)")
