@@ -385,6 +385,35 @@ static void test_tone_angle() {
         "coarse frequency has its low 12 bits zero");
 }
 
+// Lag sums of a lane against the pairs counted directly, with dropped or saturated samples left out of
+// every pair that they end or start
+static void test_lag_sums() {
+  Rng rng(91);
+  const int count = 300;
+  std::vector<int32_t> y_i(count), y_q(count);
+  std::vector<bool> clean(count);
+  LagSum sum;
+  for (int n = 0; n < count; ++n) {
+    y_i[n] = int32_t(rng.next() % 65536) - 32768;
+    y_q[n] = int32_t(rng.next() % 65536) - 32768;
+    clean[n] = rng.next() % 9 != 0;
+    sum.add(y_i[n], y_q[n], clean[n]);
+  }
+  int64_t r_i = 0, r_q = 0, p_i = 0, p_q = 0;
+  for (int n = 1; n < count; ++n) {
+    for (int lag : {1, 16}) {
+      if (n < lag || !clean[n] || !clean[n - lag]) continue;
+      const int64_t a_i = y_i[n] >> 4, a_q = y_q[n] >> 4, b_i = y_i[n - lag] >> 4, b_q = y_q[n - lag] >> 4;
+      (lag == 1 ? r_i : p_i) += a_i * b_i + a_q * b_q;
+      (lag == 1 ? r_q : p_q) += a_q * b_i - a_i * b_q;
+    }
+  }
+  std::printf("[selftest] lag sums over %d samples: R (%lld, %lld), P (%lld, %lld)\n", count, (long long)sum.i,
+              (long long)sum.q, (long long)sum.long_i, (long long)sum.long_q);
+  check(sum.i == r_i && sum.q == r_q, "lag-one sum against the pairs counted directly");
+  check(sum.long_i == p_i && sum.long_q == p_q, "lag-16 sum against the pairs counted directly");
+}
+
 // A small world of one build, written clock by clock as the testbench notes it
 struct Bench {
   World world;
@@ -683,6 +712,7 @@ int main() {
   test_barrett();
   test_coherent();
   test_tone_angle();
+  test_lag_sums();
   for (double bin : {100.3, 511.8, -37.6, 3.55}) test_coarse_frequency(bin, false);
   test_coarse_frequency(220.7, true);
   test_coarse_sounding_all();
