@@ -649,9 +649,19 @@ it stands. A target that is not met leaves its test failing.
        744 in the reduced build, N = 1,024, ``FFT_SCALE`` 0x01F
      - every one, floor rise at most 3 dB, path change within 0.5 dB
      - 7 of 7 in each run, valid from period 11 on, with floor rises of
-       0.02, 0.02, 0.02 and 0.01 dB and path changes of 0.01, 0.01, 0.01
+       0.02, 0.03, 0.02 and 0.01 dB and path changes of 0.01, 0.01, 0.01
        and -0.01 dB
      - ``test-top-tone-overflow-162``, ``-270``, ``-602``, ``-744``
+   * - Periods that stay valid from period 11 on, with that tone from
+       period 6 on over a reference that fills part of the band, its phase
+       turning by 0.3 rad from one element to the next, full build: at bin
+       284.5 over 127 bins centred on bin 571, N = 1,024, ``FFT_SCALE``
+       0x01F, and at bin 758.5 over 509 bins centred on bin 1,270,
+       N = 2,048, ``FFT_SCALE`` 0x03F
+     - every one, floor rise at most 3 dB, path change within 0.5 dB
+     - 4 of 4 in each run, valid from period 10 on, with floor rises and
+       path changes of 0.00 dB in both
+     - ``test-top-tone-overflow-l127-1k``, ``-l509-2k``
    * - Largest power outside the path bin, noise-free integer delay
      - quantization floor (2)
      - 2
@@ -763,8 +773,9 @@ it stands. A target that is not met leaves its test failing.
 The coherent figures come from runs of their own targets, one each, on the
 first RTL of coherent averaging, and not from a run of the whole suite, and
 the figures of the tone that overflows the transform from runs of their own
-targets on the RTL of version 1.2. The other figures above come from one run of ``make test`` on the version 1.0
-RTL, in which all 117 tests passed, 64 of them top-level tests. Earlier, on
+targets on the RTL whose coarse frequency takes the lag-one and lag-16
+sums. The other figures above come from one run of ``make test`` on the
+version 1.0 RTL, in which all 117 tests passed, 64 of them top-level tests. Earlier, on
 the RTL before its timing restructuring, reduced-build seeds 1 to 40 and
 full-build seeds 1 to 8 of the random test were run once beyond the suite,
 and all of them passed. Those extra seeds were not run again.
