@@ -126,9 +126,9 @@ test-top-tone-overflow-162 test-top-tone-overflow-270 test-top-tone-overflow-602
 		"$(call top_sim,tone_overflow_$*,full,tone_overflow_$*,15)" \
 		"$(call tone_overflow_compare,tone_overflow_$*_ref,tone_overflow_$*)")
 
-# The same over a reference that fills part of the band, whose own lag-one correlation pulls a coarse
-# frequency taken from that lag alone more than a bin off the tone. The canceller holds the tone from
-# period 10 on, and the periods from TONE_PART_SETTLED to the last are measured.
+# The same over a reference that fills part of the band, whose own lag-one correlation turns the lag-one
+# angle by more than a bin. The canceller holds the tone from period 10 on, and the periods from
+# TONE_PART_SETTLED to the last are measured.
 TONE_PART_SETTLED := 11
 
 test-top-tone-overflow-l127-1k test-top-tone-overflow-l509-2k: test-top-tone-overflow-l%:
