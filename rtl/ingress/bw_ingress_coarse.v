@@ -195,7 +195,7 @@ module bw_ingress_coarse #(
     end
   end
 
-  // Shift that leaves 23 magnitude bits of a sum for the CORDIC
+  // Shift that brings a sum within the CORDIC's input width
   function [5:0] normal_shift;
     input [SUM_W-1:0] value_i;
     input [SUM_W-1:0] value_q;

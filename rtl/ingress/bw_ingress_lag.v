@@ -58,7 +58,7 @@ module bw_ingress_lag (
     end
   end
 
-  // Keep the samples back to the one 16 before
+  // Delay the samples by up to 16
   reg signed [CODE_W-1:0] older_i_reg   [1:FAR-1];
   reg signed [CODE_W-1:0] older_q_reg   [1:FAR-1];
   reg        [ FAR-1:1] older_good_reg;
