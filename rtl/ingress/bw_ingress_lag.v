@@ -126,10 +126,12 @@ module bw_ingress_lag (
     product16_iq_reg <= now_i * far_q;
   end
 
-  // Leave this flag without a reset to spare the reset net, because the
-  // period start clears the sums before any pair can count
   always @(posedge clk) begin
-    pair16_reg <= period_enable && !period_first && good_d2_reg && far_good;
+    if (rst) begin
+      pair16_reg <= 1'b0;
+    end else begin
+      pair16_reg <= period_enable && !period_first && good_d2_reg && far_good;
+    end
   end
 
   // Sum the pairs of the period
