@@ -522,16 +522,34 @@ text appears more than once in its file (M64), the mutant is applied at the
 recorded line. If that line moves, the mutant run reports the row as gone
 and the draw script stops, so that you set the line in the table by hand.
 
-Rows M86 to M98 were not drawn. They were chosen by hand on the lines that
-the DC clear, the coarse-frequency start, the hint tag of bw_excise, the
-snapshot abandon of bw_dma and the lock error of the coherent tracker added
-or changed. Each puts back the line's earlier form or plants a likely fault
-in it, such as a dropped mask or term, a wrong sign, a sample shift off by
-one bit or a stage off by one clock. They name the smallest test of their
-unit and run as every other row does. Together they add about 70 s of
-processor time to ``make mutants`` (65 s for the 13 mutants and 3 s for the
-baselines of ``test-dma-restart_beat`` and
-``test-coherent-unlock_at_start``).
+Rows M86 to M117 were not drawn. They were chosen by hand on lines that
+later mends added or changed, and on clears of the transforms that act in
+the clock of their event:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rows
+     - Lines
+   * - M86 to M98
+     - The DC clear, the coarse-frequency start, the hint tag of bw_excise,
+       the snapshot abandon of bw_dma and the lock error of the coherent
+       tracker
+   * - M99 to M104
+     - The lag-16 sums and the combination of the two angles of the coarse
+       frequency
+   * - M105 to M110
+     - The restart, window and overflow clears of bw_fft, the transform
+       stages and bw_ifft
+   * - M111, M112
+     - The clock in which bw_excise reads a period's ratio and enable
+   * - M117
+     - The lock state that a coherent header shows for its window start
+
+Each puts back the line's earlier form or plants a likely fault in it, such
+as a dropped mask or term, a wrong sign, a sample shift off by one bit or a
+stage off by one clock. They name the smallest test of their unit and run as
+every other row does.
 
 ``make mutants`` runs the rows of the units listed in
 ``dv/mutants/active_units.txt``. Each catching test first runs on an
@@ -589,8 +607,11 @@ three are proved equivalent:
        (``make mutant-prove-M83``)
    * - M88
      - A lag-one pair whose earlier sample is saturated enters the lane sums
-     - killed by ``pairs with a saturated sample left out`` in
-       ``test-ingress-reduced``
+     - killed by ``burst periods start the canceller at the model's coarse
+       frequency`` in ``test-ingress-reduced``, whose burst periods saturate
+       one sample. Since the lag-16 sum sets the coarse frequency, the lag-one
+       sum only picks among its repeats, so a small error in it no longer
+       shows in the other cases.
    * - M92
      - Masked lanes enter the coarse sum
      - killed by ``masked lane left out of the coarse sum`` in

@@ -71,7 +71,7 @@ misses and limits that remain are listed under known issues.
   one-tone canceller with a frequency-locked loop. The canceller starts from
   the strongest excised bin, or, after a frame in which the tone overflowed
   the forward transform, from a frequency that it measures itself from the
-  lag-one products of every lane. The ingress settings are held per period,
+  lag-one and lag-16 products of every lane. The ingress settings are held per period,
   like every other setting.
 - A flywheel period counter with trigger tolerance, late timestamp fill,
   cancel, slip and relock rules, and an 8-entry period table that carries
@@ -154,7 +154,7 @@ the top-level tests and ends with a line `N passed, N failed`. Tests listed in
 `dv/known_failures.txt` run and are reported, but don't fail the run.
 `formal` runs the SymbiYosys proofs in `dv/formal/`, and `mutants` applies
 each deliberate test bug of the units listed in `dv/mutants/active_units.txt`
-(all 76 rows of `dv/mutants/mutants.tsv`) to a copy of the tree, runs
+(every row of `dv/mutants/mutants.tsv`) to a copy of the tree, runs
 against it the smallest test of its unit that catches it, and runs the eqy
 proof of each mutant listed in `dv/mutants/proved.txt`. `coverage` builds the tests
 again under Verilator and fails below 90% of the lines or branches of `rtl/`,
@@ -303,22 +303,24 @@ corrupts data or hangs the block.
   build's logic tests run once, in their coverage runs, and the coverage
   builds share one compile of Verilator's runtime. `make ci` prints its
   processor time, split by check, and its ten costliest jobs.
-- The canceller's coarse frequency moves in steps of 2^-16 cycles per
-  sample, 1/64 bin at N = 1,024 and 1/16 bin at N = 4,096, and the CORDIC
-  adds a few steps of error. The model's self-test checks it within 1/16 bin
-  of pure tones at N = 1,024 (`test-top-model-selftest`), and the top-level
-  tests of a tone that overflows the transform run at N = 1,024 only, so
-  starts at N = 2,048 and 4,096 are not tested. The lag-one products take in
-  everything on the lanes, so a sounding signal that fills only part of the
-  band, or a second strong interferer, pulls the estimate away from the
-  tone. This was reasoned, not measured.
 - A tone that clips the ADC on every lane gives a coarse frequency far from
   the tone once N grows: in the ingress unit testbench, a tone of 2,200
-  codes at bin 300.3 starts 0.1 bins off at N = 1,024, 2.2 at 2,048 and
-  18.5 at 4,096, mostly from the lanes' DC offsets under clipping. The
+  codes at bin 300.3 starts 0.01 bins off at N = 1,024, 0.03 at 2,048 and
+  4.3 at 4,096 (`test-ingress-reduced`, `-2k` and `-full`), mostly from the
+  lanes' DC offsets under clipping. The
   block and its model agree bit for bit, and the specification sets no
   accuracy for this case. Clipped lanes are masked after two periods, which
   takes them out of the sum.
+- With a reference that fills only part of the band, its own bins stand
+  far above the mean bin power, and excision can zero them and hint them
+  to the canceller. In runs of the transaction model alone, with the case of
+  `test-top-tone-overflow-l127-1k` in the reduced build (127 bins at
+  N = 1,024, `EXCISE_RATIO` 0x0400), two hints in a row on bin 552 started
+  the canceller on the sounding signal, with and without the tone, and it
+  released after two periods, so the periods are valid from number 12
+  instead of 11. The block and the model agree with the specification,
+  which does not say how to set `EXCISE_RATIO` for a narrow reference. No
+  test in the suite runs this case in the reduced build.
 - The specification does not say whether a tracked period stores its
   amplitude estimate when the canceller goes off in clock E+4 of that
   period. The block stores none, and no test drives that clock.
