@@ -471,16 +471,32 @@ module bw_null_engine #(
   end
 
   reg [VALUE_W:0] loaded[0:15];
-  reg load_clamped;
 
   always @(*) begin
-    load_clamped = 1'b0;
     for (index = 0; index < 16; index = index + 1) begin
       loaded[index] = rescale(
         {{8{diagonal_reg[index][VALUE_W-1]}}, diagonal_reg[index]} + {{4{delta_reg[27]}}, delta_reg},
         7'sd0
       );
-      load_clamped = load_clamped || loaded[index][VALUE_W];
+    end
+  end
+
+  // Register the clamp bits of the load ahead of the flag, because the add
+  // and rescale of the diagonals leave no time for the OR over 16 entries
+  reg [15:0] load_over_reg;
+  reg        load_over_valid_reg;
+
+  always @(posedge clk) begin
+    for (index = 0; index < 16; index = index + 1) begin
+      load_over_reg[index] <= loaded[index][VALUE_W];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      load_over_valid_reg <= 1'b0;
+    end else begin
+      load_over_valid_reg <= load_valid_reg && !round_clear;
     end
   end
 
@@ -581,7 +597,7 @@ module bw_null_engine #(
       clamped_reg     <= 1'b0;
       nonpositive_reg <= 7'd0;
     end else begin
-      if ((scaled_entry_valid_reg && scaled_entry_clamped_reg) || (load_valid_reg && load_clamped) ||
+      if ((scaled_entry_valid_reg && scaled_entry_clamped_reg) || (load_over_valid_reg && |load_over_reg) ||
           lane_clamped) begin
         clamped_reg <= 1'b1;
       end
