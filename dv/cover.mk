@@ -54,6 +54,12 @@ COV_DROPPED += $(foreach case,$(NULL_CASES) $(NULL_CORNER_CASES),null_$(case))
 COV_OPTIMIZE_fft_sizes := 1
 COV_OPTIMIZE_ifft_sizes := 1
 
+# The coherent unit's cases, which share one build, also built with
+# optimization. The build took 226 s of processor time instead of 81 s, but
+# the runs other than random took 69 s instead of 444 s, and coherent_reference
+# alone 41 s instead of 251 s. The coverage data of every run is the same.
+$(foreach case,$(COH_COV_CASES),$(eval COV_OPTIMIZE_coherent_$(case) := 1))
+
 # Top-level tests that make ci runs once, under Verilator with coverage, in
 # place of the simulator of record (see COV_SHARE_RUNS in the Makefile). They
 # are the reduced build's logic cases. The simulator of record still runs the
