@@ -312,10 +312,11 @@ clean:
 # time dominates: the reduced top-level build took 70 s instead of 1,005 s,
 # and its runs 4 to 8 s instead of 1 to 2 s. The runtime and the C and C++
 # models are still optimized (scripts/coverage/build.mk), which took 10 to 20%
-# off the processor time of the top-level runs. COV_OPTIMIZE_<name> := 1 keeps
-# the compiler's optimization for the whole build of a test whose runs are
-# long. COV_DROPPED (dv/cover.mk) names runs that reached no line, branch or
-# cover point that the others miss.
+# off the processor time of the top-level runs. COV_LEVEL_<name> := -O1
+# compiles the design of a test's build at that level instead, and
+# COV_OPTIMIZE_<name> := 1 keeps Verilator's own levels for the whole build,
+# for tests whose runs are long. COV_DROPPED (dv/cover.mk) names runs that
+# reached no line, branch or cover point that the others miss.
 #
 # A test that does not build or fails under Verilator fails the target, and
 # so does a test without a result, a design file that no test reaches, a line
@@ -393,7 +394,7 @@ $(COV_DIR)/build-%.done:
 	echo "coverage: building $* for $$test and the tests that share its sources"; \
 	start=$$(date +%s); \
 	$(COV_CACHE_ENV) timeout $(COV_TIMEOUT) $(COV_VERILATOR) $(call cov_sources,$(COV_FIRST_$*)) \
-	  $(if $(COV_OPTIMIZE_$(COV_FIRST_$*)),,-MAKEFLAGS "-f $(CURDIR)/scripts/coverage/build.mk") $(COV_CACHE_OPTIONS) \
+	  $(if $(COV_OPTIMIZE_$(COV_FIRST_$*)),,-MAKEFLAGS "-f $(CURDIR)/scripts/coverage/build.mk DESIGN_LEVEL=$(or $(COV_LEVEL_$(COV_FIRST_$*)),-O0)") $(COV_CACHE_OPTIONS) \
 	  --Mdir $(COV_DIR)/build-$* -o sim > $(COV_DIR)/build-$*.log 2>&1 || touch $(COV_DIR)/build-$*.failed; \
 	took=$$(( $$(date +%s) - start )); \
 	echo $$took > $(COV_DIR)/build-$*.time; \

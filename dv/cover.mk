@@ -60,6 +60,12 @@ COV_OPTIMIZE_ifft_sizes := 1
 # alone 41 s instead of 251 s. The coverage data of every run is the same.
 $(foreach case,$(COH_COV_CASES),$(eval COV_OPTIMIZE_coherent_$(case) := 1))
 
+# The top-level build, which more than a hundred runs share, with its design
+# compiled at -O1. The build took 278 s of processor time instead of 163 s,
+# and the smoke run 2.6 s instead of 8.7 s and random_16 3.6 s instead of
+# 16.2 s, with the same coverage data.
+$(foreach test,$(filter top_%,$(COV_TESTS)),$(eval COV_LEVEL_$(test) := -O1))
+
 # Top-level tests that make ci runs once, under Verilator with coverage, in
 # place of the simulator of record (see COV_SHARE_RUNS in the Makefile). They
 # are the reduced build's logic cases. The simulator of record still runs the

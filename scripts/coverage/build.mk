@@ -1,8 +1,8 @@
 # Coverage build levels
 
-# Compile the design without optimization, because the compiler's time
-# dominates
-OPT_FAST = -O0
+# Compile the design at DESIGN_LEVEL, which is -O0 unless the test names
+# another, because the compiler's time dominates
+OPT_FAST = $(DESIGN_LEVEL)
 OPT_SLOW = -O0
 
 # Optimize the runtime and the C and C++ models. They are small and every run
