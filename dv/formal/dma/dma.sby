@@ -29,8 +29,8 @@ cover_whole: depth 40
 prove: smtbmc bitwuzla
 progress: smtbmc bitwuzla
 pointers: smtbmc bitwuzla
-bmc: smtbmc yices
-bmc_accounting: smtbmc yices
+bmc: smtbmc bitwuzla
+bmc_accounting: smtbmc bitwuzla
 accounting_pdr: abc pdr
 cover: smtbmc yices
 cover_whole: smtbmc yices
