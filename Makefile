@@ -308,15 +308,15 @@ clean:
 # root. Tests with the same sources share one build, which is a target of its
 # own, so builds run in parallel and each run starts once its build is done.
 # The top-level tests come first, because their builds and runs take longest.
-# The design's C++ is compiled without optimization, because the compiler's
-# time dominates: the reduced top-level build took 70 s instead of 1,005 s,
-# and its runs 4 to 8 s instead of 1 to 2 s. The runtime and the C and C++
-# models are still optimized (scripts/coverage/build.mk), which took 10 to 20%
-# off the processor time of the top-level runs. COV_LEVEL_<name> := -O1
-# compiles the design of a test's build at that level instead, and
-# COV_OPTIMIZE_<name> := 1 keeps Verilator's own levels for the whole build,
-# for tests whose runs are long. COV_DROPPED (dv/cover.mk) names runs that
-# reached no line, branch or cover point that the others miss.
+# The design's C++ is compiled without optimization unless a test asks for
+# more, because the compiler's time dominates at Verilator's own levels: the
+# reduced top-level build took 1,005 s with them and 70 s without. The runtime
+# and the C and C++ models are optimized in every build
+# (scripts/coverage/build.mk). COV_LEVEL_<name> := -O1 compiles the design of
+# a test's build at that level, and COV_OPTIMIZE_<name> := 1 keeps Verilator's
+# own levels for the whole build, for tests whose runs are long. COV_DROPPED
+# (dv/cover.mk) names runs that reached no line, branch or cover point that the
+# others miss.
 #
 # A test that does not build or fails under Verilator fails the target, and
 # so does a test without a result, a design file that no test reaches, a line

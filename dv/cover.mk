@@ -60,10 +60,10 @@ COV_OPTIMIZE_ifft_sizes := 1
 # alone 41 s instead of 251 s. The coverage data of every run is the same.
 $(foreach case,$(COH_COV_CASES),$(eval COV_OPTIMIZE_coherent_$(case) := 1))
 
-# The top-level build, which more than a hundred runs share, with its design
-# compiled at -O1. The build took 278 s of processor time instead of 163 s,
-# and the smoke run 2.6 s instead of 8.7 s and random_16 3.6 s instead of
-# 16.2 s, with the same coverage data.
+# The top-level build, which about 80 runs share, with its design compiled at
+# -O1. The build took 278 s of processor time instead of 163 s, and its runs
+# a quarter to a third of their time (smoke 2.6 s instead of 8.7 s, random_16
+# 3.6 s instead of 16.2 s), with the same coverage data.
 $(foreach test,$(filter top_%,$(COV_TESTS)),$(eval COV_LEVEL_$(test) := -O1))
 
 # Top-level tests that make ci runs once, under Verilator with coverage, in

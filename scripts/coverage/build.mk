@@ -5,8 +5,8 @@
 OPT_FAST = $(DESIGN_LEVEL)
 OPT_SLOW = -O0
 
-# Optimize the runtime and the C and C++ models. They are small and every run
+# Optimize the runtime and the C and C++ models. They are small, every run
 # spends part of its time in them, and the cache compiles the runtime once for
-# every build.
+# all builds.
 OPT_GLOBAL = -O2
 $(addsuffix .o,$(VM_USER_CLASSES)): OPT_FAST = -O2
