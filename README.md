@@ -229,7 +229,8 @@ run is the same in this version.
 | Periods paused by a 64-direction epoch drain, N = 2,048 and 1,024 | at most 2 | 4 and 9 (missed, see known issues) | `test-top-drain-2k`, `test-top-drain-1k` |
 | Noise floor rise with a tone 20 dB above the signal, taken as the tone's power per element against the sounding signal's (signal RMS 28 dB below full scale, with noise of equal power), tone midway between bins 200 and 201, reduced build at N = 1,024 with every transform stage but the last halved (`FFT_SCALE` 0x1FF), tone on from the first sample, mean over the periods after the first 8 that report paths, against the same run without the tone | at most 3 dB | 0.07 dB | `test-top-tone` |
 | Strongest path change with that tone, mean power of each period's strongest path over the same periods and runs | at most 0.5 dB | 0.01 dB | `test-top-tone` |
-| Periods valid, noise floor rise and strongest path change with a tone of 849 codes per element (20 dB above the sounding signal of 60 codes rms per component, with noise of equal power) that overflows the forward transform at the specification's schedule (`FFT_SCALE` 0x01F, N = 1,024), its phase turning by 90 degrees from one element to the next, from period 6 on, measured over periods 14 to 20 against the same run without the tone: bins 162.5, 270.5 and 602.5 in the full build, bin 744.0 in the reduced build | every period valid, at most 3 dB, at most 0.5 dB | 7 of 7 valid in each run (valid from period 11 on), floor +0.02, +0.02, +0.02 and +0.01 dB, path +0.01, +0.01, +0.01 and -0.01 dB | `test-top-tone-overflow-162`, `-270`, `-602`, `-744` |
+| Periods valid, noise floor rise and strongest path change with a tone of 849 codes per element (20 dB above the sounding signal of 60 codes rms per component, with noise of equal power) that overflows the forward transform at the specification's schedule (`FFT_SCALE` 0x01F, N = 1,024), its phase turning by 90 degrees from one element to the next, from period 6 on, measured over periods 14 to 20 against the same run without the tone: bins 162.5, 270.5 and 602.5 in the full build, bin 744.0 in the reduced build | every period valid, at most 3 dB, at most 0.5 dB | 7 of 7 valid in each run (valid from period 11 on), floor +0.02, +0.03, +0.02 and +0.01 dB, path +0.01, +0.01, +0.01 and -0.01 dB | `test-top-tone-overflow-162`, `-270`, `-602`, `-744` |
+| Periods valid, noise floor rise and strongest path change with the same tone from period 6 on over a reference that fills part of the band, its phase turning by 0.3 rad from one element to the next, full build: bin 284.5 over 127 bins centred on bin 571 at N = 1,024 (`FFT_SCALE` 0x01F), and bin 758.5 over 509 bins centred on bin 1,270 at N = 2,048 (`FFT_SCALE` 0x03F), measured over periods 11 to 14 against the same run without the tone | every period valid, at most 3 dB, at most 0.5 dB | 4 of 4 valid in each run (valid from period 10 on), floor +0.00 and +0.00 dB, path +0.00 and +0.00 dB | `test-top-tone-overflow-l127-1k`, `-l509-2k` |
 | Power in the other delay bins, single noise-free path | quantization floor (at most 2) | at most 2 | `test-top-floor` |
 | Valid + invalid + paused periods against triggers | equal | equal in every top-level test | `test` |
 | Coherent records against the transaction model, tracker off, fixed and tracking | bit for bit | bit for bit in every coherent test, full and reduced build, and with the long-term reference in its take, update, release and clearing | `test-top-coh-exact_off`, `-exact_fixed`, `-exact_tracking`, `-exact_full`, `-exact_reference` |
@@ -264,11 +265,11 @@ run is the same in this version.
 | The same at L = 10 to 15, noise-free rank-2 estimate | measured | -37.9, -31.8, -25.9, -19.6, -13.4 and -6.5 dB | `test-null-accuracy_rank2` |
 | Drawn covariance scenarios against the transaction model, reduced build at N = 1,024: records, covariance records, sets, counters, status, interrupts and the counting rules | bit for bit, every seed | 7 of 7 seeds of the suite; seeds 1 to 60 run once, all pass | `test-top-random-covar-*` |
 | Unit and top-level tests | all pass | 304 passed, 0 failed, and 9 known failures (`test-top-covar-accuracy-l12-4k`, `-l15-4k` and seven weak-path lock targets) | `test` |
-| Worst setup slack at 425 MHz, slow corner, full build, synthesis layout estimate (with the 15% synthesis derate still applied) | 0 ps or more | +1.6 ps, from a step register to the clamp flag in the scaling stage of a solver engine, on commit 8136f9d | `synth` |
-| Worst setup slack at 425 MHz, slow corner, full build, ideal clocks | 0 ps or more, total negative slack 0 | +7.9 ps, total negative slack 0, from an accumulator carry to a shift register in a solver lane, in 4 min 32 s of wall time and 18 min of processor time with a peak of 17.3 GB, on commit 8136f9d | `synth` |
-| Cells, registers and area, full build | none stated | 4,907,094 cells, 826,383 registers, 1,371,787 um², on commit 8136f9d | `synth` |
-| Worst setup slack at 425 MHz, slow corner, bw_coherent alone at LANES=16 SLOTS=16, ideal clocks and layout estimate | 0 ps or more | +199.2 ps with ideal clocks (total negative slack 0), from a seed register to the tracker's phase register, and +8.3 ps with the estimate, in the slot sum tree; 390,534 cells, 87,650 registers; on commit 8136f9d, whose bw_coherent is that of this version | `synth` with `SYNTH_TOP=bw_coherent SYNTH_PARAMS="LANES=16 SLOTS=16" SYNTH_RESET=rst` and `TOP_LIST` naming a list of `rtl/common.f`, `rtl/zc/bw_zc_sincos.v` and `rtl/coherent.f` |
-| Worst setup slack at 425 MHz, slow corner, bw_ingress alone at LANES=16 LOG2N_MAX=12, ideal clocks and layout estimate | 0 ps or more | +127.9 ps with ideal clocks (total negative slack 0) and +0.7 ps with the estimate, both on canceller paths that this version did not change, with the new coarse-frequency logic at +157.6 ps or more with ideal clocks; 247,853 cells, 38,577 registers; on commit 8136f9d, whose bw_ingress is that of this version | `synth` with `SYNTH_TOP=bw_ingress SYNTH_PARAMS="LANES=16 LOG2N_MAX=12" SYNTH_RESET=rst` and `TOP_LIST` naming a list of `rtl/common.f` and `rtl/ingress.f` |
+| Worst setup slack at 425 MHz, slow corner, full build, synthesis layout estimate (with the 15% synthesis derate still applied) | 0 ps or more | +28.7 ps on commit b5a7db0. On commit 0ae88b6, before the clamp bits of a solver engine's diagonal load were registered, -58.3 ps on that path | `synth` |
+| Worst setup slack at 425 MHz, slow corner, full build, ideal clocks | 0 ps or more, total negative slack 0 | -39.9 ps, total negative slack -39.9 ps, one endpoint, in the multiply-accumulate of a bw_cov MAC lane, whose RTL did not change, in 8 min 59 s of wall time and 32 min of processor time with a peak of 16.1 GB, on commit b5a7db0 (missed, see known issues). On commit 0ae88b6, +48.0 ps, total negative slack 0 | `synth` |
+| Cells, registers and area, full build | none stated | 4,961,708 cells, 836,874 registers, 1,379,639 um², on commit b5a7db0 | `synth` |
+| Worst setup slack at 425 MHz, slow corner, bw_coherent alone at LANES=16 SLOTS=16, ideal clocks and layout estimate | 0 ps or more | +108.3 ps with ideal clocks (total negative slack 0), from a seed register to the tracker's phase register, and +3.2 ps with the estimate, in the slot sum tree; 389,578 cells, 87,658 registers; on commit 0ae88b6, whose bw_coherent is that of this version | `synth` with `SYNTH_TOP=bw_coherent SYNTH_PARAMS="LANES=16 SLOTS=16" SYNTH_RESET=rst` and `TOP_LIST` naming a list of `rtl/common.f`, `rtl/zc/bw_zc_sincos.v` and `rtl/coherent.f` |
+| Worst setup slack at 425 MHz, slow corner, bw_ingress alone at LANES=16 LOG2N_MAX=12, ideal clocks and layout estimate | 0 ps or more | +106.0 ps with ideal clocks (total negative slack 0), on a canceller path, and +8.1 ps with the estimate, from the DC-free sample into a lag-one product; 299,847 cells, 48,859 registers; on commit 0ae88b6, whose bw_ingress is that of this version | `synth` with `SYNTH_TOP=bw_ingress SYNTH_PARAMS="LANES=16 LOG2N_MAX=12" SYNTH_RESET=rst` and `TOP_LIST` naming a list of `rtl/common.f` and `rtl/ingress.f` |
 | Worst setup slack at 425 MHz, slow corner, bw_fft alone at LANES=16 LOG2N_MAX=12, ideal clocks and layout estimate | 0 ps or more | +15.8 ps with ideal clocks (total negative slack 0) and +19.1 ps with the estimate; 407,469 cells, 70,852 registers; on commit bb89d7c, whose bw_fft is that of this version | `synth` with `SYNTH_TOP=bw_fft SYNTH_PARAMS="LANES=16 LOG2N_MAX=12" SYNTH_RESET=rst` |
 | bw_pdap forwarding and saturating write | proved | proved, unbounded | `formal` |
 | bw_dma record atomicity, write pointer by whole records, drop and lost counts, admission of covariance records into a FIFO of two records, stop, restart and error isolation, all five channels | proved | proved unbounded by k-induction (depth 3), with a ring opened at any clock after reset; the open-record counts and read-pointer rule of channels 3 and 4 proved unbounded (depth 2) on the condition of the accounting invariants, of which the snapshot builder's pending writes and the FIFO room are proved unbounded and the unissued beats and the counts of the sources to 13 clocks, and to 15 clocks with no condition | `formal-dma` |
@@ -279,14 +280,14 @@ run is the same in this version.
 | Line and branch coverage of `rtl/`, cover points of the test plan | 90%, every point | 99.4% of 5,766 lines and 99.4% of 5,942 branches, 186 of 222 cover points hit, the rest excluded in `dv/coverage/exclusions` with their reasons, without the solver's unit runs | `coverage` |
 | Time of the test command, 8 cores | within 30 minutes | 15 min 26 s | `.ci/run` |
 | Processor time of the test command, from the kernel's accounting of its jobs | under 120 minutes | 120.4 min on the same run (tests 39, coverage 48, proofs 20, mutants 12, lint, elaboration and reports 2) (missed, see known issues) | `ci` |
-| Layout of the reduced build at 425 MHz | every net routed, no DRC, no negative slack at WC and BC, proved equal to the RTL | not run (missed, see known issues). Its synthesis on commit 8136f9d gives 2,449,196 cells, 406,355 registers and 487,403 um², with a peak of 8.9 GB, with -699.8 ps (total negative slack -6,236.4 ps) with ideal clocks and +13.1 ps with the layout estimate. Best layout figure, version 1.1 without bw_cov and bw_null: 739,503 cells and 90 macros, all 768,507 signal nets routed, 0 DRC, WC setup +192.8 / hold +5.5 ps, BC setup +901.2 ps, BC hold -10.8 ps on 83 endpoints, proved equal, 87 min | `pnr-reduced` |
+| Layout of the reduced build at 425 MHz | every net routed, no DRC, no negative slack at WC and BC, proved equal to the RTL | not run (missed, see known issues). Its synthesis on commit b5a7db0 gives 2,467,957 cells, 409,406 registers and 490,653 um², with a peak of 8.3 GB, with +14.6 ps (total negative slack 0) with ideal clocks and -2.3 ps with the layout estimate, from a step register of a solver engine into its diagonals (missed). On commit 86d12b1, with the reset copies alone, +82.8 ps with ideal clocks and +22.8 ps with the estimate. Best layout figure, version 1.1 without bw_cov and bw_null: 739,503 cells and 90 macros, all 768,507 signal nets routed, 0 DRC, WC setup +192.8 / hold +5.5 ps, BC setup +901.2 ps, BC hold -10.8 ps on 83 endpoints, proved equal, 87 min | `pnr-reduced` |
 | Layout of bw_framer alone at 425 MHz | as above | 26,382 cells, 2,970 um², all 25,149 signal nets routed, 0 DRC; WC setup +473.9 / hold +75.8 ps, BC setup +972.3 / hold +36.8 ps, total negative slack 0; proved equal; 3 min; on commit bb89d7c, whose bw_framer is the one of this version | `pnr-framer` |
 | Layout of bw_ifft with SLOTS=2 LOG2N_MAX=12 at 425 MHz | as above | 89,357 cells and 10 macros, 36,819 um², all 96,234 signal nets routed, 0 DRC; WC setup +567.9 / hold +43.6 ps, BC setup +1,421.1 / hold +12.5 ps, total negative slack 0; proved equal; 6 min; on commit bb89d7c, whose bw_ifft is the one of this version | `pnr-ifft` |
 | Layout of bw_cov of the reduced build, LANES=4 LOG2N_MAX=10, at 425 MHz | as above | 82,985 cells and 1 macro, 12,691 um², all 84,891 signal nets routed, 0 DRC; WC setup +432.9 / hold +53.3 ps, BC setup +1,110.2 / hold +13.3 ps, total negative slack 0; proved equal; 5 min; on commit bb89d7c, whose bw_cov is the one of this version | `pnr-cov` |
 | Layout of one solver engine, bw_null_engine with MACS=4, at 425 MHz | as above | 236,477 cells, 30,273 um², all 242,952 signal nets routed, 0 DRC; WC setup +218.6 / hold +42.5 ps, BC setup +984.5 / hold +12.8 ps, total negative slack 0; proved equal; 15 min; on commit bb89d7c, whose bw_null is the one of this version | `pnr-engine` |
 | Layout of the full bw_fft, LANES=16 LOG2N_MAX=12, at 425 MHz | as above | not met (see known issues). On commit bb89d7c, whose bw_fft is the one of this version, with hold repaired to 12 ps above zero: 407,469 cells and 60 macros after synthesis, placed, clock tree built and hold repaired on 183 endpoints, but detailed routing stopped with 1,798 violations after 61 min, over the delay lines' RAM macros, so no final report and no equivalence check; 91 min, peak 8.6 GB. Best figure, with the flow's hold margin of zero on the RTL before the twiddle multiplies were split: 474,972 cells and 60 macros, all 499,851 signal nets routed, 0 DRC, WC setup +345.3 / hold +27.3 ps, BC setup +1,234.5 ps, BC hold -2.9 ps on 1 endpoint, a write data pin of a delay line's RAM macro, proved equal, 72 min | `pnr-fft` |
-| Smoke test on the synthesized netlist of the reduced build, from X | passes | passes on the netlist of commit 8136f9d (2,449,196 cells), 0 mismatches over 128 path records and 4 snapshots; 88 s, and 3 min 48 s with the synthesis of the netlist | `pnr-gate-smoke` |
-| Control outputs known after reset, netlist started from X | every one | every one, in all 256 clocks after reset, on the same netlist; 8 s | `pnr-gate-reset` |
+| Smoke test on the synthesized netlist of the reduced build, from X | passes | passes on the netlist of commit b5a7db0 (2,467,957 cells), 0 mismatches over 128 path records and 4 snapshots; 212 s, and 9 min 9 s with the synthesis of the netlist | `pnr-gate-smoke` |
+| Control outputs known after reset, netlist started from X | every one | every one, in all 256 clocks after reset, on the same netlist; 13 s | `pnr-gate-reset` |
 
 ## Known issues
 
@@ -422,8 +423,8 @@ corrupts data or hangs the block.
   behind it and reach memory 3.90 periods after their last sample, and 17
   observations are skipped (`test-top-coh-c3_epoch_drain`).
 - The layout of the reduced build with bw_cov and bw_null has not been run
-  (`pnr-reduced`). Its synthesis on commit 8136f9d gives 2,449,196 cells and
-  487,403 um², about three times the 739,503 cells of version 1.1, because
+  (`pnr-reduced`). Its synthesis on commit b5a7db0 gives 2,467,957 cells and
+  490,653 um², about three times the 739,503 cells of version 1.1, because
   the solver's eight engines keep their 16-element size in the reduced
   build. Scaled from the 7.7 GB and 87 minutes of the version 1.1 layout,
   it would need about three times the memory and time, more than the
@@ -436,17 +437,15 @@ corrupts data or hangs the block.
   endpoints with every net routed, no DRC and setup met at both corners.
   `syn/config.mk` repairs its hold to 12 ps above zero, which has not been
   run. The gate-level smoke and reset tests pass on the synthesized netlist
-  of commit 8136f9d (`pnr-gate-smoke`, `pnr-gate-reset`).
-- The reduced build's synthesis misses 425 MHz with ideal clocks by
-  699.8 ps (total negative slack -6,236.4 ps) and meets it by +13.1 ps with
-  the layout estimate. Every failing path starts at the reset synchronizer
-  and passes one inverter of the synchronous reset net that drives 63 loads,
-  which synthesis does not repair under ideal clocks, into `s_lane_tready`,
-  `m_axi_bready` and the control registers of bw_ifft's last stages. Copies
-  of the synchronizer's last register, one per unit, would cut that fan-out
-  without moving the clock in which a unit leaves reset, which the
-  specification fixes (Reset). Synthesis joins registers that are equal from
-  reset on unless it is told to keep them, and this has not been tried.
+  of commit b5a7db0 (`pnr-gate-smoke`, `pnr-gate-reset`).
+- The reduced build's synthesis misses 425 MHz with the layout estimate by
+  2.3 ps (`make synth` with the reduced build's parameters, commit
+  b5a7db0), from a step register of a solver engine through the add and
+  rescale of its diagonal load, and meets it by +14.6 ps with ideal clocks.
+  The reset now reaches each unit and the lane readies through a copy of
+  its own of the synchronizer's last register. On commit 86d12b1, which
+  added those copies, the worst path from the synchronizer had +389.8 ps
+  with ideal clocks.
 - The layout of the full bw_fft has not met its targets in two runs
   (`pnr-fft`). With the flow's hold margin of zero, on the RTL before the
   twiddle multiplies were split, every net routed with no DRC and setup met
@@ -456,17 +455,21 @@ corrupts data or hangs the block.
   routing stopped after 61 minutes with 1,798 violations over the delay
   lines' RAM macros. A smaller hold margin or more room around the macros
   has not been tried.
-- The full build meets 425 MHz in synthesis by only +7.9 ps with ideal
-  clocks and +1.6 ps with the layout estimate (`make synth`, commit
-  8136f9d), both in a solver engine: an accumulator carry into a lane's
-  shift register, and a step register into the clamp flag of the scaling
-  stage through a shift control with a fan-out of about 25 and a ripple
-  carry chain. Because synthesis moves by about 50 ps between runs of nearly
-  the same RTL, this is not a closed clock. bw_fft alone has +15.8 ps with
+- The full build misses 425 MHz in synthesis by 39.9 ps with ideal clocks
+  (total negative slack -39.9 ps, one endpoint) and meets it by +28.7 ps
+  with the layout estimate (`make synth`, commit b5a7db0). The failing path
+  is the multiply-accumulate of a bw_cov MAC lane, whose RTL has not
+  changed, through a ripple carry chain. On commit 0ae88b6, whose only
+  difference is the clamp register of the solver engines, the same run gave
+  +48.0 ps with ideal clocks and -58.3 ps with the estimate, in the clamp
+  path that commit b5a7db0 registers. Synthesis moves by about 50 ps between
+  runs of nearly the same RTL, so neither build has a closed clock, and the
+  solver engines' diagonal load and the covariance MAC lanes would each need
+  another pipeline stage to give the margin. bw_fft alone has +15.8 ps with
   ideal clocks, short of the margin of +100 ps that each changed unit should
-  have, and bw_ifft was not synthesized alone. The full build is not laid out as a whole, and no
-  build uses the 2,048 x 39 RAM macro, because the RAM wrapper picks it only
-  for words of about 39 bits or fewer.
+  have, and bw_ifft was not synthesized alone. The full build is not laid
+  out as a whole, and no build uses the 2,048 x 39 RAM macro, because the
+  RAM wrapper picks it only for words of about 39 bits or fewer.
 - A covariance record whose first beat comes in the first clock after reset
   is dropped and counted, as the specification now says, because the FIFOs
   take no beat in that clock. The elaboration check warns that eight reads
