@@ -284,7 +284,7 @@ run is the same in this version.
 | Layout of bw_framer alone at 425 MHz | as above | 26,382 cells, 2,970 um², all 25,149 signal nets routed, 0 DRC; WC setup +473.9 / hold +75.8 ps, BC setup +972.3 / hold +36.8 ps, total negative slack 0; proved equal; 3 min; on commit bb89d7c, whose bw_framer is the one of this version | `pnr-framer` |
 | Layout of bw_ifft with SLOTS=2 LOG2N_MAX=12 at 425 MHz | as above | 89,357 cells and 10 macros, 36,819 um², all 96,234 signal nets routed, 0 DRC; WC setup +567.9 / hold +43.6 ps, BC setup +1,421.1 / hold +12.5 ps, total negative slack 0; proved equal; 6 min; on commit bb89d7c, whose bw_ifft is the one of this version | `pnr-ifft` |
 | Layout of bw_cov of the reduced build, LANES=4 LOG2N_MAX=10, at 425 MHz | as above | 82,985 cells and 1 macro, 12,691 um², all 84,891 signal nets routed, 0 DRC; WC setup +432.9 / hold +53.3 ps, BC setup +1,110.2 / hold +13.3 ps, total negative slack 0; proved equal; 5 min; on commit bb89d7c, whose bw_cov is the one of this version | `pnr-cov` |
-| Layout of one solver engine, bw_null_engine with MACS=4, at 425 MHz | as above | 236,477 cells, 30,273 um², all 242,952 signal nets routed, 0 DRC; WC setup +218.6 / hold +42.5 ps, BC setup +984.5 / hold +12.8 ps, total negative slack 0; proved equal; 15 min; on commit bb89d7c, whose bw_null is the one of this version | `pnr-engine` |
+| Layout of one solver engine, bw_null_engine with MACS=4, at 425 MHz | as above | 235,210 cells, 30,213 um², all 241,702 signal nets routed, 0 DRC; WC setup +184.4 / hold +45.7 ps, BC setup +1,028.9 / hold +19.0 ps, total negative slack 0; proved equal; 11 min; on commit b5a7db0, whose bw_null is the one of this version | `pnr-engine` |
 | Layout of the full bw_fft, LANES=16 LOG2N_MAX=12, at 425 MHz | as above | not met (see known issues). On commit bb89d7c, whose bw_fft is the one of this version, with hold repaired to 12 ps above zero: 407,469 cells and 60 macros after synthesis, placed, clock tree built and hold repaired on 183 endpoints, but detailed routing stopped with 1,798 violations after 61 min, over the delay lines' RAM macros, so no final report and no equivalence check; 91 min, peak 8.6 GB. Best figure, with the flow's hold margin of zero on the RTL before the twiddle multiplies were split: 474,972 cells and 60 macros, all 499,851 signal nets routed, 0 DRC, WC setup +345.3 / hold +27.3 ps, BC setup +1,234.5 ps, BC hold -2.9 ps on 1 endpoint, a write data pin of a delay line's RAM macro, proved equal, 72 min | `pnr-fft` |
 | Smoke test on the synthesized netlist of the reduced build, from X | passes | passes on the netlist of commit b5a7db0 (2,467,957 cells), 0 mismatches over 128 path records and 4 snapshots; 212 s, and 9 min 9 s with the synthesis of the netlist | `pnr-gate-smoke` |
 | Control outputs known after reset, netlist started from X | every one | every one, in all 256 clocks after reset, on the same netlist; 13 s | `pnr-gate-reset` |
