@@ -213,7 +213,7 @@ are listed in [tools/README.rst](tools/README.rst).
 
 Every figure below names the make target that measured it. The test,
 formal, mutant and coverage figures come from one run of `.ci/run` on a clean
-clone of commit 1afc3a2, whose RTL, models and tests are those of this
+clone of commit 66285da, whose RTL, models and tests are those of this
 version, with an empty HOME, on 8 cores with no other job on the machine. Each synthesis and layout figure
 names the commit that it was measured on, and the RTL of the units in its
 run is the same in this version.
@@ -230,7 +230,7 @@ run is the same in this version.
 | Noise floor rise with a tone 20 dB above the signal, taken as the tone's power per element against the sounding signal's (signal RMS 28 dB below full scale, with noise of equal power), tone midway between bins 200 and 201, reduced build at N = 1,024 with every transform stage but the last halved (`FFT_SCALE` 0x1FF), tone on from the first sample, mean over the periods after the first 8 that report paths, against the same run without the tone | at most 3 dB | 0.07 dB | `test-top-tone` |
 | Strongest path change with that tone, mean power of each period's strongest path over the same periods and runs | at most 0.5 dB | 0.01 dB | `test-top-tone` |
 | Periods valid, noise floor rise and strongest path change with a tone of 849 codes per element (20 dB above the sounding signal of 60 codes rms per component, with noise of equal power) that overflows the forward transform at the specification's schedule (`FFT_SCALE` 0x01F, N = 1,024), its phase turning by 90 degrees from one element to the next, from period 6 on, measured over periods 14 to 20 against the same run without the tone: bins 162.5, 270.5 and 602.5 in the full build, bin 744.0 in the reduced build | every period valid, at most 3 dB, at most 0.5 dB | 7 of 7 valid in each run (valid from period 11 on), floor +0.02, +0.03, +0.02 and +0.01 dB, path +0.01, +0.01, +0.01 and -0.01 dB | `test-top-tone-overflow-162`, `-270`, `-602`, `-744` |
-| Periods valid, noise floor rise and strongest path change with the same tone from period 6 on over a reference that fills part of the band, its phase turning by 0.3 rad from one element to the next, full build: bin 284.5 over 127 bins centred on bin 571 at N = 1,024 (`FFT_SCALE` 0x01F), and bin 758.5 over 509 bins centred on bin 1,270 at N = 2,048 (`FFT_SCALE` 0x03F), measured over periods 11 to 14 against the same run without the tone | every period valid, at most 3 dB, at most 0.5 dB | 4 of 4 valid in each run (valid from period 10 on), floor +0.00 and +0.00 dB, path +0.00 and +0.00 dB | `test-top-tone-overflow-l127-1k`, `-l509-2k` |
+| Periods valid, noise floor rise and strongest path change with the same tone from period 6 on over a reference that fills part of the band, its phase turning by 0.3 rad from one element to the next, full build: bin 284.5 over 127 bins centred on bin 571 at N = 1,024 (`FFT_SCALE` 0x01F), and bin 758.5 over 509 bins centred on bin 1,270 at N = 2,048 (`FFT_SCALE` 0x03F), measured over periods 11 to 14 against the same run without the tone | every period valid, at most 3 dB, at most 0.5 dB | 4 of 4 valid in each run, floor +0.00 and +0.00 dB, path +0.00 and +0.00 dB | `test-top-tone-overflow-l127-1k`, `-l509-2k` |
 | Power in the other delay bins, single noise-free path | quantization floor (at most 2) | at most 2 | `test-top-floor` |
 | Valid + invalid + paused periods against triggers | equal | equal in every top-level test | `test` |
 | Coherent records against the transaction model, tracker off, fixed and tracking | bit for bit | bit for bit in every coherent test, full and reduced build, and with the long-term reference in its take, update, release and clearing | `test-top-coh-exact_off`, `-exact_fixed`, `-exact_tracking`, `-exact_full`, `-exact_reference` |
@@ -264,7 +264,7 @@ run is the same in this version.
 | The same at L = 10 to 15, three interferers 22.6 to 34.5 dB above the noise | measured | -43.3, -38.9, -35.5, -33.1, -31.6 and -30.7 dB | `test-null-accuracy_strong` |
 | The same at L = 10 to 15, noise-free rank-2 estimate | measured | -37.9, -31.8, -25.9, -19.6, -13.4 and -6.5 dB | `test-null-accuracy_rank2` |
 | Drawn covariance scenarios against the transaction model, reduced build at N = 1,024: records, covariance records, sets, counters, status, interrupts and the counting rules | bit for bit, every seed | 7 of 7 seeds of the suite; seeds 1 to 60 run once, all pass | `test-top-random-covar-*` |
-| Unit and top-level tests | all pass | 304 passed, 0 failed, and 9 known failures (`test-top-covar-accuracy-l12-4k`, `-l15-4k` and seven weak-path lock targets) | `test` |
+| Unit and top-level tests | all pass | 307 passed, 0 failed, and 9 known failures (`test-top-covar-accuracy-l12-4k`, `-l15-4k` and seven weak-path lock targets) | `test` |
 | Worst setup slack at 425 MHz, slow corner, full build, synthesis layout estimate (with the 15% synthesis derate still applied) | 0 ps or more | +28.7 ps on commit b5a7db0. On commit 0ae88b6, before the clamp bits of a solver engine's diagonal load were registered, -58.3 ps on that path | `synth` |
 | Worst setup slack at 425 MHz, slow corner, full build, ideal clocks | 0 ps or more, total negative slack 0 | -39.9 ps, total negative slack -39.9 ps, one endpoint, in the multiply-accumulate of a bw_cov MAC lane, whose RTL did not change, in 8 min 59 s of wall time and 32 min of processor time with a peak of 16.1 GB, on commit b5a7db0 (missed, see known issues). On commit 0ae88b6, +48.0 ps, total negative slack 0 | `synth` |
 | Cells, registers and area, full build | none stated | 4,961,708 cells, 836,874 registers, 1,379,639 um², on commit b5a7db0 | `synth` |
@@ -276,10 +276,10 @@ run is the same in this version.
 | bw_dma progress bound (every waiting channel granted a burst within 32 counted clocks, a record within 330), all five channels | proved | proved unbounded (depth 3), on the condition of the three accounting invariants that are proved to 13 clocks | `formal-dma` |
 | Coherent bank: no ready direction written by an observation, every word of an added observation read once and written once, no read meeting a pending write | proved | proved unbounded on a bank with 16-bin windows; the written value (old sum plus the eight rotated bins) proved to 32 steps | `formal` |
 | Solver: no set write meets a busy set bank or the bank of the applied set | proved | proved unbounded by k-induction (depth 12) | `formal` |
-| Mutants killed by the smallest test of their unit that catches them | every row, at most 2 waived | 84 killed, 3 proved equivalent by eqy in the run (M67 at the reduced build, M76 and M83), 2 waived with eqy proofs run by hand (M05 and M25), of the 89 rows, in 705 s of processor time | `mutants` |
-| Line and branch coverage of `rtl/`, cover points of the test plan | 90%, every point | 99.4% of 5,766 lines and 99.4% of 5,942 branches, 186 of 222 cover points hit, the rest excluded in `dv/coverage/exclusions` with their reasons, without the solver's unit runs | `coverage` |
-| Time of the test command, 8 cores | within 30 minutes | 15 min 26 s | `.ci/run` |
-| Processor time of the test command, from the kernel's accounting of its jobs | under 120 minutes | 120.4 min on the same run (tests 39, coverage 48, proofs 20, mutants 12, lint, elaboration and reports 2) (missed, see known issues) | `ci` |
+| Mutants killed by the smallest test of their unit that catches them | every row, at most 2 waived | 99 killed, 3 proved equivalent by eqy in the run (M67 at the reduced build, M76 and M83), 2 waived with eqy proofs run by hand (M05 and M25), of the 104 rows, in 1,807 s of processor time | `mutants` |
+| Line and branch coverage of `rtl/`, cover points of the test plan | 90%, every point | 99.4% of 5,838 lines and 99.4% of 6,013 branches, 186 of 222 cover points hit, the rest excluded in `dv/coverage/exclusions` with their reasons, without the solver's unit runs | `coverage` |
+| Time of the test command, 8 cores | within 30 minutes | 29 min 56 s | `.ci/run` |
+| Processor time of the test command, from the kernel's accounting of its jobs | under 120 minutes | 205.3 min on the same run (tests 82, coverage 54, proofs 36, mutants 30, lint, elaboration and reports 3) (missed, see known issues) | `ci` |
 | Layout of the reduced build at 425 MHz | every net routed, no DRC, no negative slack at WC and BC, proved equal to the RTL | not run (missed, see known issues). Its synthesis on commit b5a7db0 gives 2,467,957 cells, 409,406 registers and 490,653 um², with a peak of 8.3 GB, with +14.6 ps (total negative slack 0) with ideal clocks and -2.3 ps with the layout estimate, from a step register of a solver engine into its diagonals (missed). On commit 86d12b1, with the reset copies alone, +82.8 ps with ideal clocks and +22.8 ps with the estimate. Best layout figure, version 1.1 without bw_cov and bw_null: 739,503 cells and 90 macros, all 768,507 signal nets routed, 0 DRC, WC setup +192.8 / hold +5.5 ps, BC setup +901.2 ps, BC hold -10.8 ps on 83 endpoints, proved equal, 87 min | `pnr-reduced` |
 | Layout of bw_framer alone at 425 MHz | as above | 26,382 cells, 2,970 um², all 25,149 signal nets routed, 0 DRC; WC setup +473.9 / hold +75.8 ps, BC setup +972.3 / hold +36.8 ps, total negative slack 0; proved equal; 3 min; on commit bb89d7c, whose bw_framer is the one of this version | `pnr-framer` |
 | Layout of bw_ifft with SLOTS=2 LOG2N_MAX=12 at 425 MHz | as above | 89,357 cells and 10 macros, 36,819 um², all 96,234 signal nets routed, 0 DRC; WC setup +567.9 / hold +43.6 ps, BC setup +1,421.1 / hold +12.5 ps, total negative slack 0; proved equal; 6 min; on commit bb89d7c, whose bw_ifft is the one of this version | `pnr-ifft` |
@@ -294,16 +294,24 @@ run is the same in this version.
 Each line is a known issue of this version and its reason. None of them
 corrupts data or hangs the block.
 
-- The test command takes 120.4 minutes of processor time (`.ci/run`), just
-  above the 120-minute target, although it ends in 16 minutes on 8 cores.
-  An earlier run on the same tests, beside a synthesis and a layout run,
-  took 28 minutes and 177 minutes of processor time, so on a loaded machine
-  with two cores it could come close to CI's limit of two hours. Coverage
-  takes 48 minutes, the tests 39 and the proofs 20, of which the coherent
-  bank's value check to 32 steps takes 9. The unit tests and the reduced
-  build's logic tests run once, in their coverage runs, and the coverage
-  builds share one compile of Verilator's runtime. `make ci` prints its
-  processor time, split by check, and its ten costliest jobs.
+- The test command takes 205.3 minutes of processor time and 30 minutes on
+  8 cores (`.ci/run`, commit 66285da), against the targets of 120 minutes
+  and half an hour. On two cores it could come close to CI's limit of two
+  hours. The machine's speed varied between runs: a run of the same tests
+  half an hour earlier, on commit 94f3f4c, which differs only in one mutant
+  row's line, took 176.3 minutes and 25 minutes, and the coherent bank's
+  value check to 32 steps, which is the same proof in both, took 894 s
+  there and 1,117 s here. The last version's run, at 120.4 minutes, was made
+  in an earlier session, and the machine's speed then was not compared
+  with its speed now. This version also adds the lag-16 logic to every lane,
+  which slows every top-level simulation, two top-level tests, unit cases and
+  15 mutant rows. The coverage builds now compile Verilator's runtime, the C++
+  models and the top-level design with optimization, and two bounded checks
+  of bw_dma use bitwuzla, which took out about 29 minutes by job-by-job
+  measurement on a loaded machine. The three tone-overflow reference runs
+  that repeat one simulation and the mutant baselines that rerun unit tests
+  are the next cuts, and have not been made. `make ci` prints its processor
+  time, split by check, and its ten costliest jobs.
 - A tone that clips the ADC on every lane gives a coarse frequency far from
   the tone once N grows: in the ingress unit testbench, a tone of 2,200
   codes at bin 300.3 starts 0.01 bins off at N = 1,024, 0.03 at 2,048 and
