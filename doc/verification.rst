@@ -522,7 +522,7 @@ text appears more than once in its file (M64), the mutant is applied at the
 recorded line. If that line moves, the mutant run reports the row as gone
 and the draw script stops, so that you set the line in the table by hand.
 
-Rows M86 to M117 were not drawn. They were chosen by hand on lines that
+Rows M86 to M118 were not drawn. They were chosen by hand on lines that
 later mends added or changed, and on clears of the transforms that act in
 the clock of their event:
 
@@ -545,6 +545,9 @@ the clock of their event:
      - The clock in which bw_excise reads a period's ratio and enable
    * - M117
      - The lock state that a coherent header shows for its window start
+   * - M118
+     - The sign of the subtracted product in the carry-save multiply of a
+       bw_cov MAC lane
 
 Each puts back the line's earlier form or plants a likely fault in it, such
 as a dropped mask or term, a wrong sign, a sample shift off by one bit or a

@@ -202,6 +202,27 @@ module bw_cov_mac #(
         assign column_option[step] = run_data_reg[COLUMN*CPLX_W+:CPLX_W];
       end
 
+      // Register the operands of the next phase, the first one of a bin
+      // being taken or the one after the current phase, so that the lane's
+      // multiply stage starts from registers
+      localparam integer FIRST_ROW = row_of(mac);
+      localparam integer FIRST_COLUMN = column_of(mac);
+
+      wire [LANES*CPLX_W-1:0] taken_data = take_wait ? wait_data_reg : bin_data;
+      wire [             2:0] phase_after = phase_copy_reg + 3'd1;
+      reg  [      CPLX_W-1:0] row_operand_reg;
+      reg  [      CPLX_W-1:0] column_operand_reg;
+
+      always @(posedge clk) begin
+        if (take_wait || take_new) begin
+          row_operand_reg    <= taken_data[FIRST_ROW*CPLX_W+:CPLX_W];
+          column_operand_reg <= taken_data[FIRST_COLUMN*CPLX_W+:CPLX_W];
+        end else begin
+          row_operand_reg    <= row_option[phase_after];
+          column_operand_reg <= column_option[phase_after];
+        end
+      end
+
       bw_cov_mac_lane #(
           .SUM_W(SUM_W)
       ) u_lane (
@@ -211,8 +232,8 @@ module bw_cov_mac #(
           .first      (first_copy_reg),
           .last       (last_copy_reg),
           .phase      (phase_copy_reg),
-          .row_lane   (row_option[phase_copy_reg]),
-          .column_lane(column_option[phase_copy_reg]),
+          .row_lane   (row_operand_reg),
+          .column_lane(column_operand_reg),
           .sum        (lane_sum[mac*2*SUM_W+:2*SUM_W]),
           .capture    (lane_capture[mac*8+:8])
       );
