@@ -329,6 +329,20 @@ block accumulators (8 x 136 pairs of 49-bit I and Q) are RAM as well, and the
 period sums are staged so that the next period's products can start at its
 first bin while the previous period's sums are added.
 
+The products of a bin are formed by the multiply-accumulate lanes of
+``bw_cov_mac`` (``bw_cov_mac_lane``, 17 in the full build), each of which
+takes one complex product per clock in three stages: the multiply, the add of
+its carry-save pair and the accumulate into a ring of eight sums, one per
+phase. The multiply stage reduces the radix-4 rows of both real products of
+a part (``ii + qq`` or ``qi - iq``) to one carry-save pair, because a plain
+multiply left its own carry chain in that stage, which missed the clock in
+synthesis of the full build. ``bw_cov_mac`` registers the operands one clock
+ahead, from the bin being taken or from the next phase of the bin in
+service. The staged entries take the last bin's sums from the tail of the
+ring one clock after the accumulate, and the head of the ring is cleared one
+clock ahead for the first bin of a period, so the accumulate stage holds only
+its add.
+
 .. list-table:: Ports of bw_null
    :header-rows: 1
 
