@@ -343,6 +343,14 @@ ring one clock after the accumulate, and the head of the ring is cleared one
 clock ahead for the first bin of a period, so the accumulate stage holds only
 its add.
 
+The block engine adds each staged pair to its accumulator word in two clocks,
+the low half as the word leaves the RAM and the high half with its carry one
+clock later, because the RAM's output and a 49-bit add do not fit in one
+clock. The add pass therefore takes five clocks for every two words, and the
+normalization reads the registered word as well. The unit's checker asserts
+that the engine is idle when the block's record starts, and in the unit tests
+of the full build it is idle 59 clocks before then.
+
 .. list-table:: Ports of bw_null
    :header-rows: 1
 

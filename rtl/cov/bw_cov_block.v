@@ -76,18 +76,20 @@ module bw_cov_block #(
 
   localparam [2*WORDS+1:0] DIAGONAL = diagonal_entries(LANES);
 
-  // Engine states. The add pass takes two words in four clocks: read both,
-  // then write both, so the single port never reads and writes at once.
-  localparam [2:0] STATE_IDLE = 3'd0;
-  localparam [2:0] STATE_WAIT = 3'd1;
-  localparam [2:0] STATE_READ_LOW = 3'd2;
-  localparam [2:0] STATE_READ_HIGH = 3'd3;
-  localparam [2:0] STATE_WRITE_LOW = 3'd4;
-  localparam [2:0] STATE_WRITE_HIGH = 3'd5;
-  localparam [2:0] STATE_EXPONENT = 3'd6;
-  localparam [2:0] STATE_NORMALIZE = 3'd7;
+  // Engine states. The add pass takes two words in five clocks: read both,
+  // finish the add of the low one, then write both, so the single port
+  // never reads and writes at once.
+  localparam [3:0] STATE_IDLE = 4'd0;
+  localparam [3:0] STATE_WAIT = 4'd1;
+  localparam [3:0] STATE_READ_LOW = 4'd2;
+  localparam [3:0] STATE_READ_HIGH = 4'd3;
+  localparam [3:0] STATE_ADD_LOW = 4'd4;
+  localparam [3:0] STATE_WRITE_LOW = 4'd5;
+  localparam [3:0] STATE_WRITE_HIGH = 4'd6;
+  localparam [3:0] STATE_EXPONENT = 4'd7;
+  localparam [3:0] STATE_NORMALIZE = 4'd8;
 
-  reg [2:0] state_reg;
+  reg [3:0] state_reg;
   reg first_reg;
   reg complete_reg;
   reg half_reg;
@@ -128,6 +130,9 @@ module bw_cov_block #(
           state_reg <= STATE_READ_HIGH;
         end
         STATE_READ_HIGH: begin
+          state_reg <= STATE_ADD_LOW;
+        end
+        STATE_ADD_LOW: begin
           state_reg <= STATE_WRITE_LOW;
         end
         STATE_WRITE_LOW: begin
@@ -202,6 +207,7 @@ module bw_cov_block #(
   // Add the staged pairs to the words that were read, or start the block
   // with them
   wire [  WORD_W-1:0] block_rdata;
+  reg  [  WORD_W-1:0] block_rdata_reg;
   wire [2*WORD_W-1:0] staged;
 
   genvar part;
@@ -212,18 +218,46 @@ module bw_cov_block #(
     end
   endgenerate
 
-  integer component;
+  // Split each add over two clocks, the low half as the word leaves the RAM
+  // and the high half with its carry from the registered word, because the
+  // RAM's output and a 49-bit add do not fit in one clock
+  localparam LOWER_W = ACC_W / 2;
+  localparam UPPER_W = ACC_W - LOWER_W;
+
+  reg  [4*(LOWER_W+1)-1:0] lower_reg;
+  wire [4*(LOWER_W+1)-1:0] lower_next;
+  wire [       WORD_W-1:0] low_next;
+  wire [       WORD_W-1:0] high_next;
+
+  generate
+    for (part = 0; part < 4; part = part + 1) begin : g_add
+      wire [ACC_W-1:0] low_staged = staged[part*ACC_W+:ACC_W];
+      wire [ACC_W-1:0] high_staged = staged[(part+4)*ACC_W+:ACC_W];
+      wire [ACC_W-1:0] read_now = first_reg ? {ACC_W{1'b0}} : block_rdata[part*ACC_W+:ACC_W];
+      wire [ACC_W-1:0] read_before = first_reg ? {ACC_W{1'b0}} : block_rdata_reg[part*ACC_W+:ACC_W];
+      wire [ACC_W-1:0] lower_staged = (state_reg == STATE_READ_HIGH) ? low_staged : high_staged;
+      wire [LOWER_W:0] lower = lower_reg[part*(LOWER_W+1)+:LOWER_W+1];
+      wire [UPPER_W-1:0] carry = {{(UPPER_W - 1) {1'b0}}, lower[LOWER_W]};
+
+      assign lower_next[part*(LOWER_W+1)+:LOWER_W+1] =
+          {1'b0, lower_staged[LOWER_W-1:0]} + {1'b0, read_now[LOWER_W-1:0]};
+      assign low_next[part*ACC_W+:ACC_W] = {
+        low_staged[ACC_W-1:LOWER_W] + read_before[ACC_W-1:LOWER_W] + carry, lower[LOWER_W-1:0]
+      };
+      assign high_next[part*ACC_W+:ACC_W] = {
+        high_staged[ACC_W-1:LOWER_W] + read_before[ACC_W-1:LOWER_W] + carry, lower[LOWER_W-1:0]
+      };
+    end
+  endgenerate
 
   always @(posedge clk) begin
-    for (component = 0; component < 4; component = component + 1) begin
-      if (state_reg == STATE_READ_HIGH) begin
-        low_sum_reg[component*ACC_W+:ACC_W] <= staged[component*ACC_W+:ACC_W] +
-            (first_reg ? {ACC_W{1'b0}} : block_rdata[component*ACC_W+:ACC_W]);
-      end
-      if (state_reg == STATE_WRITE_LOW) begin
-        high_sum_reg[component*ACC_W+:ACC_W] <= staged[(component+4)*ACC_W+:ACC_W] +
-            (first_reg ? {ACC_W{1'b0}} : block_rdata[component*ACC_W+:ACC_W]);
-      end
+    block_rdata_reg <= block_rdata;
+    lower_reg <= lower_next;
+    if (state_reg == STATE_ADD_LOW) begin
+      low_sum_reg <= low_next;
+    end
+    if (state_reg == STATE_WRITE_LOW) begin
+      high_sum_reg <= high_next;
     end
   end
 
@@ -308,8 +342,8 @@ module bw_cov_block #(
 
   // Round to nearest at the exponent, halves up, then shift and keep the low
   // 32 bits, which hold the whole value
-  reg [2:0] norm_valid_reg;
-  reg [2:0] norm_last_reg;
+  reg [3:0] norm_valid_reg;
+  reg [3:0] norm_last_reg;
   reg [WORD_W-1:0] rounded_reg;
   reg [4*OUT_W-1:0] shifted_reg;
   wire [ACC_W-1:0] half = (exponent_reg == {EXP_W{1'b0}}) ? {ACC_W{1'b0}} :
@@ -317,16 +351,18 @@ module bw_cov_block #(
 
   always @(posedge clk) begin
     if (rst || start_walk) begin
-      norm_valid_reg <= 3'd0;
+      norm_valid_reg <= 4'd0;
     end else begin
-      norm_valid_reg <= {norm_valid_reg[1:0], normalize_read};
+      norm_valid_reg <= {norm_valid_reg[2:0], normalize_read};
     end
   end
 
+  integer component;
+
   always @(posedge clk) begin
-    norm_last_reg <= {norm_last_reg[1:0], last_word};
+    norm_last_reg <= {norm_last_reg[2:0], last_word};
     for (component = 0; component < 4; component = component + 1) begin
-      rounded_reg[component*ACC_W+:ACC_W] <= block_rdata[component*ACC_W+:ACC_W] + half;
+      rounded_reg[component*ACC_W+:ACC_W] <= block_rdata_reg[component*ACC_W+:ACC_W] + half;
     end
   end
 
@@ -342,8 +378,8 @@ module bw_cov_block #(
 
   // Write the word's two pairs into the subband's estimate RAM, one per
   // clock, and every two words into the record buffer
-  wire gather = norm_valid_reg[2];
-  wire gather_last = norm_last_reg[2];
+  wire gather = norm_valid_reg[3];
+  wire gather_last = norm_last_reg[3];
   reg [2*OUT_W-1:0] second_pair_reg;
   reg second_valid_reg;
   reg second_last_reg;

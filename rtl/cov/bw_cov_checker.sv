@@ -30,7 +30,7 @@ module bw_cov_checker (
     input logic         est_write_half,
     input logic         record_write,
     input logic         record_read,
-    input logic [  2:0] engine_state,
+    input logic [  3:0] engine_state,
     input logic         capture_done,
     input logic         bin_lost,
     input logic         judge,
@@ -41,8 +41,8 @@ module bw_cov_checker (
 );
 
   localparam int BEATS = `BW_COV_RECORD_BEATS;
-  localparam logic [2:0] ENGINE_IDLE = 3'd0;
-  localparam logic [2:0] ENGINE_WAIT = 3'd1;
+  localparam logic [3:0] ENGINE_IDLE = 4'd0;
+  localparam logic [3:0] ENGINE_WAIT = 4'd1;
 
   // Position of the next beat within its record
   int beat;
