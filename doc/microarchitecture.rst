@@ -338,10 +338,17 @@ a part (``ii + qq`` or ``qi - iq``) to one carry-save pair, because a plain
 multiply left its own carry chain in that stage, which missed the clock in
 synthesis of the full build. ``bw_cov_mac`` registers the operands one clock
 ahead, from the bin being taken or from the next phase of the bin in
-service. The staged entries take the last bin's sums from the tail of the
-ring one clock after the accumulate, and the head of the ring is cleared one
-clock ahead for the first bin of a period, so the accumulate stage holds only
-its add.
+service. The head of the ring is cleared one clock ahead for the first bin of
+a period, so the accumulate stage holds only its add.
+
+Each 42-bit sum of the ring is kept as two halves of 21 bits in two rings.
+The low half is added in the accumulate stage, and the high half is added
+with the registered carry one clock later, in a ring that turns one clock
+behind the first. The whole carry chain in one clock came within 100 ps of the
+clock with the layout estimate. The staged entries take the last bin's sums
+one clock after the accumulate, as before, the low half from the tail of the
+low ring and the high half straight from its add, so that path holds a chain
+of half the width.
 
 The block engine adds each staged pair to its accumulator word in two clocks,
 the low half as the word leaves the RAM and the high half with its carry one

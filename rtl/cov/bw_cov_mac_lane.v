@@ -23,16 +23,16 @@ module bw_cov_mac_lane #(
   localparam [7:0] PHASE_ONE = 8'd1;
 
   // Control of each stage
-  reg [1:0] valid_reg;
+  reg [2:0] valid_reg;
   reg       first_reg;
   reg [1:0] last_reg;
   reg [2:0] phase_reg [0:1];
 
   always @(posedge clk) begin
     if (rst) begin
-      valid_reg <= 2'd0;
+      valid_reg <= 3'd0;
     end else begin
-      valid_reg <= {valid_reg[0], valid};
+      valid_reg <= {valid_reg[1:0], valid};
     end
   end
 
@@ -181,11 +181,23 @@ module bw_cov_mac_lane #(
   // Accumulate into a ring of one sum per phase. The ring turns once per
   // product, and every bin takes exactly eight products, so the head of the
   // ring always holds the sum of the product's phase.
-  reg [2*SUM_W-1:0] ring_reg[0:PHASES-1];
-  wire [SUM_W-1:0] head_real = ring_reg[0][SUM_W-1:0];
-  wire [SUM_W-1:0] head_imag = ring_reg[0][2*SUM_W-1:SUM_W];
-  wire [SUM_W-1:0] next_real = head_real + {{(SUM_W - PAIR_W) {real_reg[PAIR_W-1]}}, real_reg};
-  wire [SUM_W-1:0] next_imag = head_imag + {{(SUM_W - PAIR_W) {imag_reg[PAIR_W-1]}}, imag_reg};
+  //
+  // Each sum is kept as a low and a high half in two rings. The low half is
+  // added as the product arrives and the high half, with the low half's
+  // carry, one clock later in a ring that turns one clock behind, because the
+  // whole carry chain of the sum does not fit the clock after layout.
+  localparam LOW_W = SUM_W / 2;
+  localparam HIGH_W = SUM_W - LOW_W;
+
+  wire [SUM_W-1:0] product_real = {{(SUM_W - PAIR_W) {real_reg[PAIR_W-1]}}, real_reg};
+  wire [SUM_W-1:0] product_imag = {{(SUM_W - PAIR_W) {imag_reg[PAIR_W-1]}}, imag_reg};
+
+  // Add the low halves
+  reg [2*LOW_W-1:0] low_ring_reg[0:PHASES-1];
+  wire [LOW_W-1:0] head_low_real = low_ring_reg[0][LOW_W-1:0];
+  wire [LOW_W-1:0] head_low_imag = low_ring_reg[0][2*LOW_W-1:LOW_W];
+  wire [LOW_W:0] low_real = {1'b0, head_low_real} + {1'b0, product_real[LOW_W-1:0]};
+  wire [LOW_W:0] low_imag = {1'b0, head_low_imag} + {1'b0, product_imag[LOW_W-1:0]};
 
   // Clear the head one clock ahead for a product of a period's first bin,
   // which the product behind the accumulate stage shows, to keep the clear
@@ -197,19 +209,65 @@ module bw_cov_mac_lane #(
   always @(posedge clk) begin
     if (valid_reg[1]) begin
       for (position = 1; position < PHASES - 1; position = position + 1) begin
-        ring_reg[position] <= ring_reg[position+1];
+        low_ring_reg[position] <= low_ring_reg[position+1];
       end
-      ring_reg[PHASES-1] <= {next_imag, next_real};
+      low_ring_reg[PHASES-1] <= {low_imag[LOW_W-1:0], low_real[LOW_W-1:0]};
     end
     if (clear_head) begin
-      ring_reg[0] <= {2 * SUM_W{1'b0}};
+      low_ring_reg[0] <= {2 * LOW_W{1'b0}};
     end else if (valid_reg[1]) begin
-      ring_reg[0] <= ring_reg[1];
+      low_ring_reg[0] <= low_ring_reg[1];
     end
   end
 
-  // Hand the last bin's sums over from the tail of the ring, so that the
-  // add drives no other load
+  // Carry the high halves of the product over
+  reg              clear_high_reg;
+  reg              carry_real_reg;
+  reg              carry_imag_reg;
+  reg [HIGH_W-1:0] product_high_real_reg;
+  reg [HIGH_W-1:0] product_high_imag_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      clear_high_reg <= 1'b0;
+    end else begin
+      clear_high_reg <= clear_head;
+    end
+  end
+
+  always @(posedge clk) begin
+    carry_real_reg        <= low_real[LOW_W];
+    carry_imag_reg        <= low_imag[LOW_W];
+    product_high_real_reg <= product_real[SUM_W-1:LOW_W];
+    product_high_imag_reg <= product_imag[SUM_W-1:LOW_W];
+  end
+
+  // Add the high halves
+  reg [2*HIGH_W-1:0] high_ring_reg[0:PHASES-1];
+  wire [HIGH_W-1:0] head_high_real = high_ring_reg[0][HIGH_W-1:0];
+  wire [HIGH_W-1:0] head_high_imag = high_ring_reg[0][2*HIGH_W-1:HIGH_W];
+  wire [HIGH_W-1:0] high_real = head_high_real + product_high_real_reg +
+      {{(HIGH_W - 1) {1'b0}}, carry_real_reg};
+  wire [HIGH_W-1:0] high_imag = head_high_imag + product_high_imag_reg +
+      {{(HIGH_W - 1) {1'b0}}, carry_imag_reg};
+
+  always @(posedge clk) begin
+    if (valid_reg[2]) begin
+      for (position = 1; position < PHASES - 1; position = position + 1) begin
+        high_ring_reg[position] <= high_ring_reg[position+1];
+      end
+      high_ring_reg[PHASES-1] <= {high_imag, high_real};
+    end
+    if (clear_high_reg) begin
+      high_ring_reg[0] <= {2 * HIGH_W{1'b0}};
+    end else if (valid_reg[2]) begin
+      high_ring_reg[0] <= high_ring_reg[1];
+    end
+  end
+
+  // Hand the last bin's sums over from the tail of the low ring one clock
+  // after the accumulate. The high halves come straight from their add in
+  // that clock, which leaves a chain of half the width before the capture.
   reg [7:0] capture_reg;
 
   always @(posedge clk) begin
@@ -220,7 +278,9 @@ module bw_cov_mac_lane #(
     end
   end
 
-  assign sum     = ring_reg[PHASES-1];
+  wire [2*LOW_W-1:0] tail_low = low_ring_reg[PHASES-1];
+
+  assign sum     = {high_imag, tail_low[2*LOW_W-1:LOW_W], high_real, tail_low[LOW_W-1:0]};
   assign capture = capture_reg;
 
 endmodule
