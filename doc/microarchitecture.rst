@@ -353,10 +353,12 @@ of half the width.
 The block engine adds each staged pair to its accumulator word in two clocks,
 the low half as the word leaves the RAM and the high half with its carry one
 clock later, because the RAM's output and a 49-bit add do not fit in one
-clock. The add pass therefore takes five clocks for every two words, and the
-normalization reads the registered word as well. The unit's checker asserts
-that the engine is idle when the block's record starts, and in the unit tests
-of the full build it is idle 59 clocks before then.
+clock. The add pass therefore takes five clocks for every two words. The
+normalization rounds each word in the same two halves, and the rounding half
+is decoded from the exponent into a register, so the round adds no clock to
+the normalization. The unit's checker asserts that the engine is idle when
+the block's record starts, and in the unit tests of the full build it is idle
+59 clocks before then.
 
 .. list-table:: Ports of bw_null
    :header-rows: 1

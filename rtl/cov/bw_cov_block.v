@@ -361,10 +361,36 @@ module bw_cov_block #(
 
   always @(posedge clk) begin
     norm_last_reg <= {norm_last_reg[2:0], last_word};
+  end
+
+  // Split the round like the accumulate, the low half as the word leaves the
+  // RAM and the high half with its carry from the registered word. The half
+  // is decoded into a register, which is ready as the first word leaves the
+  // RAM because the exponent is registered in the clock before the first read.
+  reg [ACC_W-1:0] half_step_reg;
+  reg [4*(LOWER_W+1)-1:0] round_lower_reg;
+
+  always @(posedge clk) begin
+    half_step_reg <= half;
     for (component = 0; component < 4; component = component + 1) begin
-      rounded_reg[component*ACC_W+:ACC_W] <= block_rdata_reg[component*ACC_W+:ACC_W] + half;
+      round_lower_reg[component*(LOWER_W+1)+:LOWER_W+1] <=
+          {1'b0, block_rdata[component*ACC_W+:LOWER_W]} + {1'b0, half_step_reg[LOWER_W-1:0]};
     end
   end
+
+  generate
+    for (part = 0; part < 4; part = part + 1) begin : g_round
+      wire [  LOWER_W:0] round_lower = round_lower_reg[part*(LOWER_W+1)+:LOWER_W+1];
+      wire [UPPER_W-1:0] round_carry = {{(UPPER_W - 1) {1'b0}}, round_lower[LOWER_W]};
+
+      always @(posedge clk) begin
+        rounded_reg[part*ACC_W+:ACC_W] <= {
+          block_rdata_reg[part*ACC_W+LOWER_W+:UPPER_W] + half_step_reg[ACC_W-1:LOWER_W] + round_carry,
+          round_lower[LOWER_W-1:0]
+        };
+      end
+    end
+  endgenerate
 
   generate
     for (part = 0; part < 4; part = part + 1) begin : g_shift
