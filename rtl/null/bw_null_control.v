@@ -106,7 +106,9 @@ module bw_null_control #(
   localparam [4:0] WAIT_COLUMN = 5'd7;
   localparam [4:0] WAIT_FORM = 5'd1;
   localparam [4:0] WAIT_RECIP = 5'd15;
-  localparam [4:0] WAIT_SCALE = 5'd16;
+  // The output starts a clock early, which the extra clock of its weights
+  // in the scale pipeline takes up again
+  localparam [4:0] WAIT_SCALE = 5'd15;
   localparam [3:0] RESULT_READY = 4'd8;
   localparam [3:0] HANDOFF = 4'd9;
   localparam [3:0] WRITE_SLOTS = 4'd8;
@@ -129,6 +131,7 @@ module bw_null_control #(
   localparam [2:0] BACK_RECIP = 3'd2;
   localparam [2:0] BACK_OUTPUT = 3'd3;
   localparam [2:0] BACK_WAIT = 3'd4;
+  localparam [2:0] BACK_CLOSE = 3'd5;
 
   reg [3:0] phase_reg;
   reg [3:0] phase_next;
@@ -162,6 +165,8 @@ module bw_null_control #(
   reg [GROUP_W:0] handed_reg;
   reg [GROUP_W:0] finished_reg;
   reg [3:0] outstanding_reg;
+  reg issued_reg;
+  reg [9:0] issued_addr_reg;
 
   wire idle = phase_reg == PHASE_IDLE;
   wire accept = round_valid && cfg_null && (idle || set_discard) && !set_waiting;
@@ -502,8 +507,11 @@ module bw_null_control #(
   reg [3:0] back_col_reg;
 
   wire back_bank_value = finished_reg[0];
+  wire [GROUP_W-1:0] back_group = finished_reg[GROUP_W-1:0];
+  wire [5:0] back_direction = {back_group, back_mac_reg};
   wire back_form = back_reg == BACK_FORM;
-  wire back_write = (back_reg == BACK_OUTPUT) && (outstanding_reg < WRITE_SLOTS);
+  wire [3:0] outstanding_next = outstanding_reg + {3'd0, issued_reg} - {3'd0, write_pop};
+  wire back_write = (back_reg == BACK_OUTPUT) && (outstanding_next < WRITE_SLOTS);
   wire back_recip = back_reg == BACK_RECIP;
   wire back_last_col = back_form ? (back_col_reg == 4'd15) : (back_col_reg == LAST_ELEMENT);
 
@@ -536,8 +544,7 @@ module bw_null_control #(
                   back_wait_reg  <= WAIT_FORM;
                   back_after_reg <= BACK_RECIP;
                 end else begin
-                  back_reg     <= BACK_IDLE;
-                  finished_reg <= finished_reg + 1'b1;
+                  back_reg <= BACK_CLOSE;
                 end
               end
             end
@@ -554,6 +561,11 @@ module bw_null_control #(
             back_mac_reg   <= {MAC_W{1'b0}};
           end
         end
+        // Close the group a clock after its last weight, as the weight lands
+        BACK_CLOSE: begin
+          back_reg     <= BACK_IDLE;
+          finished_reg <= finished_reg + 1'b1;
+        end
         default: begin
           back_wait_reg <= back_wait_reg - 5'd1;
           if (back_wait_reg == 5'd0) begin
@@ -564,14 +576,27 @@ module bw_null_control #(
     end
   end
 
-  // Weights issued and not yet written
+  // Hold each weight issue for the clock by which it leads its weight
+  always @(posedge clk) begin
+    if (rst || set_discard) begin
+      issued_reg <= 1'b0;
+    end else begin
+      issued_reg <= back_write;
+    end
+  end
+
+  always @(posedge clk) begin
+    issued_addr_reg <= {back_direction, back_col_reg};
+  end
+
+  // Weights issued and not yet written, counted from the clock after the
+  // issue. The issue itself looks a clock ahead at the count, so that it
+  // waits for the queue exactly as an issue in the next clock would.
   always @(posedge clk) begin
     if (rst || set_discard || accept) begin
       outstanding_reg <= 4'd0;
-    end else if (back_write && !write_pop) begin
-      outstanding_reg <= outstanding_reg + 4'd1;
-    end else if (write_pop && !back_write) begin
-      outstanding_reg <= outstanding_reg - 4'd1;
+    end else begin
+      outstanding_reg <= outstanding_next;
     end
   end
 
@@ -633,9 +658,6 @@ module bw_null_control #(
   reg [WRITE_LINE_W-1:0] write_line_reg[0:WRITE_DELAY-1];
   reg finish_reg;
 
-  wire [GROUP_W-1:0] back_group = finished_reg[GROUP_W-1:0];
-  wire [5:0] back_direction = {back_group, back_mac_reg};
-
   always @(posedge clk) begin
     if (rst || set_discard) begin
       for (stage = 0; stage < SCALED_DELAY; stage = stage + 1) begin
@@ -651,7 +673,7 @@ module bw_null_control #(
     end else begin
       sum_line_reg[0] <= {issue && issue_last, issue_kind, row_reg};
       scaled_line_reg[0] <= {issue && issue_last, group_reg[0], issue_kind, row_reg, base_reg[3:0]};
-      write_line_reg[0] <= {back_write, back_direction, back_col_reg};
+      write_line_reg[0] <= {issued_reg, issued_addr_reg};
       for (stage = 1; stage < SUM_DELAY; stage = stage + 1) begin
         sum_line_reg[stage] <= sum_line_reg[stage-1];
       end
