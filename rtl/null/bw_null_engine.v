@@ -177,9 +177,11 @@ module bw_null_engine #(
   wire [VALUE_W:0] entry_im_limited = rescale(entry_data_reg[63:32], exponent_im_reg);
   wire [VALUE_W-1:0] entry_re = entry_re_limited[VALUE_W-1:0];
   wire [VALUE_W-1:0] entry_im = entry_im_limited[VALUE_W-1:0];
-  wire [4:0] load_shift = 5'd4 + {1'b0, cfg_loading};
+  reg [3:0] loading_reg;
+  wire [4:0] load_shift = 5'd4 + {1'b0, loading_reg};
   wire signed [27:0] delta_value = (trace_loaded_reg + (28'sd1 <<< (load_shift - 5'd1))) >>> load_shift;
   reg signed [27:0] delta_reg;
+  integer index;
 
   // Register each scaled entry before it is stored or added to the trace, to
   // keep the scaling and the writes in separate clocks
@@ -214,14 +216,61 @@ module bw_null_engine #(
 
   wire diagonal_valid = scaled_entry_valid_reg && scaled_entry_row_reg == scaled_entry_col_reg;
 
-  // Register the loading to keep its shift off the diagonal update
+  // Register the loading to keep its shift off the diagonal update. The
+  // setting is registered as well, one clock ahead of its use, which is safe
+  // because it changes only at a handover, well before that round's load.
   always @(posedge clk) begin
-    delta_reg <= delta_value;
+    loading_reg <= cfg_loading;
+    delta_reg   <= delta_value;
   end
 
+  // Add the loading to every diagonal
+  localparam LOADED_W = VALUE_W + 5;
+  reg [LOADED_W-1:0] loaded_sum_reg[0:15];
+  reg loaded_sum_valid_reg;
+  reg loaded_over_valid_reg;
+
+  always @(posedge clk) begin
+    if (load_valid_reg) begin
+      for (index = 0; index < 16; index = index + 1) begin
+        loaded_sum_reg[index] <= {{(LOADED_W - VALUE_W) {diagonal_reg[index][VALUE_W-1]}}, diagonal_reg[index]} +
+            {{(LOADED_W - 28) {delta_reg[27]}}, delta_reg};
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      loaded_sum_valid_reg  <= 1'b0;
+      loaded_over_valid_reg <= 1'b0;
+    end else begin
+      loaded_sum_valid_reg  <= load_valid_reg;
+      loaded_over_valid_reg <= load_valid_reg && !round_clear;
+    end
+  end
+
+  // Saturate the sums a clock after the add
+  reg [VALUE_W:0] loaded[0:15];
+  reg [15:0] loaded_over;
+
+  always @(*) begin
+    for (index = 0; index < 16; index = index + 1) begin
+      loaded[index] = rescale({{(32 - LOADED_W) {loaded_sum_reg[index][LOADED_W-1]}}, loaded_sum_reg[index]}, 7'sd0);
+      loaded_over[index] = loaded[index][VALUE_W];
+    end
+  end
+
+  // Bypass the diagonals while the saturated sums are written, because the
+  // first pivot is issued in that clock
+  reg [VALUE_W-1:0] diagonal_current[0:15];
+
+  always @(*) begin
+    for (index = 0; index < 16; index = index + 1) begin
+      diagonal_current[index] = loaded_sum_valid_reg ? loaded[index][VALUE_W-1:0] : diagonal_reg[index];
+    end
+  end
 
   // Trace, exponent and loaded entries
-  integer index;
   always @(posedge clk) begin
     if (rst || round_clear) begin
       trace_reg        <= 36'sd0;
@@ -395,8 +444,8 @@ module bw_null_engine #(
             lane_valid = op_valid && (mac == 0);
             lane_conj = 1'b1;
             init_re = {
-              {(SUM_W - VALUE_W - 23) {diagonal_reg[op_row][VALUE_W-1]}},
-              diagonal_reg[op_row],
+              {(SUM_W - VALUE_W - 23) {diagonal_current[op_row][VALUE_W-1]}},
+              diagonal_current[op_row],
               23'd0
             };
           end
@@ -470,42 +519,12 @@ module bw_null_engine #(
     end
   end
 
-  reg [VALUE_W:0] loaded[0:15];
-
-  always @(*) begin
-    for (index = 0; index < 16; index = index + 1) begin
-      loaded[index] = rescale(
-        {{8{diagonal_reg[index][VALUE_W-1]}}, diagonal_reg[index]} + {{4{delta_reg[27]}}, delta_reg},
-        7'sd0
-      );
-    end
-  end
-
-  // Register the clamp bits of the load ahead of the flag, because the add
-  // and rescale of the diagonals leave no time for the OR over 16 entries
-  reg [15:0] load_over_reg;
-  reg        load_over_valid_reg;
-
-  always @(posedge clk) begin
-    for (index = 0; index < 16; index = index + 1) begin
-      load_over_reg[index] <= loaded[index][VALUE_W];
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst) begin
-      load_over_valid_reg <= 1'b0;
-    end else begin
-      load_over_valid_reg <= load_valid_reg && !round_clear;
-    end
-  end
-
   integer writer;
   always @(posedge clk) begin
     if (diagonal_valid) begin
       diagonal_reg[scaled_entry_row_reg] <= scaled_entry_re_reg;
     end
-    if (load_valid_reg) begin
+    if (loaded_sum_valid_reg) begin
       for (index = 0; index < 16; index = index + 1) begin
         diagonal_reg[index] <= loaded[index][VALUE_W-1:0];
       end
@@ -597,7 +616,7 @@ module bw_null_engine #(
       clamped_reg     <= 1'b0;
       nonpositive_reg <= 7'd0;
     end else begin
-      if ((scaled_entry_valid_reg && scaled_entry_clamped_reg) || (load_over_valid_reg && |load_over_reg) ||
+      if ((scaled_entry_valid_reg && scaled_entry_clamped_reg) || (loaded_over_valid_reg && |loaded_over) ||
           lane_clamped) begin
         clamped_reg <= 1'b1;
       end
