@@ -141,7 +141,12 @@ module bw_null_engine #(
   endfunction
 
   // Normalization state
-  reg signed [35:0] trace_reg;
+  localparam TRACE_W = 36;
+  localparam TRACE_LOW_W = 18;
+  localparam TRACE_HIGH_W = TRACE_W - TRACE_LOW_W;
+  reg [TRACE_LOW_W-1:0] trace_low_reg;
+  reg [TRACE_HIGH_W-1:0] trace_high_reg;
+  reg trace_carry_reg;
   reg signed [6:0] exponent_reg;
   // Copy of the exponent for the imaginary part, to halve the load of each
   reg signed [6:0] exponent_im_reg;
@@ -270,20 +275,33 @@ module bw_null_engine #(
     end
   end
 
+  // Accumulate the trace in two halves, the carry of the low half reaching
+  // the high half a clock later, to keep each add to 18 bits. The halves are
+  // joined only where the exponent is taken.
+  wire [TRACE_W-1:0] trace_value = {
+    trace_high_reg + {{(TRACE_HIGH_W - 1) {1'b0}}, trace_carry_reg}, trace_low_reg
+  };
+  wire [TRACE_HIGH_W-1:0] trace_data_high = {
+    {(TRACE_W - 32) {entry_data_reg[31]}}, entry_data_reg[31:TRACE_LOW_W]
+  };
+
   // Trace, exponent and loaded entries
   always @(posedge clk) begin
     if (rst || round_clear) begin
-      trace_reg        <= 36'sd0;
+      trace_low_reg    <= {TRACE_LOW_W{1'b0}};
+      trace_high_reg   <= {TRACE_HIGH_W{1'b0}};
+      trace_carry_reg  <= 1'b0;
       trace_loaded_reg <= 28'sd0;
       exponent_reg     <= 7'sd0;
       exponent_im_reg  <= 7'sd0;
     end else begin
       if (trace_valid_reg) begin
-        trace_reg <= trace_reg + $signed({{4{entry_data_reg[31]}}, entry_data_reg[31:0]});
+        {trace_carry_reg, trace_low_reg} <= {1'b0, trace_low_reg} + {1'b0, entry_data_reg[TRACE_LOW_W-1:0]};
+        trace_high_reg <= trace_high_reg + trace_data_high + {{(TRACE_HIGH_W - 1) {1'b0}}, trace_carry_reg};
       end
       if (exponent_valid_reg) begin
-        exponent_reg    <= $signed({1'b0, trace_msb($unsigned(trace_reg))}) - 7'sd21;
-        exponent_im_reg <= $signed({1'b0, trace_msb($unsigned(trace_reg))}) - 7'sd21;
+        exponent_reg    <= $signed({1'b0, trace_msb(trace_value)}) - 7'sd21;
+        exponent_im_reg <= $signed({1'b0, trace_msb(trace_value)}) - 7'sd21;
       end
       if (diagonal_valid) begin
         trace_loaded_reg <= trace_loaded_reg +
@@ -354,7 +372,7 @@ module bw_null_engine #(
       fallback_reg <= 1'b0;
       block_k_reg  <= 5'd0;
     end else begin
-      if (exponent_valid_reg && trace_reg <= 36'sd0) begin
+      if (exponent_valid_reg && $signed(trace_value) <= 36'sd0) begin
         fallback_reg <= 1'b1;
       end
       if (pivot_done && !pivot_recip_reg) begin
