@@ -182,10 +182,23 @@ module bw_null_engine #(
   wire [VALUE_W:0] entry_im_limited = rescale(entry_data_reg[63:32], exponent_im_reg);
   wire [VALUE_W-1:0] entry_re = entry_re_limited[VALUE_W-1:0];
   wire [VALUE_W-1:0] entry_im = entry_im_limited[VALUE_W-1:0];
-  reg [3:0] loading_reg;
-  wire [4:0] load_shift = 5'd4 + {1'b0, loading_reg};
-  wire signed [27:0] delta_value = (trace_loaded_reg + (28'sd1 <<< (load_shift - 5'd1))) >>> load_shift;
-  reg signed [27:0] delta_reg;
+  wire [4:0] load_shift = 5'd4 + {1'b0, cfg_loading};
+  reg [4:0] load_shift_reg;
+  reg signed [27:0] load_half_reg;
+  // Round the loaded trace by the loading shift
+  function [VALUE_W-1:0] round_loading;
+    input signed [27:0] value;
+    input signed [27:0] half;
+    input [4:0] shift;
+    reg signed [27:0] shifted;
+    begin
+      shifted       = (value + half) >>> shift;
+      round_loading = shifted[VALUE_W-1:0];
+    end
+  endfunction
+
+  wire [VALUE_W-1:0] delta_value = round_loading(trace_loaded_reg, load_half_reg, load_shift_reg);
+  reg [VALUE_W-1:0] delta_reg;
   integer index;
 
   // Register each scaled entry before it is stored or added to the trace, to
@@ -221,16 +234,18 @@ module bw_null_engine #(
 
   wire diagonal_valid = scaled_entry_valid_reg && scaled_entry_row_reg == scaled_entry_col_reg;
 
-  // Register the loading to keep its shift off the diagonal update. The
-  // setting is registered as well, one clock ahead of its use, which is safe
-  // because it changes only at a handover, well before that round's load.
+  // Register the loading to keep its shift off the diagonal update. Its
+  // shift and rounding half are decoded a clock ahead, which is safe because
+  // the setting changes only at a handover, well before that round's load.
+  // The shift is at least 4, so the 24 low bits of delta hold all of it.
   always @(posedge clk) begin
-    loading_reg <= cfg_loading;
-    delta_reg   <= delta_value;
+    load_shift_reg <= load_shift;
+    load_half_reg  <= 28'sd1 <<< (load_shift - 5'd1);
+    delta_reg      <= delta_value;
   end
 
   // Add the loading to every diagonal
-  localparam LOADED_W = VALUE_W + 5;
+  localparam LOADED_W = VALUE_W + 1;
   reg [LOADED_W-1:0] loaded_sum_reg[0:15];
   reg loaded_sum_valid_reg;
   reg loaded_over_valid_reg;
@@ -238,8 +253,8 @@ module bw_null_engine #(
   always @(posedge clk) begin
     if (load_valid_reg) begin
       for (index = 0; index < 16; index = index + 1) begin
-        loaded_sum_reg[index] <= {{(LOADED_W - VALUE_W) {diagonal_reg[index][VALUE_W-1]}}, diagonal_reg[index]} +
-            {{(LOADED_W - 28) {delta_reg[27]}}, delta_reg};
+        loaded_sum_reg[index] <= {diagonal_reg[index][VALUE_W-1], diagonal_reg[index]} +
+            {delta_reg[VALUE_W-1], delta_reg};
       end
     end
   end
