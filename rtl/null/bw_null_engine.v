@@ -98,14 +98,32 @@ module bw_null_engine #(
     entry_data_reg <= entry_data;
   end
 
-  // Position of entry (row, col), col < row, in the lower triangle
+  // Position of entry (row, col), col < row, in the lower triangle. The
+  // start of each row, row * (row - 1) / 2, is a table rather than a
+  // multiply, because the read and write selects of the factor depend on it.
   function [6:0] triangle;
     input [3:0] row;
     input [3:0] col;
-    reg [7:0] row_start;
+    reg [6:0] row_start;
     begin
-      row_start = ({4'd0, row} * ({4'd0, row} - 8'd1)) >> 1;
-      triangle  = row_start[6:0] + {3'd0, col};
+      case (row)
+        4'd0, 4'd1: row_start = 7'd0;
+        4'd2: row_start = 7'd1;
+        4'd3: row_start = 7'd3;
+        4'd4: row_start = 7'd6;
+        4'd5: row_start = 7'd10;
+        4'd6: row_start = 7'd15;
+        4'd7: row_start = 7'd21;
+        4'd8: row_start = 7'd28;
+        4'd9: row_start = 7'd36;
+        4'd10: row_start = 7'd45;
+        4'd11: row_start = 7'd55;
+        4'd12: row_start = 7'd66;
+        4'd13: row_start = 7'd78;
+        4'd14: row_start = 7'd91;
+        default: row_start = 7'd105;
+      endcase
+      triangle = row_start + {3'd0, col};
     end
   endfunction
 

@@ -4,11 +4,9 @@
 // normalizes each matrix itself and never reads the record exponents.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/null/bw_null.v" -match "*'round_exponent'*"
 
-// The triangle index is formed in 8 bits and always fits in 7, the Newton
-// operands and the pivot exponent fit in fewer bits than the sums they are
-// taken from, and delta keeps the 24 low bits of its rounded shift, because a
-// shift of 4 or more leaves only copies of the sign above them.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/null/bw_null_engine.v" -match "*'row_start'*"
+// The Newton operands and the pivot exponent fit in fewer bits than the sums
+// they are taken from, and delta keeps the 24 low bits of its rounded shift,
+// because a shift of 4 or more leaves only copies of the sign above them.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/null/bw_null_engine.v" -match "*'shifted'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/null/bw_null_pivot.v" -match "*'rounded'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/null/bw_null_pivot.v" -match "*'k_wide'*"
