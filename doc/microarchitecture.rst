@@ -495,6 +495,14 @@ holds, and the scaling by a pivot takes four more stages. Every multiplier of
 a lane has its own copy of its operand registers, so that no operand net
 drives the partial products of two multipliers.
 
+The loading is added to the 16 diagonals in one clock and the sums are
+saturated in the next. The first pivot is issued in that second clock and
+takes its diagonal from the saturated sums through a bypass, so the split
+costs the schedule no clock. The trace is accumulated in two halves of 18
+bits, the carry of the low half reaching the high half a clock later, and the
+halves are joined only where the exponent and the fallback test read the
+trace.
+
 .. list-table:: Solver steps
    :header-rows: 1
 
