@@ -168,7 +168,8 @@ module bw_null_engine #(
   reg signed [6:0] exponent_reg;
   // Copy of the exponent for the imaginary part, to halve the load of each
   reg signed [6:0] exponent_im_reg;
-  reg signed [27:0] trace_loaded_reg;
+  reg signed [27:0] trace_rounded_reg;
+  reg trace_started_reg;
   reg fallback_reg;
   reg [4:0] block_k_reg;
 
@@ -203,19 +204,19 @@ module bw_null_engine #(
   wire [4:0] load_shift = 5'd4 + {1'b0, cfg_loading};
   reg [4:0] load_shift_reg;
   reg signed [27:0] load_half_reg;
-  // Round the loaded trace by the loading shift
+
+  // Shift the rounded trace by the loading
   function [VALUE_W-1:0] round_loading;
     input signed [27:0] value;
-    input signed [27:0] half;
     input [4:0] shift;
     reg signed [27:0] shifted;
     begin
-      shifted       = (value + half) >>> shift;
+      shifted       = value >>> shift;
       round_loading = shifted[VALUE_W-1:0];
     end
   endfunction
 
-  wire [VALUE_W-1:0] delta_value = round_loading(trace_loaded_reg, load_half_reg, load_shift_reg);
+  wire [VALUE_W-1:0] delta_value = round_loading(trace_rounded_reg, load_shift_reg);
   reg [VALUE_W-1:0] delta_reg;
   integer index;
 
@@ -254,8 +255,9 @@ module bw_null_engine #(
 
   // Register the loading to keep its shift off the diagonal update. Its
   // shift and rounding half are decoded a clock ahead, which is safe because
-  // the setting changes only at a handover, well before that round's load.
-  // The shift is at least 4, so the 24 low bits of delta hold all of it.
+  // the setting changes only at a handover, well before that round's first
+  // diagonal. The shift is at least 4, so the 24 low bits of delta hold all
+  // of it.
   always @(posedge clk) begin
     load_shift_reg <= load_shift;
     load_half_reg  <= 28'sd1 <<< (load_shift - 5'd1);
@@ -321,12 +323,13 @@ module bw_null_engine #(
   // Trace, exponent and loaded entries
   always @(posedge clk) begin
     if (rst || round_clear) begin
-      trace_low_reg    <= {TRACE_LOW_W{1'b0}};
-      trace_high_reg   <= {TRACE_HIGH_W{1'b0}};
-      trace_carry_reg  <= 1'b0;
-      trace_loaded_reg <= 28'sd0;
-      exponent_reg     <= 7'sd0;
-      exponent_im_reg  <= 7'sd0;
+      trace_low_reg     <= {TRACE_LOW_W{1'b0}};
+      trace_high_reg    <= {TRACE_HIGH_W{1'b0}};
+      trace_carry_reg   <= 1'b0;
+      trace_rounded_reg <= 28'sd0;
+      trace_started_reg <= 1'b0;
+      exponent_reg      <= 7'sd0;
+      exponent_im_reg   <= 7'sd0;
     end else begin
       if (trace_valid_reg) begin
         {trace_carry_reg, trace_low_reg} <= {1'b0, trace_low_reg} + {1'b0, entry_data_reg[TRACE_LOW_W-1:0]};
@@ -336,8 +339,12 @@ module bw_null_engine #(
         exponent_reg    <= $signed({1'b0, trace_msb(trace_value)}) - 7'sd21;
         exponent_im_reg <= $signed({1'b0, trace_msb(trace_value)}) - 7'sd21;
       end
+
+      // Start the loaded trace from the rounding half of delta, to leave
+      // delta a shift alone
       if (diagonal_valid) begin
-        trace_loaded_reg <= trace_loaded_reg +
+        trace_started_reg <= 1'b1;
+        trace_rounded_reg <= (trace_started_reg ? trace_rounded_reg : load_half_reg) +
             $signed({{4{scaled_entry_re_reg[VALUE_W-1]}}, scaled_entry_re_reg});
       end
     end
