@@ -307,6 +307,14 @@ each read of the applied set through the codebook window is compared with the
 model's weights. The path records give the first period that used each set,
 which is held to p + 5 where the scenario asks for it.
 
+The element bins of the other covariance scenarios stay below about half of
+full scale, so hardly any product of their sums reaches 2^28.
+``test-top-covar-full-scale-1k`` scales only the first four stages of the
+forward transform and sends one path with a flat spectrum at 8.5 dB below full
+scale, with no transform overflow and no clipped code. The largest bin
+component of each lane then lies between 0.76 and 0.91 of full scale, and
+about a third of the products lie above 2^28.
+
 Two scripts measure the targets. ``dv/models/bw_null_compare.py`` takes a run
 without interferers, a run with nulling and any number of measured runs, and
 compares the mean floor of every direction and the mean strongest path over

@@ -324,7 +324,7 @@ $(TOP_COVAR): test-top-covar-%:
 $(foreach name,$(TOP_COVAR_NAMES),$(eval $(call top_cov,covar_$(subst -,_,$(name)),reduced,covar_$(subst -,_,$(name)),41)))
 
 # Bit-exact runs that need 16 elements or N = 4,096, full build
-TOP_COVAR_FULL_NAMES := solve-1k n4-drain-1k latency-4k throughput-4k
+TOP_COVAR_FULL_NAMES := solve-1k n4-drain-1k latency-4k throughput-4k full-scale-1k
 TOP_COVAR_FULL := $(addprefix test-top-covar-,$(TOP_COVAR_FULL_NAMES))
 
 $(TOP_COVAR_FULL): test-top-covar-%:
