@@ -156,8 +156,10 @@ long CovarianceModel::solve_end(long handover) {
       taken = true;
       continue;
     }
+    // Count a handover in another clock, which no other top-level check would see
     if (!taken) {
-      notes += "cov: no handover on the solver's port in clock " + std::to_string(handover) + "\n";
+      notes += "cov: MISMATCH no handover on the solver's port in clock " + std::to_string(handover) + "\n";
+      ++solver_mismatches_;
       break;
     }
     if (event.second == 0 || event.second == 2) break;
