@@ -330,35 +330,31 @@ period sums are staged so that the next period's products can start at its
 first bin while the previous period's sums are added.
 
 The products of a bin are formed by the multiply-accumulate lanes of
-``bw_cov_mac`` (``bw_cov_mac_lane``, 17 in the full build), each of which
-takes one complex product per clock in three stages: the multiply, the add of
-its carry-save pair and the accumulate into a ring of eight sums, one per
-phase. The multiply stage reduces the radix-4 rows of both real products of
-a part (``ii + qq`` or ``qi - iq``) to one carry-save pair, because a plain
-multiply left its own carry chain in that stage, which missed the clock in
-synthesis of the full build. ``bw_cov_mac`` registers the operands one clock
-ahead, from the bin being taken or from the next phase of the bin in
-service. The head of the ring is cleared one clock ahead for the first bin of
-a period, so the accumulate stage holds only its add.
+``bw_cov_mac`` (``bw_cov_mac_lane``, 17 in the full build). A lane takes one
+complex product per clock in three stages. The first reduces the radix-4 rows
+of both real products of a part (``ii + qq`` or ``qi - iq``) to one
+carry-save pair, the second adds the pair, and the third accumulates the sum
+into a ring of eight sums, one per phase. ``bw_cov_mac`` registers the
+operands one clock ahead, from the bin being taken or from the next phase of
+the bin in service, so the multiply starts from registers. The head of the
+ring is cleared one clock ahead for the first bin of a period, so the
+accumulate stage holds only its add.
 
-Each 42-bit sum of the ring is kept as two halves of 21 bits in two rings.
-The low half is added in the accumulate stage, and the high half is added
-with the registered carry one clock later, in a ring that turns one clock
-behind the first. The whole carry chain in one clock came within 100 ps of the
-clock with the layout estimate. The staged entries take the last bin's sums
-one clock after the accumulate, as before, the low half from the tail of the
-low ring and the high half straight from its add, so that path holds a chain
-of half the width.
+Each 42-bit sum is kept as two halves of 21 bits in two rings. The low half is
+added in the accumulate stage, and the high half is added with the registered
+carry one clock later, in a ring that turns one clock behind the first. The
+staged entries take the last bin's sums one clock after the accumulate, the
+low half from the tail of the low ring and the high half straight from its
+add.
 
 The block engine adds each staged pair to its accumulator word in two clocks,
 the low half as the word leaves the RAM and the high half with its carry one
-clock later, because the RAM's output and a 49-bit add do not fit in one
-clock. The add pass therefore takes five clocks for every two words. The
+clock later. The add pass therefore takes five clocks for every two words. The
 normalization rounds each word in the same two halves, and the rounding half
 is decoded from the exponent into a register, so the round adds no clock to
 the normalization. The unit's checker asserts that the engine is idle when
-the block's record starts, and in the unit tests of the full build it is idle
-59 clocks before then.
+the block's record starts. In the unit tests of the full build it is idle 59
+clocks before then.
 
 .. list-table:: Ports of bw_null
    :header-rows: 1
@@ -533,6 +529,11 @@ costs the schedule no clock. The trace is accumulated in two halves of 18
 bits, the carry of the low half reaching the high half a clock later, and the
 halves are joined only where the exponent and the fallback test read the
 trace.
+
+The output scale forms its two long products, the solution by the reciprocal
+and the weight by the solution, as half products in one clock and adds them
+in the next, and it keeps its long sums as two halves with a held carry. It starts the output of a group one clock earlier
+than the writes need, so every set write keeps its clock.
 
 .. list-table:: Solver steps
    :header-rows: 1
