@@ -165,6 +165,16 @@ module tb_bw_cov;
   int          solve_late;
   int          reset_frames   [       $];
   bit          full_scale;
+  bit          corner_bins;
+
+  // Corners that the full-scale bins reached
+  bit          combination_seen[PAIRS][16];
+  int          corner_lane_i  [ELEMENTS];
+  int          corner_lane_q  [ELEMENTS];
+  longint      largest_diagonal;
+  longint      smallest_real;
+  longint      largest_imag;
+  longint      smallest_imag;
 
   task automatic fail(string what);
     errors++;
@@ -203,6 +213,79 @@ module tb_bw_cov;
     end
     return length;
   endfunction
+
+  // Pick a value at a bit boundary: +-2^b, +-(2^b - 1), within 16 bits
+  function automatic int edge_value();
+    int power = 1 << $urandom_range(0, 15);
+    case ($urandom_range(0, 3))
+      0: return (power == 32768) ? 32767 : power;
+      1: return power - 1;
+      2: return -power;
+      default: return 1 - power;
+    endcase
+  endfunction
+
+  function automatic int full_scale_value();
+    return $urandom_range(0, 1) ? 32767 : -32768;
+  endfunction
+
+  // Draw each lane's full-scale value for the period, used by subband 7
+  task automatic draw_corner_lanes();
+    for (int lane = 0; lane < ELEMENTS; lane++) begin
+      corner_lane_i[lane] = full_scale_value();
+      corner_lane_q[lane] = full_scale_value();
+    end
+  endtask
+
+  // Bin of one lane in the corner case, chosen by the bin's subband
+  task automatic corner_value(int band, int lane, output int value_i, output int value_q);
+    bit odd = lane[0];
+    case (band)
+      0: begin
+        value_i = -32768;
+        value_q = -32768;
+      end
+      1: begin
+        value_i = odd ? 32767 : -32768;
+        value_q = odd ? 32767 : -32768;
+      end
+      2: begin
+        value_i = -32768;
+        value_q = odd ? 32767 : -32768;
+      end
+      3: begin
+        value_i = odd ? 32767 : -32768;
+        value_q = -32768;
+      end
+      6: begin
+        value_i = edge_value();
+        value_q = edge_value();
+      end
+      7: begin
+        value_i = corner_lane_i[lane];
+        value_q = corner_lane_q[lane];
+      end
+      default: begin
+        value_i = full_scale_value();
+        value_q = full_scale_value();
+      end
+    endcase
+  endtask
+
+  function automatic bit at_full_scale(int value);
+    return value == -32768 || value == 32767;
+  endfunction
+
+  // Record the sign combination of every pair whose lanes are both at full scale
+  task automatic note_combinations(int lane_i[ELEMENTS], int lane_q[ELEMENTS]);
+    for (int pair = 0; pair < PAIRS; pair++) begin
+      int i = row_of(pair);
+      int j = column_of(pair);
+      if (at_full_scale(lane_i[i]) && at_full_scale(lane_q[i]) && at_full_scale(lane_i[j]) &&
+          at_full_scale(lane_q[j]))
+        combination_seen[pair][{lane_i[i] < 0, lane_q[i] < 0, lane_i[j] < 0, lane_q[j] < 0}] = 1;
+    end
+  endtask
 
   // Normalization of a completed block, from the specification
   task automatic normalize(int band, output int exponent, output longint value_re[PAIRS],
@@ -293,6 +376,7 @@ module tb_bw_cov;
     bit full = (cut_at < 0);
 
     write_entry(tag, estimate, mode, quiet, m, mask, period, timestamp, fault, abort);
+    if (corner_bins) draw_corner_lanes();
 
     // Start of the period
     if (abort) begin
@@ -329,6 +413,7 @@ module tb_bw_cov;
           value_i = -32768;
           value_q = -32768;
         end
+        if (corner_bins) corner_value(k >> (log2n - 3), lane, value_i, value_q);
         if (value_i > 32767) value_i = 32767;
         if (value_q > 32767) value_q = 32767;
         if (value_i < -32768) value_i = -32768;
@@ -340,6 +425,7 @@ module tb_bw_cov;
         end
       end
       if (training && (k >> (log2n - 3)) == band) begin
+        if (corner_bins) note_combinations(lane_i, lane_q);
         for (int pair = 0; pair < PAIRS; pair++) begin
           int i = row_of(pair);
           int j = column_of(pair);
@@ -390,6 +476,13 @@ module tb_bw_cov;
     blocks[band].state = COMPLETE;
     model_blocks++;
     blocks_due.push_back(end_clock + DELAY);
+    for (int pair = 0; pair < PAIRS; pair++) begin
+      if (row_of(pair) == column_of(pair) && blocks[band].sum_re[pair] > largest_diagonal)
+        largest_diagonal = blocks[band].sum_re[pair];
+      if (blocks[band].sum_re[pair] < smallest_real) smallest_real = blocks[band].sum_re[pair];
+      if (blocks[band].sum_im[pair] > largest_imag) largest_imag = blocks[band].sum_im[pair];
+      if (blocks[band].sum_im[pair] < smallest_imag) smallest_imag = blocks[band].sum_im[pair];
+    end
     normalize(band, exponent, value_re, value_im);
     record.due = end_clock + DELAY;
     record.header = '0;
@@ -623,6 +716,28 @@ module tb_bw_cov;
            ));
   endtask
 
+  // Check every sign combination on every pair of built lanes, and the extreme
+  // block sums that only the corner values give
+  task automatic check_corners();
+    longint scale = longint'(bin_count / SUBBANDS) << m_max;
+    int missing = 0;
+    for (int pair = 0; pair < PAIRS; pair++) begin
+      if (row_of(pair) != column_of(pair) && column_of(pair) < LANES) begin
+        for (int combination = 0; combination < 16; combination++)
+          if (!combination_seen[pair][combination]) missing++;
+      end
+    end
+    if (missing != 0) fail($sformatf("stimulus: %0d sign combinations of lane pairs not reached", missing));
+    if (largest_diagonal != 64'sd2147483648 * scale)
+      fail($sformatf("stimulus: largest diagonal sum %0d", largest_diagonal));
+    if (smallest_real != -64'sd2147418112 * scale)
+      fail($sformatf("stimulus: smallest real sum %0d", smallest_real));
+    if (largest_imag != 64'sd2147450880 * scale)
+      fail($sformatf("stimulus: largest imaginary sum %0d", largest_imag));
+    if (smallest_imag != -64'sd2147450880 * scale)
+      fail($sformatf("stimulus: smallest imaginary sum %0d", smallest_imag));
+  endtask
+
   // Settings of each case
   task automatic configure();
     frames = 40;
@@ -638,6 +753,7 @@ module tb_bw_cov;
     late_percent = 50;
     solve_late = 0;
     full_scale = 0;
+    corner_bins = 0;
     case (test)
       "basic": begin
       end
@@ -679,6 +795,12 @@ module tb_bw_cov;
         m_max = 7;
         full_scale = 1;
         frames = 1030;
+      end
+      "corners": begin
+        m_min = 7;
+        m_max = 7;
+        corner_bins = 1;
+        frames = 1024;
       end
       "reset": begin
         reset_frames.push_back(13);
@@ -734,6 +856,10 @@ module tb_bw_cov;
     round_ready = 1'b1;
     est_rd_pair = 8'd0;
     cycle = 0;
+    largest_diagonal = 0;
+    smallest_real = 64'h7fffffffffffffff;
+    largest_imag = 64'h8000000000000000;
+    smallest_imag = 64'h7fffffffffffffff;
     $display("test %s, seed %0d, %0d lanes, N = %0d", test, seed, LANES, bin_count);
     apply_reset();
 
@@ -834,6 +960,9 @@ module tb_bw_cov;
     if (model_blocks == 0) fail("no block completed, so the case checked nothing");
     if (solve_late > 0 && (rounds_dropped == 0 || rounds_taken < 2))
       fail("no round was dropped beside a solve, so the case checked nothing");
+    $display("block sums: largest diagonal %0d, real from %0d, imaginary %0d to %0d", largest_diagonal,
+             smallest_real, smallest_imag, largest_imag);
+    if (corner_bins) check_corners();
     if (errors == 0) begin
       $display("PASS");
     end else begin
@@ -843,9 +972,13 @@ module tb_bw_cov;
     $finish;
   end
 
-  // Cycle watchdog
+  // Cycle watchdog, longer for a case of more than 3,000,000 clocks
   initial begin
-    #(2 * 3000000);
+    longint limit;
+    limit = 3000000;
+    wait (bin_count != 0);
+    if (longint'(frames) * (bin_count + 64) > limit) limit = longint'(frames) * (bin_count + 64);
+    #(2 * limit);
     $display("FAIL: watchdog at cycle %0d", cycle);
     $fatal(1);
   end
