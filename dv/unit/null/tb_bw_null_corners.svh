@@ -367,6 +367,158 @@
     finish_round(name);
   endtask
 
+  // Diagonals of the loading round, by pattern. Pattern 7 keeps the stimulus estimate.
+  localparam LOADING_PATTERNS = 7;
+  localparam longint LOAD_LIMIT = 8388607;
+
+  function automatic longint loading_diagonal(input int pattern, input int element);
+    case (pattern)
+      0: return element == 0 ? 16252911 : -524287;
+      1: return element == 15 ? 16252911 : -524287;
+      2: return element == 7 ? 8126448 : -262143;
+      3: begin
+        case (element)
+          0: return 8192000;
+          1: return 8191999;
+          2: return -6619135;
+          3: return -6619136;
+          default: return 0;
+        endcase
+      end
+      4: begin
+        case (element)
+          0: return 2147483647;
+          1, 2: return -1076141823;
+          default: return 600000;
+        endcase
+      end
+      5: begin
+        case (element)
+          0: return 2147483647;
+          1: return -1610612735;
+          default: return 0;
+        endcase
+      end
+      default: begin
+        case (element)
+          0: return 3932160;
+          1: return 524287;
+          2: return -262143;
+          3: return -1;
+          default: return 0;
+        endcase
+      end
+    endcase
+  endfunction
+
+  function automatic longint round_shift(input longint value, input int shift);
+    if (shift <= 0) return value <<< -shift;
+    return (value + (64'sd1 <<< (shift - 1))) >>> shift;
+  endfunction
+
+  function automatic longint limit_24(input longint value);
+    if (value > LOAD_LIMIT) return LOAD_LIMIT;
+    if (value < -LOAD_LIMIT - 1) return -LOAD_LIMIT - 1;
+    return value;
+  endfunction
+
+  // Compute the loaded diagonal of a subband before its clamp, as the specification
+  // normalizes and loads it
+  task automatic loaded_diagonal(input int subband, input int loading, output longint loaded[16]);
+    longint trace;
+    longint normalized[16];
+    longint normalized_trace;
+    longint delta;
+    int exponent;
+    trace = 0;
+    for (int element = 0; element < 16; element++) trace += null_estimate_real(subband, pair_entry(element, element));
+    exponent = -22;
+    for (int position = 0; position < 40; position++) if (trace >>> position != 0) exponent = position - 21;
+    normalized_trace = 0;
+    for (int element = 0; element < 16; element++) begin
+      normalized[element] = limit_24(round_shift(null_estimate_real(subband, pair_entry(element, element)), exponent));
+      normalized_trace += normalized[element];
+    end
+    delta = round_shift(normalized_trace, 4 + loading);
+    for (int element = 0; element < 16; element++) loaded[element] = normalized[element] + delta;
+  endtask
+
+  // Loaded diagonals at and beyond both limits, and at the largest value that a subband
+  // without fallback can reach at L = 0, which is 7 below the upper limit
+  task automatic loading_round(input string name, input int case_seed, input int rotation);
+    int pattern;
+    longint loaded[16];
+    longint top;
+    longint bottom;
+    int above;
+    int at_top;
+    int below;
+    int at_bottom;
+    int positive;
+    bit want_fallback;
+
+    corner_half = $urandom % 2;
+    corner_bank = $urandom % 2;
+    $display("tb_bw_null: round %s, L 0, half %0d, host bank %0d", name, corner_half, corner_bank);
+    null_case(case_seed, KIND_WELL, 0, 0, 2, 256, 0, LANES);
+
+    // Set the diagonals, with a random imaginary part that the solver ignores
+    for (int subband = 0; subband < SUBBANDS; subband++) begin
+      pattern = (subband + rotation) % SUBBANDS;
+      if (pattern == LOADING_PATTERNS) continue;
+      for (int row = 0; row < 16; row++) begin
+        for (int column = row; column < 16; column++) begin
+          if (row == column) null_edit_estimate(subband, pair_entry(row, column), int'(loading_diagonal(pattern, row)), $urandom);
+          else null_edit_estimate(subband, pair_entry(row, column), 0, 0);
+        end
+      end
+    end
+    null_resolve();
+
+    // Check that the stimulus reaches what each pattern is for
+    for (int subband = 0; subband < SUBBANDS; subband++) begin
+      pattern = (subband + rotation) % SUBBANDS;
+      loaded_diagonal(subband, 0, loaded);
+      top = loaded[0];
+      bottom = loaded[0];
+      above = 0;
+      at_top = 0;
+      below = 0;
+      at_bottom = 0;
+      positive = 0;
+      foreach (loaded[element]) begin
+        if (loaded[element] > 0) positive++;
+        if (loaded[element] > top) top = loaded[element];
+        if (loaded[element] < bottom) bottom = loaded[element];
+        if (loaded[element] > LOAD_LIMIT) above++;
+        if (loaded[element] == LOAD_LIMIT) at_top++;
+        if (loaded[element] < -LOAD_LIMIT - 1) below++;
+        if (loaded[element] == -LOAD_LIMIT - 1) at_bottom++;
+      end
+      $display("tb_bw_null: subband %0d, pattern %0d: loaded diagonal %0d to %0d, %0d above and %0d at the upper limit, %0d below and %0d at the lower limit, reference fallback %0d",
+               subband, pattern, bottom, top, above, at_top, below, at_bottom, null_expected_fallback(subband));
+      want_fallback = pattern >= 3 && pattern <= 5;
+      if (pattern != LOADING_PATTERNS && null_expected_fallback(subband) != want_fallback)
+        fail($sformatf("stimulus: reference fallback of subband %0d is %0d", subband, null_expected_fallback(subband)));
+      case (pattern)
+        0, 1: if (top != LOAD_LIMIT - 7 || bottom != 1) fail($sformatf("stimulus: subband %0d loaded to %0d", subband, top));
+        2: if (top != LOAD_LIMIT - 15 || bottom != 1) fail($sformatf("stimulus: subband %0d loaded to %0d", subband, top));
+        3: if (above != 1 || at_top != 1) fail($sformatf("stimulus: subband %0d misses the upper limit", subband));
+        4: if (below != 2 || positive != 14) fail($sformatf("stimulus: subband %0d misses the lower limit", subband));
+        5: if (above != 1 || top != LOAD_LIMIT + 131072) fail($sformatf("stimulus: subband %0d loaded to %0d", subband, top));
+        6: if (top != 4194304 || bottom != 1) fail($sformatf("stimulus: subband %0d loaded to %0d", subband, top));
+        default: ;
+      endcase
+    end
+    $display("tb_bw_null: round %s: reference clamps %0d normalization and loading, %0d factor, %0d forward, %0d backward, %0d subbands clamped",
+             name, null_expected_clamps(0), null_expected_clamps(1), null_expected_clamps(2), null_expected_clamps(3),
+             null_expected_clamped());
+
+    fill_memories(corner_half, corner_bank);
+    hand_over(0, 0, corner_half, corner_bank);
+    finish_round(name);
+  endtask
+
   // Reset in the clock of an event of a round, then a round in the first clock after it
   task automatic reset_at(input int event_kind, input int case_seed);
     int kind;
@@ -658,6 +810,12 @@
         // Normalization and factor clamps, which only an indefinite estimate reaches, in subbands that
         // fall back and so count none
         clamp_round("indefinite, L=15", seed, KIND_INDEFINITE, 15, 0, 0, 1, 0, 0, 0, SUBBANDS);
+      end
+      "loading": begin
+        // The same patterns on other subbands, so each pattern reaches a different engine
+        if (LANES != 16) fail("the loading case needs the 16-element build");
+        loading_round("loaded diagonals at the limits", seed, 0);
+        loading_round("loaded diagonals at the limits, subbands rotated", seed + 1, 4);
       end
       "schedule": begin
         // The codebook port free, taken one clock in four, at random in a quarter of the clocks and

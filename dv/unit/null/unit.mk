@@ -9,7 +9,7 @@ NULL_SIM = $(SIM_RUN) $(NULL_SOURCES) $(NULL_TB)
 NULL_CASES := pair well interferers ill masked zero saturate extremes identity random clocks back_to_back ownership discard discard_done reset
 NULL_CORNER_CASES := discard_handover discard_last_write discard_fallback handover_done port_phase port_storm \
 	accuracy_strong accuracy_rank2 reset_early reset_late fallback_reasons singular busy_long first_read \
-	discard_trace discard_handover_solving discard_pivot clamps schedule
+	discard_trace discard_handover_solving discard_pivot clamps schedule loading
 NULL_REDUCED_CASES := well masked masks_low masks_high
 NULL_SEEDS := 7 11
 NULL_TESTS := test-null-solver-selftest test-null-reference-accuracy \
