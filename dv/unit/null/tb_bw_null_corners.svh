@@ -519,6 +519,53 @@
     finish_round(name);
   endtask
 
+  // Diagonals of the trace round by subband, for the largest and smallest traces and carries
+  // across the low bits. Subbands 5 to 7 keep the stimulus estimate.
+  function automatic longint trace_diagonal(input int subband, input int element);
+    case (subband)
+      0: return 2147483647;
+      1: return -2147483648;
+      2: return 262143;
+      3: return element % 2 ? -1 : 2147483647;
+      default: return 16384;
+    endcase
+  endfunction
+
+  // Traces at the limits of their 36 bits and across the carries of their low bits
+  task automatic trace_round(input string name, input int case_seed);
+    longint expected_trace[5] = '{34359738352, -34359738368, 4194288, 17179869168, 262144};
+    longint trace;
+
+    corner_half = $urandom % 2;
+    corner_bank = $urandom % 2;
+    $display("tb_bw_null: round %s, L 4, half %0d, host bank %0d", name, corner_half, corner_bank);
+    null_case(case_seed, KIND_WELL, 4, 0, 2, 256, 0, LANES);
+    for (int subband = 0; subband < 5; subband++) begin
+      for (int row = 0; row < 16; row++) begin
+        for (int column = row; column < 16; column++) begin
+          if (row == column) null_edit_estimate(subband, pair_entry(row, column), int'(trace_diagonal(subband, row)), $urandom);
+          else null_edit_estimate(subband, pair_entry(row, column), 0, 0);
+        end
+      end
+    end
+    null_resolve();
+
+    // Check the traces and that only the negative one falls back
+    for (int subband = 0; subband < 5; subband++) begin
+      trace = 0;
+      for (int element = 0; element < 16; element++) trace += null_estimate_real(subband, pair_entry(element, element));
+      $display("tb_bw_null: subband %0d: trace %0d, reference fallback %0d", subband, trace,
+               null_expected_fallback(subband));
+      if (trace != expected_trace[subband]) fail($sformatf("stimulus: trace of subband %0d is %0d", subband, trace));
+      if (null_expected_fallback(subband) != (subband == 1))
+        fail($sformatf("stimulus: reference fallback of subband %0d is %0d", subband, null_expected_fallback(subband)));
+    end
+
+    fill_memories(corner_half, corner_bank);
+    hand_over(4, 0, corner_half, corner_bank);
+    finish_round(name);
+  endtask
+
   // Reset in the clock of an event of a round, then a round in the first clock after it
   task automatic reset_at(input int event_kind, input int case_seed);
     int kind;
@@ -816,6 +863,7 @@
         if (LANES != 16) fail("the loading case needs the 16-element build");
         loading_round("loaded diagonals at the limits", seed, 0);
         loading_round("loaded diagonals at the limits, subbands rotated", seed + 1, 4);
+        trace_round("traces at their limits", seed + 2);
       end
       "schedule": begin
         // The codebook port free, taken one clock in four, at random in a quarter of the clocks and
