@@ -34,6 +34,8 @@ module bw_detect_beam #(
 );
 
   localparam HALF_W = `BW_SAMPLE_W;
+  localparam LOW_W = POWER_W / 2;
+  localparam MIDDLE_W = POWER_W - LOW_W;
   localparam HIGH_W = SUM_W - POWER_W;
   localparam MIN_SHIFT = 6;
 
@@ -58,8 +60,15 @@ module bw_detect_beam #(
       .square(square_q)
   );
 
+  // Add the upper halves for both carries and pick one with the carry of the
+  // lower halves. This keeps a 32-bit carry chain out of the clock.
+  wire [LOW_W:0] power_low = {1'b0, square_i[LOW_W-1:0]} + {1'b0, square_q[LOW_W-1:0]};
+  wire [MIDDLE_W-1:0] power_high = square_i[POWER_W-1:LOW_W] + square_q[POWER_W-1:LOW_W];
+  wire [MIDDLE_W-1:0] power_high_carry = square_i[POWER_W-1:LOW_W] + square_q[POWER_W-1:LOW_W] +
+                                         {{(MIDDLE_W - 1) {1'b0}}, 1'b1};
+
   always @(posedge clk) begin
-    power_reg <= square_i + square_q;
+    power_reg <= {power_low[LOW_W] ? power_high_carry : power_high, power_low[LOW_W-1:0]};
   end
 
   // Decide the peak one bin late, when its right neighbour is known
@@ -126,23 +135,33 @@ module bw_detect_beam #(
     end
   endgenerate
 
-  // Tail sum, with the carry into the high part one clock late
-  reg  [POWER_W-1:0] tail_low_reg;
-  reg                tail_carry_reg;
-  reg  [ HIGH_W-1:0] tail_high_reg;
-  wire [  POWER_W:0] tail_low_sum = {1'b0, tail_low_reg} + {1'b0, power3_reg};
+  // Tail sum in two halves and a high part, each carry one clock late
+  reg [LOW_W-1:0] tail_low_reg;
+  reg tail_low_carry_reg;
+  reg [MIDDLE_W-1:0] tail_middle_reg;
+  reg tail_carry_reg;
+  reg [HIGH_W-1:0] tail_high_reg;
+
+  wire [MIDDLE_W-1:0] tail_middle_power = tail_add ? power3_reg[POWER_W-1:LOW_W] : {MIDDLE_W{1'b0}};
+  wire [LOW_W:0] tail_low_sum = {1'b0, tail_low_reg} + {1'b0, power3_reg[LOW_W-1:0]};
+  wire [  MIDDLE_W:0] tail_middle_sum = {1'b0, tail_middle_reg} + {1'b0, tail_middle_power} +
+                                        {{MIDDLE_W{1'b0}}, tail_low_carry_reg};
 
   always @(posedge clk) begin
     if (rst || list_clear) begin
-      tail_low_reg   <= {POWER_W{1'b0}};
-      tail_carry_reg <= 1'b0;
-      tail_high_reg  <= {HIGH_W{1'b0}};
+      tail_low_reg       <= {LOW_W{1'b0}};
+      tail_low_carry_reg <= 1'b0;
+      tail_middle_reg    <= {MIDDLE_W{1'b0}};
+      tail_carry_reg     <= 1'b0;
+      tail_high_reg      <= {HIGH_W{1'b0}};
     end else begin
       if (tail_add) begin
-        tail_low_reg <= tail_low_sum[POWER_W-1:0];
+        tail_low_reg <= tail_low_sum[LOW_W-1:0];
       end
-      tail_carry_reg <= tail_add && tail_low_sum[POWER_W];
-      tail_high_reg  <= tail_high_reg + {{(HIGH_W - 1) {1'b0}}, tail_carry_reg};
+      tail_low_carry_reg <= tail_add && tail_low_sum[LOW_W];
+      tail_middle_reg    <= tail_middle_sum[MIDDLE_W-1:0];
+      tail_carry_reg     <= tail_middle_sum[MIDDLE_W];
+      tail_high_reg      <= tail_high_reg + {{(HIGH_W - 1) {1'b0}}, tail_carry_reg};
     end
   end
 
@@ -153,9 +172,14 @@ module bw_detect_beam #(
 
   integer entry;
 
-  // The shortest tail is 64 bins, so the low 6 bits never reach the floor
+  // The freeze comes one clock after the last tail add, so both pending
+  // carries are added here. The shortest tail is 64 bins, so the low 6 bits
+  // never reach the floor.
+  wire [MIDDLE_W:0] tail_middle_total = {1'b0, tail_middle_reg} + {{MIDDLE_W{1'b0}}, tail_low_carry_reg};
+  wire [HIGH_W-1:0] tail_high_total = tail_high_reg + {{(HIGH_W - 1) {1'b0}}, tail_carry_reg} +
+                                      {{(HIGH_W - 1) {1'b0}}, tail_middle_total[MIDDLE_W]};
   wire [SUM_W-MIN_SHIFT-1:0] tail_sum = {
-    tail_high_reg + {{(HIGH_W - 1) {1'b0}}, tail_carry_reg}, tail_low_reg[POWER_W-1:MIN_SHIFT]
+    tail_high_total, tail_middle_total[MIDDLE_W-1:0], tail_low_reg[LOW_W-1:MIN_SHIFT]
   };
 
   always @(posedge clk) begin
