@@ -367,15 +367,25 @@ module bw_detect #(
     limit3_slot_reg <= limit2_slot_reg;
   end
 
-  // Compare the frozen list with the threshold
-  reg     [  RANKS-1:0] above;
-  reg     [COUNT_W-1:0] above_count;
+  // Pick the slot's ranks a clock ahead of the compare. The frozen list
+  // holds still from the freeze until closing ends, so the copy matches.
+  reg     [POWER_W-1:0] limit_power_reg[0:RANKS-1];
   integer               rank_index;
+
+  always @(posedge clk) begin
+    for (rank_index = 0; rank_index < RANKS; rank_index = rank_index + 1) begin
+      limit_power_reg[rank_index] <= frozen_power[{limit2_slot_reg, rank_index[RANK_W-1:0]}];
+    end
+  end
+
+  // Compare the frozen list with the threshold
+  reg [  RANKS-1:0] above;
+  reg [COUNT_W-1:0] above_count;
 
   always @(*) begin
     above_count = {COUNT_W{1'b0}};
     for (rank_index = 0; rank_index < RANKS; rank_index = rank_index + 1) begin
-      above[rank_index] = {8'd0, frozen_power[{limit3_slot_reg, rank_index[RANK_W-1:0]}], 8'd0} > limit_reg;
+      above[rank_index] = {8'd0, limit_power_reg[rank_index], 8'd0} > limit_reg;
       if (above[rank_index]) begin
         above_count = rank_index[COUNT_W-1:0] + 1'b1;
       end
