@@ -222,7 +222,12 @@ module bw_null_scale #(
   reg [ROUND_LOW_W-1:0] out_im_low_reg;
   reg out_im_carry_reg;
   reg [ROUND_HIGH_W-1:0] out_im_high_reg;
-  reg [7:0] product_shift_reg;
+  (* keep *)reg [7:0] re_left_reg;
+  (* keep *)reg [7:0] re_right_reg;
+  (* keep *)reg       re_clear_reg;
+  (* keep *)reg [7:0] im_left_reg;
+  (* keep *)reg [7:0] im_right_reg;
+  (* keep *)reg       im_clear_reg;
   reg product_adapted_reg;
   reg [31:0] product_weight_reg;
 
@@ -340,9 +345,24 @@ module bw_null_scale #(
     out_im_low_reg      <= out_im_low[ROUND_LOW_W-1:0];
     out_im_carry_reg    <= out_im_low[ROUND_LOW_W];
     out_im_high_reg     <= out_im_high;
-    product_shift_reg   <= part_shift_reg;
     product_adapted_reg <= part_adapted_reg;
     product_weight_reg  <= part_weight_reg;
+  end
+
+  // Decode the output shift a clock ahead, one copy for each part, because
+  // the shift amount fans out over a whole 50-bit shifter and its saturation
+  wire signed [7:0] part_shift_signed = $signed(part_shift_reg);
+  wire [7:0] left_value = (part_shift_signed <= 0) ? 8'd0 - part_shift_reg : 8'd0;
+  wire [7:0] right_value = (part_shift_signed > 0 && part_shift_signed <= LAST_ROUNDED) ? part_shift_reg : 8'd0;
+  wire clear_value = part_shift_signed > LAST_ROUNDED;
+
+  always @(posedge clk) begin
+    re_left_reg  <= left_value;
+    re_right_reg <= right_value;
+    re_clear_reg <= clear_value;
+    im_left_reg  <= left_value;
+    im_right_reg <= right_value;
+    im_clear_reg <= clear_value;
   end
 
   // Accumulate the two forms of each direction. The form p keeps the carry
@@ -368,20 +388,14 @@ module bw_null_scale #(
   // Shift the rounded product by the signed shift and limit it to 16 bits
   function [16:0] limit_weight;
     input [ROUND_W-1:0] rounded;
-    input [7:0] shift;
+    input [7:0] left;
+    input [7:0] right;
+    input clear;
     reg signed [63:0] value;
     reg signed [63:0] scaled;
-    reg signed [ 7:0] signed_shift;
     begin
-      value = $signed({{(64 - ROUND_W) {rounded[ROUND_W-1]}}, rounded});
-      signed_shift = $signed(shift);
-      if (signed_shift <= 0) begin
-        scaled = value <<< (-signed_shift);
-      end else if (signed_shift > LAST_ROUNDED) begin
-        scaled = 64'sd0;
-      end else begin
-        scaled = value >>> signed_shift;
-      end
+      value  = $signed({{(64 - ROUND_W) {rounded[ROUND_W-1]}}, rounded});
+      scaled = clear ? 64'sd0 : (value <<< left) >>> right;
       if (scaled > 64'sd32767) begin
         limit_weight = {1'b1, 16'h7fff};
       end else if (scaled < -64'sd32768) begin
@@ -399,8 +413,8 @@ module bw_null_scale #(
   wire [ROUND_W-1:0] out_im = {
     out_im_high_reg + {{(ROUND_HIGH_W - 1) {1'b0}}, out_im_carry_reg}, out_im_low_reg
   };
-  wire [16:0] rounded_re = limit_weight(out_re, product_shift_reg);
-  wire [16:0] rounded_im = limit_weight(out_im, product_shift_reg);
+  wire [16:0] rounded_re = limit_weight(out_re, re_left_reg, re_right_reg, re_clear_reg);
+  wire [16:0] rounded_im = limit_weight(out_im, im_left_reg, im_right_reg, im_clear_reg);
 
   reg [31:0] weight_reg;
   reg weight_saturated_reg;
