@@ -843,6 +843,34 @@ module tb_bw_cov;
     $finish;
   end
 
+  // Port trace, off unless +port_trace=<file> is given
+  int trace_file = 0;
+
+  initial begin
+    string trace_name;
+    if ($value$plusargs("port_trace=%s", trace_name)) begin
+      trace_file = $fopen(trace_name, "w");
+      if (trace_file == 0) begin
+        $display("FAIL: cannot open port trace %s", trace_name);
+        $fatal(1);
+      end
+      $display("port trace in %s", trace_name);
+      $fdisplay(trace_file, {"# cycle rst m_cov_valid m_cov_first m_cov_last m_cov_data round_valid ",
+                             "round_half round_mask round_exponent est_rd_data event_started event_completed ",
+                             "event_trained event_round_dropped event_aborted status_open status_complete"});
+    end
+  end
+
+  // Sample every output at the edge that ends its clock
+  always @(posedge clk) begin
+    if (trace_file != 0) begin
+      $fdisplay(trace_file, "%0d %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h", cycle, rst, m_cov_valid,
+                m_cov_first, m_cov_last, m_cov_data, round_valid, round_half, round_mask, round_exponent,
+                est_rd_data, event_started, event_completed, event_trained, event_round_dropped,
+                event_aborted, status_open, status_complete);
+    end
+  end
+
   // Cycle watchdog
   initial begin
     #(2 * 3000000);

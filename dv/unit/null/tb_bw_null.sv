@@ -999,6 +999,33 @@ module tb_bw_null;
     end
   end
 
+  // Port trace, off unless +port_trace=<file> is given
+  int trace_file = 0;
+
+  initial begin
+    string trace_name;
+    if ($value$plusargs("port_trace=%s", trace_name)) begin
+      trace_file = $fopen(trace_name, "w");
+      if (trace_file == 0) $fatal(1, "tb_bw_null: cannot open port trace %s", trace_name);
+      $display("tb_bw_null: port trace in %s", trace_name);
+      $fdisplay(trace_file, {"# cycle rst round_ready est_rd_valid est_rd_half est_rd_pair null_cb_valid ",
+                             "null_cb_bank null_cb_addr set_wr_valid set_wr_bank set_wr_enable set_wr_addr ",
+                             "set_wr_data set_done set_done_bank set_done_host_bank set_done_mask ",
+                             "event_fallback event_saturated event_clamped event_nonpositive status_solving"});
+    end
+  end
+
+  // Sample every output at the edge that ends its clock
+  always @(posedge clk) begin
+    if (trace_file != 0) begin
+      $fdisplay(trace_file, "%0d %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h", cycle, rst,
+                round_ready, est_rd_valid, est_rd_half, est_rd_pair, null_cb_valid, null_cb_bank, null_cb_addr,
+                set_wr_valid, set_wr_bank, set_wr_enable, set_wr_addr, set_wr_data, set_done, set_done_bank,
+                set_done_host_bank, set_done_mask, event_fallback, event_saturated, event_clamped,
+                event_nonpositive, status_solving);
+    end
+  end
+
   initial begin
     if (!$value$plusargs("test=%s", test)) test = "well";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
