@@ -265,9 +265,9 @@ run is the same in this version.
 | The same at L = 10 to 15, noise-free rank-2 estimate | measured | -37.9, -31.8, -25.9, -19.6, -13.4 and -6.5 dB | `test-null-accuracy_rank2` |
 | Drawn covariance scenarios against the transaction model, reduced build at N = 1,024: records, covariance records, sets, counters, status, interrupts and the counting rules | bit for bit, every seed | 7 of 7 seeds of the suite; seeds 1 to 60 run once, all pass | `test-top-random-covar-*` |
 | Unit and top-level tests | all pass | 307 passed, 0 failed, and 9 known failures (`test-top-covar-accuracy-l12-4k`, `-l15-4k` and seven weak-path lock targets) | `test` |
-| Worst setup slack at 425 MHz, slow corner, full build, synthesis layout estimate (with the 15% synthesis derate still applied) | 0 ps or more | +28.7 ps on commit b5a7db0. On commit 0ae88b6, before the clamp bits of a solver engine's diagonal load were registered, -58.3 ps on that path | `synth` |
-| Worst setup slack at 425 MHz, slow corner, full build, ideal clocks | 0 ps or more, total negative slack 0 | -39.9 ps, total negative slack -39.9 ps, one endpoint, in the multiply-accumulate of a bw_cov MAC lane, whose RTL did not change, in 8 min 59 s of wall time and 32 min of processor time with a peak of 16.1 GB, on commit b5a7db0 (missed, see known issues). On commit 0ae88b6, +48.0 ps, total negative slack 0 | `synth` |
-| Cells, registers and area, full build | none stated | 4,961,708 cells, 836,874 registers, 1,379,639 um², on commit b5a7db0 | `synth` |
+| Worst setup slack at 425 MHz, slow corner, full build, synthesis layout estimate (with the 15% synthesis derate still applied) | 0 ps or more | +51.2 ps on commit 2580328, in a multiply of a solver engine's output scale | `synth` |
+| Worst setup slack at 425 MHz, slow corner, full build, ideal clocks | 0 ps or more, total negative slack 0 | +60.2 ps, total negative slack 0, on a lane-health register of bw_ingress, in 7 min 3 s of wall time and 28 min of processor time with a peak of 19.2 GB, on commit 2580328 | `synth` |
+| Cells, registers and area, full build | none stated | 4,982,097 cells, 845,288 registers, 1,382,934 um², on commit 2580328 | `synth` |
 | Worst setup slack at 425 MHz, slow corner, bw_coherent alone at LANES=16 SLOTS=16, ideal clocks and layout estimate | 0 ps or more | +108.3 ps with ideal clocks (total negative slack 0), from a seed register to the tracker's phase register, and +3.2 ps with the estimate, in the slot sum tree; 389,578 cells, 87,658 registers; on commit 0ae88b6, whose bw_coherent is that of this version | `synth` with `SYNTH_TOP=bw_coherent SYNTH_PARAMS="LANES=16 SLOTS=16" SYNTH_RESET=rst` and `TOP_LIST` naming a list of `rtl/common.f`, `rtl/zc/bw_zc_sincos.v` and `rtl/coherent.f` |
 | Worst setup slack at 425 MHz, slow corner, bw_ingress alone at LANES=16 LOG2N_MAX=12, ideal clocks and layout estimate | 0 ps or more | +106.0 ps with ideal clocks (total negative slack 0), on a canceller path, and +8.1 ps with the estimate, from the DC-free sample into a lag-one product; 299,847 cells, 48,859 registers; on commit 0ae88b6, whose bw_ingress is that of this version | `synth` with `SYNTH_TOP=bw_ingress SYNTH_PARAMS="LANES=16 LOG2N_MAX=12" SYNTH_RESET=rst` and `TOP_LIST` naming a list of `rtl/common.f` and `rtl/ingress.f` |
 | Worst setup slack at 425 MHz, slow corner, bw_fft alone at LANES=16 LOG2N_MAX=12, ideal clocks and layout estimate | 0 ps or more | +15.8 ps with ideal clocks (total negative slack 0) and +19.1 ps with the estimate; 407,469 cells, 70,852 registers; on commit bb89d7c, whose bw_fft is that of this version | `synth` with `SYNTH_TOP=bw_fft SYNTH_PARAMS="LANES=16 LOG2N_MAX=12" SYNTH_RESET=rst` |
@@ -280,14 +280,14 @@ run is the same in this version.
 | Line and branch coverage of `rtl/`, cover points of the test plan | 90%, every point | 99.4% of 5,838 lines and 99.4% of 6,013 branches, 186 of 222 cover points hit, the rest excluded in `dv/coverage/exclusions` with their reasons, without the solver's unit runs | `coverage` |
 | Time of the test command, 8 cores | within 30 minutes | 29 min 56 s | `.ci/run` |
 | Processor time of the test command, from the kernel's accounting of its jobs | under 120 minutes | 205.3 min on the same run (tests 82, coverage 54, proofs 36, mutants 30, lint, elaboration and reports 3) (missed, see known issues) | `ci` |
-| Layout of the reduced build at 425 MHz | every net routed, no DRC, no negative slack at WC and BC, proved equal to the RTL | not run (missed, see known issues). Its synthesis on commit b5a7db0 gives 2,467,957 cells, 409,406 registers and 490,653 um², with a peak of 8.3 GB, with +14.6 ps (total negative slack 0) with ideal clocks and -2.3 ps with the layout estimate, from a step register of a solver engine into its diagonals (missed). On commit 86d12b1, with the reset copies alone, +82.8 ps with ideal clocks and +22.8 ps with the estimate. Best layout figure, version 1.1 without bw_cov and bw_null: 739,503 cells and 90 macros, all 768,507 signal nets routed, 0 DRC, WC setup +192.8 / hold +5.5 ps, BC setup +901.2 ps, BC hold -10.8 ps on 83 endpoints, proved equal, 87 min | `pnr-reduced` |
+| Layout of the reduced build at 425 MHz | every net routed, no DRC, no negative slack at WC and BC, proved equal to the RTL | not run (missed, see known issues). Its synthesis (`synth` with `SYNTH_PARAMS="LANES=4 SLOTS=4 LOG2N_MAX=10"`, the netlist of `pnr-gate-smoke`) on commit 2580328 gives 2,472,681 cells, 417,017 registers and 492,115 um², with a peak of 8.2 GB, and meets 425 MHz by +60.8 ps (total negative slack 0) with ideal clocks and +15.4 ps with the layout estimate. Best layout figure, version 1.1 without bw_cov and bw_null: 739,503 cells and 90 macros, all 768,507 signal nets routed, 0 DRC, WC setup +192.8 / hold +5.5 ps, BC setup +901.2 ps, BC hold -10.8 ps on 83 endpoints, proved equal, 87 min | `pnr-reduced` |
 | Layout of bw_framer alone at 425 MHz | as above | 26,382 cells, 2,970 um², all 25,149 signal nets routed, 0 DRC; WC setup +473.9 / hold +75.8 ps, BC setup +972.3 / hold +36.8 ps, total negative slack 0; proved equal; 3 min; on commit bb89d7c, whose bw_framer is the one of this version | `pnr-framer` |
 | Layout of bw_ifft with SLOTS=2 LOG2N_MAX=12 at 425 MHz | as above | 89,357 cells and 10 macros, 36,819 um², all 96,234 signal nets routed, 0 DRC; WC setup +567.9 / hold +43.6 ps, BC setup +1,421.1 / hold +12.5 ps, total negative slack 0; proved equal; 6 min; on commit bb89d7c, whose bw_ifft is the one of this version | `pnr-ifft` |
-| Layout of bw_cov of the reduced build, LANES=4 LOG2N_MAX=10, at 425 MHz | as above | 82,985 cells and 1 macro, 12,691 um², all 84,891 signal nets routed, 0 DRC; WC setup +432.9 / hold +53.3 ps, BC setup +1,110.2 / hold +13.3 ps, total negative slack 0; proved equal; 5 min; on commit bb89d7c, whose bw_cov is the one of this version | `pnr-cov` |
-| Layout of one solver engine, bw_null_engine with MACS=4, at 425 MHz | as above | 235,210 cells, 30,213 um², all 241,702 signal nets routed, 0 DRC; WC setup +184.4 / hold +45.7 ps, BC setup +1,028.9 / hold +19.0 ps, total negative slack 0; proved equal; 11 min; on commit b5a7db0, whose bw_null is the one of this version | `pnr-engine` |
+| Layout of bw_cov of the reduced build, LANES=4 LOG2N_MAX=10, at 425 MHz | as above | 84,665 cells and 1 macro, 12,939 um², all 86,319 signal nets routed, 0 DRC; WC setup +511.5 / hold +39.6 ps, BC setup +1,120.6 / hold +12.4 ps, total negative slack 0; proved equal; 3 min; on commit 96a5700, whose bw_cov is the one of this version | `pnr-cov` |
+| Layout of one solver engine, bw_null_engine with MACS=4, at 425 MHz | as above | 235,410 cells, 30,409 um², all 242,178 signal nets routed, 0 DRC; WC setup +274.3 / hold +49.2 ps, BC setup +1,117.5 / hold +19.8 ps, total negative slack 0; proved equal; 8 min; on commit 2580328 | `pnr-engine` |
 | Layout of the full bw_fft, LANES=16 LOG2N_MAX=12, at 425 MHz | as above | not met (see known issues). On commit bb89d7c, whose bw_fft is the one of this version, with hold repaired to 12 ps above zero: 407,469 cells and 60 macros after synthesis, placed, clock tree built and hold repaired on 183 endpoints, but detailed routing stopped with 1,798 violations after 61 min, over the delay lines' RAM macros, so no final report and no equivalence check; 91 min, peak 8.6 GB. Best figure, with the flow's hold margin of zero on the RTL before the twiddle multiplies were split: 474,972 cells and 60 macros, all 499,851 signal nets routed, 0 DRC, WC setup +345.3 / hold +27.3 ps, BC setup +1,234.5 ps, BC hold -2.9 ps on 1 endpoint, a write data pin of a delay line's RAM macro, proved equal, 72 min | `pnr-fft` |
-| Smoke test on the synthesized netlist of the reduced build, from X | passes | passes on the netlist of commit b5a7db0 (2,467,957 cells), 0 mismatches over 128 path records and 4 snapshots; 212 s, and 9 min 9 s with the synthesis of the netlist | `pnr-gate-smoke` |
-| Control outputs known after reset, netlist started from X | every one | every one, in all 256 clocks after reset, on the same netlist; 13 s | `pnr-gate-reset` |
+| Smoke test on the synthesized netlist of the reduced build, from X | passes | passes on the netlist of commit 2580328 (2,472,681 cells), 0 mismatches over 128 path records and 4 snapshots; 81 s, and 5 min 28 s with the synthesis of the netlist | `pnr-gate-smoke` |
+| Control outputs known after reset, netlist started from X | every one | every one, in all 256 clocks after reset, on the same netlist; 8 s | `pnr-gate-reset` |
 
 ## Known issues
 
@@ -431,8 +431,8 @@ corrupts data or hangs the block.
   behind it and reach memory 3.90 periods after their last sample, and 17
   observations are skipped (`test-top-coh-c3_epoch_drain`).
 - The layout of the reduced build with bw_cov and bw_null has not been run
-  (`pnr-reduced`). Its synthesis on commit b5a7db0 gives 2,467,957 cells and
-  490,653 um², about three times the 739,503 cells of version 1.1, because
+  (`pnr-reduced`). Its synthesis on commit 2580328 gives 2,472,681 cells and
+  492,115 um², about three times the 739,503 cells of version 1.1, because
   the solver's eight engines keep their 16-element size in the reduced
   build. Scaled from the 7.7 GB and 87 minutes of the version 1.1 layout,
   it would need about three times the memory and time, more than the
@@ -445,15 +445,7 @@ corrupts data or hangs the block.
   endpoints with every net routed, no DRC and setup met at both corners.
   `syn/config.mk` repairs its hold to 12 ps above zero, which has not been
   run. The gate-level smoke and reset tests pass on the synthesized netlist
-  of commit b5a7db0 (`pnr-gate-smoke`, `pnr-gate-reset`).
-- The reduced build's synthesis misses 425 MHz with the layout estimate by
-  2.3 ps (`make synth` with the reduced build's parameters, commit
-  b5a7db0), from a step register of a solver engine through the add and
-  rescale of its diagonal load, and meets it by +14.6 ps with ideal clocks.
-  The reset now reaches each unit and the lane readies through a copy of
-  its own of the synchronizer's last register. On commit 86d12b1, which
-  added those copies, the worst path from the synchronizer had +389.8 ps
-  with ideal clocks.
+  of commit 2580328 (`pnr-gate-smoke`, `pnr-gate-reset`).
 - The layout of the full bw_fft has not met its targets in two runs
   (`pnr-fft`). With the flow's hold margin of zero, on the RTL before the
   twiddle multiplies were split, every net routed with no DRC and setup met
@@ -463,21 +455,23 @@ corrupts data or hangs the block.
   routing stopped after 61 minutes with 1,798 violations over the delay
   lines' RAM macros. A smaller hold margin or more room around the macros
   has not been tried.
-- The full build misses 425 MHz in synthesis by 39.9 ps with ideal clocks
-  (total negative slack -39.9 ps, one endpoint) and meets it by +28.7 ps
-  with the layout estimate (`make synth`, commit b5a7db0). The failing path
-  is the multiply-accumulate of a bw_cov MAC lane, whose RTL has not
-  changed, through a ripple carry chain. On commit 0ae88b6, whose only
-  difference is the clamp register of the solver engines, the same run gave
-  +48.0 ps with ideal clocks and -58.3 ps with the estimate, in the clamp
-  path that commit b5a7db0 registers. Synthesis moves by about 50 ps between
-  runs of nearly the same RTL, so neither build has a closed clock, and the
-  solver engines' diagonal load and the covariance MAC lanes would each need
-  another pipeline stage to give the margin. bw_fft alone has +15.8 ps with
-  ideal clocks, short of the margin of +100 ps that each changed unit should
-  have, and bw_ifft was not synthesized alone. The full build is not laid
-  out as a whole, and no build uses the 2,048 x 39 RAM macro, because the
-  RAM wrapper picks it only for words of about 39 bits or fewer.
+- Synthesis trades every picosecond that a path has to spare for area, so
+  the worst slack of each build ends within a few tens of picoseconds of
+  zero, and the path that holds it moves between units from one run to the
+  next. On nearly the same RTL, a change confined to bw_detect moved the full
+  build from +15.9 to -18.1 ps with ideal clocks, on the output shift of the
+  solver's scale, which had not changed (`make synth`, commits 96a5700 and
+  0196f36). That shift is now decoded a clock ahead. The multiplies and
+  accumulates of the covariance MAC lanes, the block engine's adds, the
+  solver engines' diagonal load and trace, the long products and sums of the
+  output scale and the detection tail sum are each split over two clocks.
+  The solver's MAC lanes still hold a 24 x 24 multiply or a 54-bit add in a
+  stage, and its pivot unit a 25 x 25 multiply. A later change anywhere can still move a path
+  of an unchanged unit past the clock, which `make synth` of both builds
+  shows. bw_fft alone has +15.8 ps with ideal clocks, and bw_ifft was not
+  synthesized alone. The full build is not laid out as a whole, and no build
+  uses the 2,048 x 39 RAM macro, because the RAM wrapper picks it only for
+  words of about 39 bits or fewer.
 - A covariance record whose first beat comes in the first clock after reset
   is dropped and counted, as the specification now says, because the FIFOs
   take no beat in that clock. The elaboration check warns that eight reads
