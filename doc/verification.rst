@@ -307,6 +307,14 @@ each read of the applied set through the codebook window is compared with the
 model's weights. The path records give the first period that used each set,
 which is held to p + 5 where the scenario asks for it.
 
+The element bins of the other covariance scenarios stay below about half of
+full scale, so hardly any product of their sums reaches 2^28.
+``test-top-covar-full-scale-1k`` scales only the first four stages of the
+forward transform and sends one path with a flat spectrum at 8.5 dB below full
+scale, with no transform overflow and no clipped code. The largest bin
+component of each lane then lies between 0.76 and 0.91 of full scale, and
+about a third of the products lie above 2^28.
+
 Two scripts measure the targets. ``dv/models/bw_null_compare.py`` takes a run
 without interferers, a run with nulling and any number of measured runs, and
 compares the mean floor of every direction and the mean strongest path over
@@ -522,7 +530,7 @@ text appears more than once in its file (M64), the mutant is applied at the
 recorded line. If that line moves, the mutant run reports the row as gone
 and the draw script stops, so that you set the line in the table by hand.
 
-Rows M86 to M117 were not drawn. They were chosen by hand on lines that
+Rows M86 to M121 were not drawn. They were chosen by hand on lines that
 later mends added or changed, and on clears of the transforms that act in
 the clock of their event:
 
@@ -545,6 +553,17 @@ the clock of their event:
      - The clock in which bw_excise reads a period's ratio and enable
    * - M117
      - The lock state that a coherent header shows for its window start
+   * - M118
+     - The sign of the subtracted product in the carry-save multiply of a
+       bw_cov MAC lane
+   * - M119
+     - The stage from which a solver engine's first pivot takes its loaded
+       diagonal
+   * - M120
+     - The number of set writes in flight at which the solver stops issuing
+       weights
+   * - M121
+     - The held carry of a long sum in the solver's output scale
 
 Each puts back the line's earlier form or plants a likely fault in it, such
 as a dropped mask or term, a wrong sign, a sample shift off by one bit or a

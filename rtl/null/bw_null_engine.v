@@ -98,14 +98,32 @@ module bw_null_engine #(
     entry_data_reg <= entry_data;
   end
 
-  // Position of entry (row, col), col < row, in the lower triangle
+  // Position of entry (row, col), col < row, in the lower triangle. The
+  // start of each row, row * (row - 1) / 2, is a table rather than a
+  // multiply, because the read and write selects of the factor depend on it.
   function [6:0] triangle;
     input [3:0] row;
     input [3:0] col;
-    reg [7:0] row_start;
+    reg [6:0] row_start;
     begin
-      row_start = ({4'd0, row} * ({4'd0, row} - 8'd1)) >> 1;
-      triangle  = row_start[6:0] + {3'd0, col};
+      case (row)
+        4'd0, 4'd1: row_start = 7'd0;
+        4'd2: row_start = 7'd1;
+        4'd3: row_start = 7'd3;
+        4'd4: row_start = 7'd6;
+        4'd5: row_start = 7'd10;
+        4'd6: row_start = 7'd15;
+        4'd7: row_start = 7'd21;
+        4'd8: row_start = 7'd28;
+        4'd9: row_start = 7'd36;
+        4'd10: row_start = 7'd45;
+        4'd11: row_start = 7'd55;
+        4'd12: row_start = 7'd66;
+        4'd13: row_start = 7'd78;
+        4'd14: row_start = 7'd91;
+        default: row_start = 7'd105;
+      endcase
+      triangle = row_start + {3'd0, col};
     end
   endfunction
 
@@ -141,11 +159,17 @@ module bw_null_engine #(
   endfunction
 
   // Normalization state
-  reg signed [35:0] trace_reg;
+  localparam TRACE_W = 36;
+  localparam TRACE_LOW_W = 18;
+  localparam TRACE_HIGH_W = TRACE_W - TRACE_LOW_W;
+  reg [TRACE_LOW_W-1:0] trace_low_reg;
+  reg [TRACE_HIGH_W-1:0] trace_high_reg;
+  reg trace_carry_reg;
   reg signed [6:0] exponent_reg;
   // Copy of the exponent for the imaginary part, to halve the load of each
   reg signed [6:0] exponent_im_reg;
-  reg signed [27:0] trace_loaded_reg;
+  reg signed [27:0] trace_rounded_reg;
+  reg trace_started_reg;
   reg fallback_reg;
   reg [4:0] block_k_reg;
 
@@ -178,8 +202,23 @@ module bw_null_engine #(
   wire [VALUE_W-1:0] entry_re = entry_re_limited[VALUE_W-1:0];
   wire [VALUE_W-1:0] entry_im = entry_im_limited[VALUE_W-1:0];
   wire [4:0] load_shift = 5'd4 + {1'b0, cfg_loading};
-  wire signed [27:0] delta_value = (trace_loaded_reg + (28'sd1 <<< (load_shift - 5'd1))) >>> load_shift;
-  reg signed [27:0] delta_reg;
+  reg [4:0] load_shift_reg;
+  reg signed [27:0] load_half_reg;
+
+  // Shift the rounded trace by the loading
+  function [VALUE_W-1:0] round_loading;
+    input signed [27:0] value;
+    input [4:0] shift;
+    reg signed [27:0] shifted;
+    begin
+      shifted       = value >>> shift;
+      round_loading = shifted[VALUE_W-1:0];
+    end
+  endfunction
+
+  wire [VALUE_W-1:0] delta_value = round_loading(trace_rounded_reg, load_shift_reg);
+  reg [VALUE_W-1:0] delta_reg;
+  integer index;
 
   // Register each scaled entry before it is stored or added to the trace, to
   // keep the scaling and the writes in separate clocks
@@ -214,30 +253,98 @@ module bw_null_engine #(
 
   wire diagonal_valid = scaled_entry_valid_reg && scaled_entry_row_reg == scaled_entry_col_reg;
 
-  // Register the loading to keep its shift off the diagonal update
+  // Register the loading to keep its shift off the diagonal update. Its
+  // shift and rounding half are decoded a clock ahead, which is safe because
+  // the setting changes only at a handover, well before that round's first
+  // diagonal. The shift is at least 4, so the 24 low bits of delta hold all
+  // of it.
   always @(posedge clk) begin
-    delta_reg <= delta_value;
+    load_shift_reg <= load_shift;
+    load_half_reg  <= 28'sd1 <<< (load_shift - 5'd1);
+    delta_reg      <= delta_value;
   end
 
+  // Add the loading to every diagonal
+  localparam LOADED_W = VALUE_W + 1;
+  reg [LOADED_W-1:0] loaded_sum_reg[0:15];
+  reg loaded_sum_valid_reg;
+  reg loaded_over_valid_reg;
+
+  always @(posedge clk) begin
+    if (load_valid_reg) begin
+      for (index = 0; index < 16; index = index + 1) begin
+        loaded_sum_reg[index] <= {diagonal_reg[index][VALUE_W-1], diagonal_reg[index]} +
+            {delta_reg[VALUE_W-1], delta_reg};
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      loaded_sum_valid_reg  <= 1'b0;
+      loaded_over_valid_reg <= 1'b0;
+    end else begin
+      loaded_sum_valid_reg  <= load_valid_reg;
+      loaded_over_valid_reg <= load_valid_reg && !round_clear;
+    end
+  end
+
+  // Saturate the sums a clock after the add
+  reg [VALUE_W:0] loaded[0:15];
+  reg [15:0] loaded_over;
+
+  always @(*) begin
+    for (index = 0; index < 16; index = index + 1) begin
+      loaded[index] = rescale({{(32 - LOADED_W) {loaded_sum_reg[index][LOADED_W-1]}}, loaded_sum_reg[index]}, 7'sd0);
+      loaded_over[index] = loaded[index][VALUE_W];
+    end
+  end
+
+  // Bypass the diagonals while the saturated sums are written, because the
+  // first pivot is issued in that clock
+  reg [VALUE_W-1:0] diagonal_current[0:15];
+
+  always @(*) begin
+    for (index = 0; index < 16; index = index + 1) begin
+      diagonal_current[index] = loaded_sum_valid_reg ? loaded[index][VALUE_W-1:0] : diagonal_reg[index];
+    end
+  end
+
+  // Accumulate the trace in two halves, the carry of the low half reaching
+  // the high half a clock later, to keep each add to 18 bits. The halves are
+  // joined only where the exponent is taken.
+  wire [TRACE_W-1:0] trace_value = {
+    trace_high_reg + {{(TRACE_HIGH_W - 1) {1'b0}}, trace_carry_reg}, trace_low_reg
+  };
+  wire [TRACE_HIGH_W-1:0] trace_data_high = {
+    {(TRACE_W - 32) {entry_data_reg[31]}}, entry_data_reg[31:TRACE_LOW_W]
+  };
 
   // Trace, exponent and loaded entries
-  integer index;
   always @(posedge clk) begin
     if (rst || round_clear) begin
-      trace_reg        <= 36'sd0;
-      trace_loaded_reg <= 28'sd0;
-      exponent_reg     <= 7'sd0;
-      exponent_im_reg  <= 7'sd0;
+      trace_low_reg     <= {TRACE_LOW_W{1'b0}};
+      trace_high_reg    <= {TRACE_HIGH_W{1'b0}};
+      trace_carry_reg   <= 1'b0;
+      trace_rounded_reg <= 28'sd0;
+      trace_started_reg <= 1'b0;
+      exponent_reg      <= 7'sd0;
+      exponent_im_reg   <= 7'sd0;
     end else begin
       if (trace_valid_reg) begin
-        trace_reg <= trace_reg + $signed({{4{entry_data_reg[31]}}, entry_data_reg[31:0]});
+        {trace_carry_reg, trace_low_reg} <= {1'b0, trace_low_reg} + {1'b0, entry_data_reg[TRACE_LOW_W-1:0]};
+        trace_high_reg <= trace_high_reg + trace_data_high + {{(TRACE_HIGH_W - 1) {1'b0}}, trace_carry_reg};
       end
       if (exponent_valid_reg) begin
-        exponent_reg    <= $signed({1'b0, trace_msb($unsigned(trace_reg))}) - 7'sd21;
-        exponent_im_reg <= $signed({1'b0, trace_msb($unsigned(trace_reg))}) - 7'sd21;
+        exponent_reg    <= $signed({1'b0, trace_msb(trace_value)}) - 7'sd21;
+        exponent_im_reg <= $signed({1'b0, trace_msb(trace_value)}) - 7'sd21;
       end
+
+      // Start the loaded trace from the rounding half of delta, to leave
+      // delta a shift alone
       if (diagonal_valid) begin
-        trace_loaded_reg <= trace_loaded_reg +
+        trace_started_reg <= 1'b1;
+        trace_rounded_reg <= (trace_started_reg ? trace_rounded_reg : load_half_reg) +
             $signed({{4{scaled_entry_re_reg[VALUE_W-1]}}, scaled_entry_re_reg});
       end
     end
@@ -305,7 +412,7 @@ module bw_null_engine #(
       fallback_reg <= 1'b0;
       block_k_reg  <= 5'd0;
     end else begin
-      if (exponent_valid_reg && trace_reg <= 36'sd0) begin
+      if (exponent_valid_reg && $signed(trace_value) <= 36'sd0) begin
         fallback_reg <= 1'b1;
       end
       if (pivot_done && !pivot_recip_reg) begin
@@ -395,8 +502,8 @@ module bw_null_engine #(
             lane_valid = op_valid && (mac == 0);
             lane_conj = 1'b1;
             init_re = {
-              {(SUM_W - VALUE_W - 23) {diagonal_reg[op_row][VALUE_W-1]}},
-              diagonal_reg[op_row],
+              {(SUM_W - VALUE_W - 23) {diagonal_current[op_row][VALUE_W-1]}},
+              diagonal_current[op_row],
               23'd0
             };
           end
@@ -470,42 +577,12 @@ module bw_null_engine #(
     end
   end
 
-  reg [VALUE_W:0] loaded[0:15];
-
-  always @(*) begin
-    for (index = 0; index < 16; index = index + 1) begin
-      loaded[index] = rescale(
-        {{8{diagonal_reg[index][VALUE_W-1]}}, diagonal_reg[index]} + {{4{delta_reg[27]}}, delta_reg},
-        7'sd0
-      );
-    end
-  end
-
-  // Register the clamp bits of the load ahead of the flag, because the add
-  // and rescale of the diagonals leave no time for the OR over 16 entries
-  reg [15:0] load_over_reg;
-  reg        load_over_valid_reg;
-
-  always @(posedge clk) begin
-    for (index = 0; index < 16; index = index + 1) begin
-      load_over_reg[index] <= loaded[index][VALUE_W];
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst) begin
-      load_over_valid_reg <= 1'b0;
-    end else begin
-      load_over_valid_reg <= load_valid_reg && !round_clear;
-    end
-  end
-
   integer writer;
   always @(posedge clk) begin
     if (diagonal_valid) begin
       diagonal_reg[scaled_entry_row_reg] <= scaled_entry_re_reg;
     end
-    if (load_valid_reg) begin
+    if (loaded_sum_valid_reg) begin
       for (index = 0; index < 16; index = index + 1) begin
         diagonal_reg[index] <= loaded[index][VALUE_W-1:0];
       end
@@ -597,7 +674,7 @@ module bw_null_engine #(
       clamped_reg     <= 1'b0;
       nonpositive_reg <= 7'd0;
     end else begin
-      if ((scaled_entry_valid_reg && scaled_entry_clamped_reg) || (load_over_valid_reg && |load_over_reg) ||
+      if ((scaled_entry_valid_reg && scaled_entry_clamped_reg) || (loaded_over_valid_reg && |loaded_over) ||
           lane_clamped) begin
         clamped_reg <= 1'b1;
       end
