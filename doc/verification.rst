@@ -530,7 +530,7 @@ text appears more than once in its file (M64), the mutant is applied at the
 recorded line. If that line moves, the mutant run reports the row as gone
 and the draw script stops, so that you set the line in the table by hand.
 
-Rows M86 to M121 were not drawn. They were chosen by hand on lines that
+Rows M86 to M122 were not drawn. They were chosen by hand on lines that
 later mends added or changed, and on clears of the transforms that act in
 the clock of their event:
 
@@ -564,6 +564,8 @@ the clock of their event:
        weights
    * - M121
      - The held carry of a long sum in the solver's output scale
+   * - M122
+     - The carry of the low half of a detection beam's tail sum
 
 Each puts back the line's earlier form or plants a likely fault in it, such
 as a dropped mask or term, a wrong sign, a sample shift off by one bit or a
