@@ -264,7 +264,7 @@ run is the same in this version.
 | The same at L = 10 to 15, three interferers 22.6 to 34.5 dB above the noise | measured | -43.3, -38.9, -35.5, -33.1, -31.6 and -30.7 dB | `test-null-accuracy_strong` |
 | The same at L = 10 to 15, noise-free rank-2 estimate | measured | -37.9, -31.8, -25.9, -19.6, -13.4 and -6.5 dB | `test-null-accuracy_rank2` |
 | Drawn covariance scenarios against the transaction model, reduced build at N = 1,024: records, covariance records, sets, counters, status, interrupts and the counting rules | bit for bit, every seed | 7 of 7 seeds of the suite; seeds 1 to 60 run once, all pass | `test-top-random-covar-*` |
-| Unit and top-level tests | all pass | 307 passed, 0 failed, and 9 known failures (`test-top-covar-accuracy-l12-4k`, `-l15-4k` and seven weak-path lock targets) | `test` |
+| Unit and top-level tests | all pass | 311 passed, 0 failed, and 9 known failures (`test-top-covar-accuracy-l12-4k`, `-l15-4k` and seven weak-path lock targets) | `test` |
 | Worst setup slack at 425 MHz, slow corner, full build, synthesis layout estimate (with the 15% synthesis derate still applied) | 0 ps or more | +51.2 ps on commit 2580328, in a multiply of a solver engine's output scale | `synth` |
 | Worst setup slack at 425 MHz, slow corner, full build, ideal clocks | 0 ps or more, total negative slack 0 | +60.2 ps, total negative slack 0, on a lane-health register of bw_ingress, in 7 min 3 s of wall time and 28 min of processor time with a peak of 19.2 GB, on commit 2580328 | `synth` |
 | Cells, registers and area, full build | none stated | 4,982,097 cells, 845,288 registers, 1,382,934 um², on commit 2580328 | `synth` |
@@ -276,10 +276,10 @@ run is the same in this version.
 | bw_dma progress bound (every waiting channel granted a burst within 32 counted clocks, a record within 330), all five channels | proved | proved unbounded (depth 3), on the condition of the three accounting invariants that are proved to 13 clocks | `formal-dma` |
 | Coherent bank: no ready direction written by an observation, every word of an added observation read once and written once, no read meeting a pending write | proved | proved unbounded on a bank with 16-bin windows; the written value (old sum plus the eight rotated bins) proved to 32 steps | `formal` |
 | Solver: no set write meets a busy set bank or the bank of the applied set | proved | proved unbounded by k-induction (depth 12) | `formal` |
-| Mutants killed by the smallest test of their unit that catches them | every row, at most 2 waived | 99 killed, 3 proved equivalent by eqy in the run (M67 at the reduced build, M76 and M83), 2 waived with eqy proofs run by hand (M05 and M25), of the 104 rows, in 1,807 s of processor time | `mutants` |
-| Line and branch coverage of `rtl/`, cover points of the test plan | 90%, every point | 99.4% of 5,838 lines and 99.4% of 6,013 branches, 186 of 222 cover points hit, the rest excluded in `dv/coverage/exclusions` with their reasons, without the solver's unit runs | `coverage` |
-| Time of the test command, 8 cores | within 30 minutes | 29 min 56 s | `.ci/run` |
-| Processor time of the test command, from the kernel's accounting of its jobs | under 120 minutes | 205.3 min on the same run (tests 82, coverage 54, proofs 36, mutants 30, lint, elaboration and reports 3) (missed, see known issues) | `ci` |
+| Mutants killed by the smallest test of their unit that catches them | every row, at most 2 waived | 104 killed, 3 proved equivalent by eqy in the run (M67 at the reduced build, M76 and M83), 2 waived with eqy proofs run by hand (M05 and M25), of the 109 rows, in 1,512 s of processor time | `mutants` |
+| Line and branch coverage of `rtl/`, cover points of the test plan | 90%, every point | 99.3% of 6,007 lines and 99.3% of 6,105 branches, 186 of 222 cover points hit, the rest excluded in `dv/coverage/exclusions` with their reasons, without the solver's unit runs | `coverage` |
+| Time of the test command, 8 cores | within 30 minutes | 26 min 50 s, on commit a0c8a71 | `.ci/run` |
+| Processor time of the test command, from the kernel's accounting of its jobs | under 120 minutes | 169.3 min on the same run (tests 62.5, coverage 45.3, proofs 33.7, mutants 25.2, lint, elaboration and reports 2.7) (missed, see known issues) | `ci` |
 | Layout of the reduced build at 425 MHz | every net routed, no DRC, no negative slack at WC and BC, proved equal to the RTL | not run (missed, see known issues). Its synthesis (`synth` with `SYNTH_PARAMS="LANES=4 SLOTS=4 LOG2N_MAX=10"`, the netlist of `pnr-gate-smoke`) on commit 2580328 gives 2,472,681 cells, 417,017 registers and 492,115 um², with a peak of 8.2 GB, and meets 425 MHz by +60.8 ps (total negative slack 0) with ideal clocks and +15.4 ps with the layout estimate. Best layout figure, version 1.1 without bw_cov and bw_null: 739,503 cells and 90 macros, all 768,507 signal nets routed, 0 DRC, WC setup +192.8 / hold +5.5 ps, BC setup +901.2 ps, BC hold -10.8 ps on 83 endpoints, proved equal, 87 min | `pnr-reduced` |
 | Layout of bw_framer alone at 425 MHz | as above | 26,382 cells, 2,970 um², all 25,149 signal nets routed, 0 DRC; WC setup +473.9 / hold +75.8 ps, BC setup +972.3 / hold +36.8 ps, total negative slack 0; proved equal; 3 min; on commit bb89d7c, whose bw_framer is the one of this version | `pnr-framer` |
 | Layout of bw_ifft with SLOTS=2 LOG2N_MAX=12 at 425 MHz | as above | 89,357 cells and 10 macros, 36,819 um², all 96,234 signal nets routed, 0 DRC; WC setup +567.9 / hold +43.6 ps, BC setup +1,421.1 / hold +12.5 ps, total negative slack 0; proved equal; 6 min; on commit bb89d7c, whose bw_ifft is the one of this version | `pnr-ifft` |
@@ -294,24 +294,15 @@ run is the same in this version.
 Each line is a known issue of this version and its reason. None of them
 corrupts data or hangs the block.
 
-- The test command takes 205.3 minutes of processor time and 30 minutes on
-  8 cores (`.ci/run`, commit 66285da), against the targets of 120 minutes
+- The test command takes 169.3 minutes of processor time and 27 minutes on
+  8 cores (`.ci/run`, commit a0c8a71), against the targets of 120 minutes
   and half an hour. On two cores it could come close to CI's limit of two
-  hours. The machine's speed varied between runs: a run of the same tests
-  half an hour earlier, on commit 94f3f4c, which differs only in one mutant
-  row's line, took 176.3 minutes and 25 minutes, and the coherent bank's
-  value check to 32 steps, which is the same proof in both, took 894 s
-  there and 1,117 s here. The last version's run, at 120.4 minutes, was made
-  in an earlier session, and the machine's speed then was not compared
-  with its speed now. This version also adds the lag-16 logic to every lane,
-  which slows every top-level simulation, two top-level tests, unit cases and
-  15 mutant rows. The coverage builds now compile Verilator's runtime, the C++
-  models and the top-level design with optimization, and two bounded checks
-  of bw_dma use bitwuzla, which took out about 29 minutes by job-by-job
-  measurement on a loaded machine. The three tone-overflow reference runs
-  that repeat one simulation and the mutant baselines that rerun unit tests
-  are the next cuts, and have not been made. `make ci` prints its processor
-  time, split by check, and its ten costliest jobs.
+  hours. The machine's speed varies between runs: the same proof of the
+  coherent bank took 894 s in one run and 1,117 s in another half an hour
+  later. The three tone-overflow reference runs that repeat one simulation
+  and the mutant baselines that rerun unit tests are the next cuts, and have
+  not been made. `make ci` prints its processor time, split by check, and
+  its ten costliest jobs.
 - A tone that clips the ADC on every lane gives a coarse frequency far from
   the tone once N grows: in the ingress unit testbench, a tone of 2,200
   codes at bin 300.3 starts 0.01 bins off at N = 1,024, 0.03 at 2,048 and
