@@ -213,7 +213,7 @@ are listed in [tools/README.rst](tools/README.rst).
 
 Every figure below names the make target that measured it. The test,
 formal, mutant and coverage figures come from one run of `.ci/run` on a clean
-clone of commit 66285da, whose RTL, models and tests are those of this
+clone of commit a0c8a71, whose RTL, models and tests are those of this
 version, with an empty HOME, on 8 cores with no other job on the machine. Each synthesis and layout figure
 names the commit that it was measured on, and the RTL of the units in its
 run is the same in this version.
